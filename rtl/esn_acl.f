@@ -1,0 +1,15 @@
+rtl/esn_pkg.sv
+rtl/esn_pfx_pkg.sv
+rtl/mem/esn_reset_sync.sv
+rtl/esn_intake.sv
+rtl/esn_vmap.sv
+rtl/esn_pfx.sv
+rtl/esn_pfxmgr.sv
+rtl/esn_bvmem.sv
+rtl/esn_range.sv
+rtl/esn_resolve.sv
+rtl/esn_action.sv
+rtl/esn_update.sv
+rtl/esn_scrub.sv
+rtl/esn_host.sv
+rtl/esn_acl.sv
