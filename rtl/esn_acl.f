@@ -1,6 +1,7 @@
 rtl/esn_pkg.sv
 rtl/esn_pfx_pkg.sv
 rtl/mem/esn_reset_sync.sv
+rtl/mem/esn_ram_sp.sv
 rtl/esn_intake.sv
 rtl/esn_vmap.sv
 rtl/esn_pfx.sv

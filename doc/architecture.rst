@@ -1,0 +1,343 @@
+Esens-ACL architecture
+======================
+
+Esens-ACL is one pipeline on one clock. A key enters every cycle, walks
+thirteen stages and leaves as a result in the order it came in. Rules are
+columns of bit-vector memories that every key reads once. Updates have no
+port of their own: the intake now and then withholds a key slot, and the
+update engine uses that slot to read or write the tables. The scheme follows
+the mapping-encoding bit vectors of the reference paper (MEBV: Resource
+Optimization for Packet Classification Based on Mapping Encoding Bit Vectors,
+sections 3.2 to 3.7), with exact hashing and run-time prefix groups.
+
+What the ports and registers show is specified in the interface document. This
+note is for the people who build and check the units.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - owns
+   * - esn_intake
+     - key input register, slot scheduler, the advance enable, slot and key
+       delay line, output buffer, result assembly
+   * - esn_vmap
+     - 31 EtherType and 15 protocol entries in flops (value, valid, reference
+       count, parity)
+   * - esn_pfx (x2)
+     - per engine: 16 groups of two 32-bucket tables, 8-entry stash, hashing,
+       compare, longest hit
+   * - esn_pfxmgr (x2)
+     - group configuration, label table, label free list, placement, ancestor
+       search, cover vectors
+   * - esn_bvmem
+     - code, label, small and MAC strides with parity and the column pass
+   * - esn_range
+     - high and low range tables of both ports with parity and the column pass
+   * - esn_resolve
+     - committed-valid mask, per-column priority and rule index, first hit per
+       block, priority tree
+   * - esn_action
+     - column-indexed action store, per-rule packet and byte counters
+   * - esn_update
+     - command execution, rule table, placement, passes, commits, status
+   * - esn_scrub
+     - scrub row counter, error log, overflow count
+   * - esn_host
+     - AXI4-Lite slave, registers, command and status queues, interrupt
+
+Sizes live in ``esn_pkg``. The full build has 16 blocks of 64 columns, 4 MAC
+blocks and 16 groups; the reduced build (``ESN_BUILD_SMALL``) has 4 blocks, 1
+MAC block and 4 groups and keeps every field kind and every stride.
+
+Pipeline
+--------
+
+A slot is in stage *k* while the stage-*k* registers hold it. Work "in stage
+*k*" is the logic between the stage-*k* and stage-*k+1* registers. A macro
+read in stage *k* takes its address from stage-*k* registers, is clocked on the
+advance that moves the slot on, and its data is seen in stage *k+1*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - key register, slot kind, tag
+   * - 1
+     - value-map compare, per-group prefix mask and both hashes
+   * - 2
+     - bucket reads, stash compare
+   * - 3
+     - slot compare, bucket parity
+   * - 4
+     - longest hit per engine
+   * - 5
+     - stride and range reads
+   * - 6
+     - range combine, AND of all strides, valid mask, row parity; commits
+       take effect here
+   * - 7
+     - first hit per block
+   * - 8
+     - metadata select; metadata writes land here
+   * - 9, 10
+     - priority tree, one level of 4-input nodes per stage
+   * - 11
+     - action store read
+   * - 12
+     - result into the output buffer; counter pipe starts
+
+The whole pipeline moves on one registered enable, ``intake_adv``. Every
+stage register and every macro access is qualified by it, so a macro is only
+clocked on an advance and its output holds while the pipeline stands. The
+output buffer has room for every result still in flight when the enable falls.
+
+``intake_slot[k]`` is the slot in stage *k*; ``intake_key_s0`` is the key in
+stage 0 and each unit carries the fields it needs down its own registers.
+The slot parity toggles on every advance; counter bank *p* serves the slots of
+parity *p*.
+
+Slots
+-----
+
+The intake issues one slot per advance:
+
+* a key slot when a key is taken;
+* an update slot when ``update_intake_req.valid`` is high, the requested
+  parity (if any) matches and the spacing rule allows it;
+* an idle slot otherwise. Its ``arg`` is the scrub row.
+
+Spacing rule: update slots are never issued on two consecutive advances, and
+while a key waits an update slot is issued only if none was issued in the
+seven advances before. With no key waiting every other slot can carry an
+update.
+
+A request is held with its operands until ``intake_update_grant``, which is
+high in the cycle whose advance moves the request into stage 0. The requester
+changes its request only after the grant.
+
+After reset the intake issues 256 init slots, one per cycle, with ``arg``
+counting 0 to 255. Every table clears row ``arg`` (all banks at once) to zero
+with good parity. ``key_ready`` stays low and no update slot is granted until
+the last init slot has left stage 12, when ``intake_init_done`` rises.
+
+Update operations (``esn_uop_e``) and where they act:
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - stage
+     - unit
+     - operands
+   * - UopPass
+     - 5
+     - bvmem, range
+     - ``arg`` step, ``update_pass``, cover vectors, valid mask
+   * - UopRowRead, UopRowWrite
+     - 5
+     - bvmem label stride of ``engine``
+     - ``arg`` label row
+   * - UopPfxRead, UopPfxWrite, UopPfxProbe, UopPfxScan
+     - 2
+     - pfx of ``engine``
+     - posted by pfxmgr in ``esn_pfx_req_t``
+   * - UopValid
+     - 6
+     - resolve
+     - ``update_resolve_commit``
+   * - UopMeta
+     - 8
+     - resolve
+     - ``update_resolve_meta``
+   * - UopActWrite, UopActRead
+     - 11
+     - action
+     - ``update_action_wr``, ``arg`` column
+   * - UopCount
+     - 12
+     - action, bank of the slot parity
+     - ``arg`` {clear, rule}
+
+Posted operands stay stable from the request of the first slot that uses
+them until the last such slot has passed its stage. Responses
+(``esn_act_rsp_t``, ``esn_count_rsp_t``, prefix responses) are valid for one
+cycle, on the advance that moves the slot out of the stage that produced them.
+
+Memories
+--------
+
+Rules are columns. Within a block, valid columns are sorted by priority
+(higher first), then by rule index (lower first), so the first hit of a block
+is its best rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - row address
+     - rows
+     - bits per row
+   * - code
+     - {EtherType code, protocol code}
+     - 512
+     - 1 per column
+   * - SIP label, DIP label
+     - label
+     - 512
+     - 1 per column
+   * - small 0, 1
+     - 9-bit slices of the small fields
+     - 512
+     - 1 per column
+   * - small 2, 3, 4
+     - 8-bit slices
+     - 256
+     - 1 per column
+   * - MAC 0 to 7
+     - 9-bit slices of {DMAC, SMAC}
+     - 512
+     - 1 per MAC-block column
+   * - MAC 8 to 10
+     - 8-bit slices
+     - 256
+     - 1 per MAC-block column
+   * - sport high, dport high
+     - port high byte
+     - 256
+     - 3 per column
+   * - sport low, dport low
+     - port low byte
+     - 256
+     - 2 per column
+
+The small fields are {policy, key_type, in_port, vlan, pcp, dscp}, 42 bits,
+cut 9, 9, 8, 8, 8 from the top. The MAC bits are {DMAC, SMAC}, cut into eight
+strides of 9 and three of 8 from the top. In blocks without MAC strides the
+MAC match is taken as all ones.
+
+Every 128 data bits of a row carry one even-parity bit (a part). Each
+512-row table is two banks of 256 rows selected by the top address bit, each
+bank its own memory. The parity bits of a bank are a separate array.
+
+Bucket tables are 32 deep and 552 bits wide: four slots of {128-bit prefix,
+9-bit label, parity over the slot}. Every group, whatever its length, has
+four slots per bucket.
+
+RAMs sit behind ``esn_ram_sp`` (synchronous single port, read data holds when
+not enabled and on writes). An array of at most 4,096 bits becomes flops; a
+larger one is tiled from the platform macros, and the tiling is the area
+figure. ``esn_reset_sync`` is the reset synchronizer.
+
+Column pass
+-----------
+
+A column pass writes one column of every stride and range table in 513 update
+slots. At step *s* a two-bank table reads row {s[0], s[8:1]} and writes back
+the row it read at step *s-1*, which sits in the other bank; a one-bank table
+reads row s/2 at even steps and writes it at odd steps. The row read is
+modified into the table's pass buffer on the advance that moves the slot out
+of stage 6, and the next pass slot writes the buffer. Update slots are never
+adjacent, so the buffer is always loaded before the write.
+
+The modification keeps every column whose valid bit is set, writes the target
+column and clears every other column, so free columns are zeroed by every
+pass. The parity of a part is flipped for each data bit that changed, so an
+older error stays visible. A part that holds no valid column and not the
+target is written as zeros with parity 0, which heals it.
+
+The target bit comes from ``update_pass``:
+
+* code row {e, p}: (eth_any or e = eth_code) and (proto_any or p = proto_code);
+* label row *L* of an engine: ``cover[L]`` of that engine's manager;
+* small or MAC stride row *v*: ((v xor value slice) and mask slice) = 0;
+* high range row *v* with bounds [lo, hi]: 111 for lo.h < v < hi.h, 100 for
+  v = hi.h > lo.h, 001 for v = lo.h < hi.h, 010 for v = lo.h = hi.h, else 000;
+* low range row *w*: {w <= hi.l, w >= lo.l}.
+
+In copy mode the target bit is the bit of column ``source`` in the same row
+(MAC strides give 1 when the source lies outside the MAC blocks). A row copy
+reads a label row into the buffer verbatim and writes it whole, parity
+included, to another row.
+
+A rule matches the ports when its high code is 111, or 100 with the first low
+bit, or 001 with the second, or 010 with both (reference paper, section 3.5).
+
+Prefix engines
+--------------
+
+A group is configured at run time to a family and a length (1 to 32 for IPv4,
+1 to 128 for IPv6). A lookup masks the key address to each group's length,
+hashes it with two GF(2)-linear hashes to a bucket in each table and compares
+all four slots of both buckets and every stash entry. An entry hits only with a
+nonzero label and a stored prefix equal to the masked address, and only for
+keys of its family. The longest hitting group gives the label; no hit gives
+label 0.
+
+The manager keeps, per label, a reference count and the entry's location. A
+new prefix takes a free slot in either bucket, else a stash entry, else the
+command fails with STASH_FULL. Before a new entry becomes visible, the row of
+its longest labelled ancestor (label 0 when none) is copied to the new label's
+row, so adding a label changes no result.
+
+The cover vector of prefix *P* marks every label whose stored prefix *P*
+covers: same family, at least as long, equal to *P* in *P*'s length. A /0
+prefix covers every label, label 0 included; label 0 is covered only by /0.
+It is built by a scan that reads bucket *b* of every table in one slot, for
+*b* from 0 to 31, plus the stash. A parity error seen by the scan fails the
+command with TABLE_ERROR.
+
+Update order
+------------
+
+An insert or modify:
+
+1. checks opcode, index, rule state, spec, the rule table parity, value-map
+   room, both prefixes (check op) and a column;
+2. takes the value-map entries;
+3. takes both prefixes (acquire op), which may copy rows and place entries;
+4. builds both cover vectors (cover op); a TABLE_ERROR here releases what
+   steps 2 and 3 took;
+5. runs the column pass in write mode;
+6. writes the column's metadata and action and, on insert, clears both
+   counter banks of the rule;
+7. commits with one UopValid slot (set new column, clear old one on modify);
+8. waits until that slot has left stage 12, releases what the old version
+   held and posts the status.
+
+A delete is one UopValid slot that clears the column, the wait, the release
+and the status. A move copies the column (pass in copy mode, metadata with the
+new priority, action read and write) and commits like a modify. A counter read
+issues one UopCount slot of each parity and sums the two partial counts.
+
+Placement takes, among the blocks allowed for the rule, the first whose valid
+columns leave a free column between the last column that outranks the rule
+and the first one it outranks. MAC rules are allowed only in blocks 0 to
+NumMacBlocks-1; other rules try the other blocks first. When no such column
+exists but a block has a free column, neighbours shift one column at a time
+toward it, each shift a copy pass and a commit.
+
+Protection
+----------
+
+Every row, bucket slot, stash entry and value-map entry has parity. A key
+whose slot reads a bad row gets ``res_error`` with the default action, no hit
+and rule 0. Idle slots read row ``arg`` of every table and check it the same
+way. A unit reports at most one error per slot (the lowest table number), on
+the advance that moves the slot out of its check stage, as an
+``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
+esn_scrub logs each report unless it repeats the entry logged last, and counts
+what the full log drops.
+
+Latency and throughput
+----------------------
+
+A key's result enters the output buffer thirteen advances after the key was
+taken. With results unheld the latency is fixed whatever the rules, commands
+and hits. With no commands one key is taken per cycle; with commands back to
+back at least seven of every eight cycles take keys.

@@ -1,0 +1,2 @@
++define+ESN_BUILD_SMALL
+-f rtl/esn_acl.f
