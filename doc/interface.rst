@@ -1,0 +1,588 @@
+Esens-ACL interface
+===================
+
+Esens-ACL classifies one key per clock against up to 1,024 rules and returns,
+for every key, the highest-priority matching rule and its action. Rules are
+loaded and changed through commands written over AXI4-Lite while keys keep
+flowing. This document is what is seen at the ports and registers. Together
+with the register header it is enough to drive and check the block.
+
+The full build holds 1,024 rules. The reduced build used by most tests holds
+256 (``NumRules``); everything else below is the same in both.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. No input reaches an output
+combinationally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk
+     - in
+     - 1
+     - core clock, 480 MHz
+   * - rst_n
+     - in
+     - 1
+     - active-low reset, asserted asynchronously
+   * - key_valid, key_ready
+     - in, out
+     - 1
+     - key stream handshake
+   * - key_tag
+     - in
+     - 8
+     - returned with the key's result
+   * - key
+     - in
+     - 464
+     - key fields, ``esn_key_t``
+   * - res_valid, res_ready
+     - out, in
+     - 1
+     - result stream handshake
+   * - res_tag
+     - out
+     - 8
+     - tag of the key
+   * - res_hit
+     - out
+     - 1
+     - a rule matched
+   * - res_rule
+     - out
+     - 10
+     - index of the winning rule, 0 when ``res_hit`` is low
+   * - res_action
+     - out
+     - 32
+     - action of the winning rule, else the default action
+   * - res_error
+     - out
+     - 1
+     - a parity error was seen in a table entry read for this key
+   * - s_axi_*
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data (AW, W, B, AR, R; prot
+       ignored)
+   * - irq
+     - out
+     - 1
+     - level interrupt
+
+Both streams use the usual valid/ready rules: a transfer happens on a rising
+edge where valid and ready are both high, and a source holds valid and its data
+until the transfer.
+
+Key fields
+----------
+
+``esn_key_t`` is packed in this order, first field in the most significant
+bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - notes
+   * - policy
+     - 4
+     -
+   * - key_type
+     - 1
+     - 0 IPv4, 1 IPv6
+   * - in_port
+     - 16
+     -
+   * - dmac, smac
+     - 48 each
+     -
+   * - ethertype
+     - 16
+     -
+   * - vlan
+     - 12
+     -
+   * - pcp
+     - 3
+     -
+   * - sip, dip
+     - 128 each
+     - an IPv4 address sits in bits 31:0; bits 127:32 of an IPv4 key are
+       ignored
+   * - proto
+     - 8
+     -
+   * - dscp
+     - 6
+     -
+   * - sport, dport
+     - 16 each
+     -
+   * - pkt_len
+     - 14
+     - not matched; added to the byte counter of the winning rule
+
+Results
+-------
+
+Every accepted key yields exactly one result, and results leave in the order
+the keys were accepted. With ``res_ready`` held high the latency from the
+cycle in which a key is accepted to the cycle in which its result is presented
+on ``res_valid`` is fixed, whatever the rules, commands and hits. The
+specification's limit is 24 cycles; the value measured is in the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - res_hit
+     - res_rule
+     - res_action
+     - res_error
+   * - best matching rule R
+     - 1
+     - R
+     - action of R
+     - 0
+   * - no rule matches
+     - 0
+     - 0
+     - default action
+     - 0
+   * - parity error in an entry read for the key
+     - 0
+     - 0
+     - default action
+     - 1
+
+The best rule is the valid matching rule with the highest priority; among
+rules of equal priority the lower index wins.
+
+The default action applied to a result is the value of DEFAULT_ACTION when the
+result is formed. A result whose key is accepted after the B response of a
+write to DEFAULT_ACTION carries the new value; one presented on ``res_valid``
+before the write's W handshake carries the old value; results in between may
+carry either.
+
+Throughput
+----------
+
+With no command running and ``res_ready`` high, ``key_ready`` is high in every
+cycle. While commands run back to back, ``key_ready`` is high in at least 7 of
+every 8 consecutive cycles, as long as ``res_ready`` is high. When results are
+held, the whole pipeline stops and ``key_ready`` falls until results drain.
+
+Rules
+-----
+
+A rule has an index (0 to ``NumRules`` - 1), a 16-bit priority, a 32-bit action
+and a spec. A key matches a rule when every field matches:
+
+* policy, key_type, in_port, dmac, smac, vlan, pcp, dscp:
+  ``(key & mask) == (value & mask)``;
+* ethertype and proto: the mask is all ones (exact value) or zero (any value);
+* sip and dip: the mask is a prefix of the rule's address family, and
+  ``(address & mask) == (value & mask)``; for IPv4 only bits 31:0 take part;
+* sport and dport: ``lo <= port <= hi``.
+
+A command's spec is rejected with BAD_SPEC when:
+
+* an address mask has a nonzero bit while key_type_mask is 0 (no family);
+* for an IPv6 rule (key_type value 1, mask 1) an address mask is not a run of
+  ones from bit 127 followed by zeros;
+* for an IPv4 rule (key_type value 0, mask 1) an address mask has a nonzero
+  bit in 127:32, or bits 31:0 are not a run of ones from bit 31 followed by
+  zeros;
+* the EtherType mask is neither 0x0000 nor 0xFFFF, or the protocol mask is
+  neither 0x00 nor 0xFF;
+* sport_lo > sport_hi or dport_lo > dport_hi.
+
+Value bits outside a mask are ignored. An IPv4 prefix never matches an IPv6 key
+and the reverse, because the rule's key type must match.
+
+Register map
+------------
+
+Addresses are byte offsets. Every register is 32 bits. Reset values are 0
+unless given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4553_4E41
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+   * - 0x008
+     - CAPS
+     - RO
+     - 15:0 rules (``NumRules``), 23:16 prefix groups per engine, 31:24 MAC
+       rules / 64
+   * - 0x010
+     - STATUS
+     - RO
+     - 0 init done, 1 command engine busy, 2 command queue full, 3 status
+       queue not empty, 4 error log not empty, 11:8 command queue level, 15:12
+       status queue level
+   * - 0x014
+     - IRQ_STATUS
+     - RW1C
+     - 0 status posted, 1 parity error logged, 2 command dropped, 3 error log
+       overflow
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS
+   * - 0x01C
+     - DEFAULT_ACTION
+     - RW
+     - 31:0 action of a miss or an error
+   * - 0x040
+     - CMD_OP
+     - RW
+     - 3:0 opcode, 8 clear (counter read), 25:16 rule index
+   * - 0x044
+     - CMD_PRIORITY
+     - RW
+     - 15:0 priority
+   * - 0x048
+     - CMD_ACTION
+     - RW
+     - 31:0 action
+   * - 0x04C
+     - CMD_PUSH
+     - WO
+     - any write pushes the staged command; reads 0
+   * - 0x050
+     - SPEC_POLICY
+     - RW
+     - 3:0 value, 19:16 mask
+   * - 0x054
+     - SPEC_KEY_TYPE
+     - RW
+     - 0 value, 16 mask
+   * - 0x058
+     - SPEC_IN_PORT
+     - RW
+     - 15:0 value, 31:16 mask
+   * - 0x05C
+     - SPEC_VLAN
+     - RW
+     - 11:0 value, 27:16 mask
+   * - 0x060
+     - SPEC_PCP_DSCP
+     - RW
+     - 2:0 pcp value, 6:4 pcp mask, 21:16 dscp value, 29:24 dscp mask
+   * - 0x064
+     - SPEC_ETHERTYPE
+     - RW
+     - 15:0 value, 31:16 mask
+   * - 0x068
+     - SPEC_PROTO
+     - RW
+     - 7:0 value, 15:8 mask
+   * - 0x06C
+     - SPEC_SPORT
+     - RW
+     - 15:0 lo, 31:16 hi
+   * - 0x070
+     - SPEC_DPORT
+     - RW
+     - 15:0 lo, 31:16 hi
+   * - 0x074, 0x078
+     - SPEC_DMAC_VALUE_LO, _HI
+     - RW
+     - value bits 31:0, 47:32 (in 15:0)
+   * - 0x07C, 0x080
+     - SPEC_DMAC_MASK_LO, _HI
+     - RW
+     - mask bits 31:0, 47:32 (in 15:0)
+   * - 0x084 to 0x090
+     - SPEC_SMAC_VALUE_LO, _HI, SPEC_SMAC_MASK_LO, _HI
+     - RW
+     - as for DMAC
+   * - 0x094 to 0x0A0
+     - SPEC_SIP_VALUE_0 to _3
+     - RW
+     - address bits 31:0, 63:32, 95:64, 127:96
+   * - 0x0A4 to 0x0B0
+     - SPEC_SIP_MASK_0 to _3
+     - RW
+     - mask bits, same order
+   * - 0x0B4 to 0x0C0
+     - SPEC_DIP_VALUE_0 to _3
+     - RW
+     - as for SIP
+   * - 0x0C4 to 0x0D0
+     - SPEC_DIP_MASK_0 to _3
+     - RW
+     - as for SIP
+   * - 0x100
+     - STS_INFO
+     - RO
+     - head of the status queue: 31 valid, 19:16 opcode, 7:0 status code
+   * - 0x104
+     - STS_SEQ
+     - RO
+     - 15:0 sequence number, 25:16 rule index
+   * - 0x108, 0x10C
+     - STS_PACKETS_LO, _HI
+     - RO
+     - packet count bits 31:0, 35:32 (in 3:0)
+   * - 0x110, 0x114
+     - STS_BYTES_LO, _HI
+     - RO
+     - byte count bits 31:0, 47:32 (in 15:0)
+   * - 0x118
+     - STS_POP
+     - WO
+     - any write removes the head of the status queue
+   * - 0x120
+     - ERR_INFO
+     - RO
+     - head of the error log: 31 valid, 29:24 table, 20:16 part, 11:0 row
+   * - 0x124
+     - ERR_POP
+     - WO
+     - any write removes the head of the error log
+   * - 0x128
+     - ERR_OVERFLOW
+     - RW1C
+     - 15:0 reports dropped because the log was full (saturates); writing
+       any value with bit 0 set clears it
+   * - 0x130
+     - COLUMN_SELECT
+     - RW
+     - 9:0 column
+   * - 0x134
+     - COLUMN_INFO
+     - RO
+     - 31 column holds a committed rule, 25:16 its rule index, 15:0 its
+       priority
+
+A read of an address not in the map returns 0 with SLVERR; a write to one is
+ignored with SLVERR. A write to a read-only register is ignored with OKAY.
+Writes honour WSTRB byte by byte; a write with WSTRB zero changes nothing and
+performs no push or pop. Reads have no side effects.
+
+AW and W may arrive in either order or together; the write takes effect when
+both have been accepted. One write and one read can be in progress at once.
+A read accepted in the same cycle as a write takes effect returns the value
+from before the write. Each channel accepts at most one transaction until its
+response has been accepted.
+
+Commands
+--------
+
+The host fills the staging registers and writes CMD_PUSH. The staged command
+(CMD_OP, CMD_PRIORITY, CMD_ACTION and every SPEC register) is copied into the
+command queue, which holds two commands besides the one executing. A push to a
+full queue is dropped: no sequence number is used, IRQ_STATUS bit 2 is set and
+nothing else changes. The staging registers keep their values, so a command
+can be pushed again. Sequence numbers count accepted pushes from 0 after reset
+and wrap at 2^16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - command
+     - uses
+   * - 1
+     - insert
+     - rule index, priority, action, spec
+   * - 2
+     - modify
+     - rule index, priority, action, spec
+   * - 3
+     - delete
+     - rule index
+   * - 4
+     - move
+     - rule index, priority (the new one)
+   * - 5
+     - read counters
+     - rule index, clear
+
+Commands execute one at a time, in push order. A command is dequeued only when
+the status queue has room, and each command posts exactly one status entry, in
+command order.
+
+Insert makes a new rule. Modify replaces the priority, action and spec of an
+existing rule and keeps its counters. Delete removes a rule. Move gives a rule
+a new priority and keeps its spec, action and counters. Read counters returns
+the packet and byte counts of a rule and, with clear set, zeroes them. Insert
+zeroes the rule's counters.
+
+Status codes, in the order in which they are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - when
+   * - 1
+     - BAD_OPCODE
+     - opcode not 1 to 5
+   * - 2
+     - BAD_INDEX
+     - rule index not below ``NumRules``
+   * - 4
+     - EXISTS
+     - insert on a rule that exists
+   * - 5
+     - ABSENT
+     - modify, delete, move or counter read on a rule that does not exist
+   * - 3
+     - BAD_SPEC
+     - insert or modify with a spec rejected as above
+   * - 12
+     - TABLE_ERROR
+     - a parity error in an internal rule or label table the command read
+   * - 8
+     - MAP_FULL
+     - a 32nd distinct EtherType value or a 16th distinct protocol value
+   * - 9
+     - GROUPS_FULL
+     - a 17th distinct (family, prefix length) pair in one address field
+       (SIP or DIP each have 16)
+   * - 10
+     - LABELS_FULL
+     - a 512th distinct labelled prefix in one address field
+   * - 11
+     - STASH_FULL
+     - a new prefix finds its two buckets and the stash full
+   * - 7
+     - MAC_FULL
+     - a rule matching a MAC address finds no free column in the MAC blocks
+   * - 6
+     - RULES_FULL
+     - no free column
+   * - 0
+     - OK
+     - done
+
+Prefixes are counted per address field: each distinct (family, length, masked
+value) with a nonzero length is one labelled prefix, shared by every rule that
+uses it. A /0 prefix takes no label and no group. For a modify or move the old
+version keeps everything it holds until the new one is committed, so the
+limits above count the old version's values, prefixes and column as held
+(a modify of a rule on a full table fails with RULES_FULL). MAP_FULL, GROUPS_FULL
+and LABELS_FULL are exact functions of the rule set. STASH_FULL, MAC_FULL
+and RULES_FULL also depend on placement; the specification only guarantees that
+RULES_FULL is not returned while a column is free in a block that the rule may
+use, that MAC_FULL is returned only for a rule matching a MAC address, and that
+STASH_FULL is returned only for a rule bringing a new prefix. A rejected
+command changes nothing that lookups or later commands can observe.
+
+Consistency with traffic
+------------------------
+
+A key accepted before a command is dequeued sees the rule set from before the
+command. A key accepted after the command's status is posted (the status entry
+is visible at STS_INFO) sees the rule set after it. A key accepted in between
+sees one of the two, never a mix: its result is the result of the old rule set
+or of the new one. A rejected command has no effect on any key.
+
+Counters
+--------
+
+Each rule has a 36-bit packet counter and a 48-bit byte counter, which wrap.
+A result with ``res_hit`` high for rule R adds 1 and the key's ``pkt_len`` to
+R's counters; a miss or an error counts nothing. A counter read returns
+exactly the hits of the keys whose results came before a point between the
+command's dequeue and its status; with clear set, the counters restart from
+zero at that same point, so no hit is lost or counted twice across reads. The
+counters of a deleted rule keep their value until the next insert of that
+index, but can only be read while the rule exists.
+
+Interrupt and error log
+-----------------------
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Bit 0 is set
+whenever a status entry is posted, bit 1 when an entry is added to the error
+log, bit 2 when a push is dropped, bit 3 when a report is dropped because the
+log is full.
+
+Every table entry a lookup reads carries parity. A key that reads an entry
+with bad parity gets ``res_error`` (see Results). The block also reads every
+table entry in turn in cycles with no key and no command work (scrub). Each
+error found by a key or by the scrub is reported to the error log with the
+table, row and part, unless it repeats the entry most recently added to the
+log. The log holds 16 entries; a report that finds it full is counted in
+ERR_OVERFLOW. A parity error never stops or fails a command except TABLE_ERROR
+above. Table numbers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - number
+     - row
+   * - code stride
+     - 0
+     - {EtherType code, protocol code}
+   * - SIP label, DIP label strides
+     - 1, 2
+     - label
+   * - small-field strides 0 to 4
+     - 3 to 7
+     - slice value
+   * - MAC strides 0 to 10
+     - 8 to 18
+     - slice value
+   * - sport high, sport low, dport high, dport low
+     - 19 to 22
+     - port byte
+   * - SIP, DIP buckets
+     - 23, 24
+     - {group, table, bucket}, part = slot
+   * - SIP, DIP stash
+     - 25, 26
+     - entry
+   * - EtherType, protocol map
+     - 27, 28
+     - entry
+   * - action store
+     - 29
+     - column
+   * - rule table, SIP and DIP label tables
+     - 30 to 32
+     - rule index or label
+
+A bad entry in a free column or an unused slot is cleared by the next command
+that writes its row part. A bad bit in a column that holds a rule stays
+flagged until that rule is modified, moved or deleted and its part holds no
+other rule.
+
+Reset
+-----
+
+There is one clock and one reset. While ``rst_n`` is low every output is held
+at its reset value: ``key_ready``, ``res_valid``, ``irq``, every AXI ready and
+valid output low. The block leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. From the next cycle the AXI slave accepts transfers and
+the registers read their reset values. All rules, queues, counters, logs and
+the default action are cleared by a reset. The block then clears its tables,
+and ``key_ready`` first rises at most 300 cycles after ``rst_n`` rises.
+Commands pushed before then wait in the queue. A key or a result in flight
+when ``rst_n`` falls is lost, and a pending AXI transaction is dropped without
+a response.
