@@ -1,0 +1,16 @@
+# SIMULATOR
+# Placeholders in braces are filled in per run by the test and mutant runners.
+SIM_RUN = poppy sim --threads 1 -f {filelist} --top {top} --seed {seed} +seed={seed} {plusargs}
+SIM_CHECK = poppy sim --lint-only -f {filelist} --top {top}
+
+# ELABORATION CHECK
+# Macro models are read as trusted files and kept as black boxes.
+ELAB_CHECK = gatesyn lint --rules chip --no-latches --portable
+ELAB_MACROS = $(foreach file,$(MACRO_MODELS),--ours $(file)) $(foreach name,$(MACRO_NAMES),--blackbox $(name))
+
+# SYNTHESIS
+SYNTH = tools/synth.sh
+
+# TOOLS THAT CI NEEDS
+CI_TOOLS = poppy gatesyn
+ALL_TOOLS = gatesyn laypnr poppy eqcheck
