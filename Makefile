@@ -1,0 +1,86 @@
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 300
+BUILD_TIMEOUT ?= 900
+TOP = esn_acl
+
+include tools/tools.mk
+
+# SOURCES
+BUILDS = full small
+FILELIST_full = rtl/esn_acl.f
+FILELIST_small = rtl/esn_acl_small.f
+MACRO_LIST = rtl/mem/sim/models.f
+MACRO_MODELS = $(shell grep -v -E '^\s*(//|\#|$$)' $(MACRO_LIST))
+MACRO_NAMES = $(if $(MACRO_MODELS),$(shell sed -n 's/^\s*module\s\+\(fakeram[A-Za-z0-9_]*\).*/\1/p' $(MACRO_MODELS)))
+WAIVERS = $(sort $(wildcard rtl/lint/*.vlt))
+
+# ASAP7 SLOW CORNER
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_LIBS = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+             $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+             $(sort $(wildcard $(LIB_DIR)/fakeram*.lib))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+NUM_RULES = 1024
+
+# Macro bits are counted for every table except the action store and counters.
+AREA_EXCLUDE = u_action
+
+MUTANTS ?= dv/mutants/mutants.tsv
+
+export SIM_RUN SIM_CHECK
+
+.PHONY: all lint test elab synth mutants check-tools versions clean
+.PHONY: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build) elab-$(build))
+
+all: lint test elab
+
+# LINT
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+$(BUILDS:%=lint-verilator-%): lint-verilator-%:
+	verilator --lint-only -Wall $(WAIVERS) -f $(MACRO_LIST) -f $(FILELIST_$*) --top-module $(TOP)
+
+$(BUILDS:%=lint-slang-%): lint-slang-%:
+	slang -q -Werror --error-limit 0 -f $(MACRO_LIST) -f $(FILELIST_$*) --top $(TOP)
+
+# TEST
+test:
+	$(PYTHON) dv/run_tests.py --list dv/tests.list --known dv/known_failing.list \
+	  --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+
+# ELAB
+elab: $(foreach build,$(BUILDS),elab-$(build))
+
+$(BUILDS:%=elab-%): elab-%:
+	@test -n "$(MACRO_MODELS)" || { echo "elab: no macro models in $(MACRO_LIST)"; exit 1; }
+	$(ELAB_CHECK) --top $(TOP) $(ELAB_MACROS) -f $(FILELIST_$*)
+
+# SYNTH
+synth:
+	@test -n "$(wildcard $(LIB_DIR)/fakeram*.lib)" || { echo "synth: no macro libraries in $(LIB_DIR)"; exit 1; }
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  $(SYNTH) $(BUILD)/synth $(TOP) $(FILELIST_full) syn/esn_acl.sdc
+	$(PYTHON) syn/macro_bits.py $(BUILD)/synth/$(TOP).v --top $(TOP) --exclude $(AREA_EXCLUDE) \
+	  --rules $(NUM_RULES) -o $(BUILD)/synth/area.txt
+
+# MUTANTS
+mutants:
+	$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list dv/tests.list \
+	  --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+check-tools:
+	@status=0; for tool in $(CI_TOOLS) verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; status=1; }; \
+	done; exit $$status
+
+versions:
+	@for tool in $(ALL_TOOLS) verilator slang sby yosys; do $$tool --version | head -n 1; done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import shutil
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from run_tests import ListError, check_pass, fill, parse_tests, run_command  # noqa: E402
+from draw import read_table  # noqa: E402
+
+SKIP_NAMES = {".git", "build", "obj_dir", "__pycache__"}
+
+
+def copy_tree(root, folder, out):
+    def ignore(directory, names):
+        return [name for name in names
+                if name in SKIP_NAMES or Path(directory, name).resolve() == out]
+    shutil.copytree(root, folder, ignore=ignore)
+
+
+def run_test(test, folder, log_stem, timeout):
+    """Give (result, seconds): killed, survived, or a reason the row was not decided."""
+    outcome, _ = run_command(fill(os.environ["SIM_CHECK"], test), Path(f"{log_stem}.check.log"),
+                             folder, timeout)
+    if outcome:
+        return f"build error ({outcome})", 0.0
+    log_path = Path(f"{log_stem}.log")
+    outcome, seconds = run_command(fill(os.environ["SIM_RUN"], test), log_path, folder, timeout)
+    if outcome and outcome.startswith("timeout"):
+        return outcome, seconds
+    return ("killed" if check_pass(outcome, log_path) else "survived"), seconds
+
+
+def run_mutant(row, tests, baseline, root, out, timeout):
+    if not row["test"]:
+        return "no test assigned", 0.0
+    if row["test"] not in tests:
+        return f"test {row['test']} not in the list", 0.0
+    if baseline[row["test"]] != "passes":
+        return f"test fails unmutated ({baseline[row['test']]})", 0.0
+
+    source = root / row["file"]
+    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].rstrip("\n") != row["old"]:
+        return "line gone", 0.0
+
+    folder = out / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    copy_tree(root, folder, out)
+    lines[index] = row["new"] + "\n"
+    (folder / row["file"]).write_text("".join(lines))
+    return run_test(tests[row["test"]], folder, out / f"{row['id']}", timeout)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=300)
+    args = parser.parse_args()
+
+    for variable in ("SIM_RUN", "SIM_CHECK"):
+        if variable not in os.environ:
+            sys.exit(f"mutants: {variable} is not set, run through make")
+    root = Path.cwd()
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    try:
+        tests = parse_tests(args.list)
+    except (OSError, ListError) as error:
+        sys.exit(f"mutants: {error}")
+    if not Path(args.table).is_file():
+        sys.exit(f"mutants: no table {args.table}, draw it first")
+    rows = read_table(args.table)
+    if not rows:
+        sys.exit(f"mutants: no rows in {args.table}")
+
+    # BASELINE
+    # Every test used by a row must pass on the unmutated tree first.
+    used = sorted({row["test"] for row in rows if row["test"] in tests})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {name: pool.submit(run_test, tests[name], root, out / f"baseline_{name}", args.timeout)
+                   for name in used}
+        baseline = {name: future.result()[0] for name, future in futures.items()}
+        baseline = {name: {"survived": "passes", "killed": "fails"}.get(result, result)
+                    for name, result in baseline.items()}
+        futures = [pool.submit(run_mutant, row, tests, baseline, root, out, args.timeout) for row in rows]
+        results = [future.result() for future in futures]
+
+    # REPORT
+    print(f"{'id':5} {'unit':18} {'class':8} {'test':24} {'result':24} seconds")
+    for row, (result, seconds) in zip(rows, results):
+        print(f"{row['id']:5} {row['unit']:18} {row['class']:8} {row['test'] or '-':24} {result:24} {seconds:.1f}")
+    killed = sum(result == "killed" for result, _ in results)
+    survived = sum(result == "survived" for result, _ in results)
+    undecided = len(results) - killed - survived
+    print(f"{killed} killed, {survived} survived, {undecided} not decided")
+    return 0 if killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
