@@ -1,8 +1,8 @@
 // Reset synchronizer: asynchronous assertion, release on the second edge.
 module esn_reset_sync (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
   logic [1:0] stages_q;
