@@ -1,0 +1,4 @@
+rtl/esn_pkg.sv
+rtl/esn_intake.sv
+dv/checkers/esn_intake_checker.sv
+dv/unit/esn_intake/tb_esn_intake.sv
