@@ -1,0 +1,68 @@
+// Assertions on the valid mask and the resolve result registers.
+module esn_resolve_checker
+  import esn_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        intake_adv,
+    input esn_slot_t   [NumStages-1:0] intake_slot,
+    input esn_commit_t                 update_resolve_commit,
+    input logic        [  NumCols-1:0] resolve_valid,
+    input esn_lookup_t                 resolve_lookup_s11,
+    input esn_lookup_t                 resolve_lookup_s12
+);
+
+  // COMMIT DECODE
+  logic commit_s6;
+  logic [NumCols-1:0] commit_columns;
+
+  assign commit_s6 = intake_adv && (intake_slot[StageStrideCheck].kind == SlotUpdate)
+      && (intake_slot[StageStrideCheck].uop == UopValid);
+
+  always_comb begin
+    commit_columns = '0;
+    if (update_resolve_commit.set_en && (int'(update_resolve_commit.set_column) < int'(NumCols))) begin
+      commit_columns[update_resolve_commit.set_column] = 1'b1;
+    end
+    if (update_resolve_commit.clear_en
+        && (int'(update_resolve_commit.clear_column) < int'(NumCols))) begin
+      commit_columns[update_resolve_commit.clear_column] = 1'b1;
+    end
+  end
+
+  // VALID MASK
+  a_valid_only_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_s6 |=> $stable(resolve_valid));
+
+  a_valid_only_named_columns :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s6 |=> ((resolve_valid ^ $past(
+      resolve_valid
+  )) & ~$past(
+      commit_columns
+  )) == '0);
+
+  a_valid_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_s6 && update_resolve_commit.set_en |=> resolve_valid[$past(
+      update_resolve_commit.set_column
+  )]);
+
+  // RESULT REGISTERS
+  // The result registers are not reset, so the shift is checked once known.
+  a_results_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !intake_adv |=> $stable(
+      resolve_lookup_s11
+  ) && $stable(
+      resolve_lookup_s12
+  ));
+
+  a_result_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_adv && !$isunknown(
+      resolve_lookup_s11
+  ) |=> resolve_lookup_s12 == $past(
+      resolve_lookup_s11
+  ));
+
+endmodule
+
+bind esn_resolve esn_resolve_checker u_esn_resolve_checker (.*);
