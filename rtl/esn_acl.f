@@ -14,3 +14,6 @@ rtl/esn_update.sv
 rtl/esn_scrub.sv
 rtl/esn_host.sv
 rtl/esn_acl.sv
+rtl/mem/esn_ram_flops.sv
+rtl/mem/esn_ram_row.sv
+rtl/mem/esn_ram_tile.sv
