@@ -1,0 +1,8 @@
++define+ESN_BUILD_SMALL
+rtl/esn_pkg.sv
+rtl/esn_fifo.sv
+rtl/esn_host.sv
+rtl/esn_scrub.sv
+dv/checkers/esn_host_checker.sv
+dv/checkers/esn_scrub_checker.sv
+dv/unit/esn_host/tb_esn_host.sv
