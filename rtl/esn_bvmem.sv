@@ -2,27 +2,332 @@
 module esn_bvmem
   import esn_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          intake_adv,
-  input  esn_slot_t [NumStages-1:0]     intake_slot,
-  input  esn_key_t                      intake_key_s0,
-  input  logic [EthCodeW-1:0]           vmap_bvmem_eth_code_s2,
-  input  logic [ProtoCodeW-1:0]         vmap_bvmem_proto_code_s2,
-  input  logic [LabelW-1:0]             pfx_bvmem_sip_label_s5,
-  input  logic [LabelW-1:0]             pfx_bvmem_dip_label_s5,
-  input  esn_pass_t                     update_pass,
-  input  logic [NumLabels-1:0]          pfxmgr_bvmem_sip_cover,
-  input  logic [NumLabels-1:0]          pfxmgr_bvmem_dip_cover,
-  input  logic [NumCols-1:0]            resolve_valid,
-  output logic [NumCols-1:0]            bvmem_resolve_match_s6,
-  output logic                          bvmem_resolve_error_s6,
-  output esn_err_rpt_t                  bvmem_scrub_err
+    input logic clk,
+    input logic rst_n,
+    input logic intake_adv,
+    input esn_slot_t [NumStages-1:0] intake_slot,
+    input esn_key_t intake_key_s0,
+    input logic [EthCodeW-1:0] vmap_bvmem_eth_code_s2,
+    input logic [ProtoCodeW-1:0] vmap_bvmem_proto_code_s2,
+    input logic [LabelW-1:0] pfx_bvmem_sip_label_s5,
+    input logic [LabelW-1:0] pfx_bvmem_dip_label_s5,
+    // verilator lint_off UNUSEDSIGNAL
+    input esn_pass_t update_pass,  // port bounds are for the range tables
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NumLabels-1:0] pfxmgr_bvmem_sip_cover,
+    input logic [NumLabels-1:0] pfxmgr_bvmem_dip_cover,
+    input logic [NumCols-1:0] resolve_valid,
+    output logic [NumCols-1:0] bvmem_resolve_match_s6,
+    output logic bvmem_resolve_error_s6,
+    output esn_err_rpt_t bvmem_scrub_err
 );
 
-  // PLACEHOLDER until the unit lands
-  assign bvmem_resolve_match_s6 = '0;
-  assign bvmem_resolve_error_s6 = '0;
-  assign bvmem_scrub_err = '0;
+  localparam int unsigned NumTables = 3 + NumSmallStrides + NumMacStrides;
+  localparam int unsigned TableCode = 32'(TblCode);
+  localparam int unsigned TableSip = 32'(TblSipLabel);
+  localparam int unsigned TableDip = 32'(TblDipLabel);
+  localparam int unsigned TableSmall = 32'(TblSmall0);
+  localparam int unsigned TableMac = 32'(TblMac0);
+  localparam int unsigned StepW = $clog2(PassSteps);
+
+  // 512-row tables are two banks of 256 rows
+  function automatic int unsigned table_bank_count(input int unsigned index);
+    if (index < TableSmall) begin
+      return 2;
+    end else if (index < TableMac) begin
+      return (small_stride_width(index - TableSmall) == StrideAddrW) ? 2 : 1;
+    end
+    return (mac_stride_width(index - TableMac) == StrideAddrW) ? 2 : 1;
+  endfunction
+
+  // KEY FIELDS, STAGES 1 TO 5
+  logic [StageStrideRead:StageHash][SmallW-1:0] key_small_q;
+  logic [StageStrideRead:StageHash][MacW-1:0] key_mac_q;
+  logic [StageStrideRead:StageBucketCheck][EthCodeW-1:0] vmap_eth_code_q;
+  logic [StageStrideRead:StageBucketCheck][ProtoCodeW-1:0] vmap_proto_code_q;
+
+  always_ff @(posedge clk) begin
+    if (intake_adv) begin
+      key_small_q[StageHash] <= small_bits(intake_key_s0);
+      key_mac_q[StageHash]   <= mac_bits(intake_key_s0);
+      for (int stage = StageHash + 1; stage <= StageStrideRead; stage++) begin
+        key_small_q[stage] <= key_small_q[stage-1];
+        key_mac_q[stage]   <= key_mac_q[stage-1];
+      end
+      vmap_eth_code_q[StageBucketCheck]   <= vmap_bvmem_eth_code_s2;
+      vmap_proto_code_q[StageBucketCheck] <= vmap_bvmem_proto_code_s2;
+      for (int stage = StageBucketCheck + 1; stage <= StageStrideRead; stage++) begin
+        vmap_eth_code_q[stage]   <= vmap_eth_code_q[stage-1];
+        vmap_proto_code_q[stage] <= vmap_proto_code_q[stage-1];
+      end
+    end
+  end
+
+  // STAGE 5 SLOT DECODE
+  // verilator lint_off UNUSEDSIGNAL
+  esn_slot_t                   slot_s5;  // parity and tag are not needed here
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        key_s5;
+  logic                        idle_s5;
+  logic                        init_s5;
+  logic                        pass_s5;
+  logic      [      StepW-1:0] step_s5;
+  logic      [StrideAddrW-1:0] step_prev_s5;
+  logic      [            1:0] copy_read_s5;  // per engine
+  logic      [            1:0] copy_write_s5;
+
+  assign slot_s5      = intake_slot[StageStrideRead];
+  assign key_s5       = slot_s5.kind == SlotKey;
+  assign idle_s5      = slot_s5.kind == SlotIdle;
+  assign init_s5      = slot_s5.kind == SlotInit;
+  assign pass_s5      = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopPass);
+  assign step_s5      = slot_s5.arg[StepW-1:0];
+  assign step_prev_s5 = step_s5[StrideAddrW-1:0] - StrideAddrW'(1);
+
+  for (genvar engine = 0; engine < 2; engine++) begin : gen_copy
+    assign copy_read_s5[engine] = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRowRead) &&
+        (slot_s5.engine == 1'(engine));
+    assign copy_write_s5[engine] = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRowWrite) &&
+        (slot_s5.engine == 1'(engine));
+  end
+
+  // CHECK ENABLE
+  // Slots already in the pipeline at reset read rows the init slots have not
+  // cleared yet, so rows are checked only after the last init slot has passed.
+  logic init_done_q;
+  logic check_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (intake_adv && init_s5 && (slot_s5.arg[BankRowW-1:0] == BankRowW'(InitSteps - 1))) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign check_s5 = init_done_q && (key_s5 || idle_s5);
+
+  // PASS SCHEDULE
+  // Two-bank tables read one bank and write the row of the step before in the
+  // other; one-bank tables read at even steps and write at odd ones.
+  logic                   wide_read_s5;
+  logic                   wide_write_s5;
+  logic                   narrow_read_s5;
+  logic                   narrow_write_s5;
+  logic [StrideAddrW-1:0] wide_read_row_s5;
+  logic [StrideAddrW-1:0] wide_write_row_s5;
+  logic [StrideAddrW-1:0] narrow_row_s5;
+
+  assign wide_read_s5      = pass_s5 && (step_s5 < StepW'(PassSteps - 1));
+  assign wide_write_s5     = pass_s5 && (step_s5 != '0) && (step_s5 <= StepW'(PassSteps - 1));
+  assign narrow_read_s5    = wide_read_s5 && !step_s5[0];
+  assign narrow_write_s5   = pass_s5 && step_s5[0] && !step_s5[StepW-1];
+  assign wide_read_row_s5  = {step_s5[0], step_s5[BankRowW:1]};
+  assign wide_write_row_s5 = {step_prev_s5[0], step_prev_s5[BankRowW:1]};
+  assign narrow_row_s5     = {1'b0, step_s5[BankRowW:1]};
+
+  // TABLE ACCESS
+  logic [NumTables-1:0][StrideAddrW-1:0] key_row_s5;
+  logic [NumTables-1:0]                  read_en_s5;
+  logic [NumTables-1:0][StrideAddrW-1:0] read_row_s5;
+  logic [NumTables-1:0]                  read_load_s5;
+  logic [NumTables-1:0]                  read_verbatim_s5;
+  logic [NumTables-1:0]                  write_en_s5;
+  logic [NumTables-1:0][StrideAddrW-1:0] write_row_s5;
+  logic [NumTables-1:0]                  write_copy_s5;
+
+  assign key_row_s5[TableCode] = {
+    vmap_eth_code_q[StageStrideRead], vmap_proto_code_q[StageStrideRead]
+  };
+  assign key_row_s5[TableSip] = pfx_bvmem_sip_label_s5;
+  assign key_row_s5[TableDip] = pfx_bvmem_dip_label_s5;
+
+  for (genvar stride = 0; stride < NumSmallStrides; stride++) begin : gen_small_row
+    localparam int unsigned Lsb = small_stride_lsb(stride);
+    localparam int unsigned Width = small_stride_width(stride);
+
+    assign key_row_s5[TableSmall+stride] = StrideAddrW'(key_small_q[StageStrideRead][Lsb+:Width]);
+  end
+
+  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac_row
+    localparam int unsigned Lsb = mac_stride_lsb(stride);
+    localparam int unsigned Width = mac_stride_width(stride);
+
+    assign key_row_s5[TableMac+stride] = StrideAddrW'(key_mac_q[StageStrideRead][Lsb+:Width]);
+  end
+
+  for (genvar index = 0; index < NumTables; index++) begin : gen_access
+    localparam bit Wide = table_bank_count(index) == 2;
+    localparam bit Label = (index == TableSip) || (index == TableDip);
+    localparam int unsigned Engine = (index == TableDip) ? 1 : 0;
+
+    logic pass_read;
+    logic pass_write;
+    logic copy_read;
+    logic copy_write;
+    logic [StrideAddrW-1:0] pass_read_row;
+    logic [StrideAddrW-1:0] pass_write_row;
+
+    assign pass_read               = Wide ? wide_read_s5 : narrow_read_s5;
+    assign pass_write              = Wide ? wide_write_s5 : narrow_write_s5;
+    assign pass_read_row           = Wide ? wide_read_row_s5 : narrow_row_s5;
+    assign pass_write_row          = Wide ? wide_write_row_s5 : narrow_row_s5;
+    assign copy_read               = Label && copy_read_s5[Engine];
+    assign copy_write              = Label && copy_write_s5[Engine];
+
+    assign read_en_s5[index]       = key_s5 || idle_s5 || pass_read || copy_read;
+    assign read_load_s5[index]     = pass_read || copy_read;
+    assign read_verbatim_s5[index] = copy_read;
+    assign write_en_s5[index]      = init_s5 || pass_write || copy_write;
+    assign write_copy_s5[index]    = copy_write;
+
+    always_comb begin
+      read_row_s5[index] = slot_s5.arg[StrideAddrW-1:0];
+      if (key_s5) begin
+        read_row_s5[index] = key_row_s5[index];
+      end else if (pass_read) begin
+        read_row_s5[index] = pass_read_row;
+      end
+    end
+
+    always_comb begin
+      write_row_s5[index] = slot_s5.arg[StrideAddrW-1:0];
+      if (init_s5) begin
+        write_row_s5[index] = {1'b0, slot_s5.arg[BankRowW-1:0]};
+      end else if (pass_write) begin
+        write_row_s5[index] = pass_write_row;
+      end
+    end
+  end
+
+  // PASS OPERANDS
+  logic [NumCols-1:0] pass_target_s6;
+  logic               pass_copy_s6;
+
+  for (genvar column = 0; column < NumCols; column++) begin : gen_target
+    assign pass_target_s6[column] = update_pass.column == ColW'(column);
+  end
+
+  assign pass_copy_s6 = update_pass.mode == PassCopy;
+
+  // TABLES
+  logic [NumTables-1:0][StrideAddrW-1:0] row_s6;
+  logic [NumTables-1:0]                  value_s6;
+  logic [NumTables-1:0]                  error_s6;
+  logic [NumTables-1:0][   ErrPartW-1:0] error_part_s6;
+  logic [NumTables-1:0][    NumCols-1:0] rdata_s6;
+
+  assign value_s6[TableCode] =
+      (update_pass.eth_any || (row_s6[TableCode][StrideAddrW-1-:EthCodeW] == update_pass.eth_code)) &&
+      (update_pass.proto_any || (row_s6[TableCode][ProtoCodeW-1:0] == update_pass.proto_code));
+  assign value_s6[TableSip] = pfxmgr_bvmem_sip_cover[row_s6[TableSip]];
+  assign value_s6[TableDip] = pfxmgr_bvmem_dip_cover[row_s6[TableDip]];
+
+  for (genvar index = 0; index < TableMac; index++) begin : gen_full
+    localparam int unsigned Banks = table_bank_count(index);
+
+    esn_bvmem_stride #(
+        .NumColumns(NumCols),
+        .ColumnBits(1),
+        .NumBanks  (Banks)
+    ) u_stride (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .intake_adv      (intake_adv),
+        .read_en_s5      (read_en_s5[index]),
+        .read_row_s5     (read_row_s5[index]),
+        .read_check_s5   (check_s5),
+        .read_load_s5    (read_load_s5[index]),
+        .read_verbatim_s5(read_verbatim_s5[index]),
+        .write_en_s5     (write_en_s5[index]),
+        .write_row_s5    (write_row_s5[index]),
+        .write_init_s5   (init_s5),
+        .write_copy_s5   (write_copy_s5[index]),
+        .pass_keep_s6    (resolve_valid),
+        .pass_target_s6  (pass_target_s6),
+        .pass_value_s6   (value_s6[index]),
+        .pass_copy_s6    (pass_copy_s6),
+        .pass_source_s6  (update_pass.source),
+        .rdata_s6        (rdata_s6[index]),
+        .row_s6          (row_s6[index]),
+        .error_s6        (error_s6[index]),
+        .error_part_s6   (error_part_s6[index])
+    );
+  end
+
+  for (genvar stride = 0; stride < NumSmallStrides; stride++) begin : gen_small_value
+    localparam int unsigned Lsb = small_stride_lsb(stride);
+    localparam int unsigned Width = small_stride_width(stride);
+
+    assign value_s6[TableSmall+stride] =
+        ((row_s6[TableSmall+stride][Width-1:0] ^ update_pass.small_value[Lsb+:Width]) &
+         update_pass.small_mask[Lsb+:Width]) == '0;
+  end
+
+  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac
+    localparam int unsigned Lsb = mac_stride_lsb(stride);
+    localparam int unsigned Width = mac_stride_width(stride);
+    localparam int unsigned Banks = table_bank_count(TableMac + stride);
+
+    assign value_s6[TableMac+stride] =
+        ((row_s6[TableMac+stride][Width-1:0] ^ update_pass.mac_value[Lsb+:Width]) &
+         update_pass.mac_mask[Lsb+:Width]) == '0;
+
+    esn_bvmem_stride #(
+        .NumColumns(NumMacCols),
+        .ColumnBits(1),
+        .NumBanks  (Banks)
+    ) u_stride (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .intake_adv      (intake_adv),
+        .read_en_s5      (read_en_s5[TableMac+stride]),
+        .read_row_s5     (read_row_s5[TableMac+stride]),
+        .read_check_s5   (check_s5),
+        .read_load_s5    (read_load_s5[TableMac+stride]),
+        .read_verbatim_s5(read_verbatim_s5[TableMac+stride]),
+        .write_en_s5     (write_en_s5[TableMac+stride]),
+        .write_row_s5    (write_row_s5[TableMac+stride]),
+        .write_init_s5   (init_s5),
+        .write_copy_s5   (write_copy_s5[TableMac+stride]),
+        .pass_keep_s6    (resolve_valid[NumMacCols-1:0]),
+        .pass_target_s6  (pass_target_s6[NumMacCols-1:0]),
+        .pass_value_s6   (value_s6[TableMac+stride]),
+        .pass_copy_s6    (pass_copy_s6),
+        .pass_source_s6  (update_pass.source),
+        .rdata_s6        (rdata_s6[TableMac+stride][NumMacCols-1:0]),
+        .row_s6          (row_s6[TableMac+stride]),
+        .error_s6        (error_s6[TableMac+stride]),
+        .error_part_s6   (error_part_s6[TableMac+stride])
+    );
+
+    // blocks without MAC strides match any MAC
+    if (NumMacCols < NumCols) begin : gen_no_mac
+      assign rdata_s6[TableMac+stride][NumCols-1:NumMacCols] = '1;
+    end
+  end
+
+  // MATCH
+  always_comb begin
+    bvmem_resolve_match_s6 = '1;
+    for (int index = 0; index < NumTables; index++) begin
+      bvmem_resolve_match_s6 &= rdata_s6[index];
+    end
+  end
+
+  // ERRORS
+  assign bvmem_resolve_error_s6 = (intake_slot[StageStrideCheck].kind == SlotKey) && (|error_s6);
+
+  always_comb begin
+    bvmem_scrub_err = '0;
+    for (int index = NumTables - 1; index >= 0; index--) begin
+      if (error_s6[index]) begin
+        bvmem_scrub_err.table_id = 6'(index);
+        bvmem_scrub_err.part     = error_part_s6[index];
+        bvmem_scrub_err.row      = ErrRowW'(row_s6[index]);
+      end
+    end
+    bvmem_scrub_err.valid = intake_adv && (|error_s6);
+  end
 
 endmodule

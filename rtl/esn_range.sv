@@ -2,21 +2,246 @@
 module esn_range
   import esn_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          intake_adv,
-  input  esn_slot_t [NumStages-1:0]     intake_slot,
-  input  esn_key_t                      intake_key_s0,
-  input  esn_pass_t                     update_pass,
-  input  logic [NumCols-1:0]            resolve_valid,
-  output logic [NumCols-1:0]            range_resolve_match_s6,
-  output logic                          range_resolve_error_s6,
-  output esn_err_rpt_t                  range_scrub_err
+    input logic clk,
+    input logic rst_n,
+    input logic intake_adv,
+    input esn_slot_t [NumStages-1:0] intake_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    input esn_key_t intake_key_s0,  // only the ports are used
+    input esn_pass_t update_pass,  // only mode, columns and bounds are used
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NumCols-1:0] resolve_valid,
+    output logic [NumCols-1:0] range_resolve_match_s6,
+    output logic range_resolve_error_s6,
+    output esn_err_rpt_t range_scrub_err
 );
 
-  // PLACEHOLDER until the unit lands
-  assign range_resolve_match_s6 = '0;
-  assign range_resolve_error_s6 = '0;
-  assign range_scrub_err = '0;
+  localparam int unsigned NumPorts = 2;  // 0 source, 1 destination
+  localparam int unsigned NumTables = 2 * NumPorts;
+  localparam int unsigned StepW = $clog2(PassSteps);
+  localparam int unsigned ByteW = 8;
+
+  // KEY PORTS, STAGES 1 TO 5
+  logic [StageStrideRead:StageHash][NumPorts-1:0][L4PortW-1:0] key_port_q;
+
+  always_ff @(posedge clk) begin
+    if (intake_adv) begin
+      key_port_q[StageHash] <= {intake_key_s0.dport, intake_key_s0.sport};
+      for (int stage = StageHash + 1; stage <= StageStrideRead; stage++) begin
+        key_port_q[stage] <= key_port_q[stage-1];
+      end
+    end
+  end
+
+  // STAGE 5 SLOT DECODE
+  // Range tables have one bank, so a pass reads row s/2 at even steps and
+  // writes it back at the odd step after.
+  // verilator lint_off UNUSEDSIGNAL
+  esn_slot_t                   slot_s5;  // parity, engine and tag are not needed here
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        key_s5;
+  logic                        idle_s5;
+  logic                        init_s5;
+  logic                        pass_s5;
+  logic      [      StepW-1:0] step_s5;
+  logic                        read_en_s5;
+  logic                        pass_read_s5;
+  logic                        pass_write_s5;
+  logic                        write_en_s5;
+  logic      [StrideAddrW-1:0] pass_row_s5;
+  logic      [StrideAddrW-1:0] write_row_s5;
+
+  assign slot_s5       = intake_slot[StageStrideRead];
+  assign key_s5        = slot_s5.kind == SlotKey;
+  assign idle_s5       = slot_s5.kind == SlotIdle;
+  assign init_s5       = slot_s5.kind == SlotInit;
+  assign pass_s5       = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopPass);
+  assign step_s5       = slot_s5.arg[StepW-1:0];
+  assign pass_read_s5  = pass_s5 && !step_s5[StepW-1] && !step_s5[0];
+  assign pass_write_s5 = pass_s5 && !step_s5[StepW-1] && step_s5[0];
+  assign pass_row_s5   = {1'b0, step_s5[BankRowW:1]};
+  assign read_en_s5    = key_s5 || idle_s5 || pass_read_s5;
+  assign write_en_s5   = init_s5 || pass_write_s5;
+  assign write_row_s5  = init_s5 ? {1'b0, slot_s5.arg[BankRowW-1:0]} : pass_row_s5;
+
+  // CHECK ENABLE
+  // Slots already in the pipeline at reset read rows the init slots have not
+  // cleared yet, so rows are checked only after the last init slot has passed.
+  logic init_done_q;
+  logic check_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (intake_adv && init_s5 && (slot_s5.arg[BankRowW-1:0] == BankRowW'(InitSteps - 1))) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign check_s5 = init_done_q && (key_s5 || idle_s5);
+
+  // PASS TARGET DECODE
+  logic [NumCols-1:0] pass_target_s6;
+  logic               pass_copy_s6;
+
+  for (genvar column = 0; column < NumCols; column++) begin : gen_target
+    assign pass_target_s6[column] = update_pass.column == ColW'(column);
+  end
+
+  assign pass_copy_s6 = update_pass.mode == PassCopy;
+
+  // TABLES
+  logic [ NumPorts-1:0][    L4PortW-1:0]                pass_lo;
+  logic [ NumPorts-1:0][    L4PortW-1:0]                pass_hi;
+  logic [NumTables-1:0][StrideAddrW-1:0]                row_s6;
+  logic [NumTables-1:0]                                 error_s6;
+  logic [NumTables-1:0][   ErrPartW-1:0]                error_part_s6;
+  logic [ NumPorts-1:0][    NumCols-1:0][HighCodeW-1:0] high_s6;
+  logic [ NumPorts-1:0][    NumCols-1:0][ LowCodeW-1:0] low_s6;
+  logic [ NumPorts-1:0][    NumCols-1:0]                port_match_s6;
+
+  assign pass_lo = {update_pass.dport_lo, update_pass.sport_lo};
+  assign pass_hi = {update_pass.dport_hi, update_pass.sport_hi};
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port
+    localparam int unsigned HighTable = 2 * port;
+    localparam int unsigned LowTable = 2 * port + 1;
+
+    logic [      ByteW-1:0] lo_high;
+    logic [      ByteW-1:0] lo_low;
+    logic [      ByteW-1:0] hi_high;
+    logic [      ByteW-1:0] hi_low;
+    logic [      ByteW-1:0] high_row;
+    logic [      ByteW-1:0] low_row;
+    logic [  HighCodeW-1:0] high_value;
+    logic [   LowCodeW-1:0] low_value;
+    logic [StrideAddrW-1:0] high_read_row_s5;
+    logic [StrideAddrW-1:0] low_read_row_s5;
+
+    assign lo_high  = pass_lo[port][L4PortW-1-:ByteW];
+    assign lo_low   = pass_lo[port][ByteW-1:0];
+    assign hi_high  = pass_hi[port][L4PortW-1-:ByteW];
+    assign hi_low   = pass_hi[port][ByteW-1:0];
+    assign high_row = row_s6[HighTable][ByteW-1:0];
+    assign low_row  = row_s6[LowTable][ByteW-1:0];
+
+    always_comb begin
+      high_read_row_s5 = slot_s5.arg[StrideAddrW-1:0];
+      low_read_row_s5  = slot_s5.arg[StrideAddrW-1:0];
+      if (key_s5) begin
+        high_read_row_s5 = StrideAddrW'(key_port_q[StageStrideRead][port][L4PortW-1-:ByteW]);
+        low_read_row_s5  = StrideAddrW'(key_port_q[StageStrideRead][port][ByteW-1:0]);
+      end else if (pass_read_s5) begin
+        high_read_row_s5 = pass_row_s5;
+        low_read_row_s5  = pass_row_s5;
+      end
+    end
+
+    // High code of row v for bounds [lo, hi]
+    always_comb begin
+      high_value = HighOutside;
+      if ((high_row > lo_high) && (high_row < hi_high)) begin
+        high_value = HighInside;
+      end else if ((high_row == hi_high) && (hi_high > lo_high)) begin
+        high_value = HighAtUpper;
+      end else if ((high_row == lo_high) && (lo_high < hi_high)) begin
+        high_value = HighAtLower;
+      end else if ((high_row == lo_high) && (lo_high == hi_high)) begin
+        high_value = HighAtBoth;
+      end
+    end
+
+    assign low_value = {low_row <= hi_low, low_row >= lo_low};
+
+    esn_bvmem_stride #(
+        .NumColumns(NumCols),
+        .ColumnBits(HighCodeW),
+        .NumBanks  (1)
+    ) u_high (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .intake_adv      (intake_adv),
+        .read_en_s5      (read_en_s5),
+        .read_row_s5     (high_read_row_s5),
+        .read_check_s5   (check_s5),
+        .read_load_s5    (pass_read_s5),
+        .read_verbatim_s5(1'b0),
+        .write_en_s5     (write_en_s5),
+        .write_row_s5    (write_row_s5),
+        .write_init_s5   (init_s5),
+        .write_copy_s5   (1'b0),
+        .pass_keep_s6    (resolve_valid),
+        .pass_target_s6  (pass_target_s6),
+        .pass_value_s6   (high_value),
+        .pass_copy_s6    (pass_copy_s6),
+        .pass_source_s6  (update_pass.source),
+        .rdata_s6        (high_s6[port]),
+        .row_s6          (row_s6[HighTable]),
+        .error_s6        (error_s6[HighTable]),
+        .error_part_s6   (error_part_s6[HighTable])
+    );
+
+    esn_bvmem_stride #(
+        .NumColumns(NumCols),
+        .ColumnBits(LowCodeW),
+        .NumBanks  (1)
+    ) u_low (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .intake_adv      (intake_adv),
+        .read_en_s5      (read_en_s5),
+        .read_row_s5     (low_read_row_s5),
+        .read_check_s5   (check_s5),
+        .read_load_s5    (pass_read_s5),
+        .read_verbatim_s5(1'b0),
+        .write_en_s5     (write_en_s5),
+        .write_row_s5    (write_row_s5),
+        .write_init_s5   (init_s5),
+        .write_copy_s5   (1'b0),
+        .pass_keep_s6    (resolve_valid),
+        .pass_target_s6  (pass_target_s6),
+        .pass_value_s6   (low_value),
+        .pass_copy_s6    (pass_copy_s6),
+        .pass_source_s6  (update_pass.source),
+        .rdata_s6        (low_s6[port]),
+        .row_s6          (row_s6[LowTable]),
+        .error_s6        (error_s6[LowTable]),
+        .error_part_s6   (error_part_s6[LowTable])
+    );
+
+    // RANGE COMBINE
+    // Low bit 1 is "at or below the upper low byte", bit 0 "at or above the
+    // lower low byte".
+    for (genvar column = 0; column < NumCols; column++) begin : gen_combine
+      logic [HighCodeW-1:0] high;
+      logic [ LowCodeW-1:0] low;
+
+      assign high = high_s6[port][column];
+      assign low = low_s6[port][column];
+
+      assign port_match_s6[port][column] = (high == HighInside) ||
+          ((high == HighAtUpper) && low[1]) ||
+          ((high == HighAtLower) && low[0]) ||
+          ((high == HighAtBoth) && low[1] && low[0]);
+    end
+  end
+
+  // MATCH
+  assign range_resolve_match_s6 = port_match_s6[0] & port_match_s6[1];
+
+  // ERRORS
+  assign range_resolve_error_s6 = (intake_slot[StageStrideCheck].kind == SlotKey) && (|error_s6);
+
+  always_comb begin
+    range_scrub_err = '0;
+    for (int index = NumTables - 1; index >= 0; index--) begin
+      if (error_s6[index]) begin
+        range_scrub_err.table_id = TblSportHigh + 6'(index);
+        range_scrub_err.part     = error_part_s6[index];
+        range_scrub_err.row      = ErrRowW'(row_s6[index]);
+      end
+    end
+    range_scrub_err.valid = intake_adv && (|error_s6);
+  end
 
 endmodule

@@ -1,0 +1,91 @@
+// Pass buffer and bank access rules of one stride table.
+module esn_bvmem_checker
+  import esn_pkg::*;
+#(
+    parameter int unsigned NumBanks = 2
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   intake_adv,
+    input logic                   read_en_s5,
+    input logic [StrideAddrW-1:0] read_row_s5,
+    input logic                   write_en_s5,
+    input logic [StrideAddrW-1:0] write_row_s5,
+    input logic                   write_init_s5,
+    input logic                   write_copy_s5,
+    input logic                   load_s6,
+    input logic [StrideAddrW-1:0] row_s6
+);
+
+  // BUFFER STATE
+  logic                   buffer_write;
+  logic                   pass_write;
+  logic                   loaded_q;
+  logic [StrideAddrW-1:0] loaded_row_q;
+  logic [StrideAddrW-1:0] write_row;
+
+  assign buffer_write = write_en_s5 && !write_init_s5;
+  assign pass_write   = buffer_write && !write_copy_s5;
+  assign write_row    = (NumBanks > 1) ? write_row_s5 : {1'b0, write_row_s5[BankRowW-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q     <= 1'b0;
+      loaded_row_q <= '0;
+    end else if (intake_adv) begin
+      if (load_s6) begin
+        loaded_q     <= 1'b1;
+        loaded_row_q <= row_s6;
+      end else if (buffer_write) begin
+        loaded_q <= 1'b0;
+      end
+    end
+  end
+
+  // PASS WRITES
+  pass_write_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_adv && pass_write |-> loaded_q && !load_s6)
+  else $fatal(1, "pass write of row %0d without a loaded buffer", write_row);
+
+  pass_write_same_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_adv && pass_write |-> write_row == loaded_row_q)
+  else $fatal(1, "pass write of row %0d, buffer holds row %0d", write_row, loaded_row_q);
+
+  copy_write_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_adv && buffer_write && write_copy_s5 |-> loaded_q && !load_s6)
+  else $fatal(1, "row copy write without a loaded buffer");
+
+  // BANK PORTS
+  // A read and a write in one slot must use different banks of the single-port macros.
+  if (NumBanks > 1) begin : gen_banks
+    one_access_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_en_s5 && write_en_s5 |-> !write_init_s5 &&
+        (read_row_s5[StrideAddrW-1] != write_row_s5[StrideAddrW-1]))
+    else $fatal(1, "read and write of one bank in a slot");
+  end else begin : gen_bank
+    one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !(read_en_s5 && write_en_s5))
+    else $fatal(1, "read and write in one slot");
+  end
+
+endmodule
+
+bind esn_bvmem_stride esn_bvmem_checker #(
+    .NumBanks(NumBanks)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .intake_adv   (intake_adv),
+    .read_en_s5   (read_en_s5),
+    .read_row_s5  (read_row_s5),
+    .write_en_s5  (write_en_s5),
+    .write_row_s5 (write_row_s5),
+    .write_init_s5(write_init_s5),
+    .write_copy_s5(write_copy_s5),
+    .load_s6      (load_s6),
+    .row_s6       (row_s6)
+);

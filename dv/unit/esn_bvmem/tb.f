@@ -1,0 +1,12 @@
++define+ESN_BUILD_SMALL
+rtl/esn_pkg.sv
+rtl/mem/esn_ram_flops.sv
+rtl/mem/esn_ram_tile.sv
+rtl/mem/esn_ram_row.sv
+rtl/mem/esn_ram_sp.sv
+-f rtl/mem/sim/models.f
+rtl/esn_bvmem_stride.sv
+rtl/esn_bvmem.sv
+rtl/esn_range.sv
+dv/checkers/esn_bvmem_checker.sv
+dv/unit/esn_bvmem/tb_esn_bvmem.sv

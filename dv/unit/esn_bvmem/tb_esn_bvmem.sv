@@ -1,0 +1,961 @@
+// Unit testbench of the stride and range tables and their column pass.
+module tb_esn_bvmem;
+  import esn_pkg::*;
+
+  // TABLES
+  // Table numbers are the error-log table identifiers, 0 to 18 in the stride
+  // unit and 19 to 22 in the range unit.
+  localparam int NumStrideTables = 19;
+  localparam int NumTables = 23;
+  localparam int MaxParts = 8;
+  localparam int NumRows = 512;
+  localparam int LastStep = 512;
+  localparam int NumSteps = 513;
+  localparam int InitRows = 256;
+  localparam int NumRuleOps = 40;
+  localparam longint WatchdogCycles = 2_000_000;
+
+  function automatic bit table_wide(input int table_index);
+    return (table_index <= 4) || ((table_index >= 8) && (table_index <= 15));
+  endfunction
+
+  function automatic int table_columns(input int table_index);
+    return ((table_index >= 8) && (table_index <= 18)) ? NumMacCols : NumCols;
+  endfunction
+
+  function automatic int table_column_bits(input int table_index);
+    if ((table_index == 19) || (table_index == 21)) return 3;
+    if ((table_index == 20) || (table_index == 22)) return 2;
+    return 1;
+  endfunction
+
+  function automatic int table_parts(input int table_index);
+    return (table_columns(table_index) * table_column_bits(table_index) + 127) / 128;
+  endfunction
+
+  // CLOCK, RESET AND SEED
+  logic clk = 1'b0;
+  logic rst_n;
+  longint cycle_count = 0;
+  longint unsigned rng_state;
+
+  always #1 clk = ~clk;
+
+  function automatic logic [31:0] rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'(rand32() % (high - low + 1));
+  endfunction
+
+  // DUT PORTS
+  logic                          intake_adv;
+  esn_slot_t    [ NumStages-1:0] intake_slot;
+  esn_key_t                      intake_key_s0;
+  logic         [  EthCodeW-1:0] vmap_eth_code_s2;
+  logic         [ProtoCodeW-1:0] vmap_proto_code_s2;
+  logic         [    LabelW-1:0] pfx_sip_label_s5;
+  logic         [    LabelW-1:0] pfx_dip_label_s5;
+  esn_pass_t                     update_pass;
+  logic         [ NumLabels-1:0] sip_cover;
+  logic         [ NumLabels-1:0] dip_cover;
+  logic         [   NumCols-1:0] valid_mask;
+  logic         [   NumCols-1:0] bvmem_match_s6;
+  logic                          bvmem_error_s6;
+  esn_err_rpt_t                  bvmem_report;
+  logic         [   NumCols-1:0] range_match_s6;
+  logic                          range_error_s6;
+  esn_err_rpt_t                  range_report;
+
+  // KEYS AS THE TESTBENCH SEES THEM
+  typedef struct packed {
+    logic [EthCodeW-1:0]   eth;
+    logic [ProtoCodeW-1:0] proto;
+    logic [LabelW-1:0]     sip_label;
+    logic [LabelW-1:0]     dip_label;
+    logic [SmallW-1:0]     small_fields;
+    logic [MacW-1:0]       mac;
+    logic [L4PortW-1:0]    sport;
+    logic [L4PortW-1:0]    dport;
+  } tb_key_t;
+
+  tb_key_t key_pipe[NumStages];
+
+  assign vmap_eth_code_s2   = key_pipe[2].eth;
+  assign vmap_proto_code_s2 = key_pipe[2].proto;
+  assign pfx_sip_label_s5   = key_pipe[5].sip_label;
+  assign pfx_dip_label_s5   = key_pipe[5].dip_label;
+
+  function automatic esn_key_t to_key(input tb_key_t key);
+    esn_key_t full;
+    full = '0;
+    full.sip = {rand32(), rand32(), rand32(), rand32()};
+    full.dip = {rand32(), rand32(), rand32(), rand32()};
+    full.ethertype = rand32();
+    full.proto = rand32();
+    full.pkt_len = rand32();
+    {full.policy, full.key_type, full.in_port, full.vlan, full.pcp, full.dscp} = key.small_fields;
+    {full.dmac, full.smac} = key.mac;
+    full.sport = key.sport;
+    full.dport = key.dport;
+    return full;
+  endfunction
+
+  // DUTS
+  esn_bvmem dut_bvmem (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_adv              (intake_adv),
+      .intake_slot             (intake_slot),
+      .intake_key_s0           (intake_key_s0),
+      .vmap_bvmem_eth_code_s2  (vmap_eth_code_s2),
+      .vmap_bvmem_proto_code_s2(vmap_proto_code_s2),
+      .pfx_bvmem_sip_label_s5  (pfx_sip_label_s5),
+      .pfx_bvmem_dip_label_s5  (pfx_dip_label_s5),
+      .update_pass             (update_pass),
+      .pfxmgr_bvmem_sip_cover  (sip_cover),
+      .pfxmgr_bvmem_dip_cover  (dip_cover),
+      .resolve_valid           (valid_mask),
+      .bvmem_resolve_match_s6  (bvmem_match_s6),
+      .bvmem_resolve_error_s6  (bvmem_error_s6),
+      .bvmem_scrub_err         (bvmem_report)
+  );
+
+  esn_range dut_range (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .intake_adv            (intake_adv),
+      .intake_slot           (intake_slot),
+      .intake_key_s0         (intake_key_s0),
+      .update_pass           (update_pass),
+      .resolve_valid         (valid_mask),
+      .range_resolve_match_s6(range_match_s6),
+      .range_resolve_error_s6(range_error_s6),
+      .range_scrub_err       (range_report)
+  );
+
+  // RULE MODEL
+  // Column contents as the last finished pass left them.
+  typedef struct packed {
+    logic                  present;
+    logic [EthCodeW-1:0]   eth_code;
+    logic                  eth_any;
+    logic [ProtoCodeW-1:0] proto_code;
+    logic                  proto_any;
+    logic [SmallW-1:0]     small_value;
+    logic [SmallW-1:0]     small_mask;
+    logic [MacW-1:0]       mac_value;
+    logic [MacW-1:0]       mac_mask;
+    logic [NumLabels-1:0]  sip_cover;
+    logic [NumLabels-1:0]  dip_cover;
+    logic [L4PortW-1:0]    sport_lo;
+    logic [L4PortW-1:0]    sport_hi;
+    logic [L4PortW-1:0]    dport_lo;
+    logic [L4PortW-1:0]    dport_hi;
+  } tb_rule_t;
+
+  tb_rule_t content[NumCols];
+  tb_rule_t ghost  [NumCols];  // rule a pass has zeroed, for keys that must now miss
+
+  function automatic bit rule_match_bits(input tb_rule_t rule, input tb_key_t key,
+                                         input int column);
+    if (!rule.present) return 1'b0;
+    if (!rule.eth_any && (rule.eth_code != key.eth)) return 1'b0;
+    if (!rule.proto_any && (rule.proto_code != key.proto)) return 1'b0;
+    if (!rule.sip_cover[key.sip_label]) return 1'b0;
+    if (!rule.dip_cover[key.dip_label]) return 1'b0;
+    if (((key.small_fields ^ rule.small_value) & rule.small_mask) != '0) return 1'b0;
+    if ((column < NumMacCols) && (((key.mac ^ rule.mac_value) & rule.mac_mask) != '0)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit rule_match_ports(input tb_rule_t rule, input tb_key_t key);
+    if (!rule.present) return 1'b0;
+    if ((key.sport < rule.sport_lo) || (key.sport > rule.sport_hi)) return 1'b0;
+    if ((key.dport < rule.dport_lo) || (key.dport > rule.dport_hi)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // PARITY MODEL
+  // One bit per table, row and part: the part reads back with bad parity.
+  bit [MaxParts-1:0] bad_parts  [NumTables][NumRows];
+  bit [MaxParts-1:0] copy_parts;
+
+  function automatic int key_row(input int table_index, input tb_key_t key);
+    case (table_index)
+      0: return int'({key.eth, key.proto});
+      1: return int'(key.sip_label);
+      2: return int'(key.dip_label);
+      3: return int'(key.small_fields[41:33]);
+      4: return int'(key.small_fields[32:24]);
+      5: return int'(key.small_fields[23:16]);
+      6: return int'(key.small_fields[15:8]);
+      7: return int'(key.small_fields[7:0]);
+      16: return int'(key.mac[23:16]);
+      17: return int'(key.mac[15:8]);
+      18: return int'(key.mac[7:0]);
+      19: return int'(key.sport[15:8]);
+      20: return int'(key.sport[7:0]);
+      21: return int'(key.dport[15:8]);
+      22: return int'(key.dport[7:0]);
+      default: return int'(key.mac[95-9*(table_index-8)-:9]);
+    endcase
+  endfunction
+
+  // column bits of the valid mask and the target that fall into a part
+  function automatic bit part_touched(input int table_index, input int part, input int target);
+    int bits;
+    bits = table_column_bits(table_index);
+    for (int column = 0; column < table_columns(table_index); column++) begin
+      if (valid_mask[column] || (column == target)) begin
+        if (((column * bits + bits - 1) >= part * 128) && ((column * bits) < (part + 1) * 128)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic esn_err_rpt_t expected_report(input int first, input int last,
+                                                   input int rows[NumTables]);
+    esn_err_rpt_t report;
+    report = '0;
+    for (int index = first; index <= last; index++) begin
+      if (bad_parts[index][rows[index]] != '0) begin
+        report.valid = 1'b1;
+        report.table_id = 6'(index);
+        report.row = ErrRowW'(rows[index]);
+        for (int part = MaxParts - 1; part >= 0; part--) begin
+          if (bad_parts[index][rows[index]][part]) report.part = ErrPartW'(part);
+        end
+        return report;
+      end
+    end
+    return report;
+  endfunction
+
+  // SLOT SOURCE
+  esn_slot_t update_queue[$];
+  int idle_queue[$];
+  tb_key_t key_queue[$];
+  int init_issued;
+  int scrub_row;
+  bit last_update;
+  int adv_percent = 85;
+  int key_percent = 70;
+  int update_exits = 0;
+  int init_exits = 0;
+
+  // pass and row copy in flight: free columns and the copied row are not compared
+  bit pass_busy = 1'b0;
+  bit copy_busy = 1'b0;
+  int copy_engine;
+  int copy_row;
+
+  // STAGE 6 EXPECTATION
+  bit expect_key;
+  bit expect_bits_compare;
+  bit expect_ports_compare;
+  logic [NumCols-1:0] expect_mask;
+  logic [NumCols-1:0] expect_bits;
+  logic [NumCols-1:0] expect_ports;
+  bit expect_bvmem_error;
+  bit expect_range_error;
+  esn_err_rpt_t expect_bvmem_report;
+  esn_err_rpt_t expect_range_report;
+
+  // CHECK COUNTS
+  int keys_checked = 0;
+  int hits_checked = 0;
+  int errors_checked = 0;
+  int reports_checked = 0;
+  int op_counts[4] = '{0, 0, 0, 0};  // writes, deletes, copy passes, row copies
+
+  function automatic tb_key_t random_key();
+    tb_key_t key;
+    key.eth = rand32();
+    key.proto = rand32();
+    key.sip_label = rand32();
+    key.dip_label = rand32();
+    key.small_fields = {rand32(), rand32()};
+    key.mac = {rand32(), rand32(), rand32()};
+    key.sport = rand32();
+    key.dport = rand32();
+    return key;
+  endfunction
+
+  function automatic logic [L4PortW-1:0] port_near(input logic [L4PortW-1:0] low,
+                                                   input logic [L4PortW-1:0] high);
+    case (rand_range(
+        0, 5
+    ))
+      0: return low;
+      1: return high;
+      2: return low - 1;
+      3: return high + 1;
+      default: return low + L4PortW'(rand32() % (32'(high - low) + 1));
+    endcase
+  endfunction
+
+  // key that reads the rows of one rule, now and then off by a bit
+  function automatic tb_key_t key_for_rule(input tb_rule_t rule);
+    tb_key_t key;
+    int      flip;
+    key = random_key();
+    if (!rule.eth_any) key.eth = rule.eth_code;
+    if (!rule.proto_any) key.proto = rule.proto_code;
+    key.small_fields = (rule.small_value & rule.small_mask) | (key.small_fields & ~rule.small_mask);
+    key.mac = (rule.mac_value & rule.mac_mask) | (key.mac & ~rule.mac_mask);
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      if (rule.sip_cover[key.sip_label]) break;
+      key.sip_label = rand32();
+    end
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      if (rule.dip_cover[key.dip_label]) break;
+      key.dip_label = rand32();
+    end
+    key.sport = port_near(rule.sport_lo, rule.sport_hi);
+    key.dport = port_near(rule.dport_lo, rule.dport_hi);
+    if (rand_range(0, 7) == 0) begin
+      flip = rand_range(0, SmallW - 1);
+      key.small_fields[flip] ^= 1'b1;
+    end
+    return key;
+  endfunction
+
+  function automatic tb_key_t next_key();
+    int column;
+    if (key_queue.size() != 0) return key_queue.pop_front();
+    column = rand_range(0, NumCols - 1);
+    case (rand_range(
+        0, 7
+    ))
+      0, 1: ;
+      2: begin
+        for (int step = 0; step < NumCols; step++) begin
+          if (ghost[(column+step)%NumCols].present)
+            return key_for_rule(ghost[(column+step)%NumCols]);
+        end
+      end
+      default: begin
+        for (int step = 0; step < NumCols; step++) begin
+          if (content[(column+step)%NumCols].present)
+            return key_for_rule(content[(column+step)%NumCols]);
+        end
+      end
+    endcase
+    return random_key();
+  endfunction
+
+  // STAGE 6 CHECK
+  task automatic check_stage6();
+    esn_slot_t slot;
+    slot = intake_slot[StageStrideCheck];
+
+    if (bvmem_report !== expect_bvmem_report) begin
+      $fatal(1, "stride report %p, expected %p (slot kind %0d arg %0d)", bvmem_report,
+             expect_bvmem_report, slot.kind, slot.arg);
+    end
+    if (range_report !== expect_range_report) begin
+      $fatal(1, "range report %p, expected %p (slot kind %0d arg %0d)", range_report,
+             expect_range_report, slot.kind, slot.arg);
+    end
+    if (expect_bvmem_report.valid || expect_range_report.valid) reports_checked++;
+
+    if (slot.kind == SlotKey) begin
+      if (!expect_key) $fatal(1, "testbench lost a key");
+      if ((bvmem_error_s6 !== expect_bvmem_error) || (range_error_s6 !== expect_range_error)) begin
+        $fatal(1, "key error %b %b, expected %b %b", bvmem_error_s6, range_error_s6,
+               expect_bvmem_error, expect_range_error);
+      end
+      if (expect_bvmem_error || expect_range_error) errors_checked++;
+      if (expect_bits_compare && ((bvmem_match_s6 & expect_mask) !== (expect_bits & expect_mask))) begin
+        for (int column = 0; column < NumCols; column++) begin
+          if (expect_mask[column] && (bvmem_match_s6[column] !== expect_bits[column])) begin
+            $fatal(1, "stride match of column %0d is %b, expected %b (cycle %0d)", column,
+                   bvmem_match_s6[column], expect_bits[column], cycle_count);
+          end
+        end
+      end
+      if (expect_ports_compare && ((range_match_s6 & expect_mask) !== (expect_ports & expect_mask))) begin
+        for (int column = 0; column < NumCols; column++) begin
+          if (expect_mask[column] && (range_match_s6[column] !== expect_ports[column])) begin
+            $fatal(1, "range match of column %0d is %b, expected %b (cycle %0d)", column,
+                   range_match_s6[column], expect_ports[column], cycle_count);
+          end
+        end
+      end
+      if (expect_bits_compare && expect_ports_compare) begin
+        keys_checked++;
+        if ((expect_bits & expect_ports & expect_mask) != '0) hits_checked++;
+      end
+    end
+
+    if (slot.kind == SlotUpdate) update_exits++;
+    if (slot.kind == SlotInit) init_exits++;
+  endtask
+
+  // STAGE 5 MODEL
+  // Expectations are taken when the slot reads; table writes of the slot
+  // update the parity model at the same advance.
+  task automatic model_stage5();
+    esn_slot_t slot;
+    tb_key_t   key;
+    int        rows [NumTables];
+    int        step;
+    int        row;
+    slot = intake_slot[StageStrideRead];
+    key = key_pipe[StageStrideRead];
+
+    expect_key = 1'b0;
+    expect_bits_compare = 1'b0;
+    expect_ports_compare = 1'b0;
+    expect_bvmem_error = 1'b0;
+    expect_range_error = 1'b0;
+    expect_bvmem_report = '0;
+    expect_range_report = '0;
+
+    if ((slot.kind == SlotKey) || (slot.kind == SlotIdle)) begin
+      for (int index = 0; index < NumTables; index++) begin
+        if (slot.kind == SlotKey) begin
+          rows[index] = key_row(index, key);
+        end else begin
+          rows[index] = table_wide(index) ? int'(slot.arg[8:0]) : int'(slot.arg[7:0]);
+        end
+      end
+      expect_bvmem_report = expected_report(0, NumStrideTables - 1, rows);
+      expect_range_report = expected_report(NumStrideTables, NumTables - 1, rows);
+    end
+
+    if (slot.kind == SlotKey) begin
+      expect_key = 1'b1;
+      expect_bvmem_error = expect_bvmem_report.valid;
+      expect_range_error = expect_range_report.valid;
+      expect_bits_compare = !expect_bvmem_error;
+      expect_ports_compare = !expect_range_error;
+      expect_mask = pass_busy ? valid_mask : '1;
+      if (copy_busy && (((copy_engine == 0) && (int'(key.sip_label) == copy_row)) ||
+                        ((copy_engine == 1) && (int'(key.dip_label) == copy_row)))) begin
+        expect_bits_compare = 1'b0;
+      end
+      for (int column = 0; column < NumCols; column++) begin
+        expect_bits[column]  = rule_match_bits(content[column], key, column);
+        expect_ports[column] = rule_match_ports(content[column], key);
+      end
+    end
+
+    if (slot.kind == SlotInit) begin
+      for (int index = 0; index < NumTables; index++) begin
+        bad_parts[index][slot.arg[7:0]] = '0;
+        bad_parts[index][256+slot.arg[7:0]] = '0;
+      end
+    end
+
+    if ((slot.kind == SlotUpdate) && (slot.uop == UopPass)) begin
+      step = int'(slot.arg);
+      for (int index = 0; index < NumTables; index++) begin
+        row = -1;
+        if (table_wide(index) && (step >= 1) && (step <= LastStep)) begin
+          row = (((step - 1) % 2) * 256) + ((step - 1) / 2);
+        end else if (!table_wide(index) && (step % 2 == 1) && (step < LastStep)) begin
+          row = step / 2;
+        end
+        if (row >= 0) begin
+          for (int part = 0; part < table_parts(index); part++) begin
+            if (bad_parts[index][row][part] && !part_touched(
+                    index, part, int'(update_pass.column)
+                )) begin
+              bad_parts[index][row][part] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    if ((slot.kind == SlotUpdate) && (slot.uop == UopRowRead)) begin
+      copy_parts = bad_parts[1+int'(slot.engine)][slot.arg[8:0]];
+    end
+    if ((slot.kind == SlotUpdate) && (slot.uop == UopRowWrite)) begin
+      bad_parts[1+int'(slot.engine)][slot.arg[8:0]] = copy_parts;
+    end
+  endtask
+
+  // SLOT ISSUE
+  task automatic issue_slot();
+    esn_slot_t slot;
+    tb_key_t   key;
+    slot = '0;
+    slot.parity = !intake_slot[0].parity;
+    key = random_key();
+    if (init_issued < InitRows) begin
+      slot.kind = SlotInit;
+      slot.arg  = SlotArgW'(init_issued);
+      init_issued++;
+      last_update = 1'b0;
+    end else if ((update_queue.size() != 0) && !last_update && (rand_range(0, 3) != 0)) begin
+      slot = update_queue.pop_front();
+      slot.parity = !intake_slot[0].parity;
+      last_update = 1'b1;
+    end else begin
+      last_update = 1'b0;
+      if (idle_queue.size() != 0) begin
+        slot.kind = SlotIdle;
+        slot.arg  = SlotArgW'(idle_queue.pop_front());
+      end else if ((key_queue.size() != 0) || (rand_range(0, 99) < key_percent)) begin
+        slot.kind = SlotKey;
+        key = next_key();
+      end else begin
+        slot.kind = SlotIdle;
+        slot.arg  = SlotArgW'(scrub_row);
+        scrub_row = (scrub_row + 1) % NumRows;
+      end
+    end
+    intake_slot   <= {intake_slot[NumStages-2:0], slot};
+    intake_key_s0 <= to_key(key);
+    for (int stage = NumStages - 1; stage > 0; stage--) begin
+      key_pipe[stage] <= key_pipe[stage-1];
+    end
+    key_pipe[0] <= key;
+  endtask
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > WatchdogCycles) $fatal(1, "watchdog expired");
+    if (rst_n) begin
+      if (intake_adv) begin
+        check_stage6();
+        model_stage5();
+        issue_slot();
+      end else if (bvmem_report.valid || range_report.valid) begin
+        $fatal(1, "error report without an advance");
+      end
+      intake_adv <= rand_range(0, 99) < adv_percent;
+    end
+  end
+
+  // UPDATE TASKS
+  task automatic wait_updates(input int target);
+    while (update_exits < target) @(negedge clk);
+  endtask
+
+  task automatic run_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_queues_empty();
+    while ((idle_queue.size() != 0) || (key_queue.size() != 0)) @(negedge clk);
+    run_cycles(40);
+  endtask
+
+  task automatic push_pass();
+    esn_slot_t slot;
+    for (int step = 0; step < NumSteps; step++) begin
+      slot = '0;
+      slot.kind = SlotUpdate;
+      slot.uop = UopPass;
+      slot.arg = SlotArgW'(step);
+      update_queue.push_back(slot);
+    end
+  endtask
+
+  function automatic logic [NumLabels-1:0] random_cover();
+    logic [NumLabels-1:0] cover_bits;
+    for (int word = 0; word < NumLabels / 32; word++) cover_bits[word*32+:32] = rand32();
+    return cover_bits;
+  endfunction
+
+  function automatic logic [2*L4PortW-1:0] random_port_range(input int kind);
+    logic [L4PortW-1:0] low;
+    logic [L4PortW-1:0] high;
+    logic [7:0] byte_value;
+    low  = rand32();
+    high = rand32();
+    case (kind)
+      0: begin
+        low  = 16'h00ff;
+        high = 16'h0100;
+      end
+      1: high = low;
+      2: begin
+        low  = 16'h0000;
+        high = 16'hffff;
+      end
+      3: begin
+        byte_value = rand32();
+        low[15:8]  = byte_value;
+        high[15:8] = byte_value;
+      end
+      4: begin
+        byte_value = 8'(rand_range(0, 254));
+        low[15:8]  = byte_value;
+        high[15:8] = byte_value + 8'd1;
+      end
+      5: high = (low > 16'hfe00) ? 16'hffff : low + 16'(rand_range(0, 600));
+      default: ;
+    endcase
+    if (low > high) return {high, low};
+    return {low, high};
+  endfunction
+
+  function automatic tb_rule_t random_rule(input int column, input int port_kind);
+    tb_rule_t rule;
+    rule = '0;
+    rule.present = 1'b1;
+    rule.eth_any = rand_range(0, 2) == 0;
+    rule.eth_code = rand32();
+    rule.proto_any = rand_range(0, 2) == 0;
+    rule.proto_code = rand32();
+    rule.small_value = {rand32(), rand32()};
+    rule.small_mask = {rand32(), rand32()} & {rand32(), rand32()} & {rand32(), rand32()};
+    if ((column < NumMacCols) && (rand_range(0, 1) == 1)) begin
+      rule.mac_value = {rand32(), rand32(), rand32()};
+      rule.mac_mask = {rand32(), rand32(), rand32()} & {rand32(), rand32(), rand32()} &
+          {rand32(), rand32(), rand32()};
+    end
+    rule.sip_cover = random_cover();
+    rule.dip_cover = random_cover();
+    {rule.sport_lo, rule.sport_hi} = random_port_range(port_kind);
+    {rule.dport_lo, rule.dport_hi} = random_port_range(rand_range(0, 6));
+    return rule;
+  endfunction
+
+  // pass to completion, then the model takes the new column contents
+  task automatic run_pass(input esn_pass_t pass, input logic [NumLabels-1:0] sip,
+                          input logic [NumLabels-1:0] dip, input tb_rule_t written);
+    int target;
+    @(negedge clk);
+    update_pass = pass;
+    sip_cover = sip;
+    dip_cover = dip;
+    pass_busy = 1'b1;
+    target = update_exits + NumSteps;
+    push_pass();
+    wait_updates(target);
+    @(negedge clk);
+    for (int column = 0; column < NumCols; column++) begin
+      if (column == int'(pass.column)) begin
+        content[column] = written;
+      end else if (!valid_mask[column]) begin
+        if (content[column].present) ghost[column] = content[column];
+        content[column] = '0;
+      end
+    end
+    pass_busy = 1'b0;
+  endtask
+
+  task automatic write_column(input int column, input tb_rule_t rule);
+    esn_pass_t pass;
+    pass = '0;
+    pass.mode = PassWrite;
+    pass.column = ColW'(column);
+    pass.source = ColW'(rand32());
+    pass.eth_code = rule.eth_code;
+    pass.eth_any = rule.eth_any;
+    pass.proto_code = rule.proto_code;
+    pass.proto_any = rule.proto_any;
+    pass.small_value = rule.small_value;
+    pass.small_mask = rule.small_mask;
+    pass.mac_value = rule.mac_value;
+    pass.mac_mask = rule.mac_mask;
+    pass.sport_lo = rule.sport_lo;
+    pass.sport_hi = rule.sport_hi;
+    pass.dport_lo = rule.dport_lo;
+    pass.dport_hi = rule.dport_hi;
+    run_pass(pass, rule.sip_cover, rule.dip_cover, rule);
+  endtask
+
+  // copy mode ignores every descriptor field but the columns
+  task automatic copy_column(input int source, input int column);
+    esn_pass_t pass;
+    tb_rule_t  copied;
+    copied = content[source];
+    if (source >= NumMacCols) copied.mac_mask = '0;
+    pass = '0;
+    pass.mode = PassCopy;
+    pass.column = ColW'(column);
+    pass.source = ColW'(source);
+    pass.eth_code = rand32();
+    pass.proto_code = rand32();
+    pass.small_value = {rand32(), rand32()};
+    pass.small_mask = {rand32(), rand32()};
+    pass.mac_mask = {rand32(), rand32(), rand32()};
+    pass.sport_lo = rand32();
+    pass.sport_hi = rand32();
+    pass.dport_lo = rand32();
+    pass.dport_hi = rand32();
+    run_pass(pass, random_cover(), random_cover(), copied);
+  endtask
+
+  task automatic row_copy(input int engine, input int source, input int destination);
+    esn_slot_t slot;
+    tb_key_t   key;
+    int        target;
+    @(negedge clk);
+    copy_busy = 1'b1;
+    copy_engine = engine;
+    copy_row = destination;
+    target = update_exits + 2;
+    slot = '0;
+    slot.kind = SlotUpdate;
+    slot.uop = UopRowRead;
+    slot.engine = 1'(engine);
+    slot.arg = SlotArgW'(source);
+    update_queue.push_back(slot);
+    slot.uop = UopRowWrite;
+    slot.arg = SlotArgW'(destination);
+    update_queue.push_back(slot);
+    wait_updates(target);
+    @(negedge clk);
+    for (int column = 0; column < NumCols; column++) begin
+      if (engine == 0) begin
+        content[column].sip_cover[destination] = content[column].sip_cover[source];
+      end else begin
+        content[column].dip_cover[destination] = content[column].dip_cover[source];
+      end
+    end
+    copy_busy = 1'b0;
+
+    // keys on the copied row
+    for (int count = 0; count < 16; count++) begin
+      key = next_key();
+      if (engine == 0) key.sip_label = LabelW'(destination);
+      else key.dip_label = LabelW'(destination);
+      key_queue.push_back(key);
+    end
+  endtask
+
+  function automatic int free_column(input int low, input int high);
+    int column;
+    column = rand_range(low, high);
+    for (int step = 0; step <= high - low; step++) begin
+      if (!valid_mask[low+(column-low+step)%(high-low+1)])
+        return low + (column - low + step) % (high - low + 1);
+    end
+    return -1;
+  endfunction
+
+  function automatic int valid_column(input int low, input int high);
+    int column;
+    column = rand_range(low, high);
+    for (int step = 0; step <= high - low; step++) begin
+      if (valid_mask[low+(column-low+step)%(high-low+1)])
+        return low + (column - low + step) % (high - low + 1);
+    end
+    return -1;
+  endfunction
+
+  // FORCED FLIPS
+  // The paths follow the reduced build's wrapper mapping: 256-bit rows sit in
+  // one 256x256 macro, 768-bit rows in three, and parity arrays in flops.
+  task automatic flip_data(input int table_index, input int row, input int bit_index);
+    case (table_index)
+      0: begin
+        if (row >= 256) begin
+          dut_bvmem.gen_full[0].u_stride.gen_bank[1].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row%256][bit_index] ^= 1'b1;
+        end else begin
+          dut_bvmem.gen_full[0].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index] ^= 1'b1;
+        end
+      end
+      5:
+      dut_bvmem.gen_full[5].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index] ^= 1'b1;
+      19:
+      dut_range.gen_port[0].u_high.gen_bank[0].u_data.g_row.u_row.g_tile[2].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index-512] ^= 1'b1;
+      default: $fatal(1, "no data flip path for table %0d", table_index);
+    endcase
+    bad_parts[table_index][row][bit_index/128] ^= 1'b1;
+  endtask
+
+  task automatic flip_parity(input int table_index, input int row, input int part);
+    case (table_index)
+      1: begin
+        if (row >= 256) begin
+          dut_bvmem.gen_full[1].u_stride.gen_bank[1].u_parity.g_flops.u_flops.mem_q[row%256][part] ^= 1'b1;
+        end else begin
+          dut_bvmem.gen_full[1].u_stride.gen_bank[0].u_parity.g_flops.u_flops.mem_q[row][part] ^= 1'b1;
+        end
+      end
+      17:
+      dut_bvmem.gen_mac[9].u_stride.gen_bank[0].u_parity.g_flops.u_flops.mem_q[row][part] ^= 1'b1;
+      22: dut_range.gen_port[1].u_low.gen_bank[0].u_parity.g_flops.u_flops.mem_q[row][part] ^= 1'b1;
+      default: $fatal(1, "no parity flip path for table %0d", table_index);
+    endcase
+    bad_parts[table_index][row][part] ^= 1'b1;
+  endtask
+
+  // idle slots on chosen rows, compared by the stage 6 check
+  task automatic scrub_rows(input int rows[$]);
+    foreach (rows[index]) idle_queue.push_back(rows[index]);
+    wait_queues_empty();
+  endtask
+
+  // TEST
+  int      seed;
+  int      column;
+  int      source;
+  int      kind;
+  int      rule_ops;
+  int      row_code_heal;
+  int      row_code_keep;
+  int      row_small_keep;
+  int      row_range_heal;
+  int      row_range_keep;
+  int      row_mac;
+  int      label_source;
+  int      label_copy;
+  int      column_keep;
+  int      column_free;
+  tb_key_t key;
+
+  initial begin
+    // without +seed the simulator's own seed picks one
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7fff_ffff);
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
+    void'(rand32());
+    $display("tb_esn_bvmem: seed %0d", seed);
+`ifndef ESN_BUILD_SMALL
+    // the forced flips follow the reduced build's macro tiling
+    $display("TEST SKIPPED");
+    $finish;
+`endif
+
+    rst_n = 1'b0;
+    intake_adv = 1'b0;
+    intake_slot = '0;
+    intake_key_s0 = '0;
+    update_pass = '0;
+    sip_cover = '0;
+    dip_cover = '0;
+    valid_mask = '0;
+    init_issued = 0;
+    scrub_row = 0;
+    last_update = 1'b0;
+    for (int stage = 0; stage < NumStages; stage++) key_pipe[stage] = '0;
+    expect_key = 1'b0;
+    expect_bits_compare = 1'b0;
+    expect_ports_compare = 1'b0;
+    expect_bvmem_error = 1'b0;
+    expect_range_error = 1'b0;
+    expect_bvmem_report = '0;
+    expect_range_report = '0;
+    for (int index = 0; index < NumCols; index++) begin
+      content[index] = '0;
+      ghost[index]   = '0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // INIT AND EMPTY TABLES
+    while (init_exits < InitRows) @(negedge clk);
+    for (int row = 0; row < NumRows; row++) idle_queue.push_back(row);
+    wait_queues_empty();
+    run_cycles(1200);
+
+    // RULES, MOVES, DELETES AND ROW COPIES
+    for (rule_ops = 0; rule_ops < NumRuleOps; rule_ops++) begin
+      kind = (rule_ops < 6) ? 0 : (rule_ops < 10) ? rule_ops : rand_range(0, 9);
+      if (kind <= 5) begin
+        column = (rand_range(0, 2) == 0) ? free_column(0, NumMacCols - 1) :
+            free_column(0, NumCols - 1);
+        write_column(column, random_rule(column, (rule_ops < 3) ? rule_ops : rand_range(0, 6)));
+        op_counts[0]++;
+        if (rand_range(0, 4) != 0) valid_mask[column] = 1'b1;
+      end else if (kind == 6) begin
+        column = valid_column(0, NumCols - 1);
+        if (column >= 0) valid_mask[column] = 1'b0;
+        op_counts[1]++;
+      end else if (kind <= 8) begin
+        source = valid_column(0, NumCols - 1);
+        column =
+            free_column((kind == 7) ? 0 : NumMacCols, (kind == 7) ? NumMacCols - 1 : NumCols - 1);
+        if (source >= 0) begin
+          copy_column(source, column);
+          op_counts[2]++;
+          valid_mask[column] = 1'b1;
+          valid_mask[source] = 1'b0;
+        end
+      end else begin
+        row_copy(rand_range(0, 1), rand_range(0, NumLabels - 1), rand_range(0, NumLabels - 1));
+        op_counts[3]++;
+      end
+      run_cycles(rand_range(50, 400));
+    end
+    $display("tb_esn_bvmem: %0d writes, %0d deletes, %0d copy passes, %0d row copies",
+             op_counts[0], op_counts[1], op_counts[2], op_counts[3]);
+    if ((op_counts[2] == 0) || (op_counts[3] == 0)) $fatal(1, "no copy pass or no row copy ran");
+
+    // PARITY
+    // Free the upper half so its parts hold no valid column, and keep one
+    // valid rule low enough to sit in part 0 of every table.
+    for (int index = NumCols / 2; index < NumCols; index++) valid_mask[index] = 1'b0;
+    column_keep = free_column(0, 40);
+    write_column(column_keep, random_rule(column_keep, 3));
+    valid_mask[column_keep] = 1'b1;
+    column_free = free_column(0, NumCols / 2 - 1);
+    if (column_free < 0) $fatal(1, "no free column in the lower half");
+
+    row_code_heal = 256 + rand_range(0, 255);
+    row_code_keep = rand_range(0, 255);
+    row_small_keep = rand_range(0, 255);
+    row_range_heal = rand_range(0, 255);
+    row_range_keep = rand_range(0, 255);
+    row_mac = rand_range(0, 255);
+    label_source = rand_range(1, NumLabels - 1);
+    label_copy = (label_source + rand_range(1, NumLabels - 2)) % NumLabels;
+
+    @(negedge clk);
+    flip_data(0, row_code_heal, rand_range(NumCols / 2, NumCols - 1));
+    flip_data(0, row_code_keep, column_keep);
+    flip_data(5, row_small_keep, column_free);
+    flip_data(19, row_range_heal, 3 * (NumCols - 1) - rand_range(0, 30));
+    flip_parity(22, row_range_keep, 0);
+    flip_parity(17, row_mac, 0);
+    flip_parity(1, label_source, 0);
+
+    // flipped rows through keys and scrub
+    key = random_key();
+    key.eth = row_code_heal[8:4];
+    key.proto = row_code_heal[3:0];
+    key_queue.push_back(key);
+    key = key_for_rule(content[column_keep]);
+    key.eth = row_code_keep[8:4];
+    key.proto = row_code_keep[3:0];
+    key_queue.push_back(key);
+    key = key_for_rule(content[column_keep]);
+    key.dport[7:0] = row_range_keep[7:0];
+    key_queue.push_back(key);
+    scrub_rows('{row_code_heal, row_code_keep, row_small_keep, row_range_heal, row_range_keep,
+               row_mac, label_source});
+
+    // row copy moves parity verbatim
+    row_copy(0, label_source, label_copy);
+    if (bad_parts[1][label_copy] == '0) $fatal(1, "scenario: copied row is not marked bad");
+    scrub_rows('{label_copy, label_source});
+
+    // pass on a low free column, then the upper parts heal and the rest stay bad
+    column = free_column(0, NumCols / 2 - 1);
+    write_column(column, random_rule(column, rand_range(0, 6)));
+    valid_mask[column] = 1'b1;
+    if (bad_parts[0][row_code_heal] != '0) $fatal(1, "scenario: code row did not heal");
+    if (bad_parts[19][row_range_heal] != '0) $fatal(1, "scenario: range row did not heal");
+    if (bad_parts[0][row_code_keep] == '0) $fatal(1, "scenario: code error was lost");
+    if (bad_parts[5][row_small_keep] == '0) $fatal(1, "scenario: small error was lost");
+    if (bad_parts[22][row_range_keep] == '0) $fatal(1, "scenario: range error was lost");
+    scrub_rows('{row_code_heal, row_code_keep, row_small_keep, row_range_heal, row_range_keep,
+               row_mac, label_source, label_copy});
+    run_cycles(2000);
+
+    if ((keys_checked == 0) || (hits_checked == 0) || (errors_checked == 0) || (reports_checked == 0)) begin
+      $fatal(1, "too little was checked: %0d keys, %0d hits, %0d errors, %0d reports",
+             keys_checked, hits_checked, errors_checked, reports_checked);
+    end
+    $display("tb_esn_bvmem: %0d keys checked, %0d with hits, %0d key errors, %0d reports",
+             keys_checked, hits_checked, errors_checked, reports_checked);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

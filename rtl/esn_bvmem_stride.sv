@@ -1,0 +1,199 @@
+// One stride or range table with its banks, row parity and pass buffer.
+module esn_bvmem_stride
+  import esn_pkg::*;
+#(
+    parameter int unsigned NumColumns = NumCols,
+    parameter int unsigned ColumnBits = 1,
+    parameter int unsigned NumBanks = 2,
+    localparam int unsigned RowW = NumColumns * ColumnBits,
+    localparam int unsigned NumParts = (RowW + PartBits - 1) / PartBits,
+    localparam int unsigned SourceW = (NumColumns > 1) ? $clog2(NumColumns) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic intake_adv,
+    // STAGE 5 ACCESS
+    input logic read_en_s5,
+    input logic [StrideAddrW-1:0] read_row_s5,
+    input logic read_check_s5,  // key or idle slot
+    input logic read_load_s5,  // row goes to the pass buffer
+    input logic read_verbatim_s5,  // row copy, no modification
+    input logic write_en_s5,
+    input logic [StrideAddrW-1:0] write_row_s5,
+    input logic write_init_s5,  // zeros to every bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic write_copy_s5,  // only the bound checker tells row copies from passes
+    /* verilator lint_on UNUSEDSIGNAL */
+    // STAGE 6 PASS OPERANDS
+    input logic [NumColumns-1:0] pass_keep_s6,
+    input logic [NumColumns-1:0] pass_target_s6,
+    input logic [ColumnBits-1:0] pass_value_s6,
+    input logic pass_copy_s6,
+    input logic [ColW-1:0] pass_source_s6,
+    // STAGE 6 RESULT
+    output logic [RowW-1:0] rdata_s6,
+    output logic [StrideAddrW-1:0] row_s6,
+    output logic error_s6,
+    output logic [ErrPartW-1:0] error_part_s6
+);
+
+  localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+
+  // BANK ACCESS
+  logic [NumBanks-1:0]               bank_ce;
+  logic [NumBanks-1:0]               bank_we;
+  logic [NumBanks-1:0][BankRowW-1:0] bank_addr;
+  logic [NumBanks-1:0][    RowW-1:0] bank_rdata;
+  logic [NumBanks-1:0][NumParts-1:0] bank_rparity;
+  logic [    RowW-1:0]               write_data;
+  logic [NumParts-1:0]               write_parity;
+  logic [    RowW-1:0]               buffer_data_q;
+  logic [NumParts-1:0]               buffer_parity_q;
+  logic [   BankW-1:0]               read_bank;
+  logic [   BankW-1:0]               write_bank;
+
+  assign read_bank = (NumBanks > 1) ? BankW'(read_row_s5[StrideAddrW-1]) : '0;
+  assign write_bank = (NumBanks > 1) ? BankW'(write_row_s5[StrideAddrW-1]) : '0;
+
+  assign write_data = write_init_s5 ? '0 : buffer_data_q;
+  assign write_parity = write_init_s5 ? '0 : buffer_parity_q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+    logic bank_read;
+    logic bank_write;
+
+    assign bank_read = read_en_s5 && (read_bank == BankW'(bank));
+    assign bank_write = write_en_s5 && (write_init_s5 || (write_bank == BankW'(bank)));
+
+    assign bank_ce[bank] = intake_adv && (bank_read || bank_write);
+    assign bank_we[bank] = bank_write;
+    assign bank_addr[bank] = bank_write ? write_row_s5[BankRowW-1:0] : read_row_s5[BankRowW-1:0];
+
+    esn_ram_sp #(
+        .Depth(BankRows),
+        .Width(RowW)
+    ) u_data (
+        .clk  (clk),
+        .ce   (bank_ce[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(write_data),
+        .rdata(bank_rdata[bank])
+    );
+
+    esn_ram_sp #(
+        .Depth(BankRows),
+        .Width(NumParts)
+    ) u_parity (
+        .clk  (clk),
+        .ce   (bank_ce[bank]),
+        .we   (bank_we[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(write_parity),
+        .rdata(bank_rparity[bank])
+    );
+  end
+
+  // STAGE 6 CONTROL
+  logic check_s6;
+  logic load_s6;
+  logic verbatim_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_s6    <= 1'b0;
+      load_s6     <= 1'b0;
+      verbatim_s6 <= 1'b0;
+      row_s6      <= '0;
+    end else if (intake_adv) begin
+      check_s6    <= read_en_s5 && read_check_s5;
+      load_s6     <= read_en_s5 && read_load_s5;
+      verbatim_s6 <= read_verbatim_s5;
+      if (read_en_s5) begin
+        row_s6 <= (NumBanks > 1) ? read_row_s5 : {1'b0, read_row_s5[BankRowW-1:0]};
+      end
+    end
+  end
+
+  // ROW OF THE BANK READ
+  logic [BankW-1:0]    bank_s6;
+  logic [NumParts-1:0] parity_s6;
+
+  assign bank_s6   = (NumBanks > 1) ? BankW'(row_s6[StrideAddrW-1]) : '0;
+  assign rdata_s6  = bank_rdata[bank_s6];
+  assign parity_s6 = bank_rparity[bank_s6];
+
+  // PASS MODIFICATION
+  // The target column wins over its own valid bit, so a pass on a valid
+  // column rewrites it.
+  logic [NumColumns-1:0][ColumnBits-1:0] row_columns;
+  logic [ColumnBits-1:0]                 source_value;
+  logic [ColumnBits-1:0]                 target_value;
+  logic [NumColumns-1:0][ColumnBits-1:0] pass_columns;
+  logic [NumColumns-1:0][ColumnBits-1:0] touched_columns;
+  logic [      RowW-1:0]                 pass_data;
+  logic [      RowW-1:0]                 touched_bits;
+
+  assign row_columns = rdata_s6;
+
+  // Columns past the table, as in MAC strides of non-MAC blocks, match anything.
+  logic source_inside;
+
+  if (NumColumns < (1 << ColW)) begin : gen_source_check
+    assign source_inside = pass_source_s6 < ColW'(NumColumns);
+  end else begin : gen_source_all
+    assign source_inside = 1'b1;
+  end
+
+  assign source_value = source_inside ? row_columns[pass_source_s6[SourceW-1:0]] : '1;
+  assign target_value = pass_copy_s6 ? source_value : pass_value_s6;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_column
+    assign pass_columns[column] = pass_target_s6[column] ? target_value :
+        (pass_keep_s6[column] ? row_columns[column] : '0);
+    assign touched_columns[column] = {ColumnBits{pass_target_s6[column] || pass_keep_s6[column]}};
+  end
+
+  assign pass_data    = pass_columns;
+  assign touched_bits = touched_columns;
+
+  // PARTS
+  logic [NumParts-1:0] syndrome_s6;
+  logic [NumParts-1:0] pass_parity;
+
+  for (genvar part = 0; part < NumParts; part++) begin : gen_part
+    localparam int unsigned PartLsb = part * PartBits;
+    localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
+
+    logic heal;
+
+    assign syndrome_s6[part] = parity_s6[part] ^ (^rdata_s6[PartLsb+:PartSize]);
+
+    // An untouched part is written as zeros with parity 0, which heals it.
+    // Elsewhere the parity flips once per changed bit, so an older error stays.
+    assign heal = ~|touched_bits[PartLsb+:PartSize];
+    assign pass_parity[part] = !heal &&
+        (parity_s6[part] ^ (^(rdata_s6[PartLsb+:PartSize] ^ pass_data[PartLsb+:PartSize])));
+  end
+
+  // PASS BUFFER
+  always_ff @(posedge clk) begin
+    if (intake_adv && load_s6) begin
+      buffer_data_q   <= verbatim_s6 ? rdata_s6 : pass_data;
+      buffer_parity_q <= verbatim_s6 ? parity_s6 : pass_parity;
+    end
+  end
+
+  // ERROR
+  assign error_s6 = check_s6 && (|syndrome_s6);
+
+  always_comb begin
+    error_part_s6 = '0;
+    for (int part = NumParts - 1; part >= 0; part--) begin
+      if (syndrome_s6[part]) begin
+        error_part_s6 = ErrPartW'(part);
+      end
+    end
+  end
+
+endmodule
