@@ -17,4 +17,5 @@ rtl/esn_acl.sv
 rtl/mem/esn_ram_flops.sv
 rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_tile.sv
+rtl/esn_bvmem_stride.sv
 rtl/esn_fifo.sv
