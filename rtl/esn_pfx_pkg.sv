@@ -1,13 +1,136 @@
-// Operand and response types between a prefix engine and its manager.
+// Operand, response and entry types shared by a prefix engine and its manager.
 package esn_pfx_pkg;
   import esn_pkg::*;
 
+  // SIZES
+  localparam int unsigned NumTables = NumGroups * 2;
+  localparam int unsigned NumEntries = NumTables * SlotsPerBucket;  // bucket slots seen by one scan
+  localparam int unsigned SlotW = $clog2(SlotsPerBucket);
+  localparam int unsigned StashW = $clog2(StashDepth);
+  localparam int unsigned GroupCountW = 9;
+
+  // ENTRIES
   typedef struct packed {
-    logic placeholder;
-  } esn_pfx_req_t;
+    logic [AddrW-1:0]  prefix;
+    logic [LabelW-1:0] label;
+    logic              parity;  // even over the slot
+  } esn_pfx_slot_t;
+
+  localparam int unsigned BucketRowW = SlotsPerBucket * $bits(esn_pfx_slot_t);  // 552
+
+  typedef esn_pfx_slot_t [SlotsPerBucket-1:0] esn_pfx_row_t;
 
   typedef struct packed {
-    logic placeholder;
+    logic [GroupW-1:0] group;
+    logic [AddrW-1:0]  prefix;
+    logic [LabelW-1:0] label;
+    logic              parity;  // even over the entry
+  } esn_pfx_stash_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               ipv6;
+    logic [PfxLenW-1:0] length;
+  } esn_pfx_group_t;
+
+  // MANAGER TO ENGINE
+  // The group table is driven all the time. The op operands only have to
+  // hold while an op slot is between stage 0 and the end of stage 2.
+  typedef struct packed {
+    esn_pfx_group_t [NumGroups-1:0] group_cfg;
+    logic                           ipv6;        // probe and scan
+    logic [PfxLenW-1:0]             length;      // scan
+    logic [AddrW-1:0]               prefix;      // probe and scan
+    logic [GroupW-1:0]              group;       // probe, read and write
+    logic                           table_sel;   // write
+    logic                           stash;       // write goes to the stash
+    logic [StashW-1:0]              entry;       // stash entry of a write
+    esn_pfx_row_t                   row;         // bucket write data, taken verbatim
+    esn_pfx_stash_t                 stash_data;  // stash write data, taken verbatim
+  } esn_pfx_req_t;
+
+  // ENGINE TO MANAGER
+  typedef struct packed {
+    logic                              valid;
+    esn_uop_e                          uop;
+    logic                              error;        // any parity error the op read
+    logic [NumGroups-1:0]              group_hit;    // probe
+    logic [NumGroups-1:0][LabelW-1:0]  group_label;  // probe
+    logic [1:0][BucketW-1:0]           bucket;       // probe and read, chosen group
+    esn_pfx_row_t [1:0]                row;          // probe and read, chosen group
+    logic [NumEntries-1:0][LabelW-1:0] entry_label;  // scan, {group, table, slot}
+    logic [NumEntries-1:0]             entry_cover;  // scan
+    logic [NumEntries-1:0]             entry_error;  // scan
+    logic [StashDepth-1:0][LabelW-1:0] stash_label;  // scan
+    logic [StashDepth-1:0]             stash_cover;  // scan
+    logic [StashDepth-1:0]             stash_error;  // scan
   } esn_pfx_rsp_t;
+
+  // BUCKET HASHES
+  // Output bit j of a hash is the parity of the address bits selected by
+  // row j. Hash 0 folds the address modulo 5, so any five adjacent bits land
+  // on five different outputs. Hash 1 has two or three outputs per bit, is
+  // full rank on any five adjacent bits, and together with hash 0 is full
+  // rank on any ten, so prefixes that share a bucket in one table are spread
+  // in the other.
+  localparam logic [BucketW-1:0][AddrW-1:0] HashRows0 = {
+    128'h10842108421084210842108421084210,
+    128'h08421084210842108421084210842108,
+    128'h84210842108421084210842108421084,
+    128'h42108421084210842108421084210842,
+    128'h21084210842108421084210842108421
+  };
+
+  localparam logic [BucketW-1:0][AddrW-1:0] HashRows1 = {
+    128'h6750ba44a977f5c8fa1d3e8614278770,
+    128'h0ee1150e4a1214254c2848598f2b2163,
+    128'hc88b25f0910d485847a65b1a2911f8c8,
+    128'h4d0ea21b30a122848f1684f6babc322f,
+    128'hb0cd4432169853d7a16a23887144c48e
+  };
+
+  function automatic logic [BucketW-1:0] pfx_hash(input logic [AddrW-1:0] value,
+                                                  input logic table_sel);
+    logic [BucketW-1:0] bucket;
+    for (int bit_index = 0; bit_index < BucketW; bit_index++) begin
+      bucket[bit_index] = table_sel ? ^(value & HashRows1[bit_index])
+                                    : ^(value & HashRows0[bit_index]);
+    end
+    return bucket;
+  endfunction
+
+  function automatic logic [BucketW-1:0] pfx_hash0(input logic [AddrW-1:0] value);
+    return pfx_hash(value, 1'b0);
+  endfunction
+
+  function automatic logic [BucketW-1:0] pfx_hash1(input logic [AddrW-1:0] value);
+    return pfx_hash(value, 1'b1);
+  endfunction
+
+  // PREFIX MASK
+  // IPv4 prefixes sit in the low 32 bits, so their mask never reaches bit 32.
+  function automatic logic [AddrW-1:0] pfx_mask(input logic ipv6, input logic [PfxLenW-1:0] length);
+    logic [AddrW-1:0] mask;
+    for (int bit_index = 0; bit_index < AddrW; bit_index++) begin
+      if (ipv6) begin
+        mask[bit_index] = (32'(length) + 32'(bit_index) >= 32'(AddrW));
+      end else begin
+        mask[bit_index] = (bit_index < Ipv4W) && (32'(length) + 32'(bit_index) >= 32'(Ipv4W));
+      end
+    end
+    return mask;
+  endfunction
+
+  // PARITY
+  function automatic logic slot_parity(input logic [AddrW-1:0] prefix,
+                                       input logic [LabelW-1:0] label);
+    return ^{prefix, label};
+  endfunction
+
+  function automatic logic stash_parity(input logic [GroupW-1:0] group,
+                                        input logic [AddrW-1:0] prefix,
+                                        input logic [LabelW-1:0] label);
+    return ^{group, prefix, label};
+  endfunction
 
 endpackage

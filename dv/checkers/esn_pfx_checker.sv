@@ -1,0 +1,91 @@
+// Assertions on the prefix engine's hits, reports and responses.
+// Checkers look at a few fields of wide structs.
+// verilator lint_off UNUSEDSIGNAL
+module esn_pfx_checker
+  import esn_pkg::*;
+  import esn_pfx_pkg::*;
+#(
+    parameter int unsigned Engine = 0
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     intake_adv,
+    input esn_slot_t    [NumStages-1:0]             intake_slot,
+    input logic         [NumGroups-1:0]             group_hit_s3,
+    input logic         [NumGroups-1:0][LabelW-1:0] group_label_s3,
+    input logic         [NumGroups-1:0]             group_hit_s4,
+    input logic         [NumGroups-1:0][LabelW-1:0] group_label_s4,
+    input logic                                     pfx_resolve_error_s4,
+    input esn_err_rpt_t                             pfx_scrub_err,
+    input esn_pfx_rsp_t                             pfx_pfxmgr_rsp
+);
+
+  function automatic logic slot_is(input esn_slot_t slot, input esn_uop_e uop);
+    return (slot.kind == SlotUpdate) && (slot.uop == uop) && (slot.engine == Engine[0]);
+  endfunction
+
+  logic stage3_op, stage2_write;
+
+  assign stage3_op = slot_is(
+      intake_slot[StageBucketCheck], UopPfxRead
+  ) || slot_is(
+      intake_slot[StageBucketCheck], UopPfxProbe
+  ) || slot_is(
+      intake_slot[StageBucketCheck], UopPfxScan
+  );
+  assign stage2_write = slot_is(intake_slot[StageBucketRead], UopPfxWrite);
+
+  // HIT LABELS
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    a_hit_label_s3 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_hit_s3[group] |-> (group_label_s3[group] != '0))
+    else $fatal(1, "group %0d hits with label 0 in stage 3", group);
+
+    a_hit_label_s4 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_hit_s4[group] |-> (group_label_s4[group] != '0))
+    else $fatal(1, "group %0d hits with label 0 in stage 4", group);
+  end
+
+  // RESPONSES
+  a_rsp_on_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_pfxmgr_rsp.valid |-> intake_adv && (stage3_op || stage2_write))
+  else $fatal(1, "prefix response without an update slot of this engine");
+
+  a_rsp_on_every_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_adv && (stage3_op || stage2_write) |-> pfx_pfxmgr_rsp.valid)
+  else $fatal(1, "update slot of this engine left without a response");
+
+  // ERROR REPORTS
+  a_report_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_scrub_err.valid |-> intake_adv
+      && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle}))
+  else $fatal(1, "scrub report outside an advancing key or idle slot");
+
+  a_error_on_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_resolve_error_s4 |-> (intake_slot[StageLongest].kind == SlotKey))
+  else $fatal(1, "lookup error flag on a slot that is not a key");
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind esn_pfx esn_pfx_checker #(
+    .Engine(Engine)
+) u_esn_pfx_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .intake_adv          (intake_adv),
+    .intake_slot         (intake_slot),
+    .group_hit_s3        (group_hit_s3),
+    .group_label_s3      (group_label_s3),
+    .group_hit_s4        (group_hit_s4),
+    .group_label_s4      (group_label_s4),
+    .pfx_resolve_error_s4(pfx_resolve_error_s4),
+    .pfx_scrub_err       (pfx_scrub_err),
+    .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)
+);
