@@ -19,3 +19,5 @@ rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_tile.sv
 rtl/esn_bvmem_stride.sv
 rtl/esn_fifo.sv
+rtl/esn_pfxmgr_cover.sv
+rtl/esn_pfxmgr_free.sv
