@@ -84,3 +84,24 @@ versions:
 
 clean:
 	rm -rf $(BUILD)
+
+# FORMAL
+FORMAL_JOBS = $(basename $(notdir $(wildcard formal/*.sby)))
+
+.PHONY: formal $(FORMAL_JOBS:%=formal-%)
+
+formal: $(FORMAL_JOBS:%=formal-%)
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proofs in formal/"; exit 1; }
+
+$(FORMAL_JOBS:%=formal-%): formal-%:
+	sby -f --prefix $(BUILD)/formal/$* formal/$*.sby
+
+# COVERAGE
+COVERAGE_MIN ?= 90
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_full) \
+	  --exclusions dv/coverage_exclusions --out $(BUILD)/coverage --min $(COVERAGE_MIN) \
+	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
