@@ -194,9 +194,18 @@ module esn_intake
   end
 
   // DELAY LINE
+  // Stages come out of reset holding init slots of row 0, not idle slots, so
+  // no unit scrubs a row that the init sequence has not cleared yet.
+  esn_slot_t slot_reset;
+
+  always_comb begin
+    slot_reset      = '0;
+    slot_reset.kind = SlotInit;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q <= '0;
+      slot_q <= {NumStages{slot_reset}};
     end else if (adv_q) begin
       slot_q <= {slot_q[NumStages-2:0], slot_issue};
     end

@@ -356,7 +356,7 @@ module esn_pfxmgr
             end
             PmRelease: begin
               label_q <= cmd_label_q;
-              if (!label_free[cmd_label_q]) begin
+              if ((cmd_label_q != '0) && !label_free[cmd_label_q]) begin
                 state_q <= MgLabelRead;
               end
             end

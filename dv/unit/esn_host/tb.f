@@ -4,5 +4,7 @@ rtl/esn_fifo.sv
 rtl/esn_host.sv
 rtl/esn_scrub.sv
 dv/checkers/esn_host_checker.sv
+dv/checkers/esn_fifo_mirror_checker.sv
+dv/checkers/esn_host_mirror_checker.sv
 dv/checkers/esn_scrub_checker.sv
 dv/unit/esn_host/tb_esn_host.sv

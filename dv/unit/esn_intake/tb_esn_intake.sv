@@ -300,6 +300,8 @@ module tb_esn_intake;
   end
 
   // KEYS AND RESULTS
+  bit reset_seen = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       keys_dropped += result_queue.size();
@@ -307,7 +309,10 @@ module tb_esn_intake;
       result_queue.delete();
       last_stall_cycle <= cycle;
       ready_history <= '1;
-      if (key_ready || res_valid) $fatal(1, "key_ready or res_valid high in reset");
+      // registers start random, so the check waits for the first edge in reset
+      if (reset_seen && (key_ready || res_valid))
+        $fatal(1, "key_ready or res_valid high in reset");
+      reset_seen <= 1'b1;
     end else begin
       if (!res_ready) last_stall_cycle <= cycle;
 

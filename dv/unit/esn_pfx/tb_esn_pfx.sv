@@ -224,7 +224,11 @@ module tb_esn_pfx;
     if (!rst_n) begin
       adv_q <= 1'b0;
       grant_roll_q <= 1'b0;
-      intake_slot <= '0;
+      // the intake leaves reset with init slots of row 0 in every stage
+      for (int stage = 0; stage < NumStages; stage++) begin
+        intake_slot[stage] <= '0;
+        intake_slot[stage].kind <= SlotInit;
+      end
       intake_key_s0 <= '0;
     end else begin
       cycle <= cycle + 1;
