@@ -261,9 +261,12 @@ The target bit comes from ``update_pass``:
 * low range row *w*: {w <= hi.l, w >= lo.l}.
 
 In copy mode the target bit is the bit of column ``source`` in the same row
-(MAC strides give 1 when the source lies outside the MAC blocks). A row copy
-reads a label row into the buffer verbatim and writes it whole, parity
-included, to another row.
+(MAC strides give 1 when the source lies outside the MAC blocks). When a part
+holding the source column reads with bad parity, each part holding the target
+is written with inverted parity unless it already reads bad (as it does when it
+also holds the source), so a bit copied from a bad part stays flagged after the
+source part is freed. A row copy reads a label row into the buffer verbatim
+and writes it whole, parity included, to another row.
 
 A rule matches the ports when its high code is 111, or 100 with the first low
 bit, or 001 with the second, or 010 with both (reference paper, section 3.5).

@@ -160,21 +160,49 @@ module esn_bvmem_stride
   // PARTS
   logic [NumParts-1:0] syndrome_s6;
   logic [NumParts-1:0] pass_parity;
+  logic [NumParts-1:0] target_parts;
+  logic                source_bad;
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_part
     localparam int unsigned PartLsb = part * PartBits;
     localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
 
     logic heal;
+    logic poison;
 
     assign syndrome_s6[part] = parity_s6[part] ^ (^rdata_s6[PartLsb+:PartSize]);
 
     // An untouched part is written as zeros with parity 0, which heals it.
     // Elsewhere the parity flips once per changed bit, so an older error stays.
+    // A copy out of a bad source part may carry a wrong bit, so a target part
+    // that still reads good is written with inverted parity.
     assign heal = ~|touched_bits[PartLsb+:PartSize];
+    assign poison = source_bad && target_parts[part] && !syndrome_s6[part];
     assign pass_parity[part] = !heal &&
-        (parity_s6[part] ^ (^(rdata_s6[PartLsb+:PartSize] ^ pass_data[PartLsb+:PartSize])));
+        (parity_s6[part] ^ poison ^
+         (^(rdata_s6[PartLsb+:PartSize] ^ pass_data[PartLsb+:PartSize])));
   end
+
+  // COPY SOURCE CHECK
+  logic [NumColumns-1:0] column_bad;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_column_bad
+    localparam int unsigned FirstPart = (column * ColumnBits) / PartBits;
+    localparam int unsigned LastPart = (column * ColumnBits + ColumnBits - 1) / PartBits;
+
+    assign column_bad[column] = |syndrome_s6[LastPart:FirstPart];
+  end
+
+  for (genvar part = 0; part < NumParts; part++) begin : gen_target_part
+    localparam int unsigned FirstColumn = (part * PartBits) / ColumnBits;
+    localparam int unsigned LastColumn =
+        (((part + 1) * PartBits - 1) / ColumnBits < NumColumns - 1) ?
+        ((part + 1) * PartBits - 1) / ColumnBits : NumColumns - 1;
+
+    assign target_parts[part] = |pass_target_s6[LastColumn:FirstColumn];
+  end
+
+  assign source_bad = pass_copy_s6 && source_inside && column_bad[pass_source_s6[SourceW-1:0]];
 
   // PASS BUFFER
   always_ff @(posedge clk) begin

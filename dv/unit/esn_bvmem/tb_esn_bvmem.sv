@@ -206,15 +206,18 @@ module tb_esn_bvmem;
     endcase
   endfunction
 
-  // column bits of the valid mask and the target that fall into a part
-  function automatic bit part_touched(input int table_index, input int part, input int target);
+  function automatic bit part_holds(input int table_index, input int part, input int column);
     int bits;
     bits = table_column_bits(table_index);
+    if (column >= table_columns(table_index)) return 1'b0;
+    return ((column * bits + bits - 1) >= part * 128) && ((column * bits) < (part + 1) * 128);
+  endfunction
+
+  // column bits of the valid mask and the target that fall into a part
+  function automatic bit part_touched(input int table_index, input int part, input int target);
     for (int column = 0; column < table_columns(table_index); column++) begin
-      if (valid_mask[column] || (column == target)) begin
-        if (((column * bits + bits - 1) >= part * 128) && ((column * bits) < (part + 1) * 128)) begin
-          return 1'b1;
-        end
+      if ((valid_mask[column] || (column == target)) && part_holds(table_index, part, column)) begin
+        return 1'b1;
       end
     end
     return 1'b0;
@@ -274,6 +277,11 @@ module tb_esn_bvmem;
   int errors_checked = 0;
   int reports_checked = 0;
   int op_counts[4] = '{0, 0, 0, 0};  // writes, deletes, copy passes, row copies
+
+  // keys of the directed copy case
+  int watch_column = -1;
+  int watch_hits = 0;
+  int watch_errors = 0;
 
   function automatic tb_key_t random_key();
     tb_key_t key;
@@ -393,6 +401,13 @@ module tb_esn_bvmem;
         keys_checked++;
         if ((expect_bits & expect_ports & expect_mask) != '0) hits_checked++;
       end
+      if (watch_column >= 0) begin
+        if (expect_bvmem_error || expect_range_error) watch_errors++;
+        if (expect_bits_compare && expect_ports_compare && expect_mask[watch_column] &&
+            expect_bits[watch_column] && expect_ports[watch_column]) begin
+          watch_hits++;
+        end
+      end
     end
 
     if (slot.kind == SlotUpdate) update_exits++;
@@ -405,9 +420,10 @@ module tb_esn_bvmem;
   task automatic model_stage5();
     esn_slot_t slot;
     tb_key_t   key;
-    int        rows [NumTables];
+    int        rows       [NumTables];
     int        step;
     int        row;
+    bit        source_bad;
     slot = intake_slot[StageStrideRead];
     key = key_pipe[StageStrideRead];
 
@@ -465,11 +481,30 @@ module tb_esn_bvmem;
           row = step / 2;
         end
         if (row >= 0) begin
+          source_bad = 1'b0;
+          if (update_pass.mode == PassCopy) begin
+            for (int part = 0; part < table_parts(index); part++) begin
+              if (bad_parts[index][row][part] && part_holds(
+                      index, part, int'(update_pass.source)
+                  )) begin
+                source_bad = 1'b1;
+              end
+            end
+          end
           for (int part = 0; part < table_parts(index); part++) begin
             if (bad_parts[index][row][part] && !part_touched(
                     index, part, int'(update_pass.column)
                 )) begin
               bad_parts[index][row][part] = 1'b0;
+            end
+          end
+
+          // a copy out of a bad part leaves every part of the target bad
+          if (source_bad) begin
+            for (int part = 0; part < table_parts(index); part++) begin
+              if (part_holds(index, part, int'(update_pass.column))) begin
+                bad_parts[index][row][part] = 1'b1;
+              end
             end
           end
         end
@@ -762,8 +797,15 @@ module tb_esn_bvmem;
       end
       5:
       dut_bvmem.gen_full[5].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index] ^= 1'b1;
-      19:
-      dut_range.gen_port[0].u_high.gen_bank[0].u_data.g_row.u_row.g_tile[2].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index-512] ^= 1'b1;
+      19: begin
+        if (bit_index < 256) begin
+          dut_range.gen_port[0].u_high.gen_bank[0].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index] ^= 1'b1;
+        end else if (bit_index < 512) begin
+          dut_range.gen_port[0].u_high.gen_bank[0].u_data.g_row.u_row.g_tile[1].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index-256] ^= 1'b1;
+        end else begin
+          dut_range.gen_port[0].u_high.gen_bank[0].u_data.g_row.u_row.g_tile[2].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index-512] ^= 1'b1;
+        end
+      end
       default: $fatal(1, "no data flip path for table %0d", table_index);
     endcase
     bad_parts[table_index][row][bit_index/128] ^= 1'b1;
@@ -790,6 +832,99 @@ module tb_esn_bvmem;
   task automatic scrub_rows(input int rows[$]);
     foreach (rows[index]) idle_queue.push_back(rows[index]);
     wait_queues_empty();
+  endtask
+
+  // COPY FROM A BAD PART
+  // A rule in part 0 is moved out of a row whose source bit was flipped, and
+  // part 0 is then freed and rewritten. Keys on that row must still see the
+  // error in the target part, or in part 0 when the target shares it.
+  task automatic copy_from_bad_part(input bit same_part);
+    tb_rule_t                rule;
+    tb_key_t                 probe;
+    int                      move_source;
+    int                      move_target;
+    int                      other;
+    int                      code_row;
+    int                      high_row;
+    bit       [MaxParts-1:0] code_parts;
+    bit       [MaxParts-1:0] high_parts;
+
+    for (int index = 0; index < NumCols / 2; index++) valid_mask[index] = 1'b0;
+    move_source = rand_range(0, 41);
+    rule = random_rule(move_source, 2);
+    rule.eth_any = 1'b1;
+    rule.proto_any = 1'b0;
+    write_column(move_source, rule);
+    valid_mask[move_source] = 1'b1;
+
+    // flipped rows must not be bad already
+    code_row = -1;
+    high_row = -1;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      if (code_row < 0) begin
+        code_row = int'({EthCodeW'(rand32()), rule.proto_code});
+        if (bad_parts[0][code_row] != '0) code_row = -1;
+      end
+      if (high_row < 0) begin
+        high_row = rand_range(0, 255);
+        if (bad_parts[19][high_row] != '0) high_row = -1;
+      end
+    end
+    if ((code_row < 0) || (high_row < 0)) $fatal(1, "scenario: no clean row to flip");
+
+    @(negedge clk);
+    flip_data(0, code_row, move_source);
+    flip_data(19, high_row, 3 * move_source + rand_range(0, 2));
+
+    // move, commit, then a pass that rewrites part 0
+    move_target = same_part ? free_column(0, 41) : free_column(NumCols / 2, NumCols - 1);
+    if (move_target < 0) $fatal(1, "scenario: no free target column");
+    copy_column(move_source, move_target);
+    valid_mask[move_target] = 1'b1;
+    valid_mask[move_source] = 1'b0;
+    other = free_column(NumCols / 2, NumCols - 1);
+    if (other < 0) $fatal(1, "scenario: no free column in the upper half");
+    write_column(other, random_rule(other, rand_range(0, 6)));
+    valid_mask[other] = 1'b1;
+
+    code_parts = '0;
+    high_parts = '0;
+    for (int part = 0; part < MaxParts; part++) begin
+      code_parts[part] = part_holds(0, part, move_target);
+      high_parts[part] = part_holds(19, part, move_target);
+    end
+    if ((bad_parts[0][code_row] != code_parts) || (bad_parts[19][high_row] != high_parts)) begin
+      $fatal(1, "scenario: flipped rows end with parts %b and %b", bad_parts[0][code_row],
+             bad_parts[19][high_row]);
+    end
+
+    // keys on the flipped code row, the flipped high row and neither
+    watch_column = move_target;
+    watch_hits   = 0;
+    watch_errors = 0;
+    for (int count = 0; count < 48; count++) begin
+      probe = key_for_rule(content[move_target]);
+      if (count % 3 == 0) begin
+        {probe.eth, probe.proto} = code_row[EthCodeW+ProtoCodeW-1:0];
+      end else begin
+        probe.eth = code_row[EthCodeW+ProtoCodeW-1-:EthCodeW] ^ EthCodeW'(rand_range(1, 31));
+      end
+      if (count % 3 == 1) begin
+        probe.sport[15:8] = high_row[7:0];
+      end else if (probe.sport[15:8] == high_row[7:0]) begin
+        probe.sport[15:8] ^= 8'h01;
+      end
+      key_queue.push_back(probe);
+    end
+    wait_queues_empty();
+    scrub_rows('{code_row, high_row});
+    if ((watch_errors < 32) || (watch_hits == 0)) begin
+      $fatal(1, "too little was checked after the copy: %0d errors, %0d hits", watch_errors,
+             watch_hits);
+    end
+    $display("tb_esn_bvmem: copy from part 0 to part %0d, %0d key errors, %0d hits",
+             move_target / 128, watch_errors, watch_hits);
+    watch_column = -1;
   endtask
 
   // TEST
@@ -946,6 +1081,9 @@ module tb_esn_bvmem;
     if (bad_parts[22][row_range_keep] == '0) $fatal(1, "scenario: range error was lost");
     scrub_rows('{row_code_heal, row_code_keep, row_small_keep, row_range_heal, row_range_keep,
                row_mac, label_source, label_copy});
+
+    copy_from_bad_part(1'b0);
+    copy_from_bad_part(1'b1);
     run_cycles(2000);
 
     if ((keys_checked == 0) || (hits_checked == 0) || (errors_checked == 0) || (reports_checked == 0)) begin
