@@ -1,0 +1,235 @@
+Esens-ACL verification plan
+===========================
+
+The top-level testbench drives the reduced build (256 rules, 4 prefix groups
+per engine, 1 MAC block) through its ports only. Every expected value comes
+from a transaction-level reference model written from the interface
+specification. The testbench is module-based SystemVerilog with tasks and runs
+in the simulator and in Verilator, which also gives line and branch coverage.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``dv/tb/tb_esn_acl.sv``
+     - top: clock, reset, DUT, monitors, scoreboard, command tracking, cover groups
+   * - ``dv/tb/esn_tests.svh``
+     - one task per test, selected with ``+test=NAME``
+   * - ``dv/tb/esn_ref_model.sv``
+     - reference model (package ``esn_ref_pkg``)
+   * - ``dv/tb/esn_rule_gen.sv``
+     - rule-set and key generators (package ``esn_rule_gen_pkg``)
+   * - ``dv/tb/esn_key_source.sv``
+     - key source: keys back to back or with random gaps, accept cycle log
+   * - ``dv/tb/esn_result_sink.sv``
+     - result sink: ``res_ready`` high with a set probability, long stalls on demand
+   * - ``dv/tb/esn_axil_host.sv``
+     - AXI4-Lite host: writes with AW and W in random order and delay, reads,
+       command staging and push, status pop
+   * - ``dv/tb/esn_fault_inject.sv``
+     - ``inject_flip(table, row, column)``, included while ``tb.f`` defines
+       ``ESN_FAULT_INJECT``
+
+Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
+test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
+``+cycles``, ``+max_cycles``). A test ends with ``TEST PASSED`` and
+``$finish``, or with ``$fatal`` after printing the seed, the last twelve
+commands, the key and the expected and seen results. A test that cannot run
+in the build prints ``TEST SKIPPED`` instead and never ``TEST PASSED``.
+
+Reference model
+---------------
+
+The model is a linear search over ``NumRules`` rules with the match rules of
+the interface specification (Rules). It takes the same commands and returns
+the set of status codes the specification allows, checked in the
+specification's order:
+
+* BAD_OPCODE, BAD_INDEX, EXISTS, ABSENT, BAD_SPEC and OK are exact.
+* MAP_FULL, GROUPS_FULL and LABELS_FULL are counted from the rule set plus
+  the new spec, with the old version of a modify still held. Limits are 31
+  EtherType values, 15 protocol values, ``NumGroups`` (family, length) pairs
+  and 511 labelled prefixes per address field.
+* STASH_FULL is accepted only for a spec that brings a new prefix, MAC_FULL
+  only for a rule matching a MAC address, RULES_FULL only when every column
+  is taken. OK is refused when every column is taken, or when a MAC rule
+  finds every MAC-block column held by MAC rules.
+* TABLE_ERROR is accepted only in tests that inject parity errors.
+
+When the design posts an acceptable placement code the model applies nothing.
+The model logs the rule each command changed, so the rule set of any earlier
+version can be rebuilt for a key whose window is still open.
+
+The model was checked on its own by ``ref_model``, which runs hand-worked
+cases for every BAD_SPEC variant, the match of prefixes, port ranges and
+masked fields, priority ties, versions, the status order, the value-map, group and placement limits
+and the counter windows.
+
+Scoreboard
+----------
+
+Every check samples at the rising edge, so a transfer counted at edge *c*
+happened in the cycle ending at *c*.
+
+* Each accepted key gets a window of rule-set versions. The low end is the
+  number of commands whose status had been popped when the key was accepted.
+  The high end is the number of commands whose staging had started. Both
+  bounds err on the wide side of the specification's window.
+* Results must come back in key order with the key's tag. A result with no
+  key in flight fails.
+* A result is checked once every command in its window has a status. It must
+  equal the model's result at one version of the window (hit, rule and action
+  together, so a mix of versions fails).
+* ``res_error`` must come with ``res_hit`` 0, ``res_rule`` 0 and the default
+  action, and only in tests that inject errors. There, every key that reads
+  the flipped row after the flip must be flagged.
+* Latency is measured from acceptance to the first cycle the result is
+  presented, for keys with ``res_ready`` high from 40 cycles before
+  acceptance until presentation. It must never change and never exceed 24
+  cycles. The value is printed at the end of every test.
+* A held result (``res_valid`` high, ``res_ready`` low) must keep valid and
+  data.
+* Every status must carry the next sequence number, the pushed opcode and
+  rule index, and a code the model allows.
+* Counter reads are checked by their running sum since the last insert: the
+  reads with clear so far plus the current read. That sum must hold every
+  hit of a result taken before staging started and only hits of keys
+  accepted before the status was popped. Bytes must lie between the lightest
+  and the heaviest choice of that many hits, because the two partial counts
+  are read at different points. counters_hot also checks that the reads with
+  clear and a final read add up to the hits exactly.
+* At the end every accepted key must have a result within 20,000 cycles.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+   * - ref_model
+     - the reference model against hand-worked cases, no traffic
+   * - smoke
+     - register reset values, one rule per field kind, hits and misses with
+       gaps, backpressure and AXI delays
+   * - random
+     - OpenFlow 1.0 shaped set of ``NumRules``/2 rules, random keys, 70 %
+       ``res_ready``
+   * - adversarial
+     - nested DIP chains with one rule per prefix length, next to a crowded
+       group of distinct SIP /24 prefixes
+   * - updates
+     - insert, modify, delete and move of random rules while keys flow every
+       cycle under backpressure
+   * - nested_prefix
+     - DIP /8 and /24, then a /16 inserted between them under traffic, then
+       above them
+   * - port_ranges
+     - [0x00FF, 0x0100], single values, the full range and other high-byte
+       edges, keys at and around every bound
+   * - prefix_edges
+     - /0 and /128, /1 and /127, IPv4 rules against IPv6 keys with the same
+       low bits and the reverse
+   * - zero_address
+     - 0.0.0.0/8 and 10.0.0.0/16, keys 0.0.0.0 and ::, then 0.0.0.0/24 and
+       ::/64 inserted under traffic
+   * - modify_hot
+     - repeated modify of the rule that every key hits
+   * - delete_hot
+     - delete of the rule that every key hits, once with ``res_ready`` high
+       and once inside a 3,000-cycle stall
+   * - counters_hot
+     - read-and-clear while every key hits one rule, where the reads and a
+       final read must add up to the hits
+   * - rejects
+     - every rejectable code under traffic, each leaving lookups unchanged
+   * - queue_full
+     - a push to a full command queue is dropped, flagged and takes no
+       sequence number
+   * - reset_traffic
+     - reset with keys and a command in flight, then a read and a key in the
+       first cycle after reset
+   * - throughput
+     - ``key_ready`` with no command and with commands back to back, printed
+   * - insert_time
+     - push-to-status time of inserts, modifies and moves at full key load,
+       worst and mean printed, failing above 8,192 cycles for an insert or
+       modify with a free column in place
+   * - parity_flip
+     - one flipped bit in a small-stride row under traffic
+
+Cover points
+------------
+
+The cover groups sit in the testbench top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - points
+   * - ``cg_field``
+     - field kind of the winning rule (policy, key type, in_port, DMAC, SMAC,
+       EtherType, VLAN, PCP, IPv4 SIP, IPv6 SIP, IPv4 DIP, IPv6 DIP,
+       protocol, DSCP, sport, dport) combined with its form (wildcard, exact
+       or full length, partial mask, prefix or range), 45 bins
+   * - ``cg_command``
+     - opcode 1 to 5 and a bad opcode, status codes 0 to 12, and whether
+       ``res_ready`` was low while a command was pending
+   * - ``cg_result``
+     - hit, error, and whether ``res_ready`` was low while the key was in
+       flight
+
+The cross of opcode and status code is left out, because most of its bins
+cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
+
+Acceptance corner cases
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - tests
+   * - Throughput, every cycle without commands and 7 of 8 with commands
+     - throughput
+   * - Latency fixed and at most 24 cycles
+     - every test (scoreboard)
+   * - Update time within 8,192 cycles at full load, worst and mean
+     - insert_time
+   * - Consistency windows of commands and keys
+     - updates, modify_hot, delete_hot, nested_prefix, zero_address
+   * - Every accepted key yields one result, in order
+     - every test (scoreboard)
+   * - /8 and /24, then a /16 inserted between them under traffic
+     - nested_prefix
+   * - Port ranges across a high-byte boundary, single values, full range
+     - port_ranges
+   * - /0 and /128 prefixes, IPv4 rules against IPv6 keys
+     - prefix_edges, zero_address
+   * - Modifying the rule that every key hits
+     - modify_hot
+   * - A flipped bit in a row under traffic
+     - parity_flip
+   * - Reset in mid-traffic, access in the first cycle after reset
+     - reset_traffic
+   * - Rejected commands leave the tables unchanged
+     - rejects
+
+Limits of this plan
+-------------------
+
+* LABELS_FULL needs 512 distinct prefixes in one address field, which the
+  reduced build cannot hold. The model computes it and ``ref_model`` checks
+  the count only in a build of 512 rules or more. The rejects test prints
+  that it was not run.
+* The specification gives no bound for MAC_FULL and STASH_FULL below the
+  full table, so the model accepts them for any MAC rule and any new prefix.
+  Their counts are printed at the end of each test.
+* Only the one default action set before traffic is checked. A change of
+  DEFAULT_ACTION under traffic is not covered.

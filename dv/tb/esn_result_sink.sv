@@ -1,0 +1,34 @@
+`timescale 1ns / 1ps
+
+module esn_result_sink (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic res_valid,
+  output logic res_ready
+);
+
+  int unsigned ready_percent;  // chance of res_ready high in a cycle
+  int unsigned stall_cycles;
+
+  initial begin
+    res_ready = 1'b0;
+    ready_percent = 100;
+    stall_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    if (stall_cycles > 0) begin
+      stall_cycles <= stall_cycles - 1;
+      res_ready <= 1'b0;
+    end else begin
+      res_ready <= ($urandom_range(99, 0) < ready_percent);
+    end
+  end
+
+  // LONG STALL
+  task automatic stall(input int unsigned cycles);
+    stall_cycles = cycles;
+    wait (stall_cycles == 0);
+  endtask
+
+endmodule

@@ -1,0 +1,841 @@
+`timescale 1ns / 1ps
+
+module tb_esn_acl;
+  import esn_pkg::*;
+  import esn_ref_pkg::*;
+  import esn_rule_gen_pkg::*;
+
+  localparam int unsigned LatencyLimit = 24;
+  localparam int unsigned LatencyGuard = 40;  // res_ready high this long before a key is timed
+  localparam int unsigned InitLimit = 300;
+  localparam int unsigned UpdateLimit = 8192;
+  localparam int unsigned DrainLimit = 20000;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegCaps = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h010;
+  localparam logic [11:0] RegIrqStatus = 12'h014;
+  localparam logic [11:0] RegIrqEnable = 12'h018;
+  localparam logic [11:0] RegDefaultAction = 12'h01C;
+  localparam logic [11:0] RegStsInfo = 12'h100;
+  localparam logic [11:0] RegErrInfo = 12'h120;
+  localparam logic [11:0] RegErrPop = 12'h124;
+
+  // CLOCK AND DUT
+  logic                  clk;
+  logic                  rst_n;
+  logic                  key_valid;
+  logic                  key_ready;
+  logic [TagW-1:0]       key_tag;
+  esn_key_t              key;
+  logic                  res_valid;
+  logic                  res_ready;
+  logic [TagW-1:0]       res_tag;
+  logic                  res_hit;
+  logic [RuleW-1:0]      res_rule;
+  logic [ActionW-1:0]    res_action;
+  logic                  res_error;
+  logic                  awvalid;
+  logic                  awready;
+  logic [AxiAddrW-1:0]   awaddr;
+  logic [2:0]            awprot;
+  logic                  wvalid;
+  logic                  wready;
+  logic [AxiDataW-1:0]   wdata;
+  logic [AxiDataW/8-1:0] wstrb;
+  logic                  bvalid;
+  logic                  bready;
+  logic [1:0]            bresp;
+  logic                  arvalid;
+  logic                  arready;
+  logic [AxiAddrW-1:0]   araddr;
+  logic [2:0]            arprot;
+  logic                  rvalid;
+  logic                  rready;
+  logic [AxiDataW-1:0]   rdata;
+  logic [1:0]            rresp;
+  logic                  irq;
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #1 clk = ~clk;
+
+  esn_acl dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .key_valid    (key_valid),
+    .key_ready    (key_ready),
+    .key_tag      (key_tag),
+    .key          (key),
+    .res_valid    (res_valid),
+    .res_ready    (res_ready),
+    .res_tag      (res_tag),
+    .res_hit      (res_hit),
+    .res_rule     (res_rule),
+    .res_action   (res_action),
+    .res_error    (res_error),
+    .s_axi_awvalid(awvalid),
+    .s_axi_awready(awready),
+    .s_axi_awaddr (awaddr),
+    .s_axi_awprot (awprot),
+    .s_axi_wvalid (wvalid),
+    .s_axi_wready (wready),
+    .s_axi_wdata  (wdata),
+    .s_axi_wstrb  (wstrb),
+    .s_axi_bvalid (bvalid),
+    .s_axi_bready (bready),
+    .s_axi_bresp  (bresp),
+    .s_axi_arvalid(arvalid),
+    .s_axi_arready(arready),
+    .s_axi_araddr (araddr),
+    .s_axi_arprot (arprot),
+    .s_axi_rvalid (rvalid),
+    .s_axi_rready (rready),
+    .s_axi_rdata  (rdata),
+    .s_axi_rresp  (rresp),
+    .irq          (irq)
+  );
+
+  esn_key_source keys (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .key_valid(key_valid),
+    .key_ready(key_ready),
+    .key_tag  (key_tag),
+    .key      (key)
+  );
+
+  esn_result_sink sink (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .res_valid(res_valid),
+    .res_ready(res_ready)
+  );
+
+  esn_axil_host host (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(awvalid),
+    .awready(awready),
+    .awaddr (awaddr),
+    .awprot (awprot),
+    .wvalid (wvalid),
+    .wready (wready),
+    .wdata  (wdata),
+    .wstrb  (wstrb),
+    .bvalid (bvalid),
+    .bready (bready),
+    .bresp  (bresp),
+    .arvalid(arvalid),
+    .arready(arready),
+    .araddr (araddr),
+    .arprot (arprot),
+    .rvalid (rvalid),
+    .rready (rready),
+    .rdata  (rdata),
+    .rresp  (rresp)
+  );
+
+`ifdef ESN_FAULT_INJECT
+  esn_fault_inject fault ();
+`endif
+
+  // TEST STATE
+  esn_ref_model    model;
+  esn_rule_gen     gen;
+  string           test_name;
+  int unsigned     seed;
+  longint unsigned cycle;
+
+  // commands pushed and not yet resolved, in push order
+  esn_cmd_t        cmd_pending[$];
+  int unsigned     cmd_push_key[$];  // keys accepted when the push started
+  int unsigned     cmd_push_result[$];  // results taken when the push started
+  longint unsigned cmd_push_cycle[$];
+  int unsigned     cmds_pushed;
+  int unsigned     status_seen;
+  logic [SeqW-1:0] next_seq;
+  string           cmd_log[$];
+  int unsigned     code_count[16];
+  esn_status_e     last_code;
+  longint unsigned last_status_cycle;
+  bit              poller_on;
+  bit              poller_idle;
+  esn_cmd_t        cmd_requests[$];
+  int unsigned     cmd_requests_taken;
+  int unsigned     cmd_requests_done;
+
+  // SCOREBOARD STATE
+  typedef struct {
+    int unsigned     index;
+    esn_key_t        key;
+    logic [TagW-1:0] tag;
+    longint unsigned cycle;
+    int unsigned     low;  // first version allowed
+    int unsigned     high;  // last version allowed
+    bit              presented;
+  } flight_t;
+
+  typedef struct {
+    flight_t            flight;
+    logic               hit;
+    logic [RuleW-1:0]   rule;
+    logic [ActionW-1:0] action;
+    logic               error;
+    bit                 held;  // res_ready was low while the key was in flight
+  } observed_t;
+
+  typedef struct {
+    logic [RuleW-1:0]      rule;
+    int unsigned           low;
+    int unsigned           high;
+    logic [PktCountW-1:0]  packets;
+    logic [ByteCountW-1:0] bytes;
+    bit                    clear;
+  } counter_read_t;
+
+  flight_t         flight[$];
+  observed_t       to_check[$];
+  counter_read_t   counter_reads[$];
+  int unsigned     keys_accepted;
+  int unsigned     results_taken;
+  int unsigned     results_checked;
+  int unsigned     model_hits;
+  int unsigned     model_misses;
+  int              latency;
+  int unsigned     latency_samples;
+  longint unsigned last_ready_low;
+  bit              errors_allowed;
+  int              error_slice;  // small stride 0 slice that must read as an error, or -1
+  int unsigned     error_first_key;  // first key held to error_slice
+  int unsigned     rule_hits[NumRules];
+  longint unsigned rule_bytes[NumRules];
+  longint unsigned last_duration;  // push to status of the last command, in cycles
+  int unsigned     error_results;
+  longint unsigned counter_packets_read;
+  longint unsigned counter_bytes_read;
+  logic            prev_res_valid;
+  logic            prev_res_ready;
+  logic [TagW+RuleW+ActionW+1:0] prev_res_data;
+
+  // TRAFFIC STATE
+  typedef enum int {
+    KeysMixed,
+    KeysHot,
+    KeysList
+  } key_mode_e;
+
+  key_mode_e       key_mode;
+  bit              traffic_on;
+  bit              traffic_idle;
+  esn_spec_t       hot_spec;
+  esn_key_t        key_list[$];
+  int unsigned     key_list_next;
+  int unsigned     hit_percent;
+  int unsigned     key_budget;  // keys left to send, 0 for no limit
+  logic [TagW-1:0] next_tag;
+
+  // COVERAGE
+  // Field kind times three forms, without the partial form of key type,
+  // EtherType and protocol, which the spec rules out.
+  covergroup cg_field with function sample (int kind_form);
+    field_kind_form: coverpoint kind_form {bins combos[] = {[0 : 4], [6 : 16], [18 : 37], [39 : 47]};}
+  endgroup
+
+  covergroup cg_command with function sample (int opcode, int code, bit stalled);
+    command_op: coverpoint opcode {
+      bins ops[] = {[1 : 5]};
+      bins bad_op = {0, [6 : 15]};
+    }
+    status_code: coverpoint code {bins codes[] = {[0 : 12]};}
+    stall_during: coverpoint stalled;
+  endgroup
+
+  covergroup cg_result with function sample (bit hit, bit error, bit held);
+    result_hit: coverpoint hit;
+    result_error: coverpoint error;
+    result_held: coverpoint held;
+  endgroup
+
+  cg_field   field_cover;
+  cg_command command_cover;
+  cg_result  result_cover;
+  bit        stall_in_command;
+
+  // FAILURE
+  function automatic void fail(input string what);
+    $display("FAIL %s seed %0d cycle %0d", test_name, seed, cycle);
+    $display("  %s", what);
+    $display("  last commands:");
+    foreach (cmd_log[i]) $display("    %s", cmd_log[i]);
+    $fatal(1, "%s: %s", test_name, what);
+  endfunction
+
+  // CYCLE COUNT AND MONITORS
+  // Every check samples the values that held before the edge, so a key or
+  // result counted at edge c was transferred in the cycle ending at c.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (!rst_n) begin
+      last_ready_low = cycle;
+    end else begin
+      if (!res_ready) last_ready_low = cycle;
+      if (!res_ready && cmd_pending.size() > 0) stall_in_command = 1;
+
+      // stream rules: a held result keeps valid and data
+      if (prev_res_valid && !prev_res_ready) begin
+        if (!res_valid || prev_res_data != {res_tag, res_hit, res_rule, res_action, res_error})
+          fail("result changed while res_valid was high and res_ready low");
+      end
+
+      // latency of the oldest key
+      if (res_valid && flight.size() > 0 && !flight[0].presented) begin
+        flight[0].presented = 1;
+        if (last_ready_low + LatencyGuard < flight[0].cycle) begin
+          int measured;
+          measured = int'(cycle - flight[0].cycle);
+          if (latency < 0) latency = measured;
+          if (measured != latency)
+            fail($sformatf("latency %0d cycles for key %0d, earlier keys took %0d", measured,
+                           flight[0].index, latency));
+          if (measured > LatencyLimit)
+            fail($sformatf("latency %0d cycles exceeds %0d", measured, LatencyLimit));
+          latency_samples++;
+        end
+      end
+
+      // result taken
+      if (res_valid && res_ready) begin
+        observed_t obs;
+        if (flight.size() == 0) fail("result with no key in flight");
+        obs.flight = flight.pop_front();
+        if (!obs.flight.presented) fail("result taken before it was presented");
+        if (res_tag !== obs.flight.tag)
+          fail($sformatf("result tag 0x%02h, expected 0x%02h for key %0d", res_tag,
+                         obs.flight.tag, obs.flight.index));
+        obs.hit = res_hit;
+        obs.rule = res_rule;
+        obs.action = res_action;
+        obs.error = res_error;
+        obs.held = last_ready_low >= obs.flight.cycle;
+        if ($isunknown({res_hit, res_rule, res_action, res_error}))
+          fail($sformatf("unknown result bits for key %0d", obs.flight.index));
+        to_check.push_back(obs);
+        results_taken++;
+      end
+
+      // key accepted
+      if (key_valid && key_ready) begin
+        flight_t f;
+        f.index = keys_accepted;
+        f.key = key;
+        f.tag = key_tag;
+        f.cycle = cycle;
+        f.low = status_seen;
+        f.high = cmds_pushed;
+        f.presented = 0;
+        flight.push_back(f);
+        keys_accepted++;
+      end
+
+      check_results();
+    end
+
+    prev_res_valid = res_valid && rst_n;
+    prev_res_ready = res_ready;
+    prev_res_data = {res_tag, res_hit, res_rule, res_action, res_error};
+  end
+
+  // RESULT CHECK
+  // A result is checked once every command that might be visible to its key
+  // has a status, and must equal the model at one version of its window.
+  function automatic void check_results();
+    while (to_check.size() > 0 && to_check[0].flight.high <= model.version) begin
+      observed_t   obs;
+      ref_result_t seen;
+      ref_result_t wanted;
+      bit          matched;
+      string       expected_text;
+      obs = to_check.pop_front();
+      seen.hit = obs.hit;
+      seen.rule = obs.rule;
+      seen.action = obs.action;
+      matched = 0;
+      for (int unsigned v = obs.flight.low; v <= obs.flight.high; v++) begin
+        wanted = model.classify_at(obs.flight.key, v);
+        if (wanted == seen) matched = 1;
+        if (v == obs.flight.high) begin
+          if (wanted.hit) model_hits++;
+          else model_misses++;
+        end
+      end
+      if (obs.error) begin
+        error_results++;
+        if (!errors_allowed)
+          fail($sformatf("res_error for key %0d %s", obs.flight.index,
+                         key_text(obs.flight.key)));
+        if (obs.hit || obs.rule != 0 || obs.action != model.default_action)
+          fail($sformatf("error result for key %0d has %s, default action 0x%08h",
+                         obs.flight.index, result_text(seen), model.default_action));
+      end else if (error_slice >= 0 && obs.flight.index >= error_first_key &&
+                   int'(small_bits(obs.flight.key)[SmallW-1-:9]) == error_slice) begin
+        fail($sformatf("key %0d reads the flipped row %0d but has no res_error",
+                       obs.flight.index, error_slice));
+      end else if (!matched) begin
+        expected_text = "";
+        for (int unsigned v = obs.flight.low; v <= obs.flight.high; v++)
+          expected_text = {expected_text, $sformatf(" [version %0d: %s]", v,
+                                                    result_text(model.classify_at(obs.flight.key, v)))};
+        fail($sformatf("key %0d accepted at cycle %0d, versions %0d to %0d\n  key %s\n  seen %s\n  expected%s",
+                       obs.flight.index, obs.flight.cycle, obs.flight.low, obs.flight.high,
+                       key_text(obs.flight.key), result_text(seen), expected_text));
+      end
+      if (obs.hit && !obs.error) begin
+        model.count_hit(obs.rule, obs.flight.index, obs.flight.key.pkt_len);
+        rule_hits[obs.rule]++;
+        rule_bytes[obs.rule] += obs.flight.key.pkt_len;
+        sample_fields(model.rule_at(obs.rule, obs.flight.high).spec);
+      end
+      result_cover.sample(obs.hit, obs.error, obs.held);
+      results_checked++;
+    end
+
+    while (counter_reads.size() > 0 && results_checked >= counter_reads[0].high) begin
+      counter_read_t r;
+      string why;
+      r = counter_reads.pop_front();
+      if (!model.check_counter_read(r.rule, r.low, r.high, r.packets, r.bytes, r.clear, why))
+        fail({"counter read: ", why});
+      counter_packets_read += r.packets;
+      counter_bytes_read += r.bytes;
+    end
+  endfunction
+
+  function automatic void sample_fields(esn_spec_t s);
+    int form[16];
+    form[0] = (s.policy_mask == 0) ? 0 : (&s.policy_mask) ? 1 : 2;
+    form[1] = s.key_type_mask;
+    form[2] = (s.in_port_mask == 0) ? 0 : (&s.in_port_mask) ? 1 : 2;
+    form[3] = (s.dmac_mask == 0) ? 0 : (&s.dmac_mask) ? 1 : 2;
+    form[4] = (s.smac_mask == 0) ? 0 : (&s.smac_mask) ? 1 : 2;
+    form[5] = (s.ethertype_mask == 0) ? 0 : 1;
+    form[6] = (s.vlan_mask == 0) ? 0 : (&s.vlan_mask) ? 1 : 2;
+    form[7] = (s.pcp_mask == 0) ? 0 : (&s.pcp_mask) ? 1 : 2;
+    form[8] = (!s.key_type_mask || s.key_type_value || s.sip_mask == 0) ? 0 :
+              (prefix_length(s.sip_mask) == 32) ? 1 : 2;
+    form[9] = (!s.key_type_mask || !s.key_type_value || s.sip_mask == 0) ? 0 :
+              (prefix_length(s.sip_mask) == 128) ? 1 : 2;
+    form[10] = (!s.key_type_mask || s.key_type_value || s.dip_mask == 0) ? 0 :
+               (prefix_length(s.dip_mask) == 32) ? 1 : 2;
+    form[11] = (!s.key_type_mask || !s.key_type_value || s.dip_mask == 0) ? 0 :
+               (prefix_length(s.dip_mask) == 128) ? 1 : 2;
+    form[12] = (s.proto_mask == 0) ? 0 : 1;
+    form[13] = (s.dscp_mask == 0) ? 0 : (&s.dscp_mask) ? 1 : 2;
+    form[14] = (s.sport_lo == 0 && s.sport_hi == 16'hFFFF) ? 0 : (s.sport_lo == s.sport_hi) ? 1 : 2;
+    form[15] = (s.dport_lo == 0 && s.dport_hi == 16'hFFFF) ? 0 : (s.dport_lo == s.dport_hi) ? 1 : 2;
+    for (int i = 0; i < 16; i++) field_cover.sample(3 * i + form[i]);
+  endfunction
+
+  // COMMANDS
+  // The count of pushed commands rises before staging starts, so a key
+  // accepted while the command is written is given the wider window.
+  task automatic push_cmd(input esn_cmd_t cmd);
+    cmd.seq = next_seq;
+    cmd_pending.push_back(cmd);
+    cmd_push_key.push_back(keys_accepted);
+    cmd_push_result.push_back(results_taken);
+    cmd_push_cycle.push_back(cycle);
+    cmds_pushed++;
+    next_seq++;
+    cmd_log.push_back(cmd_text(cmd));
+    if (cmd_log.size() > 12) void'(cmd_log.pop_front());
+    host.push_cmd(cmd);
+  endtask
+
+  // Queues a command for the command server and returns once it is pushed.
+  task automatic push_when_room(input esn_cmd_t cmd);
+    int unsigned ticket;
+    cmd_requests.push_back(cmd);
+    ticket = cmd_requests_taken + cmd_requests.size();
+    while (cmd_requests_done < ticket) @(posedge clk);
+  endtask
+
+  // Every queued command is pushed from here, once the command queue has
+  // room. Only this testbench pushes, so the queue cannot fill between the
+  // read and the push.
+  task automatic command_server();
+    logic [31:0] status;
+    esn_cmd_t cmd;
+    forever begin
+      if (cmd_requests.size() == 0) begin
+        @(posedge clk);
+        continue;
+      end
+      host.read(RegStatus, status);
+      if (status[2]) begin
+        repeat (8) @(posedge clk);
+        continue;
+      end
+      cmd = cmd_requests.pop_front();
+      cmd_requests_taken++;
+      push_cmd(cmd);
+      cmd_requests_done++;
+    end
+  endtask
+
+  task automatic resolve_status(input esn_sts_t sts, input int unsigned seen_keys);
+    esn_cmd_t    cmd;
+    int unsigned push_key;
+    int unsigned push_result;
+    ref_codes_t  allowed;
+    if (cmd_pending.size() == 0) fail($sformatf("status %0d with no command pending", sts.code));
+    cmd = cmd_pending.pop_front();
+    push_key = cmd_push_key.pop_front();
+    push_result = cmd_push_result.pop_front();
+    last_duration = cycle - cmd_push_cycle.pop_front();
+    if (sts.seq != cmd.seq || sts.rule != cmd.rule || sts.opcode != cmd.opcode)
+      fail($sformatf("status seq %0d rule %0d opcode %0d, expected seq %0d rule %0d opcode %0d",
+                     sts.seq, sts.rule, sts.opcode, cmd.seq, cmd.rule, cmd.opcode));
+    allowed = model.expected_codes(cmd);
+    if (sts.code > 15 || !allowed[sts.code[3:0]])
+      fail($sformatf("status %0d for %s, allowed codes 0x%04h", sts.code, cmd_text(cmd), allowed));
+    if (sts.code == StOk && cmd.opcode == OpCounters)
+      counter_reads.push_back('{cmd.rule, push_result, seen_keys, sts.packets, sts.bytes, cmd.clear});
+    model.apply(cmd, sts.code, push_key);
+    code_count[sts.code[3:0]]++;
+    last_code = sts.code;
+    last_status_cycle = cycle;
+    command_cover.sample(int'(cmd.opcode), int'(sts.code), stall_in_command);
+    stall_in_command = 0;
+  endtask
+
+  // Pops and resolves every status while poller_on is set. A status counts as
+  // seen once its pop returns, which only widens the windows.
+  task automatic status_poller();
+    esn_sts_t sts;
+    bit       valid;
+    forever begin
+      if (!poller_on || cmd_pending.size() == 0) begin
+        poller_idle = 1;
+        @(posedge clk);
+        continue;
+      end
+      poller_idle = 0;
+      host.pop_status(valid, sts);
+      if (!valid) begin
+        repeat (4) @(posedge clk);
+        continue;
+      end
+      status_seen++;
+      resolve_status(sts, keys_accepted);
+    end
+  endtask
+
+  task automatic wait_commands(input int unsigned limit = 2000000);
+    longint unsigned start;
+    start = cycle;
+    while (cmd_pending.size() > 0 || cmd_requests.size() > 0 || cmd_requests_done < cmd_requests_taken) begin
+      if (cycle - start > limit)
+        fail($sformatf("%0d commands still without status", cmd_pending.size() + cmd_requests.size()));
+      @(posedge clk);
+    end
+  endtask
+
+  // Pushes one command and waits for its status. Returns the code.
+  task automatic run_cmd(input esn_cmd_t cmd, output esn_status_e code);
+    push_when_room(cmd);
+    wait_commands();
+    code = last_code;
+  endtask
+
+  function automatic esn_cmd_t make_cmd(input logic [OpcodeW-1:0] opcode, input int unsigned rule,
+                                        input logic [PrioW-1:0] prio, input logic [ActionW-1:0] action,
+                                        input esn_spec_t spec);
+    /* verilator no_inline_task */
+    esn_cmd_t c;
+    c = '0;
+    c.opcode = opcode;
+    c.rule = RuleW'(rule);
+    c.prio = prio;
+    c.action = action;
+    c.spec = spec;
+    return c;
+  endfunction
+
+  task automatic insert_rule(input int unsigned rule, input logic [PrioW-1:0] prio,
+                             input logic [ActionW-1:0] action, input esn_spec_t spec);
+    push_when_room(make_cmd(OpInsert, rule, prio, action, spec));
+  endtask
+
+  task automatic read_counters(input int unsigned rule, input bit clear);
+    esn_cmd_t c;
+    c = make_cmd(OpCounters, rule, 0, 0, any_spec());
+    c.clear = clear;
+    push_when_room(c);
+    wait_commands();
+  endtask
+
+  function automatic logic [ActionW-1:0] action_of(int unsigned rule);
+    return {8'hAC, 8'(seed), 16'(rule)};
+  endfunction
+
+  // TRAFFIC
+  function automatic esn_key_t next_key();
+    esn_key_t k;
+    int unsigned live[$];
+    case (key_mode)
+      KeysHot: k = gen.key_for_spec(hot_spec);
+      KeysList: begin
+        k = key_list[key_list_next];
+        key_list_next = (key_list_next + 1) % key_list.size();
+      end
+      default: begin
+        if (chance(hit_percent)) begin
+          foreach (model.rules[i]) if (model.rules[i].valid) live.push_back(i);
+        end
+        if (live.size() > 0) k = gen.key_for_spec(model.rules[live[pick(live.size())]].spec);
+        else k = gen.random_key();
+      end
+    endcase
+    k.pkt_len = PktLenW'($urandom_range(9000, 40));
+    return k;
+  endfunction
+
+  task automatic traffic();
+    bit taken;
+    esn_key_t k;
+    forever begin
+      if (!traffic_on) begin
+        traffic_idle = 1;
+        @(posedge clk);
+        continue;
+      end
+      traffic_idle = 0;
+      k = next_key();
+      keys.send(k, next_tag, taken);
+      if (taken) begin
+        next_tag++;
+        if (key_budget > 0) begin
+          key_budget--;
+          if (key_budget == 0) traffic_on = 0;
+        end
+      end
+    end
+  endtask
+
+  task automatic start_traffic(input key_mode_e mode, input int unsigned count = 0);
+    key_mode = mode;
+    key_budget = count;
+    key_list_next = 0;
+    keys.abort = 0;
+    traffic_on = 1;
+  endtask
+
+  task automatic stop_traffic();
+    traffic_on = 0;
+    while (!traffic_idle || keys.pending() > 0) @(posedge clk);
+  endtask
+
+  task automatic wait_keys_sent();
+    while (traffic_on || !traffic_idle || keys.pending() > 0) @(posedge clk);
+  endtask
+
+  // Waits until every accepted key has a checked result and every command
+  // has a status.
+  task automatic drain();
+    longint unsigned start;
+    stop_traffic();
+    sink.stall_cycles = 0;
+    sink.ready_percent = 100;
+    start = cycle;
+    wait_commands();
+    while (flight.size() > 0 || to_check.size() > 0 || counter_reads.size() > 0 ||
+           keys.pending() > 0) begin
+      if (cycle - start > DrainLimit)
+        fail($sformatf("%0d keys without result, %0d results unchecked after %0d cycles",
+                       flight.size(), to_check.size(), DrainLimit));
+      @(posedge clk);
+    end
+  endtask
+
+  // RESET
+  task automatic clear_tb_state();
+    flight.delete();
+    to_check.delete();
+    counter_reads.delete();
+    cmd_pending.delete();
+    cmd_push_key.delete();
+    cmd_push_result.delete();
+    cmd_push_cycle.delete();
+    cmds_pushed = 0;
+    status_seen = 0;
+    next_seq = '0;
+    keys_accepted = 0;
+    results_taken = 0;
+    results_checked = 0;
+    host.forget_staging();
+    keys.clear_log();
+    model.reset();
+    foreach (code_count[i]) code_count[i] = 0;
+    model_hits = 0;
+    model_misses = 0;
+    foreach (rule_hits[i]) begin
+      rule_hits[i] = 0;
+      rule_bytes[i] = 0;
+    end
+  endtask
+
+  // Holds reset for some cycles, then waits for key_ready. Returns the
+  // cycles from the rise of rst_n to the first key_ready.
+  task automatic apply_reset(input int unsigned low_cycles, output int unsigned ready_after);
+    longint unsigned rise;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (low_cycles) @(posedge clk);
+    clear_tb_state();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    rise = cycle;
+    while (!key_ready) begin
+      if (cycle - rise > InitLimit + 10) break;
+      @(posedge clk);
+    end
+    ready_after = int'(cycle - rise);
+  endtask
+
+  task automatic start_up();
+    int unsigned ready_after;
+    apply_reset(4, ready_after);
+    if (ready_after > InitLimit)
+      fail($sformatf("key_ready rose %0d cycles after reset, limit %0d", ready_after, InitLimit));
+    host.max_delay = 2;
+    poller_on = 1;
+  endtask
+
+  task automatic set_default_action(input logic [ActionW-1:0] action);
+    host.write(RegDefaultAction, action);
+    model.default_action = action;
+  endtask
+
+  task automatic pass();
+    drain();
+    $display("%s: %0d keys, %0d hits and %0d misses in the model, %0d commands", test_name,
+             keys_accepted, model_hits, model_misses, model.version);
+    $display("%s: status codes ok %0d, rejected %0d, placement rejects %0d", test_name,
+             code_count[StOk], code_count.sum() - code_count[StOk], model.placement_rejects);
+    if (latency >= 0)
+      $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
+    else $display("%s: latency not measured (no key with res_ready held high)", test_name);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // LOADING
+  // Inserts rules in priority order, highest first, so every insert finds a
+  // free column in place and no neighbour has to move.
+  task automatic load_rules(input int unsigned indices[$], input esn_spec_t specs[$],
+                            input logic [PrioW-1:0] prios[$]);
+    longint unsigned order[$];
+    int unsigned n;
+    foreach (specs[i]) order.push_back({16'b0, 16'(~prios[i]), 16'(indices[i]), 16'(i)});
+    order.sort();
+    foreach (order[i]) begin
+      n = order[i][15:0];
+      insert_rule(indices[n], prios[n], action_of(indices[n]), specs[n]);
+    end
+  endtask
+
+  `include "esn_tests.svh"
+
+  // MAIN
+  initial begin
+    model = new();
+    gen = new();
+    cycle = 0;
+    cmds_pushed = 0;
+    status_seen = 0;
+    next_seq = '0;
+    poller_on = 0;
+    poller_idle = 1;
+    cmd_requests_taken = 0;
+    cmd_requests_done = 0;
+    traffic_on = 0;
+    traffic_idle = 1;
+    key_mode = KeysMixed;
+    hit_percent = 50;
+    key_budget = 0;
+    next_tag = '0;
+    latency = -1;
+    latency_samples = 0;
+    last_ready_low = 0;
+    errors_allowed = 0;
+    error_slice = -1;
+    error_first_key = 0;
+    last_duration = 0;
+    error_results = 0;
+    model_hits = 0;
+    model_misses = 0;
+    counter_packets_read = 0;
+    counter_bytes_read = 0;
+    prev_res_valid = 0;
+    prev_res_ready = 0;
+    prev_res_data = '0;
+    stall_in_command = 0;
+    last_code = StOk;
+    last_status_cycle = 0;
+    foreach (code_count[i]) code_count[i] = 0;
+    model.table_error_allowed = 0;
+    clear_tb_state();
+    field_cover = new();
+    command_cover = new();
+    result_cover = new();
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("test %s seed %0d NumRules %0d NumGroups %0d", test_name, seed, NumRules, NumGroups);
+
+    fork
+      status_poller();
+      command_server();
+      traffic();
+    join_none
+
+    case (test_name)
+      "ref_model": test_ref_model();
+      "smoke": test_smoke();
+      "random": test_random();
+      "adversarial": test_adversarial();
+      "updates": test_updates();
+      "nested_prefix": test_nested_prefix();
+      "port_ranges": test_port_ranges();
+      "prefix_edges": test_prefix_edges();
+      "zero_address": test_zero_address();
+      "modify_hot": test_modify_hot();
+      "delete_hot": test_delete_hot();
+      "counters_hot": test_counters_hot();
+      "rejects": test_rejects();
+      "queue_full": test_queue_full();
+      "reset_traffic": test_reset_traffic();
+      "throughput": test_throughput();
+      "insert_time": test_insert_time();
+      "parity_flip": test_parity_flip();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+  end
+
+  // WATCHDOG
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 3000000;
+    wait (cycle > limit);
+    fail($sformatf("no end after %0d cycles", limit));
+  end
+
+endmodule
