@@ -7,8 +7,11 @@ loaded and changed through commands written over AXI4-Lite while keys keep
 flowing. This document is what is seen at the ports and registers. Together
 with the register header it is enough to drive and check the block.
 
-The full build holds 1,024 rules. The reduced build used by most tests holds
-256 (``NumRules``); everything else below is the same in both.
+The full build holds 1,024 rules in 16 blocks of 64 columns, 4 of them MAC
+blocks, with 16 prefix-length groups per address field. The reduced build used
+by most tests holds 256 rules in 4 blocks, 1 of them a MAC block, with 4 groups
+per field. CAPS gives these numbers; everything else below is the same in
+both builds.
 
 Ports
 -----
@@ -341,7 +344,7 @@ unless given.
    * - 0x104
      - STS_SEQ
      - RO
-     - 15:0 sequence number, 25:16 rule index
+     - 15:0 sequence number, 25:16 rule index as pushed
    * - 0x108, 0x10C
      - STS_PACKETS_LO, _HI
      - RO
@@ -393,7 +396,9 @@ Commands
 
 The host fills the staging registers and writes CMD_PUSH. The staged command
 (CMD_OP, CMD_PRIORITY, CMD_ACTION and every SPEC register) is copied into the
-command queue, which holds two commands besides the one executing. A push to a
+command queue, which holds two commands besides the one executing. The status
+queue holds four entries. A command that waits for status-queue room stays in
+the command queue. A push to a
 full queue is dropped: no sequence number is used, IRQ_STATUS bit 2 is set and
 nothing else changes. The staging registers keep their values, so a command
 can be pushed again. Sequence numbers count accepted pushes from 0 after reset
@@ -459,11 +464,12 @@ Status codes, in the order in which they are checked:
      - a parity error in an internal rule or label table the command read
    * - 8
      - MAP_FULL
-     - a 32nd distinct EtherType value or a 16th distinct protocol value
+     - a 32nd distinct exact EtherType value or a 16th distinct exact
+       protocol value (a wildcard takes no entry)
    * - 9
      - GROUPS_FULL
-     - a 17th distinct (family, prefix length) pair in one address field
-       (SIP or DIP each have 16)
+     - one more distinct (family, prefix length) pair in one address field
+       than it has groups (CAPS bits 23:16)
    * - 10
      - LABELS_FULL
      - a 512th distinct labelled prefix in one address field
@@ -472,7 +478,9 @@ Status codes, in the order in which they are checked:
      - a new prefix finds its two buckets and the stash full
    * - 7
      - MAC_FULL
-     - a rule matching a MAC address finds no free column in the MAC blocks
+     - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds no
+       free column in the MAC blocks, which hold CAPS bits 31:24 times 64
+       columns
    * - 6
      - RULES_FULL
      - no free column
@@ -507,12 +515,19 @@ Counters
 
 Each rule has a 36-bit packet counter and a 48-bit byte counter, which wrap.
 A result with ``res_hit`` high for rule R adds 1 and the key's ``pkt_len`` to
-R's counters; a miss or an error counts nothing. A counter read returns
-exactly the hits of the keys whose results came before a point between the
-command's dequeue and its status; with clear set, the counters restart from
-zero at that same point, so no hit is lost or counted twice across reads. The
-counters of a deleted rule keep their value until the next insert of that
-index, but can only be read while the rule exists.
+R's counters; a miss or an error counts nothing.
+
+The counters are kept as two partial counts, one for keys in even pipeline
+slots and one for keys in odd slots, and a counter read takes the two parts at
+two different points between the command's dequeue and its status. A read
+therefore returns at least the hits whose results were presented before the
+command was pushed and at most the hits of keys accepted before its status was
+posted, but the keys it counts need not be a prefix of the result stream. With
+clear set, each part restarts from zero at the point where it was read, so
+across any sequence of reads no hit is lost or counted twice: the sum of all
+reads with clear plus a final read equals the hits. The counters of a deleted
+rule keep their value until the next insert of that index, but can only be
+read while the rule exists.
 
 Interrupt and error log
 -----------------------
@@ -522,8 +537,9 @@ whenever a status entry is posted, bit 1 when an entry is added to the error
 log, bit 2 when a push is dropped, bit 3 when a report is dropped because the
 log is full.
 
-Every table entry a lookup reads carries parity. A key that reads an entry
-with bad parity gets ``res_error`` (see Results). The block also reads every
+Every table entry a lookup reads carries parity. A stride or range row is
+read whole, so a key that reads a row with any bad part, or any other entry
+with bad parity, gets ``res_error`` (see Results). The block also reads every
 table entry in turn in cycles with no key and no command work (scrub). Each
 error found by a key or by the scrub is reported to the error log with the
 table, row and part, unless it repeats the entry most recently added to the
@@ -568,10 +584,11 @@ above. Table numbers:
      - 30 to 32
      - rule index or label
 
-A bad entry in a free column or an unused slot is cleared by the next command
-that writes its row part. A bad bit in a column that holds a rule stays
-flagged until that rule is modified, moved or deleted and its part holds no
-other rule.
+A row part (128 columns of one row) that holds no committed rule is rewritten
+as zeros with fresh parity by the next command that writes that row, which
+clears a bad bit there. Otherwise every write flips the parity bit of a part
+only for the bits it changes, so a bad bit stays flagged until every rule of
+its part has been deleted, modified or moved out and the part is rewritten.
 
 Reset
 -----
