@@ -1,0 +1,3 @@
+rtl/esn_pkg.sv
+rtl/esn_vmap.sv
+dv/unit/esn_vmap/tb_esn_vmap.sv

@@ -1,0 +1,414 @@
+// Unit testbench of the value maps.
+module tb_esn_vmap;
+  import esn_pkg::*;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Watchdog = 100000;
+  localparam int unsigned EthPool = 40;
+  localparam int unsigned ProtoPool = 20;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DUT
+  logic                                 intake_adv;
+  esn_slot_t           [ NumStages-1:0] intake_slot;
+  esn_key_t                             intake_key_s0;
+  logic                [  EthCodeW-1:0] eth_code_s2;
+  logic                [ProtoCodeW-1:0] proto_code_s2;
+  logic                                 error_s2;
+  esn_err_rpt_t                         scrub_err;
+  esn_vmap_eth_ctl_t                    eth_ctl;
+  esn_vmap_eth_sts_t                    eth_sts;
+  esn_vmap_proto_ctl_t                  proto_ctl;
+  esn_vmap_proto_sts_t                  proto_sts;
+
+  esn_vmap dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_adv              (intake_adv),
+      .intake_slot             (intake_slot),
+      .intake_key_s0           (intake_key_s0),
+      .vmap_bvmem_eth_code_s2  (eth_code_s2),
+      .vmap_bvmem_proto_code_s2(proto_code_s2),
+      .vmap_resolve_error_s2   (error_s2),
+      .vmap_scrub_err          (scrub_err),
+      .update_vmap_eth_ctl     (eth_ctl),
+      .vmap_update_eth_sts     (eth_sts),
+      .update_vmap_proto_ctl   (proto_ctl),
+      .vmap_update_proto_sts   (proto_sts)
+  );
+
+  // REFERENCE MODEL
+  logic        [EthTypeW-1:0] eth_value           [  NumEthEntries];
+  int unsigned                eth_count           [  NumEthEntries];
+  logic        [  ProtoW-1:0] proto_value         [NumProtoEntries];
+  int unsigned                proto_count         [NumProtoEntries];
+  logic                       eth_bad             [  NumEthEntries];
+  logic                       proto_bad           [NumProtoEntries];
+  logic        [EthTypeW-1:0] eth_pool            [        EthPool];
+  logic        [  ProtoW-1:0] proto_pool          [      ProtoPool];
+
+  logic        [EthTypeW-1:0] model_eth_s1;
+  logic        [  ProtoW-1:0] model_proto_s1;
+  int unsigned                model_eth_code_s2;
+  int unsigned                model_proto_code_s2;
+  logic                       model_error_s2;
+
+  int unsigned                errors;
+  int unsigned                checks;
+  int unsigned                takes;
+  int unsigned                drops;
+  int unsigned                full_seen;
+  int unsigned                reports;
+
+  function automatic int unsigned eth_lookup(input logic [EthTypeW-1:0] value);
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if ((eth_count[i] != 0) && (eth_value[i] == value)) return i;
+    end
+    return NumEthEntries;
+  endfunction
+
+  function automatic int unsigned proto_lookup(input logic [ProtoW-1:0] value);
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if ((proto_count[i] != 0) && (proto_value[i] == value)) return i;
+    end
+    return NumProtoEntries;
+  endfunction
+
+  function automatic int unsigned eth_first_free();
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if (eth_count[i] == 0) return i;
+    end
+    return NumEthEntries;
+  endfunction
+
+  function automatic int unsigned proto_first_free();
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if (proto_count[i] == 0) return i;
+    end
+    return NumProtoEntries;
+  endfunction
+
+  function automatic logic any_eth_bad();
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if (eth_bad[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_proto_bad();
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if (proto_bad[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR at %0t: %s", $time, what);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // QUERY CHECK
+  task automatic check_query();
+    int unsigned hit;
+    int unsigned free;
+    hit  = eth_lookup(eth_ctl.value);
+    free = eth_first_free();
+    checks++;
+    if (hit < NumEthEntries) begin
+      if (!eth_sts.hit || (eth_sts.code != EthCodeW'(hit))) begin
+        fail($sformatf(
+             "eth query %h: hit %0b code %0d, expected hit code %0d",
+             eth_ctl.value,
+             eth_sts.hit,
+             eth_sts.code,
+             hit
+             ));
+      end
+    end else if (eth_sts.hit || (eth_sts.room != (free < NumEthEntries)) ||
+                 ((free < NumEthEntries) && (eth_sts.code != EthCodeW'(free)))) begin
+      fail($sformatf(
+           "eth query %h: hit %0b room %0b code %0d, expected free %0d",
+           eth_ctl.value,
+           eth_sts.hit,
+           eth_sts.room,
+           eth_sts.code,
+           free
+           ));
+    end
+    hit  = proto_lookup(proto_ctl.value);
+    free = proto_first_free();
+    if (hit < NumProtoEntries) begin
+      if (!proto_sts.hit || (proto_sts.code != ProtoCodeW'(hit))) begin
+        fail($sformatf(
+             "proto query %h: hit %0b code %0d, expected hit code %0d",
+             proto_ctl.value,
+             proto_sts.hit,
+             proto_sts.code,
+             hit
+             ));
+      end
+    end else if (proto_sts.hit || (proto_sts.room != (free < NumProtoEntries)) ||
+                 ((free < NumProtoEntries) && (proto_sts.code != ProtoCodeW'(free)))) begin
+      fail($sformatf(
+           "proto query %h: hit %0b room %0b code %0d, expected free %0d",
+           proto_ctl.value,
+           proto_sts.hit,
+           proto_sts.room,
+           proto_sts.code,
+           free
+           ));
+    end
+  endtask
+
+  // STIMULUS
+  task automatic drive_random(input int unsigned stall_pct, input int unsigned op_pct);
+    int unsigned pick;
+    intake_adv = ($urandom_range(99) >= stall_pct);
+    intake_slot[0].kind = esn_slot_kind_e'($urandom_range(3));
+    intake_key_s0.ethertype = ($urandom_range(9) == 0) ? 16'($urandom()) :
+        eth_pool[$urandom_range(EthPool-1)];
+    intake_key_s0.proto = ($urandom_range(9) == 0) ? 8'($urandom()) :
+        proto_pool[$urandom_range(ProtoPool-1)];
+    eth_ctl = '0;
+    proto_ctl = '0;
+    eth_ctl.value = eth_pool[$urandom_range(EthPool-1)];
+    proto_ctl.value = proto_pool[$urandom_range(ProtoPool-1)];
+    if ($urandom_range(99) < op_pct) begin
+      pick = $urandom_range(NumEthEntries - 1);
+      if (($urandom_range(1) == 0) || (eth_count[pick] == 0)) begin
+        eth_ctl.take = 1'b1;
+      end else begin
+        eth_ctl.drop = 1'b1;
+        eth_ctl.code = EthCodeW'(pick);
+      end
+    end
+    if ($urandom_range(99) < op_pct) begin
+      pick = $urandom_range(NumProtoEntries - 1);
+      if (($urandom_range(1) == 0) || (proto_count[pick] == 0)) begin
+        proto_ctl.take = 1'b1;
+      end else begin
+        proto_ctl.drop = 1'b1;
+        proto_ctl.code = ProtoCodeW'(pick);
+      end
+    end
+  endtask
+
+  // Model of one clock edge, from the inputs applied in this cycle.
+  task automatic model_edge();
+    int unsigned hit;
+    int unsigned free;
+    if (intake_adv) begin
+      hit = eth_lookup(model_eth_s1);
+      model_eth_code_s2 = (hit < NumEthEntries) ? hit : int'(EthCodeOther);
+      hit = proto_lookup(model_proto_s1);
+      model_proto_code_s2 = (hit < NumProtoEntries) ? hit : int'(ProtoCodeOther);
+      model_error_s2 = (intake_slot[StageHash].kind == SlotKey) &&
+          (any_eth_bad() || any_proto_bad());
+      model_eth_s1 = intake_key_s0.ethertype;
+      model_proto_s1 = intake_key_s0.proto;
+    end
+    if (eth_ctl.take) begin
+      hit  = eth_lookup(eth_ctl.value);
+      free = eth_first_free();
+      if (hit < NumEthEntries) begin
+        eth_count[hit]++;
+        takes++;
+      end else if (free < NumEthEntries) begin
+        eth_count[free] = 1;
+        eth_value[free] = eth_ctl.value;
+        takes++;
+      end else begin
+        full_seen++;
+      end
+    end else if (eth_ctl.drop && (eth_count[eth_ctl.code] != 0)) begin
+      eth_count[eth_ctl.code]--;
+      drops++;
+    end
+    if (proto_ctl.take) begin
+      hit  = proto_lookup(proto_ctl.value);
+      free = proto_first_free();
+      if (hit < NumProtoEntries) begin
+        proto_count[hit]++;
+      end else if (free < NumProtoEntries) begin
+        proto_count[free] = 1;
+        proto_value[free] = proto_ctl.value;
+      end
+    end else if (proto_ctl.drop && (proto_count[proto_ctl.code] != 0)) begin
+      proto_count[proto_ctl.code]--;
+    end
+  endtask
+
+  task automatic check_report();
+    int unsigned row;
+    logic expect_valid;
+    expect_valid = intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle}) &&
+        (any_eth_bad() || any_proto_bad());
+    if ((scrub_err.valid != expect_valid) || (scrub_err.part != '0)) begin
+      fail($sformatf("scrub report valid %0b, expected %0b", scrub_err.valid, expect_valid));
+    end else if (expect_valid) begin
+      reports++;
+      row = 0;
+      if (any_eth_bad()) begin
+        while (!eth_bad[row]) row++;
+        if ((scrub_err.table_id != TblVmapEth) || (scrub_err.row != ErrRowW'(row))) begin
+          fail($sformatf(
+               "report table %0d row %0d, expected eth row %0d",
+               scrub_err.table_id,
+               scrub_err.row,
+               row
+               ));
+        end
+      end else begin
+        while (!proto_bad[row]) row++;
+        if ((scrub_err.table_id != TblVmapProto) || (scrub_err.row != ErrRowW'(row))) begin
+          fail($sformatf(
+               "report table %0d row %0d, expected proto row %0d",
+               scrub_err.table_id,
+               scrub_err.row,
+               row
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_stage2();
+    checks++;
+    if ((eth_code_s2 != EthCodeW'(model_eth_code_s2)) ||
+        (proto_code_s2 != ProtoCodeW'(model_proto_code_s2)) || (error_s2 != model_error_s2)) begin
+      fail($sformatf(
+           "stage 2: eth %0d proto %0d error %0b, expected %0d %0d %0b",
+           eth_code_s2,
+           proto_code_s2,
+           error_s2,
+           model_eth_code_s2,
+           model_proto_code_s2,
+           model_error_s2
+           ));
+    end
+  endtask
+
+  // One cycle: drive at the falling edge, check, then let the edge happen.
+  task automatic cycle(input int unsigned stall_pct, input int unsigned op_pct);
+    @(negedge clk);
+    check_stage2();
+    intake_slot[StageHash] = intake_adv ? intake_slot[StageKey] : intake_slot[StageHash];
+    drive_random(stall_pct, op_pct);
+    #1;
+    check_query();
+    check_report();
+    model_edge();
+  endtask
+
+  // PARITY ERRORS
+  // A bit of one entry is forced bad through the hierarchy, traffic runs, and
+  // the entry is forced back to its stored value before release.
+  localparam int unsigned EthEntryW = EthTypeW + RefCountW + 2;
+  localparam int unsigned ProtoEntryW = ProtoW + RefCountW + 2;
+
+  logic [    NumEthEntries*EthEntryW-1:0] eth_saved;
+  logic [NumProtoEntries*ProtoEntryW-1:0] proto_saved;
+  logic [    NumEthEntries*EthEntryW-1:0] eth_forced;
+  logic [NumProtoEntries*ProtoEntryW-1:0] proto_forced;
+
+  task automatic parity_case(input logic proto_table, input int unsigned entry);
+    cycle(30, 0);
+    @(posedge clk);
+    #1;
+    eth_saved = dut.eth_entry_q;
+    proto_saved = dut.proto_entry_q;
+    eth_forced = eth_saved;
+    proto_forced = proto_saved;
+    if (!proto_table) begin
+      eth_forced[entry*EthEntryW] = ~eth_forced[entry*EthEntryW];
+      eth_bad[entry] = 1'b1;
+      force dut.eth_entry_q = eth_forced;
+    end else begin
+      proto_forced[entry*ProtoEntryW] = ~proto_forced[entry*ProtoEntryW];
+      proto_bad[entry] = 1'b1;
+      force dut.proto_entry_q = proto_forced;
+    end
+    repeat (200) cycle(30, 0);
+    @(posedge clk);
+    #1;
+    force dut.eth_entry_q = eth_saved;
+    force dut.proto_entry_q = proto_saved;
+    eth_bad[entry]   = 1'b0;
+    proto_bad[entry] = 1'b0;
+    release dut.eth_entry_q;
+    release dut.proto_entry_q;
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  // MAIN
+  int unsigned seed;
+  int unsigned reports_before;
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int i = 0; i < EthPool; i++) eth_pool[i] = 16'($urandom());
+    for (int i = 0; i < ProtoPool; i++) proto_pool[i] = 8'($urandom());
+    for (int i = 0; i < NumEthEntries; i++) begin
+      eth_count[i] = 0;
+      eth_value[i] = '0;
+      eth_bad[i]   = 1'b0;
+    end
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      proto_count[i] = 0;
+      proto_value[i] = '0;
+      proto_bad[i]   = 1'b0;
+    end
+    errors = 0;
+    checks = 0;
+    takes = 0;
+    drops = 0;
+    full_seen = 0;
+    reports = 0;
+    intake_adv = 1'b0;
+    intake_slot = '0;
+    intake_key_s0 = '0;
+    eth_ctl = '0;
+    proto_ctl = '0;
+    model_eth_s1 = '0;
+    model_proto_s1 = '0;
+    model_eth_code_s2 = int'(EthCodeOther);
+    model_proto_code_s2 = int'(ProtoCodeOther);
+    model_error_s2 = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Fill up to full and drain again, with stalls.
+    repeat (Cycles / 2) cycle(20, 60);
+    repeat (Cycles / 4) cycle(50, 20);
+    if (full_seen == 0) fail("the EtherType map never filled");
+
+    // Parity errors in each table, one entry at a time.
+    reports_before = reports;
+    parity_case(1'b0, $urandom_range(NumEthEntries - 1));
+    parity_case(1'b1, $urandom_range(NumProtoEntries - 1));
+    parity_case(1'b0, NumEthEntries - 1);
+    if (reports == reports_before) fail("no parity report seen");
+    repeat (Cycles / 4) cycle(10, 40);
+
+    $display("checks %0d takes %0d drops %0d full %0d reports %0d", checks, takes, drops,
+             full_seen, reports);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
