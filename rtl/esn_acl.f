@@ -18,6 +18,11 @@ rtl/mem/esn_ram_flops.sv
 rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_tile.sv
 rtl/esn_bvmem_stride.sv
+rtl/esn_update_check.sv
+rtl/esn_update_rtab.sv
+rtl/esn_update_place.sv
 rtl/esn_fifo.sv
+rtl/esn_update_pm.sv
+rtl/esn_update_post.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv

@@ -2,62 +2,691 @@
 module esn_update
   import esn_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          intake_adv,
-  input  esn_slot_t [NumStages-1:0]     intake_slot,
-  input  logic                          intake_init_done,
-  // COMMANDS AND STATUS
-  input  esn_cmd_t                      host_update_cmd,
-  input  logic                          host_update_cmd_valid,
-  output logic                          update_host_cmd_ready,
-  output esn_sts_t                      update_host_sts,
-  output logic                          update_host_sts_valid,
-  input  logic                          host_update_sts_ready,
-  output logic                          update_host_busy,
-  // SLOTS
-  output esn_slot_req_t                 update_intake_req,
-  input  logic                          intake_update_grant,
-  // PREFIX MANAGERS
-  output esn_pm_cmd_t [NumEngines-1:0]  update_pfxmgr_cmd,
-  input  esn_pm_sts_t [NumEngines-1:0]  pfxmgr_update_sts,
-  input  esn_slot_req_t [NumEngines-1:0] pfxmgr_update_req,
-  output logic [NumEngines-1:0]         update_pfxmgr_grant,
-  // VALUE MAPS
-  output esn_vmap_eth_ctl_t             update_vmap_eth_ctl,
-  input  esn_vmap_eth_sts_t             vmap_update_eth_sts,
-  output esn_vmap_proto_ctl_t           update_vmap_proto_ctl,
-  input  esn_vmap_proto_sts_t           vmap_update_proto_sts,
-  // POSTED OPERANDS
-  output esn_pass_t                     update_pass,
-  output esn_commit_t                   update_resolve_commit,
-  output esn_meta_t                     update_resolve_meta,
-  output esn_act_wr_t                   update_action_wr,
-  // PLACEMENT
-  input  logic [NumCols-1:0]            resolve_valid,
-  output logic [BlockW-1:0]             update_resolve_block,
-  input  esn_col_info_t [BlockCols-1:0] resolve_update_block_info,
-  // RESPONSES
-  input  esn_act_rsp_t                  action_update_act_rsp,
-  input  esn_count_rsp_t                action_update_count_rsp,
-  output esn_err_rpt_t                  update_scrub_err
+    input logic clk,
+    input logic rst_n,
+    input logic intake_adv,
+    input esn_slot_t [NumStages-1:0] intake_slot,
+    input logic intake_init_done,
+    // COMMANDS AND STATUS
+    input esn_cmd_t host_update_cmd,
+    input logic host_update_cmd_valid,
+    output logic update_host_cmd_ready,
+    output esn_sts_t update_host_sts,
+    output logic update_host_sts_valid,
+    input logic host_update_sts_ready,
+    output logic update_host_busy,
+    // SLOTS
+    output esn_slot_req_t update_intake_req,
+    input logic intake_update_grant,
+    // PREFIX MANAGERS
+    output esn_pm_cmd_t [NumEngines-1:0] update_pfxmgr_cmd,
+    input esn_pm_sts_t [NumEngines-1:0] pfxmgr_update_sts,
+    input esn_slot_req_t [NumEngines-1:0] pfxmgr_update_req,
+    output logic [NumEngines-1:0] update_pfxmgr_grant,
+    // VALUE MAPS
+    output esn_vmap_eth_ctl_t update_vmap_eth_ctl,
+    input esn_vmap_eth_sts_t vmap_update_eth_sts,
+    output esn_vmap_proto_ctl_t update_vmap_proto_ctl,
+    input esn_vmap_proto_sts_t vmap_update_proto_sts,
+    // POSTED OPERANDS
+    output esn_pass_t update_pass,
+    output esn_commit_t update_resolve_commit,
+    output esn_meta_t update_resolve_meta,
+    output esn_act_wr_t update_action_wr,
+    // PLACEMENT
+    // verilator lint_off UNUSEDSIGNAL
+    // Placement reads the valid bits with the block metadata instead.
+    input logic [NumCols-1:0] resolve_valid,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [BlockW-1:0] update_resolve_block,
+    input esn_col_info_t [BlockCols-1:0] resolve_update_block_info,
+    // RESPONSES
+    // verilator lint_off UNUSEDSIGNAL
+    // A move copies the action as read; a read error is the action store's to report.
+    input esn_act_rsp_t action_update_act_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    input esn_count_rsp_t action_update_count_rsp,
+    output esn_err_rpt_t update_scrub_err
 );
 
-  // PLACEHOLDER until the unit lands
-  assign update_host_cmd_ready = '0;
-  assign update_host_sts = '0;
-  assign update_host_sts_valid = '0;
-  assign update_host_busy = '0;
-  assign update_intake_req = '0;
-  assign update_pfxmgr_cmd = '0;
-  assign update_pfxmgr_grant = '0;
-  assign update_vmap_eth_ctl = '0;
-  assign update_vmap_proto_ctl = '0;
-  assign update_pass = '0;
-  assign update_resolve_commit = '0;
-  assign update_resolve_meta = '0;
-  assign update_action_wr = '0;
-  assign update_resolve_block = '0;
-  assign update_scrub_err = '0;
+  typedef struct packed {
+    logic                              valid;
+    logic [ColW-1:0]                   column;
+    logic [NumEngines-1:0][LabelW-1:0] label;
+    logic [EthCodeW-1:0]               eth_code;
+    logic                              eth_any;
+    logic [ProtoCodeW-1:0]             proto_code;
+    logic                              proto_any;
+    logic [PrioW-1:0]                  prio;
+    logic                              mac;
+  } rule_entry_t;
+
+  typedef enum logic [4:0] {
+    SeqIdle,
+    SeqRead,
+    SeqVerify,
+    SeqMap,
+    SeqPmCheck,
+    SeqPlace,
+    SeqTake,
+    SeqPmAcquire,
+    SeqPmCover,
+    SeqUndoMap,
+    SeqPmUndo,
+    SeqPass,
+    SeqActRead,
+    SeqActWait,
+    SeqMeta,
+    SeqActWrite,
+    SeqCountClear,
+    SeqCommit,
+    SeqDrain,
+    SeqDropMap,
+    SeqPmRelease,
+    SeqWrite,
+    SeqCount,
+    SeqCountWait,
+    SeqShiftStart,
+    SeqShiftRead,
+    SeqShiftWrite,
+    SeqShiftDone,
+    SeqStatus
+  } seq_state_e;
+
+  localparam int unsigned StepW = $clog2(PassSteps);
+
+  seq_state_e  state_q;
+  seq_state_e  state_next;
+  esn_slot_req_t req_q;
+  esn_cmd_t    cmd_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the column, codes and labels of the old version are released.
+  rule_entry_t old_q;
+  // verilator lint_on UNUSEDSIGNAL
+  rule_entry_t new_q;
+  esn_status_e code_q;
+
+  logic is_insert;
+  logic is_modify;
+  logic is_delete;
+  logic is_move;
+
+  assign is_insert = (cmd_q.opcode == OpInsert);
+  assign is_modify = (cmd_q.opcode == OpModify);
+  assign is_delete = (cmd_q.opcode == OpDelete);
+  assign is_move   = (cmd_q.opcode == OpMove);
+
+  // COMMAND INTAKE
+  logic cmd_pop;
+
+  assign update_host_cmd_ready = (state_q == SeqIdle) && intake_init_done && host_update_sts_ready;
+  assign cmd_pop = update_host_cmd_ready && host_update_cmd_valid;
+  assign update_host_busy = (state_q != SeqIdle);
+
+  // RULE TABLE
+  logic                    index_bad;
+  logic                    rtab_read;
+  logic                    rtab_write;
+  logic        [RuleW-1:0] rtab_rule;
+  rule_entry_t             rtab_wdata;
+  rule_entry_t             rtab_rdata;
+  logic                    rtab_error;
+  assign rtab_read  = ((state_q == SeqRead) && !index_bad) || (state_q == SeqShiftRead);
+  assign rtab_write = (state_q == SeqWrite) || (state_q == SeqShiftWrite);
+
+  esn_update_rtab #(
+      .EntryW($bits(rule_entry_t))
+  ) u_rtab (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .intake_adv    (intake_adv),
+      .intake_slot_s0(intake_slot[StageKey]),
+      .rtab_read     (rtab_read),
+      .rtab_write    (rtab_write),
+      .rtab_rule     (rtab_rule),
+      .rtab_wdata    (rtab_wdata),
+      .rtab_rdata    (rtab_rdata),
+      .rtab_error    (rtab_error),
+      .rtab_scrub_err(update_scrub_err)
+  );
+
+  // SPEC CHECKS
+  logic                                      check_fail;
+  esn_status_e                               check_code;
+  logic                                      check_mac;
+  logic                                      check_ipv6;
+  logic        [NumEngines-1:0][PfxLenW-1:0] check_length;
+  logic        [NumEngines-1:0][  AddrW-1:0] check_prefix;
+  esn_pass_t                                 check_pass;
+
+  esn_update_check u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .update_cmd_q   (cmd_q),
+      .rtab_valid     (rtab_rdata.valid),
+      .rtab_error     (rtab_error),
+      .check_index_bad(index_bad),
+      .check_fail     (check_fail),
+      .check_code     (check_code),
+      .check_mac      (check_mac),
+      .check_ipv6     (check_ipv6),
+      .check_length   (check_length),
+      .check_prefix   (check_prefix),
+      .check_pass     (check_pass)
+  );
+
+  // VALUE MAP ROOM
+  logic eth_needed;
+  logic proto_needed;
+  logic map_full;
+
+  assign eth_needed = !check_pass.eth_any;
+  assign proto_needed = !check_pass.proto_any;
+  assign map_full = (eth_needed && !vmap_update_eth_sts.hit && !vmap_update_eth_sts.room) ||
+      (proto_needed && !vmap_update_proto_sts.hit && !vmap_update_proto_sts.room);
+
+  // PLACEMENT
+  logic                    place_start;
+  logic                    place_started_q;
+  logic                    place_done;
+  logic                    place_shift;
+  logic                    shift_q;
+  logic        [ ColW-1:0] shift_cursor;
+  logic        [ ColW-1:0] move_source;
+  logic        [ ColW-1:0] move_target;
+  logic                    shift_last;
+  logic        [PrioW-1:0] move_prio_q;
+  logic        [RuleW-1:0] move_rule_q;
+  logic                    copy_flow;
+  esn_status_e             place_status;
+  logic        [ ColW-1:0] place_column;
+
+  assign place_start = (state_q == SeqPlace) && !place_started_q;
+
+  esn_update_place u_place (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .place_start              (place_start),
+      .place_mac                (new_q.mac),
+      .place_prio               (cmd_q.prio),
+      .place_rule               (cmd_q.rule),
+      .update_resolve_block     (update_resolve_block),
+      .resolve_update_block_info(resolve_update_block_info),
+      .place_done               (place_done),
+      .place_status             (place_status),
+      .place_column             (place_column),
+      .place_shift              (place_shift),
+      .shift_latch              (state_q == SeqShiftStart),
+      .shift_step               (state_q == SeqShiftWrite),
+      .shift_active             (shift_q),
+      .shift_cursor             (shift_cursor),
+      .shift_source             (move_source),
+      .shift_last               (shift_last),
+      .shift_prio               (move_prio_q),
+      .shift_rule               (move_rule_q)
+  );
+
+  // NEIGHBOUR SHIFT
+  rule_entry_t            shift_entry;
+  logic        [ColW-1:0] clear_column;
+
+  assign clear_column = shift_q ? move_source :
+      ((state_q == SeqVerify) ? rtab_rdata.column : old_q.column);
+
+  assign move_target = shift_q ? shift_cursor : new_q.column;
+  assign copy_flow = is_move || shift_q;
+
+  always_comb begin
+    shift_entry = rtab_rdata;
+    shift_entry.column = shift_cursor;
+  end
+
+  assign rtab_rule  = shift_q ? move_rule_q : cmd_q.rule;
+  assign rtab_wdata = shift_q ? shift_entry : new_q;
+
+  // PREFIX MANAGER OPS
+  logic                                     pm_run;
+  logic                                     pm_engine;
+  logic                                     pm_done;
+  logic                                     pm_skipped;
+  esn_pm_op_e                               pm_op;
+  logic        [NumEngines-1:0]             pm_skip;
+  logic        [NumEngines-1:0][LabelW-1:0] pm_label;
+  logic        [NumEngines-1:0]             acquired_q;
+  // verilator lint_off UNUSEDSIGNAL
+  esn_pm_sts_t                              pm_result;  // the fresh flag is not needed here
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                     slot_grant;
+
+  assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmAcquire) ||
+      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease);
+  assign pm_skipped = pm_skip[pm_engine];
+
+  always_comb begin
+    pm_op   = PmIdle;
+    pm_skip = '0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      pm_label[engine] = (state_q == SeqPmRelease) ? old_q.label[engine] : new_q.label[engine];
+      unique case (state_q)
+        SeqPmCheck: begin
+          pm_op = PmCheck;
+          pm_skip[engine] = (check_length[engine] == '0);
+        end
+        SeqPmAcquire: begin
+          pm_op = PmAcquire;
+          pm_skip[engine] = (check_length[engine] == '0);
+        end
+        SeqPmCover: begin
+          pm_op = PmCover;
+        end
+        SeqPmUndo: begin
+          pm_op = PmRelease;
+          pm_skip[engine] = !acquired_q[engine] || (new_q.label[engine] == '0);
+        end
+        SeqPmRelease: begin
+          pm_op = PmRelease;
+          pm_skip[engine] = (old_q.label[engine] == '0);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  esn_update_pm u_pm (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pm_run             (pm_run),
+      .pm_restart         (state_next != state_q),
+      .pm_op              (pm_op),
+      .pm_skip            (pm_skip),
+      .pm_ipv6            (check_ipv6),
+      .pm_length          (check_length),
+      .pm_prefix          (check_prefix),
+      .pm_label           (pm_label),
+      .pm_engine          (pm_engine),
+      .pm_done            (pm_done),
+      .pm_result          (pm_result),
+      .update_pfxmgr_cmd  (update_pfxmgr_cmd),
+      .pfxmgr_update_sts  (pfxmgr_update_sts),
+      .pfxmgr_update_req  (pfxmgr_update_req),
+      .update_pfxmgr_grant(update_pfxmgr_grant),
+      .engine_req         (req_q),
+      .engine_grant       (slot_grant),
+      .update_intake_req  (update_intake_req),
+      .intake_update_grant(intake_update_grant)
+  );
+
+  // SLOT REQUESTS
+  logic          [StepW-1:0] step_q;
+  logic                      slot_state;
+  logic                      slot_last;
+  esn_slot_req_t             slot_next;
+
+  always_comb begin
+    slot_next = '0;
+    slot_next.valid = 1'b1;
+    slot_state = 1'b1;
+    slot_last = 1'b1;
+    unique case (state_q)
+      SeqPass: begin
+        slot_next.uop = UopPass;
+        slot_next.arg = SlotArgW'(step_q);
+        slot_last = (step_q == StepW'(PassSteps - 1));
+      end
+      SeqActRead: begin
+        slot_next.uop = UopActRead;
+        slot_next.arg = SlotArgW'(shift_q ? move_source : old_q.column);
+      end
+      SeqMeta: begin
+        slot_next.uop = UopMeta;
+      end
+      SeqActWrite: begin
+        slot_next.uop = UopActWrite;
+      end
+      SeqCommit: begin
+        slot_next.uop = UopValid;
+      end
+      SeqCountClear, SeqCount: begin
+        slot_next.uop = UopCount;
+        slot_next.parity_en = 1'b1;
+        slot_next.parity = step_q[0];
+        slot_next.arg = SlotArgW'(cmd_q.rule);
+        slot_next.arg[CountClearBit] = (state_q == SeqCountClear) || cmd_q.clear;
+        slot_last = step_q[0];
+      end
+      default: begin
+        slot_state = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= '0;
+    end else if (slot_grant) begin
+      req_q.valid <= 1'b0;
+    end else if (slot_state && !req_q.valid) begin
+      req_q <= slot_next;
+    end
+  end
+
+  // RESPONSES
+  logic       valid_done;
+  logic [1:0] count_seen;
+
+  assign valid_done = intake_adv && (intake_slot[StageResult].kind == SlotUpdate) &&
+      (intake_slot[StageResult].uop == UopValid);
+
+  // OPERANDS, MAPS AND STATUS
+  esn_update_post u_post (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .post_pass              ((state_next == SeqPass) && (state_q != SeqPass)),
+      .post_commit            ((state_next == SeqCommit) && (state_q != SeqCommit)),
+      .post_meta              ((state_next == SeqMeta) && (state_q != SeqMeta)),
+      .post_act               ((state_next == SeqActWrite) && (state_q != SeqActWrite)),
+      .post_copy              (copy_flow),
+      .post_shift             (shift_q),
+      .post_insert            (is_insert),
+      .post_delete            (is_delete),
+      .check_pass             (check_pass),
+      .post_eth_code          (new_q.eth_code),
+      .post_proto_code        (new_q.proto_code),
+      .post_pass_column       ((state_q == SeqPlace) ? place_column : move_target),
+      .post_source            (shift_q ? move_source : old_q.column),
+      .post_target            (move_target),
+      .post_clear_column      (clear_column),
+      .post_prio              (shift_q ? move_prio_q : cmd_q.prio),
+      .post_rule              (shift_q ? move_rule_q : cmd_q.rule),
+      .post_action            (copy_flow ? action_update_act_rsp.action : cmd_q.action),
+      .update_pass            (update_pass),
+      .update_resolve_commit  (update_resolve_commit),
+      .update_resolve_meta    (update_resolve_meta),
+      .update_action_wr       (update_action_wr),
+      .map_take               (state_q == SeqTake),
+      .map_undo               (state_q == SeqUndoMap),
+      .map_drop               (state_q == SeqDropMap),
+      .map_eth_value          (cmd_q.spec.ethertype_value),
+      .map_proto_value        (cmd_q.spec.proto_value),
+      .map_new_eth_any        (new_q.eth_any),
+      .map_new_eth_code       (new_q.eth_code),
+      .map_new_proto_any      (new_q.proto_any),
+      .map_new_proto_code     (new_q.proto_code),
+      .map_old_eth_any        (old_q.eth_any),
+      .map_old_eth_code       (old_q.eth_code),
+      .map_old_proto_any      (old_q.proto_any),
+      .map_old_proto_code     (old_q.proto_code),
+      .update_vmap_eth_ctl    (update_vmap_eth_ctl),
+      .update_vmap_proto_ctl  (update_vmap_proto_ctl),
+      .count_clear            (cmd_pop),
+      .count_enable           ((state_q == SeqCount) || (state_q == SeqCountWait)),
+      .action_update_count_rsp(action_update_count_rsp),
+      .count_seen             (count_seen),
+      .status_seq             (cmd_q.seq),
+      .status_opcode          (cmd_q.opcode),
+      .status_rule            (cmd_q.rule),
+      .status_code            (code_q),
+      .update_host_sts        (update_host_sts)
+  );
+
+  // SEQUENCER
+
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      SeqIdle: begin
+        if (cmd_pop) begin
+          state_next = SeqRead;
+        end
+      end
+      SeqRead: begin
+        state_next = SeqVerify;
+      end
+      SeqVerify: begin
+        if (check_fail) begin
+          state_next = SeqStatus;
+        end else if (is_insert || is_modify) begin
+          state_next = SeqMap;
+        end else if (is_move) begin
+          state_next = SeqPlace;
+        end else if (is_delete) begin
+          state_next = SeqCommit;
+        end else begin
+          state_next = SeqCount;
+        end
+      end
+      SeqMap: begin
+        state_next = map_full ? SeqStatus : SeqPmCheck;
+      end
+      SeqPmCheck: begin
+        if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
+          state_next = SeqStatus;
+        end else if (pm_done && pm_engine) begin
+          state_next = SeqPlace;
+        end
+      end
+      SeqPlace: begin
+        if (place_done && (place_status != StOk)) begin
+          state_next = SeqStatus;
+        end else if (place_done) begin
+          if (place_shift) begin
+            state_next = SeqShiftStart;
+          end else begin
+            state_next = is_move ? SeqPass : SeqTake;
+          end
+        end
+      end
+      SeqTake: begin
+        state_next = SeqPmAcquire;
+      end
+      SeqPmAcquire, SeqPmCover: begin
+        if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
+          state_next = SeqUndoMap;
+        end else if (pm_done && pm_engine) begin
+          state_next = (state_q == SeqPmAcquire) ? SeqPmCover : SeqPass;
+        end
+      end
+      SeqUndoMap: begin
+        state_next = SeqPmUndo;
+      end
+      SeqPmUndo: begin
+        if (pm_done && pm_engine) begin
+          state_next = SeqStatus;
+        end
+      end
+      SeqPass: begin
+        if (slot_grant && slot_last) begin
+          state_next = copy_flow ? SeqActRead : SeqMeta;
+        end
+      end
+      SeqActRead: begin
+        if (slot_grant) begin
+          state_next = SeqActWait;
+        end
+      end
+      SeqActWait: begin
+        if (action_update_act_rsp.valid) begin
+          state_next = SeqActWrite;
+        end
+      end
+      SeqMeta: begin
+        if (slot_grant) begin
+          state_next = copy_flow ? SeqCommit : SeqActWrite;
+        end
+      end
+      SeqActWrite: begin
+        if (slot_grant) begin
+          if (copy_flow) begin
+            state_next = SeqMeta;
+          end else begin
+            state_next = is_insert ? SeqCountClear : SeqCommit;
+          end
+        end
+      end
+      SeqCountClear: begin
+        if (slot_grant && slot_last) begin
+          state_next = SeqCommit;
+        end
+      end
+      SeqCommit: begin
+        if (slot_grant) begin
+          state_next = SeqDrain;
+        end
+      end
+      SeqDrain: begin
+        if (valid_done) begin
+          if (shift_q) begin
+            state_next = SeqShiftRead;
+          end else begin
+            state_next = (is_insert || is_move) ? SeqWrite : SeqDropMap;
+          end
+        end
+      end
+      SeqDropMap: begin
+        state_next = SeqPmRelease;
+      end
+      SeqPmRelease: begin
+        if (pm_done && pm_engine) begin
+          state_next = SeqWrite;
+        end
+      end
+      SeqWrite: begin
+        state_next = SeqStatus;
+      end
+      SeqShiftStart: begin
+        state_next = SeqPass;
+      end
+      SeqShiftRead: begin
+        state_next = SeqShiftWrite;
+      end
+      SeqShiftWrite: begin
+        state_next = shift_last ? SeqShiftDone : SeqShiftStart;
+      end
+      SeqShiftDone: begin
+        state_next = is_move ? SeqPass : SeqTake;
+      end
+      SeqCount: begin
+        if (slot_grant && slot_last) begin
+          state_next = SeqCountWait;
+        end
+      end
+      SeqCountWait: begin
+        if (count_seen == 2'd2) begin
+          state_next = SeqStatus;
+        end
+      end
+      SeqStatus: begin
+        if (host_update_sts_ready) begin
+          state_next = SeqIdle;
+        end
+      end
+      default: begin
+        state_next = SeqIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SeqIdle;
+      step_q  <= '0;
+    end else begin
+      state_q <= state_next;
+      if (state_next != state_q) begin
+        step_q <= '0;
+      end else if (slot_grant) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // PLACEMENT START
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_started_q <= 1'b0;
+    end else begin
+      place_started_q <= (state_q == SeqPlace) && !place_done;
+    end
+  end
+
+  // COMMAND REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+      old_q <= '0;
+      new_q <= '0;
+      code_q <= StOk;
+      acquired_q <= '0;
+    end else begin
+      unique case (state_q)
+        SeqIdle: begin
+          if (cmd_pop) begin
+            cmd_q <= host_update_cmd;
+            code_q <= StOk;
+            acquired_q <= '0;
+          end
+        end
+        SeqVerify: begin
+          old_q <= rtab_rdata;
+          code_q <= check_code;
+          new_q <= rtab_rdata;
+          new_q.prio <= cmd_q.prio;
+          if (is_insert || is_modify) begin
+            new_q.valid <= 1'b1;
+            new_q.mac <= check_mac;
+            new_q.label <= '0;
+            new_q.eth_any <= check_pass.eth_any;
+            new_q.proto_any <= check_pass.proto_any;
+          end else if (is_delete) begin
+            new_q <= '0;
+          end
+        end
+        SeqMap: begin
+          if (map_full) begin
+            code_q <= StMapFull;
+          end
+        end
+        SeqPmCheck: begin
+          if (pm_done && !pm_skipped) begin
+            code_q <= pm_result.status;
+          end
+        end
+        SeqPlace: begin
+          if (place_done) begin
+            code_q <= place_status;
+            new_q.column <= place_column;
+          end
+        end
+        SeqShiftWrite: begin
+          if (move_rule_q == cmd_q.rule) begin
+            old_q.column <= shift_cursor;
+          end
+        end
+        SeqTake: begin
+          new_q.eth_code   <= eth_needed ? vmap_update_eth_sts.code : '0;
+          new_q.proto_code <= proto_needed ? vmap_update_proto_sts.code : '0;
+        end
+        SeqPmAcquire: begin
+          if (pm_done && !pm_skipped) begin
+            code_q <= pm_result.status;
+            if (pm_result.status == StOk) begin
+              new_q.label[pm_engine] <= pm_result.label;
+              acquired_q[pm_engine]  <= 1'b1;
+            end
+          end
+        end
+        SeqPmCover: begin
+          if (pm_done) begin
+            code_q <= pm_result.status;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign update_host_sts_valid = (state_q == SeqStatus);
 
 endmodule

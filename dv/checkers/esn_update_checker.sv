@@ -1,0 +1,98 @@
+// Command, status and slot-order properties of the update engine.
+module esn_update_checker
+  import esn_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input esn_cmd_t      host_update_cmd,
+    input logic          host_update_cmd_valid,
+    input logic          update_host_cmd_ready,
+    input esn_sts_t      update_host_sts,
+    input logic          update_host_sts_valid,
+    input logic          host_update_sts_ready,
+    input esn_slot_req_t update_intake_req,
+    input logic          intake_update_grant
+);
+
+  // COMMAND TRACKING
+  logic            pop;
+  logic            push;
+  logic            granted_pass;
+  logic            granted_valid;
+  logic            open_q;  // a popped command has no status yet
+  logic [SeqW-1:0] seq_q;
+  logic            pass_open_q;  // column pass started and not finished
+
+  assign pop = host_update_cmd_valid && update_host_cmd_ready;
+  assign push = update_host_sts_valid && host_update_sts_ready;
+  assign granted_pass = intake_update_grant && update_intake_req.valid &&
+      (update_intake_req.uop == UopPass);
+  assign granted_valid = intake_update_grant && update_intake_req.valid &&
+      (update_intake_req.uop == UopValid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      seq_q <= '0;
+      pass_open_q <= 1'b0;
+    end else begin
+      if (pop) begin
+        open_q <= 1'b1;
+        seq_q  <= host_update_cmd.seq;
+      end else if (push) begin
+        open_q <= 1'b0;
+      end
+      if (granted_pass) begin
+        pass_open_q <= (update_intake_req.arg != SlotArgW'(PassSteps - 1));
+      end
+    end
+  end
+
+  // STATUS PER COMMAND
+  a_pop_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !open_q);
+
+  a_status_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) update_host_sts_valid |-> open_q);
+
+  a_status_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_host_sts_valid |-> (update_host_sts.seq == seq_q));
+
+  a_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_host_sts_valid && !host_update_sts_ready) |=>
+      (update_host_sts_valid && $stable(
+      update_host_sts
+  )));
+
+  // SLOT ORDER
+  a_commit_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> !pass_open_q);
+
+  a_pass_steps_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (granted_pass && pass_open_q) |->
+      (update_intake_req.arg != '0));
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_intake_req.valid && !intake_update_grant) |=>
+      (update_intake_req.valid && $stable(
+      update_intake_req
+  )));
+
+endmodule
+
+bind esn_update esn_update_checker u_update_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .host_update_cmd      (host_update_cmd),
+    .host_update_cmd_valid(host_update_cmd_valid),
+    .update_host_cmd_ready(update_host_cmd_ready),
+    .update_host_sts      (update_host_sts),
+    .update_host_sts_valid(update_host_sts_valid),
+    .host_update_sts_ready(host_update_sts_ready),
+    .update_intake_req    (update_intake_req),
+    .intake_update_grant  (intake_update_grant)
+);

@@ -1,0 +1,1274 @@
+// Unit testbench of the update engine with behavioural models of its neighbours.
+module tb_esn_update;
+  import esn_pkg::*;
+
+  localparam int unsigned Watchdog = 2000000;
+  localparam int unsigned SyntheticRule = 600;  // rule indices of preloaded columns
+  localparam int unsigned FillRule = (1 << RuleW) - 1;  // unordered filler columns
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned cycle_count;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // DUT PORTS
+  logic                                 intake_adv;
+  esn_slot_t           [ NumStages-1:0] intake_slot;
+  logic                                 intake_init_done;
+  esn_cmd_t                             host_update_cmd;
+  logic                                 host_update_cmd_valid;
+  logic                                 update_host_cmd_ready;
+  esn_sts_t                             update_host_sts;
+  logic                                 update_host_sts_valid;
+  logic                                 host_update_sts_ready;
+  logic                                 update_host_busy;
+  esn_slot_req_t                        update_intake_req;
+  logic                                 intake_update_grant;
+  esn_pm_cmd_t         [NumEngines-1:0] update_pfxmgr_cmd;
+  esn_pm_sts_t         [NumEngines-1:0] pfxmgr_update_sts;
+  esn_slot_req_t       [NumEngines-1:0] pfxmgr_update_req;
+  logic                [NumEngines-1:0] update_pfxmgr_grant;
+  esn_vmap_eth_ctl_t                    update_vmap_eth_ctl;
+  esn_vmap_eth_sts_t                    vmap_update_eth_sts;
+  esn_vmap_proto_ctl_t                  update_vmap_proto_ctl;
+  esn_vmap_proto_sts_t                  vmap_update_proto_sts;
+  esn_pass_t                            update_pass;
+  esn_commit_t                          update_resolve_commit;
+  esn_meta_t                            update_resolve_meta;
+  esn_act_wr_t                          update_action_wr;
+  logic                [   NumCols-1:0] resolve_valid;
+  logic                [    BlockW-1:0] update_resolve_block;
+  esn_col_info_t       [ BlockCols-1:0] resolve_update_block_info;
+  esn_act_rsp_t                         action_update_act_rsp;
+  esn_count_rsp_t                       action_update_count_rsp;
+  esn_err_rpt_t                         update_scrub_err;
+  logic                [  EthCodeW-1:0] vmap_eth_code_s2;
+  logic                [ProtoCodeW-1:0] vmap_proto_code_s2;
+  logic                                 vmap_error_s2;
+  esn_err_rpt_t                         vmap_scrub_err;
+  esn_key_t                             intake_key_s0;
+
+  esn_update dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .intake_adv               (intake_adv),
+      .intake_slot              (intake_slot),
+      .intake_init_done         (intake_init_done),
+      .host_update_cmd          (host_update_cmd),
+      .host_update_cmd_valid    (host_update_cmd_valid),
+      .update_host_cmd_ready    (update_host_cmd_ready),
+      .update_host_sts          (update_host_sts),
+      .update_host_sts_valid    (update_host_sts_valid),
+      .host_update_sts_ready    (host_update_sts_ready),
+      .update_host_busy         (update_host_busy),
+      .update_intake_req        (update_intake_req),
+      .intake_update_grant      (intake_update_grant),
+      .update_pfxmgr_cmd        (update_pfxmgr_cmd),
+      .pfxmgr_update_sts        (pfxmgr_update_sts),
+      .pfxmgr_update_req        (pfxmgr_update_req),
+      .update_pfxmgr_grant      (update_pfxmgr_grant),
+      .update_vmap_eth_ctl      (update_vmap_eth_ctl),
+      .vmap_update_eth_sts      (vmap_update_eth_sts),
+      .update_vmap_proto_ctl    (update_vmap_proto_ctl),
+      .vmap_update_proto_sts    (vmap_update_proto_sts),
+      .update_pass              (update_pass),
+      .update_resolve_commit    (update_resolve_commit),
+      .update_resolve_meta      (update_resolve_meta),
+      .update_action_wr         (update_action_wr),
+      .resolve_valid            (resolve_valid),
+      .update_resolve_block     (update_resolve_block),
+      .resolve_update_block_info(resolve_update_block_info),
+      .action_update_act_rsp    (action_update_act_rsp),
+      .action_update_count_rsp  (action_update_count_rsp),
+      .update_scrub_err         (update_scrub_err)
+  );
+
+  esn_vmap u_vmap (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .intake_adv              (intake_adv),
+      .intake_slot             (intake_slot),
+      .intake_key_s0           (intake_key_s0),
+      .vmap_bvmem_eth_code_s2  (vmap_eth_code_s2),
+      .vmap_bvmem_proto_code_s2(vmap_proto_code_s2),
+      .vmap_resolve_error_s2   (vmap_error_s2),
+      .vmap_scrub_err          (vmap_scrub_err),
+      .update_vmap_eth_ctl     (update_vmap_eth_ctl),
+      .vmap_update_eth_sts     (vmap_update_eth_sts),
+      .update_vmap_proto_ctl   (update_vmap_proto_ctl),
+      .vmap_update_proto_sts   (vmap_update_proto_sts)
+  );
+
+  assign intake_key_s0 = '0;
+
+  int unsigned errors;
+
+  task automatic fail(input string what);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle_count, what);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // INTAKE MODEL
+  // Registered advance, one slot per advance, the spacing rule of the
+  // architecture and 256 init slots after reset.
+  logic              key_load;
+  int unsigned       stall_pct;
+  logic              parity_q;
+  int unsigned       since_update_q;
+  int unsigned       init_issued_q;
+  int unsigned       init_drain_q;
+  logic        [8:0] scrub_row_q;
+  esn_slot_t         next_slot;
+  logic              spacing_ok;
+  logic              parity_ok;
+
+  assign spacing_ok = key_load ? (since_update_q >= 7) : (since_update_q >= 1);
+  assign parity_ok = !update_intake_req.parity_en || (update_intake_req.parity == parity_q);
+  assign intake_update_grant = intake_adv && intake_init_done && update_intake_req.valid &&
+      parity_ok && spacing_ok;
+
+  always_comb begin
+    next_slot = '0;
+    next_slot.parity = parity_q;
+    if (init_issued_q < InitSteps) begin
+      next_slot.kind = SlotInit;
+      next_slot.arg  = SlotArgW'(init_issued_q);
+    end else if (intake_update_grant) begin
+      next_slot.kind = SlotUpdate;
+      next_slot.uop = update_intake_req.uop;
+      next_slot.engine = update_intake_req.engine;
+      next_slot.arg = update_intake_req.arg;
+    end else if (key_load && intake_init_done) begin
+      next_slot.kind = SlotKey;
+    end else begin
+      next_slot.kind = SlotIdle;
+      next_slot.arg  = SlotArgW'(scrub_row_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_adv <= 1'b0;
+      intake_slot <= '0;
+      parity_q <= 1'b0;
+      since_update_q <= 8;
+      init_issued_q <= 0;
+      init_drain_q <= 0;
+      intake_init_done <= 1'b0;
+      scrub_row_q <= '0;
+    end else begin
+      intake_adv <= ($urandom_range(99) >= stall_pct);
+      if (intake_adv) begin
+        intake_slot[0] <= next_slot;
+        for (int k = 1; k < NumStages; k++) intake_slot[k] <= intake_slot[k-1];
+        parity_q <= ~parity_q;
+        since_update_q <= intake_update_grant ? 0 : since_update_q + 1;
+        if (init_issued_q < InitSteps) init_issued_q <= init_issued_q + 1;
+        else if (init_drain_q < NumStages) init_drain_q <= init_drain_q + 1;
+        else intake_init_done <= 1'b1;
+        if (next_slot.kind == SlotIdle) scrub_row_q <= scrub_row_q + 1'b1;
+      end
+    end
+  end
+
+  // SLOT LOG
+  // Every granted update slot of the engine itself, in order.
+  typedef struct {
+    esn_uop_e    uop;
+    logic [15:0] arg;
+    logic        parity_en;
+    logic        parity;
+  } slot_log_t;
+
+  slot_log_t   slot_log  [$];
+  int unsigned pfx_slots;
+
+  always @(posedge clk) begin
+    if (intake_update_grant) begin
+      if (update_intake_req.uop inside {UopPfxRead, UopPfxWrite, UopPfxProbe, UopPfxScan,
+                                        UopRowRead, UopRowWrite}) begin
+        pfx_slots++;
+      end else begin
+        slot_log.push_back('{update_intake_req.uop, update_intake_req.arg,
+                           update_intake_req.parity_en, update_intake_req.parity});
+        if (update_intake_req.parity_en && (update_intake_req.parity != parity_q)) begin
+          fail("update slot granted on the wrong parity");
+        end
+      end
+    end
+  end
+
+  // RESOLVE MODEL
+  logic [NumCols-1:0]            col_valid;
+  logic [NumCols-1:0][PrioW-1:0] col_prio;
+  logic [NumCols-1:0][RuleW-1:0] col_rule;
+
+  assign resolve_valid = col_valid;
+
+  always_comb begin
+    for (int c = 0; c < BlockCols; c++) begin
+      resolve_update_block_info[c].valid = col_valid[update_resolve_block*BlockCols+c];
+      resolve_update_block_info[c].prio  = col_prio[update_resolve_block*BlockCols+c];
+      resolve_update_block_info[c].rule  = col_rule[update_resolve_block*BlockCols+c];
+    end
+  end
+
+  // ACTION AND COUNTER MODEL
+  logic      [   ActionW-1:0] act_store   [NumCols];
+  logic      [ PktCountW-1:0] bank_packets[      2] [NumRules];
+  logic      [ByteCountW-1:0] bank_bytes  [      2] [NumRules];
+  esn_slot_t                  slot_s11;
+  esn_slot_t                  slot_s12;
+
+  assign slot_s11 = intake_slot[StageActionRead];
+  assign slot_s12 = intake_slot[StageResult];
+
+  always_comb begin
+    action_update_act_rsp   = '0;
+    action_update_count_rsp = '0;
+    if (intake_adv && (slot_s11.kind == SlotUpdate) && (slot_s11.uop == UopActRead)) begin
+      action_update_act_rsp.valid  = 1'b1;
+      action_update_act_rsp.action = act_store[slot_s11.arg[ColW-1:0]];
+    end
+    if (intake_adv && (slot_s12.kind == SlotUpdate) && (slot_s12.uop == UopCount)) begin
+      action_update_count_rsp.valid   = 1'b1;
+      action_update_count_rsp.packets = bank_packets[slot_s12.parity][slot_s12.arg[RuleW-1:0]];
+      action_update_count_rsp.bytes   = bank_bytes[slot_s12.parity][slot_s12.arg[RuleW-1:0]];
+    end
+  end
+
+  // OPERAND CHECKS AT THE CONSUMING STAGES
+  logic        check_operands;
+  esn_pass_t   exp_pass;
+  esn_commit_t exp_commit;
+  esn_meta_t   exp_meta;
+  esn_act_wr_t exp_act;
+  int unsigned passes_seen;
+  int unsigned commits_seen;
+
+  function automatic logic same_commit(input esn_commit_t seen, input esn_commit_t expected);
+    return (seen.set_en == expected.set_en) && (seen.clear_en == expected.clear_en) &&
+        (!seen.set_en || (seen.set_column == expected.set_column)) &&
+        (!seen.clear_en || (seen.clear_column == expected.clear_column));
+  endfunction
+
+  function automatic logic is_update(input esn_slot_t slot, input esn_uop_e uop);
+    return (slot.kind == SlotUpdate) && (slot.uop == uop);
+  endfunction
+
+  always @(posedge clk) begin
+    if (intake_adv) begin
+      if (is_update(
+              intake_slot[StageStrideRead], UopPass
+          ) || is_update(
+              intake_slot[StageStrideCheck], UopPass
+          )) begin
+        if (check_operands && (update_pass !== exp_pass)) begin
+          fail($sformatf("pass operand %h, expected %h", update_pass, exp_pass));
+        end
+      end
+      if (is_update(intake_slot[StageStrideCheck], UopPass)) passes_seen++;
+      if (is_update(intake_slot[StageStrideCheck], UopValid)) begin
+        commits_seen++;
+        if (check_operands && !same_commit(update_resolve_commit, exp_commit)) begin
+          fail($sformatf("commit operand %h, expected %h", update_resolve_commit, exp_commit));
+        end
+        if (update_resolve_commit.clear_en) col_valid[update_resolve_commit.clear_column] <= 1'b0;
+        if (update_resolve_commit.set_en) begin
+          if (col_valid[update_resolve_commit.set_column] &&
+              !(update_resolve_commit.clear_en &&
+                (update_resolve_commit.clear_column == update_resolve_commit.set_column))) begin
+            fail($sformatf(
+                 "commit sets column %0d, which is valid", update_resolve_commit.set_column));
+          end
+          col_valid[update_resolve_commit.set_column] <= 1'b1;
+        end
+      end
+      if (is_update(intake_slot[StageMetaSelect], UopMeta)) begin
+        if (check_operands && (update_resolve_meta !== exp_meta)) begin
+          fail($sformatf("meta operand %h, expected %h", update_resolve_meta, exp_meta));
+        end
+        col_prio[update_resolve_meta.column] <= update_resolve_meta.prio;
+        col_rule[update_resolve_meta.column] <= update_resolve_meta.rule;
+      end
+      if (is_update(slot_s11, UopActWrite)) begin
+        if (check_operands && (update_action_wr !== exp_act)) begin
+          fail($sformatf("action operand %h, expected %h", update_action_wr, exp_act));
+        end
+        act_store[update_action_wr.column] <= update_action_wr.action;
+      end
+      if (is_update(slot_s12, UopCount) && slot_s12.arg[CountClearBit]) begin
+        bank_packets[slot_s12.parity][slot_s12.arg[RuleW-1:0]] <= '0;
+        bank_bytes[slot_s12.parity][slot_s12.arg[RuleW-1:0]]   <= '0;
+      end
+    end
+  end
+
+  // PREFIX MANAGER MODEL
+  // Labels are handed out per distinct prefix and reference counted. Each op
+  // takes a few cycles; acquire and cover ops ask for slots of their own.
+  typedef logic [AddrW+PfxLenW:0] pfx_key_t;
+
+  int unsigned pm_label_of    [NumEngines] [pfx_key_t];
+  int unsigned pm_refs        [NumEngines] [NumLabels];
+  int unsigned pm_next_label  [NumEngines];
+  esn_status_e pm_inject      [NumEngines] [        8];  // one-shot status per op
+  logic        pm_busy_q      [NumEngines];
+  int unsigned pm_wait_q      [NumEngines];
+  int unsigned pm_slots_left_q[NumEngines];
+  esn_pm_cmd_t pm_cmd_q       [NumEngines];
+  int unsigned pm_ops         [NumEngines] [        8];
+  logic        pm_stray_start;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_pm
+    always_comb begin
+      pfxmgr_update_req[e] = '0;
+      if (pm_busy_q[e] && (pm_slots_left_q[e] != 0)) begin
+        pfxmgr_update_req[e].valid = 1'b1;
+        pfxmgr_update_req[e].uop = (pm_cmd_q[e].op == PmCover) ? UopPfxScan : UopPfxWrite;
+        pfxmgr_update_req[e].engine = 1'(e);
+        pfxmgr_update_req[e].arg = SlotArgW'(pm_slots_left_q[e]);
+      end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pfxmgr_update_sts[e] <= '0;
+        pm_busy_q[e] <= 1'b0;
+        pm_wait_q[e] <= 0;
+        pm_slots_left_q[e] <= 0;
+      end else begin
+        pfxmgr_update_sts[e].done <= 1'b0;
+        if (update_pfxmgr_cmd[e].start) begin
+          if (pm_busy_q[e]) pm_stray_start <= 1'b1;
+          pm_busy_q[e] <= 1'b1;
+          pfxmgr_update_sts[e].busy <= 1'b1;
+          pm_cmd_q[e] <= update_pfxmgr_cmd[e];
+          pm_wait_q[e] <= $urandom_range(12, 2);
+          pm_slots_left_q[e] <= (update_pfxmgr_cmd[e].op inside {PmAcquire, PmCover}) ? 2 : 0;
+          pm_ops[e][update_pfxmgr_cmd[e].op]++;
+        end else if (pm_busy_q[e]) begin
+          if (update_pfxmgr_grant[e]) pm_slots_left_q[e] <= pm_slots_left_q[e] - 1;
+          if (pm_wait_q[e] != 0) begin
+            pm_wait_q[e] <= pm_wait_q[e] - 1;
+          end else if (pm_slots_left_q[e] == 0) begin
+            pm_busy_q[e] <= 1'b0;
+            pfxmgr_update_sts[e].busy <= 1'b0;
+            pfxmgr_update_sts[e].done <= 1'b1;
+            pm_finish(e);
+          end
+        end
+        if (update_pfxmgr_grant[e] && !(pm_busy_q[e] && (pm_slots_left_q[e] != 0))) begin
+          pm_stray_start <= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic pm_finish(input int e);
+    pfx_key_t    key;
+    esn_status_e status;
+    int unsigned label;
+    key = {pm_cmd_q[e].ipv6, pm_cmd_q[e].length, pm_cmd_q[e].prefix};
+    status = pm_inject[e][pm_cmd_q[e].op];
+    pm_inject[e][pm_cmd_q[e].op] = StOk;
+    label = 0;
+    if (pm_cmd_q[e].length == 0 && (pm_cmd_q[e].op inside {PmCheck, PmAcquire})) begin
+      fail("prefix op sent for a /0 prefix");
+    end
+    if (status == StOk) begin
+      unique case (pm_cmd_q[e].op)
+        PmCheck: begin
+          label = pm_label_of[e].exists(key) ? pm_label_of[e][key] : 0;
+        end
+        PmAcquire: begin
+          if (!pm_label_of[e].exists(key)) begin
+            pm_label_of[e][key] = pm_next_label[e];
+            pm_next_label[e]++;
+          end
+          label = pm_label_of[e][key];
+          pm_refs[e][label]++;
+        end
+        PmRelease: begin
+          if (pm_refs[e][pm_cmd_q[e].label] == 0) begin
+            fail($sformatf("engine %0d release of unused label %0d", e, pm_cmd_q[e].label));
+          end else begin
+            pm_refs[e][pm_cmd_q[e].label]--;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+    pfxmgr_update_sts[e].status <= status;
+    pfxmgr_update_sts[e].label  <= LabelW'(label);
+  endtask
+
+  function automatic int unsigned pm_total_refs(input int e);
+    int unsigned total = 0;
+    for (int l = 0; l < NumLabels; l++) total += pm_refs[e][l];
+    return total;
+  endfunction
+
+  // REFERENCE RULE SET
+  logic        ref_valid [NumRules];
+  esn_cmd_t    ref_cmd   [NumRules];
+  int unsigned ref_column[NumRules];
+
+  function automatic int unsigned ref_sip_len(input esn_spec_t spec);
+    int unsigned n = 0;
+    for (int i = 0; i < AddrW; i++) n += spec.sip_mask[i];
+    return n;
+  endfunction
+
+  function automatic int unsigned ref_dip_len(input esn_spec_t spec);
+    int unsigned n = 0;
+    for (int i = 0; i < AddrW; i++) n += spec.dip_mask[i];
+    return n;
+  endfunction
+
+  function automatic int unsigned ref_prefixed(input int e);
+    int unsigned n = 0;
+    for (int r = 0; r < NumRules; r++) begin
+      if (ref_valid[r]) begin
+        if ((e == 0) && (ref_sip_len(ref_cmd[r].spec) != 0)) n++;
+        if ((e == 1) && (ref_dip_len(ref_cmd[r].spec) != 0)) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Reference value maps: lowest free entry, reference counted.
+  logic        [EthTypeW-1:0] ref_eth_value  [  NumEthEntries];
+  int unsigned                ref_eth_count  [  NumEthEntries];
+  logic        [  ProtoW-1:0] ref_proto_value[NumProtoEntries];
+  int unsigned                ref_proto_count[NumProtoEntries];
+
+  function automatic int ref_eth_code(input logic [EthTypeW-1:0] value);
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if ((ref_eth_count[i] != 0) && (ref_eth_value[i] == value)) return i;
+    end
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if (ref_eth_count[i] == 0) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int ref_proto_code(input logic [ProtoW-1:0] value);
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if ((ref_proto_count[i] != 0) && (ref_proto_value[i] == value)) return i;
+    end
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if (ref_proto_count[i] == 0) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic ref_take(input esn_spec_t spec);
+    int code;
+    if (spec.ethertype_mask != 0) begin
+      code = ref_eth_code(spec.ethertype_value);
+      ref_eth_value[code] = spec.ethertype_value;
+      ref_eth_count[code]++;
+    end
+    if (spec.proto_mask != 0) begin
+      code = ref_proto_code(spec.proto_value);
+      ref_proto_value[code] = spec.proto_value;
+      ref_proto_count[code]++;
+    end
+  endtask
+
+  task automatic ref_drop(input esn_spec_t spec);
+    if (spec.ethertype_mask != 0) ref_eth_count[ref_eth_code(spec.ethertype_value)]--;
+    if (spec.proto_mask != 0) ref_proto_count[ref_proto_code(spec.proto_value)]--;
+  endtask
+
+  task automatic check_maps();
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if ((u_vmap.eth_entry_q[i].valid != (ref_eth_count[i] != 0)) ||
+          (u_vmap.eth_entry_q[i].valid && ((u_vmap.eth_entry_q[i].value != ref_eth_value[i]) ||
+          (u_vmap.eth_entry_q[i].count != RefCountW'(ref_eth_count[i]))))) begin
+        fail($sformatf(
+             "EtherType entry %0d: valid %0b value %h count %0d, expected count %0d",
+             i,
+             u_vmap.eth_entry_q[i].valid,
+             u_vmap.eth_entry_q[i].value,
+             u_vmap.eth_entry_q[i].count,
+             ref_eth_count[i]
+             ));
+      end
+    end
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if ((u_vmap.proto_entry_q[i].valid != (ref_proto_count[i] != 0)) ||
+          (u_vmap.proto_entry_q[i].valid &&
+          (u_vmap.proto_entry_q[i].count != RefCountW'(ref_proto_count[i])))) begin
+        fail($sformatf(
+             "protocol entry %0d count %0d, expected %0d",
+             i,
+             u_vmap.proto_entry_q[i].count,
+             ref_proto_count[i]
+             ));
+      end
+    end
+    for (int e = 0; e < NumEngines; e++) begin
+      if (pm_total_refs(e) != ref_prefixed(e)) begin
+        fail($sformatf(
+             "engine %0d holds %0d label references, expected %0d",
+             e,
+             pm_total_refs(
+                 e
+             ),
+             ref_prefixed(
+                 e
+             )
+             ));
+      end
+    end
+  endtask
+
+  // Reference placement: first block in order with a free column between the
+  // last column that outranks the rule and the first one it outranks.
+  function automatic logic ranks_above(input int c, input logic [PrioW-1:0] prio,
+                                       input int unsigned rule);
+    return col_valid[c] && ((col_prio[c] > prio) || ((col_prio[c] == prio) && (col_rule[c] < rule)));
+  endfunction
+
+  function automatic logic ranks_below(input int c, input logic [PrioW-1:0] prio,
+                                       input int unsigned rule);
+    return col_valid[c] && ((col_prio[c] < prio) || ((col_prio[c] == prio) && (col_rule[c] > rule)));
+  endfunction
+
+  function automatic int ref_place(input logic mac, input logic [PrioW-1:0] prio,
+                                   input int unsigned rule);
+    int block;
+    int last_above;
+    int first_below;
+    int blocks = mac ? NumMacBlocks : NumBlocks;
+    for (int i = 0; i < blocks; i++) begin
+      block = mac ? i : ((i + NumMacBlocks) % NumBlocks);
+      last_above = -1;
+      first_below = BlockCols;
+      for (int c = 0; c < BlockCols; c++) begin
+        if (ranks_above(block * BlockCols + c, prio, rule)) last_above = c;
+      end
+      for (int c = BlockCols - 1; c >= 0; c--) begin
+        if (ranks_below(block * BlockCols + c, prio, rule)) first_below = c;
+      end
+      for (int c = last_above + 1; c < first_below; c++) begin
+        if (!col_valid[block*BlockCols+c]) return block * BlockCols + c;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_columns(input logic mac);
+    int n = 0;
+    for (int c = 0; c < (mac ? NumMacCols : NumCols); c++) n += !col_valid[c];
+    return n;
+  endfunction
+
+  // Blocks stay sorted and every rule sits in at most one valid column.
+  task automatic check_columns();
+    int owner[int unsigned];
+    for (int b = 0; b < NumBlocks; b++) begin
+      int prev = -1;
+      for (int c = 0; c < BlockCols; c++) begin
+        int col = b * BlockCols + c;
+        if (col_valid[col] && (col_rule[col] != RuleW'(FillRule))) begin
+          if ((prev >= 0) && ((col_prio[prev] < col_prio[col]) ||
+              ((col_prio[prev] == col_prio[col]) && (col_rule[prev] > col_rule[col])))) begin
+            fail($sformatf("columns %0d and %0d out of rank order", prev, col));
+          end
+          if (owner.exists(col_rule[col])) begin
+            fail($sformatf(
+                 "rule %0d valid in columns %0d and %0d", col_rule[col], owner[col_rule[col]], col
+                 ));
+          end
+          owner[col_rule[col]] = col;
+          prev = col;
+        end
+      end
+    end
+    for (int r = 0; r < NumRules; r++) begin
+      if (ref_valid[r] && (!owner.exists(r) || (col_prio[owner[r]] != ref_cmd[r].prio))) begin
+        fail($sformatf("rule %0d is not in a valid column with its priority", r));
+      end else if (ref_valid[r]) begin
+        ref_column[r] = owner[r];
+        if (act_store[owner[r]] != ref_cmd[r].action) begin
+          fail($sformatf(
+               "rule %0d column %0d action %h, expected %h",
+               r,
+               owner[r],
+               act_store[owner[r]],
+               ref_cmd[r].action
+               ));
+        end
+      end else if (!ref_valid[r] && owner.exists(r)) begin
+        fail($sformatf("deleted rule %0d still in column %0d", r, owner[r]));
+      end
+    end
+  endtask
+
+  // COMMAND DRIVER
+  esn_sts_t    last_sts;
+  int unsigned last_cycles;
+  logic [SeqW-1:0] next_seq;
+
+  task automatic run_cmd(input esn_cmd_t cmd);
+    int unsigned start;
+    cmd.seq = next_seq;
+    next_seq++;
+    @(negedge clk);
+    host_update_cmd = cmd;
+    host_update_cmd_valid = 1'b1;
+    while (!update_host_cmd_ready) @(negedge clk);
+    start = cycle_count;
+    @(negedge clk);
+    host_update_cmd_valid = 1'b0;
+    host_update_cmd = '0;
+    while (!(update_host_sts_valid && host_update_sts_ready)) @(negedge clk);
+    last_sts = update_host_sts;
+    last_cycles = cycle_count - start;
+    @(negedge clk);
+    if ((last_sts.seq != cmd.seq) || (last_sts.opcode != cmd.opcode) ||
+        (last_sts.rule != cmd.rule)) begin
+      fail($sformatf(
+           "status seq %0d opcode %0d rule %0d for command %0d %0d %0d",
+           last_sts.seq,
+           last_sts.opcode,
+           last_sts.rule,
+           cmd.seq,
+           cmd.opcode,
+           cmd.rule
+           ));
+    end
+  endtask
+
+  task automatic expect_code(input esn_cmd_t cmd, input esn_status_e code, input string what);
+    slot_log.delete();
+    run_cmd(cmd);
+    if (last_sts.code != code) begin
+      fail($sformatf("%s: status %s, expected %s", what, last_sts.code.name(), code.name()));
+    end
+    if ((code != StOk) && (slot_log.size() != 0)) begin
+      fail($sformatf("%s: rejected command used %0d update slots", what, slot_log.size()));
+    end
+    if (!((cmd.opcode == OpCounters) && (code == StOk)) &&
+        ((last_sts.packets != 0) || (last_sts.bytes != 0))) begin
+      fail($sformatf("%s: nonzero counts in the status", what));
+    end
+  endtask
+
+  // SPECS
+  function automatic esn_spec_t wildcard_spec();
+    esn_spec_t spec = '0;
+    spec.sport_hi = '1;
+    spec.dport_hi = '1;
+    return spec;
+  endfunction
+
+  function automatic esn_spec_t mac_spec();
+    esn_spec_t spec = wildcard_spec();
+    spec.smac_mask  = 48'hFFFF_FF00_0000;
+    spec.smac_value = 48'h0012_3400_0000;
+    return spec;
+  endfunction
+
+  function automatic esn_spec_t random_spec(input logic mac);
+    esn_spec_t   spec = wildcard_spec();
+    int unsigned length;
+    spec.policy_value = 4'($urandom());
+    spec.policy_mask = 4'($urandom());
+    spec.key_type_mask = 1'b1;
+    spec.key_type_value = 1'($urandom());
+    spec.in_port_value = 16'($urandom());
+    spec.in_port_mask = ($urandom_range(1) != 0) ? '1 : '0;
+    spec.vlan_value = 12'($urandom());
+    spec.vlan_mask = 12'($urandom());
+    spec.dscp_value = 6'($urandom());
+    spec.dscp_mask = 6'($urandom());
+    if (mac) begin
+      spec.dmac_value = {16'($urandom()), 32'($urandom())};
+      spec.dmac_mask  = '1;
+    end
+    if ($urandom_range(1) != 0) begin
+      spec.ethertype_value = 16'h0800 + 16'($urandom_range(3));
+      spec.ethertype_mask  = '1;
+    end
+    if ($urandom_range(1) != 0) begin
+      spec.proto_value = 8'($urandom_range(6, 17));
+      spec.proto_mask  = '1;
+    end
+    length = spec.key_type_value ? $urandom_range(128) : $urandom_range(32);
+    spec.sip_value = {$urandom(), $urandom(), $urandom(), $urandom()};
+
+    if (spec.key_type_value) begin
+      spec.sip_mask = (length == 0) ? '0 : ~((128'(1) << (128 - length)) - 1'b1);
+    end else begin
+      spec.sip_mask = (length == 0) ? '0 : 128'(~((33'(1) << (32 - length)) - 1'b1) & 32'hFFFF_FFFF);
+    end
+    spec.dip_value = {$urandom(), $urandom(), $urandom(), $urandom()};
+    spec.dip_mask  = '0;
+    spec.sport_lo  = 16'($urandom_range(1000));
+    spec.sport_hi  = spec.sport_lo + 16'($urandom_range(1000));
+    spec.dport_lo  = 16'($urandom_range(60000));
+    spec.dport_hi  = spec.dport_lo;
+    return spec;
+  endfunction
+
+  function automatic esn_cmd_t make_cmd(input esn_opcode_e op, input int unsigned rule,
+                                        input int unsigned prio, input esn_spec_t spec);
+    esn_cmd_t cmd = '0;
+    cmd.opcode = op;
+    cmd.rule   = RuleW'(rule);
+    cmd.prio   = PrioW'(prio);
+    cmd.action = $urandom();
+    cmd.spec   = spec;
+    return cmd;
+  endfunction
+
+  function automatic esn_pass_t expected_pass(input esn_spec_t spec, input int column);
+    esn_pass_t pass = '0;
+    pass.mode = PassWrite;
+    pass.column = ColW'(column);
+    pass.eth_any = (spec.ethertype_mask == 0);
+    pass.proto_any = (spec.proto_mask == 0);
+    if (!pass.eth_any) pass.eth_code = EthCodeW'(ref_eth_code(spec.ethertype_value));
+    if (!pass.proto_any) pass.proto_code = ProtoCodeW'(ref_proto_code(spec.proto_value));
+    pass.small_value = {
+      spec.policy_value,
+      spec.key_type_value,
+      spec.in_port_value,
+      spec.vlan_value,
+      spec.pcp_value,
+      spec.dscp_value
+    };
+    pass.small_mask = {
+      spec.policy_mask,
+      spec.key_type_mask,
+      spec.in_port_mask,
+      spec.vlan_mask,
+      spec.pcp_mask,
+      spec.dscp_mask
+    };
+    pass.mac_value = {spec.dmac_value, spec.smac_value};
+    pass.mac_mask = {spec.dmac_mask, spec.smac_mask};
+    pass.sport_lo = spec.sport_lo;
+    pass.sport_hi = spec.sport_hi;
+    pass.dport_lo = spec.dport_lo;
+    pass.dport_hi = spec.dport_hi;
+    return pass;
+  endfunction
+
+  // CHECKED COMMANDS
+  // Each sets the expected operands from the reference models, runs the
+  // command and updates the references when it succeeds.
+  task automatic insert_ok(input int unsigned rule, input int unsigned prio, input esn_spec_t spec,
+                           input logic check_slots);
+    esn_cmd_t cmd;
+    int column;
+    logic mac;
+    mac = (spec.dmac_mask != 0) || (spec.smac_mask != 0);
+    cmd = make_cmd(OpInsert, rule, prio, spec);
+    column = ref_place(mac, cmd.prio, rule);
+    check_operands = (column >= 0);
+    exp_pass = expected_pass(spec, column);
+    exp_commit = '{set_en: 1'b1, set_column: ColW'(column), clear_en: 1'b0, clear_column: '0};
+    exp_meta = '{column: ColW'(column), prio: cmd.prio, rule: cmd.rule};
+    exp_act = '{column: ColW'(column), action: cmd.action};
+    expect_code(cmd, StOk, $sformatf("insert %0d", rule));
+    check_operands  = 1'b0;
+    ref_valid[rule] = 1'b1;
+    ref_cmd[rule]   = cmd;
+    ref_take(spec);
+    if (check_slots) check_insert_slots(rule);
+    check_maps();
+    check_columns();
+  endtask
+
+  task automatic check_insert_slots(input int unsigned rule);
+    int unsigned n;
+    n = slot_log.size();
+    if (n != PassSteps + 5) begin
+      fail($sformatf("insert used %0d slots, expected %0d", n, PassSteps + 5));
+      return;
+    end
+    for (int s = 0; s < PassSteps; s++) begin
+      if ((slot_log[s].uop != UopPass) || (slot_log[s].arg != 16'(s))) begin
+        fail($sformatf(
+             "slot %0d is %s arg %0d, expected pass step %0d",
+             s,
+             slot_log[s].uop.name(),
+             slot_log[s].arg,
+             s
+             ));
+        return;
+      end
+    end
+    if ((slot_log[n-5].uop != UopMeta) || (slot_log[n-4].uop != UopActWrite) ||
+        (slot_log[n-3].uop != UopCount) || (slot_log[n-2].uop != UopCount) ||
+        (slot_log[n-1].uop != UopValid)) begin
+      fail("insert slots after the pass are not meta, action, count, count, valid");
+    end
+    if (!slot_log[n-3].parity_en || !slot_log[n-2].parity_en ||
+        (slot_log[n-3].parity == slot_log[n-2].parity) ||
+        (slot_log[n-3].arg != (16'(rule) | 16'h8000)) ||
+        (slot_log[n-2].arg != (16'(rule) | 16'h8000))) begin
+      fail("insert counter clears are not one of each parity with the clear bit");
+    end
+  endtask
+
+  task automatic delete_ok(input int unsigned rule);
+    esn_cmd_t cmd;
+    cmd = make_cmd(OpDelete, rule, 0, '0);
+    check_operands = 1'b1;
+    exp_commit = '{
+        set_en: 1'b0,
+        set_column: '0,
+        clear_en: 1'b1,
+        clear_column: ColW'(ref_column[rule])
+    };
+    expect_code(cmd, StOk, $sformatf("delete %0d", rule));
+    check_operands = 1'b0;
+    if ((slot_log.size() != 1) || (slot_log[0].uop != UopValid)) begin
+      fail("delete is not exactly one valid slot");
+    end
+    ref_valid[rule] = 1'b0;
+    ref_drop(ref_cmd[rule].spec);
+    check_maps();
+    check_columns();
+  endtask
+
+  task automatic modify_ok(input int unsigned rule, input int unsigned prio, input esn_spec_t spec);
+    esn_cmd_t cmd;
+    int column;
+    logic mac;
+    mac = (spec.dmac_mask != 0) || (spec.smac_mask != 0);
+    cmd = make_cmd(OpModify, rule, prio, spec);
+    column = ref_place(mac, cmd.prio, rule);
+    check_operands = (column >= 0);
+    ref_take(spec);
+    exp_pass = expected_pass(spec, column);
+    ref_drop(spec);
+    exp_commit = '{
+        set_en: 1'b1,
+        set_column: ColW'(column),
+        clear_en: 1'b1,
+        clear_column: ColW'(ref_column[rule])
+    };
+    exp_meta = '{column: ColW'(column), prio: cmd.prio, rule: cmd.rule};
+    exp_act = '{column: ColW'(column), action: cmd.action};
+    expect_code(cmd, StOk, $sformatf("modify %0d", rule));
+    check_operands = 1'b0;
+    ref_take(spec);
+    ref_drop(ref_cmd[rule].spec);
+    ref_cmd[rule] = cmd;
+    check_maps();
+    check_columns();
+  endtask
+
+  task automatic move_ok(input int unsigned rule, input int unsigned prio);
+    esn_cmd_t cmd;
+    int column;
+    logic mac;
+    mac = (ref_cmd[rule].spec.dmac_mask != 0) || (ref_cmd[rule].spec.smac_mask != 0);
+    cmd = make_cmd(OpMove, rule, prio, '0);
+    column = ref_place(mac, cmd.prio, rule);
+    check_operands = (column >= 0);
+    exp_pass = '0;
+    exp_pass.mode = PassCopy;
+    exp_pass.column = ColW'(column);
+    exp_pass.source = ColW'(ref_column[rule]);
+    exp_commit = '{
+        set_en: 1'b1,
+        set_column: ColW'(column),
+        clear_en: 1'b1,
+        clear_column: ColW'(ref_column[rule])
+    };
+    exp_meta = '{column: ColW'(column), prio: cmd.prio, rule: cmd.rule};
+    exp_act = '{column: ColW'(column), action: ref_cmd[rule].action};
+    expect_code(cmd, StOk, $sformatf("move %0d", rule));
+    check_operands = 1'b0;
+    ref_cmd[rule].prio = cmd.prio;
+    check_maps();
+    check_columns();
+  endtask
+
+  // Synthetic columns let placement see a crowded table without running an
+  // insert for each of them.
+  task automatic preload_block(input int block, input int first, input int last,
+                               input int unsigned top_prio);
+    @(negedge clk);
+    for (int c = first; c <= last; c++) begin
+      col_valid[block*BlockCols+c] = 1'b1;
+      col_prio[block*BlockCols+c]  = PrioW'(top_prio - c);
+      col_rule[block*BlockCols+c]  = RuleW'(SyntheticRule + block * BlockCols + c);
+    end
+  endtask
+
+  task automatic fill_block(input int block);
+    @(negedge clk);
+    for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
+      if (!col_valid[c]) begin
+        col_valid[c] = 1'b1;
+        col_prio[c]  = 16'd0;
+        col_rule[c]  = RuleW'(FillRule);
+      end
+    end
+  endtask
+
+  task automatic clear_block(input int block);
+    @(negedge clk);
+    for (int c = 0; c < BlockCols; c++) begin
+      if (col_rule[block*BlockCols+c] >= SyntheticRule) col_valid[block*BlockCols+c] = 1'b0;
+    end
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  // MAIN
+  int unsigned seed;
+  esn_spec_t   spec;
+  esn_cmd_t    cmd;
+  int unsigned idle_cycles;
+  int unsigned load_cycles;
+  int unsigned scrub_reports;
+
+  always @(posedge clk) begin
+    if (update_scrub_err.valid) begin
+      scrub_reports++;
+      if (update_scrub_err.table_id != TblRule) fail("rule table report with a wrong table");
+    end
+  end
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors = 0;
+    cycle_count = 0;
+    key_load = 1'b0;
+    stall_pct = 0;
+    check_operands = 1'b0;
+    host_update_cmd = '0;
+    host_update_cmd_valid = 1'b0;
+    host_update_sts_ready = 1'b1;
+    next_seq = '0;
+    pfx_slots = 0;
+    passes_seen = 0;
+    commits_seen = 0;
+    scrub_reports = 0;
+    pm_stray_start = 1'b0;
+    col_valid = '0;
+    col_prio = '0;
+    col_rule = '0;
+    for (int c = 0; c < NumCols; c++) act_store[c] = '0;
+    for (int r = 0; r < NumRules; r++) begin
+      ref_valid[r] = 1'b0;
+      ref_cmd[r] = '0;
+      ref_column[r] = 0;
+      for (int b = 0; b < 2; b++) begin
+        bank_packets[b][r] = '0;
+        bank_bytes[b][r]   = '0;
+      end
+    end
+    for (int i = 0; i < NumEthEntries; i++) ref_eth_count[i] = 0;
+    for (int i = 0; i < NumProtoEntries; i++) ref_proto_count[i] = 0;
+    for (int e = 0; e < NumEngines; e++) begin
+      pm_next_label[e] = 1;
+      for (int l = 0; l < NumLabels; l++) pm_refs[e][l] = 0;
+      for (int o = 0; o < 8; o++) begin
+        pm_inject[e][o] = StOk;
+        pm_ops[e][o] = 0;
+      end
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // No command is taken before init is done.
+    @(negedge clk);
+    host_update_cmd = make_cmd(OpDelete, 1, 0, '0);
+    host_update_cmd_valid = 1'b1;
+    while (!intake_init_done) begin
+      if (update_host_cmd_ready) fail("command taken before init done");
+      @(negedge clk);
+    end
+    host_update_cmd_valid = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // MALFORMED COMMANDS
+    spec = wildcard_spec();
+    cmd = make_cmd(OpInsert, 5, 10, spec);
+    cmd.opcode = 4'd0;
+    expect_code(cmd, StBadOpcode, "opcode 0");
+    cmd.opcode = 4'd6;
+    cmd.rule   = RuleW'(NumRules + 1);
+    expect_code(cmd, StBadOpcode, "opcode 6 with a bad index");
+    cmd.opcode = 4'd15;
+    expect_code(cmd, StBadOpcode, "opcode 15");
+    if (NumRules < (1 << RuleW)) begin
+      cmd = make_cmd(OpInsert, NumRules, 10, spec);
+      cmd.spec.ethertype_mask = 16'h00FF;
+      expect_code(cmd, StBadIndex, "insert past the last rule, bad spec too");
+      cmd = make_cmd(OpCounters, (1 << RuleW) - 1, 0, '0);
+      expect_code(cmd, StBadIndex, "counters on the last index");
+    end
+    expect_code(make_cmd(OpModify, 7, 1, spec), StAbsent, "modify unused");
+    expect_code(make_cmd(OpDelete, 7, 1, spec), StAbsent, "delete unused");
+    expect_code(make_cmd(OpMove, 7, 1, spec), StAbsent, "move unused");
+    expect_code(make_cmd(OpCounters, 7, 1, spec), StAbsent, "counters unused");
+    cmd = make_cmd(OpModify, 7, 1, spec);
+    cmd.spec.sport_lo = 16'd9;
+    cmd.spec.sport_hi = 16'd8;
+    expect_code(cmd, StAbsent, "modify unused with a bad spec");
+
+    // SPEC CHECKS
+    cmd = make_cmd(OpInsert, 9, 1, wildcard_spec());
+    cmd.spec.sip_mask = 128'h1;
+    expect_code(cmd, StBadSpec, "address mask without a family");
+    cmd.spec.key_type_mask = 1'b1;
+    cmd.spec.key_type_value = 1'b0;
+    cmd.spec.sip_mask = 128'hFFFF_FF00;
+    expect_code(cmd, StOk, "IPv4 /24");
+    ref_valid[9] = 1'b1;
+    ref_cmd[9]   = cmd;
+    check_maps();
+    check_columns();
+    delete_ok(9);
+    cmd.spec.sip_mask = 128'h1_FFFF_FF00;
+    expect_code(cmd, StBadSpec, "IPv4 mask above bit 31");
+    cmd.spec.sip_mask = 128'hFF00_FF00;
+    expect_code(cmd, StBadSpec, "IPv4 mask with a hole");
+    cmd.spec.sip_mask = 128'h7FFF_FFFF;
+    expect_code(cmd, StBadSpec, "IPv4 mask without bit 31");
+    cmd.spec.sip_mask = '0;
+    cmd.spec.key_type_value = 1'b1;
+    cmd.spec.dip_mask = {64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0001};
+    expect_code(cmd, StBadSpec, "IPv6 mask with a hole");
+    cmd.spec.dip_mask = 128'hFFFF_FFFF;
+    expect_code(cmd, StBadSpec, "IPv6 mask from bit 31");
+    cmd.spec.dip_mask = '0;
+    cmd.spec.ethertype_mask = 16'hFF00;
+    expect_code(cmd, StBadSpec, "EtherType mask FF00");
+    cmd.spec.ethertype_mask = '0;
+    cmd.spec.proto_mask = 8'h0F;
+    expect_code(cmd, StBadSpec, "protocol mask 0F");
+    cmd.spec.proto_mask = '0;
+    cmd.spec.sport_lo   = 16'd10;
+    cmd.spec.sport_hi   = 16'd9;
+    expect_code(cmd, StBadSpec, "source port range reversed");
+    cmd.spec.sport_lo = 16'd0;
+    cmd.spec.dport_lo = 16'd2;
+    cmd.spec.dport_hi = 16'd1;
+    expect_code(cmd, StBadSpec, "destination port range reversed");
+    check_maps();
+
+    // INSERT AT IDLE, SLOT SEQUENCE AND OPERANDS
+    spec = random_spec(1'b0);
+    spec.key_type_value = 1'b1;
+    spec.sip_mask = {{64{1'b1}}, 64'd0};
+    spec.dip_mask = '1;
+    spec.ethertype_mask = '1;
+    spec.ethertype_value = 16'h86DD;
+    spec.proto_mask = '1;
+    spec.proto_value = 8'd6;
+    insert_ok(20, 100, spec, 1'b1);
+    idle_cycles = last_cycles;
+    if (pfx_slots == 0) fail("no prefix manager slot was passed through");
+    cmd = make_cmd(OpInsert, 20, 5, wildcard_spec());
+    cmd.spec.sport_lo = 16'd3;
+    cmd.spec.sport_hi = 16'd2;
+    expect_code(cmd, StExists, "insert on a used rule with a bad spec");
+
+    // INSERT AT FULL KEY LOAD
+    key_load = 1'b1;
+    insert_ok(21, 90, random_spec(1'b0), 1'b1);
+    load_cycles = last_cycles;
+    key_load = 1'b0;
+
+    // RANDOM INSERTS, MODIFIES, MOVES AND DELETES
+    for (int i = 0; i < 12; i++) begin
+      insert_ok(30 + i, $urandom_range(50, 150), random_spec(i % 4 == 0), 1'b0);
+    end
+    stall_pct = 20;
+    modify_ok(30, 120, random_spec(1'b0));
+    modify_ok(34, 60, random_spec(1'b1));
+    move_ok(31, 200);
+    move_ok(35, 10);
+    stall_pct = 0;
+    delete_ok(32);
+    delete_ok(30);
+
+    // VALUE MAP FULL
+    begin
+      int unsigned distinct;
+      esn_spec_t   map_spec;
+      distinct = 0;
+      for (int i = 0; i < NumEthEntries; i++) distinct += (ref_eth_count[i] != 0);
+      for (int i = 0; distinct < NumEthEntries; i++) begin
+        map_spec = wildcard_spec();
+        map_spec.ethertype_mask = '1;
+        map_spec.ethertype_value = 16'h9000 + 16'(i);
+        insert_ok(100 + i, 7, map_spec, 1'b0);
+        distinct++;
+      end
+      map_spec.ethertype_value = 16'hA000;
+      expect_code(make_cmd(OpInsert, 99, 7, map_spec), StMapFull, "32nd EtherType");
+      map_spec.ethertype_value = 16'h9000;
+      insert_ok(99, 7, map_spec, 1'b0);
+      delete_ok(99);
+      delete_ok(100);
+      map_spec.ethertype_value = 16'hA000;
+      insert_ok(99, 7, map_spec, 1'b0);
+    end
+
+    // PREFIX MANAGER FAILURES
+    spec = random_spec(1'b0);
+    spec.key_type_value = 1'b0;
+    spec.sip_mask = 128'hFFFF_0000;
+    spec.dip_mask = 128'hFFFF_FF00;
+    spec.ethertype_mask = '0;
+    spec.proto_mask = '0;
+    pm_inject[0][PmCheck] = StGroupsFull;
+    expect_code(make_cmd(OpInsert, 50, 1, spec), StGroupsFull, "SIP groups full");
+    pm_inject[1][PmCheck] = StLabelsFull;
+    expect_code(make_cmd(OpInsert, 50, 1, spec), StLabelsFull, "DIP labels full");
+    pm_inject[1][PmAcquire] = StStashFull;
+    expect_code(make_cmd(OpInsert, 50, 1, spec), StStashFull, "DIP acquire fails");
+    check_maps();
+    pm_inject[1][PmCover] = StTableError;
+    expect_code(make_cmd(OpInsert, 50, 1, spec), StTableError, "DIP cover table error");
+    check_maps();
+    check_columns();
+    pm_inject[0][PmCheck] = StGroupsFull;
+    cmd = make_cmd(OpModify, 31, 1, spec);
+    expect_code(cmd, StGroupsFull, "modify with SIP groups full");
+    check_maps();
+    check_columns();
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int o = 0; o < 8; o++) begin
+        if (pm_inject[e][o] != StOk)
+          fail($sformatf("injected failure %0d of engine %0d unused", o, e));
+      end
+    end
+
+    // COUNTERS
+    bank_packets[0][33] = 36'd1000;
+    bank_bytes[0][33] = 48'd64000;
+    bank_packets[1][33] = 36'hF_FFFF_FFF0;
+    bank_bytes[1][33] = 48'd5;
+    cmd = make_cmd(OpCounters, 33, 0, '0);
+    expect_code(cmd, StOk, "counter read");
+    if ((last_sts.packets != 36'd1000 + 36'hF_FFFF_FFF0) || (last_sts.bytes != 48'd64005)) begin
+      fail($sformatf("counter read %0d %0d", last_sts.packets, last_sts.bytes));
+    end
+    if ((slot_log.size() != 2) || (slot_log[0].parity == slot_log[1].parity) ||
+        slot_log[0].arg[CountClearBit]) begin
+      fail("counter read is not two plain count slots of each parity");
+    end
+    cmd.clear = 1'b1;
+    expect_code(cmd, StOk, "counter read and clear");
+    cmd.clear = 1'b0;
+    expect_code(cmd, StOk, "counter read after clear");
+    if ((last_sts.packets != 0) || (last_sts.bytes != 0)) fail("counters not cleared");
+
+    // COLUMN FULL CASES
+    // Fill every block around the real rules with synthetic columns.
+    for (int b = 0; b < NumBlocks; b++) begin
+      for (int c = 0; c < BlockCols; c++) begin
+        if (!col_valid[b*BlockCols+c]) begin
+          @(negedge clk);
+          col_valid[b*BlockCols+c] = 1'b1;
+          col_prio[b*BlockCols+c]  = 16'd0;
+          col_rule[b*BlockCols+c]  = RuleW'(FillRule);
+        end
+      end
+    end
+    expect_code(make_cmd(OpInsert, 51, 1, mac_spec()), StMacFull, "MAC rule, table full");
+    expect_code(make_cmd(OpInsert, 51, 1, wildcard_spec()), StRulesFull, "table full");
+    expect_code(make_cmd(OpModify, 33, 1, wildcard_spec()), StRulesFull, "modify, table full");
+    expect_code(make_cmd(OpMove, 33, 1, '0), StRulesFull, "move, table full");
+    @(negedge clk);
+    for (int c = NumMacCols; c < NumCols; c++) begin
+      if (col_rule[c] == RuleW'(FillRule)) begin
+        col_valid[c] = 1'b0;
+        break;
+      end
+    end
+    expect_code(make_cmd(OpInsert, 51, 1, mac_spec()), StMacFull,
+                "MAC rule, only a non-MAC column free");
+    for (int r = 0; r < NumRules; r++) begin
+      if (ref_valid[r]) delete_ok(r);
+    end
+
+    // NEIGHBOUR SHIFT
+    // The only free column is at the end of block 1; a rule ranked in the
+    // middle of that block needs the columns after it shifted up.
+    for (int b = 1; b < NumBlocks; b++) clear_block(b);
+    fill_block(0);
+    for (int b = 2; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 5000);
+    preload_block(1, 0, BlockCols - 2, 3000);
+    insert_ok(52, 3000 - 59, wildcard_spec(), 1'b0);
+    if (ref_column[52] != BlockCols + 59) begin
+      fail($sformatf("shifted insert landed in column %0d", ref_column[52]));
+    end
+    for (int c = 60; c < BlockCols; c++) begin
+      if (!col_valid[BlockCols+c] || (col_rule[BlockCols+c] != RuleW'(SyntheticRule + BlockCols + c - 1))) begin
+        fail($sformatf(
+             "column %0d after the shift holds rule %0d", BlockCols + c, col_rule[BlockCols+c]));
+      end
+    end
+    delete_ok(52);
+
+    // RULE TABLE PARITY
+    // Rule 60 is written with a flipped parity bit; the rule stays in place
+    // but every command that reads it gets TABLE_ERROR after the state check.
+    for (int b = 1; b < NumBlocks; b++) clear_block(b);
+    force dut.u_rtab.piece_wdata = {~(^dut.new_q), dut.new_q};
+    insert_ok(60, 77, wildcard_spec(), 1'b0);
+    release dut.u_rtab.piece_wdata;
+    expect_code(make_cmd(OpInsert, 60, 1, wildcard_spec()), StExists, "insert on a bad entry");
+    expect_code(make_cmd(OpModify, 60, 1, wildcard_spec()), StTableError, "modify a bad entry");
+    expect_code(make_cmd(OpMove, 60, 1, '0), StTableError, "move a bad entry");
+    expect_code(make_cmd(OpDelete, 60, 1, '0), StTableError, "delete a bad entry");
+    expect_code(make_cmd(OpCounters, 60, 1, '0), StTableError, "counters of a bad entry");
+    scrub_reports = 0;
+    repeat (1200) @(negedge clk);
+    if (scrub_reports == 0) fail("the idle slots never reported the bad rule table entry");
+
+    // STATUS BACKPRESSURE
+    @(negedge clk);
+    host_update_sts_ready = 1'b0;
+    host_update_cmd = make_cmd(OpCounters, 33, 0, '0);
+    host_update_cmd.seq = next_seq;
+    host_update_cmd_valid = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (update_host_cmd_ready) fail("command taken without status room");
+    end
+    host_update_cmd_valid = 1'b0;
+    host_update_sts_ready = 1'b1;
+
+    if (pm_stray_start)
+      fail("prefix manager started while busy or granted a slot it did not ask for");
+    $display("insert cycles: idle %0d, full key load %0d; update slots per insert %0d",
+             idle_cycles, load_cycles, PassSteps + 5);
+    $display("passes %0d commits %0d prefix slots %0d scrub reports %0d", passes_seen,
+             commits_seen, pfx_slots, scrub_reports);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

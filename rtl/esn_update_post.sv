@@ -1,0 +1,151 @@
+// Posted operands, value-map pulses, counter sums and status of the update engine.
+module esn_update_post
+  import esn_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // OPERAND LOADS
+    input  logic                                 post_pass,
+    input  logic                                 post_commit,
+    input  logic                                 post_meta,
+    input  logic                                 post_act,
+    input  logic                                 post_copy,
+    input  logic                                 post_shift,
+    input  logic                                 post_insert,
+    input  logic                                 post_delete,
+    input  esn_pass_t                            check_pass,
+    input  logic                [  EthCodeW-1:0] post_eth_code,
+    input  logic                [ProtoCodeW-1:0] post_proto_code,
+    input  logic                [      ColW-1:0] post_pass_column,
+    input  logic                [      ColW-1:0] post_source,
+    input  logic                [      ColW-1:0] post_target,
+    input  logic                [      ColW-1:0] post_clear_column,
+    input  logic                [     PrioW-1:0] post_prio,
+    input  logic                [     RuleW-1:0] post_rule,
+    input  logic                [   ActionW-1:0] post_action,
+    output esn_pass_t                            update_pass,
+    output esn_commit_t                          update_resolve_commit,
+    output esn_meta_t                            update_resolve_meta,
+    output esn_act_wr_t                          update_action_wr,
+    // VALUE MAPS
+    input  logic                                 map_take,
+    input  logic                                 map_undo,
+    input  logic                                 map_drop,
+    input  logic                [  EthTypeW-1:0] map_eth_value,
+    input  logic                [    ProtoW-1:0] map_proto_value,
+    input  logic                                 map_new_eth_any,
+    input  logic                [  EthCodeW-1:0] map_new_eth_code,
+    input  logic                                 map_new_proto_any,
+    input  logic                [ProtoCodeW-1:0] map_new_proto_code,
+    input  logic                                 map_old_eth_any,
+    input  logic                [  EthCodeW-1:0] map_old_eth_code,
+    input  logic                                 map_old_proto_any,
+    input  logic                [ProtoCodeW-1:0] map_old_proto_code,
+    output esn_vmap_eth_ctl_t                    update_vmap_eth_ctl,
+    output esn_vmap_proto_ctl_t                  update_vmap_proto_ctl,
+    // COUNTERS AND STATUS
+    input  logic                                 count_clear,
+    input  logic                                 count_enable,
+    input  esn_count_rsp_t                       action_update_count_rsp,
+    output logic                [           1:0] count_seen,
+    input  logic                [      SeqW-1:0] status_seq,
+    input  logic                [   OpcodeW-1:0] status_opcode,
+    input  logic                [     RuleW-1:0] status_rule,
+    input  esn_status_e                          status_code,
+    output esn_sts_t                             update_host_sts
+);
+
+  // OPERAND REGISTERS
+  // Each is loaded before its first slot is requested and then held until
+  // the next command, which starts only after the commit slot has drained.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_pass <= '0;
+      update_resolve_commit <= '0;
+      update_resolve_meta <= '0;
+      update_action_wr <= '0;
+    end else begin
+      if (post_pass) begin
+        if (post_copy) begin
+          update_pass <= '0;
+          update_pass.mode <= PassCopy;
+          update_pass.source <= post_source;
+        end else begin
+          update_pass <= check_pass;
+          update_pass.eth_code <= post_eth_code;
+          update_pass.proto_code <= post_proto_code;
+        end
+        update_pass.column <= post_pass_column;
+      end
+      if (post_commit) begin
+        update_resolve_commit.set_en <= post_shift || !post_delete;
+        update_resolve_commit.set_column <= post_target;
+        update_resolve_commit.clear_en <= post_shift || !post_insert;
+        update_resolve_commit.clear_column <= post_clear_column;
+      end
+      if (post_meta) begin
+        update_resolve_meta.column <= post_target;
+        update_resolve_meta.prio   <= post_prio;
+        update_resolve_meta.rule   <= post_rule;
+      end
+      if (post_act) begin
+        update_action_wr.column <= post_target;
+        update_action_wr.action <= post_action;
+      end
+    end
+  end
+
+  // VALUE MAP PULSES
+  always_comb begin
+    update_vmap_eth_ctl = '0;
+    update_vmap_eth_ctl.value = map_eth_value;
+    update_vmap_proto_ctl = '0;
+    update_vmap_proto_ctl.value = map_proto_value;
+    if (map_take) begin
+      update_vmap_eth_ctl.take   = !map_new_eth_any;
+      update_vmap_proto_ctl.take = !map_new_proto_any;
+    end else if (map_undo) begin
+      update_vmap_eth_ctl.drop   = !map_new_eth_any;
+      update_vmap_eth_ctl.code   = map_new_eth_code;
+      update_vmap_proto_ctl.drop = !map_new_proto_any;
+      update_vmap_proto_ctl.code = map_new_proto_code;
+    end else if (map_drop) begin
+      update_vmap_eth_ctl.drop   = !map_old_eth_any;
+      update_vmap_eth_ctl.code   = map_old_eth_code;
+      update_vmap_proto_ctl.drop = !map_old_proto_any;
+      update_vmap_proto_ctl.code = map_old_proto_code;
+    end
+  end
+
+  // COUNTER SUMS
+  logic [ PktCountW-1:0] packets_q;
+  logic [ByteCountW-1:0] bytes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_seen <= '0;
+      packets_q <= '0;
+      bytes_q <= '0;
+    end else if (count_clear) begin
+      count_seen <= '0;
+      packets_q <= '0;
+      bytes_q <= '0;
+    end else if (count_enable && action_update_count_rsp.valid) begin
+      count_seen <= count_seen + 1'b1;
+      packets_q <= packets_q + action_update_count_rsp.packets;
+      bytes_q <= bytes_q + action_update_count_rsp.bytes;
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    update_host_sts = '0;
+    update_host_sts.seq = status_seq;
+    update_host_sts.opcode = status_opcode;
+    update_host_sts.rule = status_rule;
+    update_host_sts.code = status_code;
+    update_host_sts.packets = packets_q;
+    update_host_sts.bytes = bytes_q;
+  end
+
+endmodule
