@@ -2,6 +2,18 @@
 -f rtl/mem/sim/models.f
 +define+ESN_FAULT_INJECT
 +incdir+dv/tb
+dv/checkers/esn_action_checker.sv
+dv/checkers/esn_bvmem_checker.sv
+dv/checkers/esn_fifo_mirror_checker.sv
+dv/checkers/esn_host_checker.sv
+dv/checkers/esn_host_mirror_checker.sv
+dv/checkers/esn_intake_checker.sv
+dv/checkers/esn_intake_mirror_checker.sv
+dv/checkers/esn_pfx_checker.sv
+dv/checkers/esn_pfxmgr_checker.sv
+dv/checkers/esn_resolve_checker.sv
+dv/checkers/esn_scrub_checker.sv
+dv/checkers/esn_update_checker.sv
 dv/tb/esn_ref_model.sv
 dv/tb/esn_rule_gen.sv
 dv/tb/esn_key_source.sv
