@@ -1,0 +1,132 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started, by
+readers who had no part in writing it. Each finding below was shown with a
+concrete failing case. The plan was fixed as given, and each row names the
+test or run that covers the fix. A second reading of the fixed plan gave the
+rows marked R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A key taken just before "delete R" is dequeued is still between stages
+       0 and 5 when the valid bit clears, misses R and gets the default
+       action. The same holds for every key frozen by a result stall.
+     - high
+     - Every valid-mask change rides an update slot that is requested after
+       the dequeue and takes effect at stage 6; the drain before a release is
+       counted from that slot.
+     - top-level ``delete_hot``, ``modify_hot`` and ``updates`` under the
+       scoreboard's consistency rules
+   * - DR2
+     - Empty bucket slots hold prefix 0 with label 0, and a linear hash sends
+       address 0 to bucket 0, so key 0.0.0.0 hits an empty /16 slot, outranks
+       its real /8 hit and misses the /8 rule.
+     - high
+     - An entry hits, in lookups and probes, only with a nonzero label;
+       clearing writes label 0.
+     - top-level ``zero_address``; prefix unit test
+   * - DR3
+     - A read-and-clear of a rule hit by every key reads a bank before an
+       in-flight hit lands and clears it while a later hit holds the old
+       value, so counts are lost or restored.
+     - high
+     - Host reads, read-and-clears and the insert clear are operations of the
+       counter read-modify-write pipe with the same forwarding as hits.
+     - top-level ``counters_hot``; action unit test
+   * - DR4
+     - A flipped stride bit makes the next column pass fail with TABLE_ERROR
+       after other tables were changed, and every later command fails on the
+       same row.
+     - high
+     - Passes and copies never fail on parity. A pass flips parity only for
+       bits it changes, copies move parity verbatim, TABLE_ERROR comes only
+       from tables read before any change, and free columns are zeroed.
+     - bit-vector unit test (older error stays visible, free part heals);
+       top-level ``parity_flip``
+   * - DR5
+     - Stash and value-map entries are flops read by every lookup without
+       parity, so a flipped bit silently sends keys to the wrong label or
+       code.
+     - high
+     - Parity per stash and value-map entry, checked at the compares, flagged
+       and logged like a row error, covered by the scrub.
+     - value-map and prefix unit tests
+   * - DR6
+     - Two binary levels of the 16-way priority tree in one stage need about
+       2.0 to 2.1 ns at the slow corner, over the 2.083 ns period.
+     - high
+     - One level of 4-input nodes per stage, each comparing all six pairs in
+       parallel.
+     - ``make synth`` timing report (not run in CI)
+   * - DR7
+     - The counter loop was described two ways; a write in the next slot puts
+       read, 48-bit add, parity and setup in one cycle.
+     - medium
+     - Read at slot t, register, add, register, write at t+3 in a slot of the
+       other parity, forwarding from t to t+2.
+     - action unit test; ``make synth`` timing report
+   * - DR8
+     - Two bad rows read under a long result stall repeat their reports every
+       stopped cycle, defeat the duplicate filter and fill the error log.
+     - low
+     - A parity error is reported once per slot, on the advance that moves the
+       slot out of its check stage.
+     - scrub and bit-vector unit tests
+   * - R1
+     - A bad free-column bit in a part that also holds rules is cleared by the
+       next pass with its parity flipped, so the part stays flagged; on the
+       label-0 row that flags most traffic until reset.
+     - high
+     - A part that holds no committed rule is rewritten as zeros with fresh
+       parity. A part that holds rules stays flagged until they have left it.
+       A rebuild of such a part from specs resupplied by the host is not
+       built.
+     - bit-vector unit test (free part heals); the rest is a known issue
+   * - R2
+     - A cuckoo move of an entry with a flipped prefix bit rehashes it to a
+       bucket its own keys never read, turning a flagged error into a silent
+       miss.
+     - high
+     - The path search must treat a slot with bad parity as occupied and
+       immovable. Cuckoo moves are not built yet; a new prefix goes to a
+       free slot or the stash.
+     - test plan entry; not built
+   * - R3
+     - A label-table error makes the column pass decide coverage from the
+       wrong bucket entry and write a wrong label-row bit with good parity.
+     - high
+     - Coverage comes from a scan of every bucket and stash entry with its
+       parity checked, not from the label table; an error fails the command
+       with TABLE_ERROR before the commit and releases what it took.
+     - prefix unit test (scan parity)
+   * - R4
+     - Paired slots give groups longer than 64 bits two-entry buckets, and
+       four-entry buckets of 128-bit prefixes break the area budget with one
+       parity bit per 32 data bits.
+     - medium
+     - Every bucket has four 128-bit slots in twelve 32x46 macros. Parity is
+       one bit per 128 data bits, which keeps the macro bits per rule under
+       the limit.
+     - ``make synth`` macro count
+   * - R5
+     - With blocks 0 to 3 full of rules without MAC matching and free columns
+       elsewhere, an insert of a MAC rule returns MAC_FULL.
+     - medium
+     - Moving a rule without MAC matching out of a MAC block first is not
+       built.
+     - known issue
+   * - R6
+     - A move copies a wrong bit out of a part with bad parity into a part
+       whose parity is then updated to match, hiding the error.
+     - medium
+     - Not fixed yet.
+     - known issue

@@ -1,0 +1,45 @@
+Known issues
+============
+
+Each line is something that is missing, not yet right, or not yet measured,
+with its reason. Tests listed as known failures in the test list are run by
+``make test`` and reported, but do not fail it.
+
+Features not built
+------------------
+
+* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
+  of its two buckets, else a stash entry, else the command fails with
+  STASH_FULL. When they are built, the path search must treat a slot with bad
+  parity as occupied and immovable (design review R2).
+* A row part that holds committed rules and has a bad bit is not rebuilt from
+  specs resupplied by the host. It stays flagged until its rules have been
+  deleted, modified or moved out (design review R1).
+* The clear of a logged row's free columns right after the error is logged is
+  not built. The next command's column pass zeroes free columns instead.
+
+Behaviour to note
+-----------------
+
+* A counter read takes its even-slot and odd-slot partial counts at two
+  different points, so the hits it returns need not be a prefix of the result
+  stream (interface document, Counters). No hit is lost or counted twice.
+* When several sources report errors faster than the log takes them, a
+  second different report from a source whose holding register is still full
+  is dropped and counted in ERR_OVERFLOW although the log is not full.
+* The parity arrays of the stride banks (2,048 bits each) and of the MAC
+  strides are small enough that the RAM wrapper builds them from flops. They
+  are not in the macro-bit figure; the flops are counted in the synthesis
+  cell area instead.
+
+Not measured or not run
+-----------------------
+
+* ``make pnr`` does not exist yet: no layout, no routed timing at the slow and
+  fast corners, no equivalence check of a routed netlist and no gate-level
+  simulation from unknown state.
+* Timing is only the synthesis estimate of ``make synth``.
+* The top-level tests run on the reduced build only (256 rules, 4 groups).
+  LABELS_FULL needs more distinct prefixes than the reduced build holds and is
+  only reached in the prefix unit test.
+* Counter wrap at 2^36 packets and 2^48 bytes is not tested.
