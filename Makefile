@@ -32,6 +32,7 @@ NUM_RULES = 1024
 AREA_EXCLUDE = u_action
 
 MUTANTS ?= dv/mutants/mutants.tsv
+MUTANT_WAIVERS ?= dv/mutants/waivers.list
 
 export SIM_RUN SIM_CHECK
 
@@ -72,7 +73,7 @@ synth:
 # MUTANTS
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list dv/tests.list \
-	  --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	  --waivers $(MUTANT_WAIVERS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 check-tools:
 	@status=0; for tool in $(CI_TOOLS) verilator slang; do \

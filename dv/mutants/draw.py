@@ -9,6 +9,7 @@ from pathlib import Path
 
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "class", "test"]
 SEED = "esens-acl mutants"
+NOTE = "# Deliberate test bugs. Each row is applied to a copy of the tree, never to the tree itself."
 CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready|enable|grant|adv", re.IGNORECASE)
 SKIP = re.compile(r"^\s*(module|import|input|output|inout|parameter|localparam|typedef|function|"
                   r"for\b|generate|endmodule|`)|\bassert\b|\bassume\b|\bcover\b|\$|\brst_n\b")
@@ -133,8 +134,13 @@ def candidates(root):
     return found
 
 
-def read_table(path):
+def read_notes(path):
     lines = Path(path).read_text().splitlines()
+    return [line for line in lines if line.startswith("#")]
+
+
+def read_table(path):
+    lines = [line for line in Path(path).read_text().splitlines() if not line.startswith("#")]
     if not lines or lines[0].split("\t") != COLUMNS:
         sys.exit(f"draw: {path} does not start with the header {' '.join(COLUMNS)}")
     rows = []
@@ -167,8 +173,10 @@ def main():
     root = Path.cwd()
     table = Path(args.table)
     rows = []
+    notes = [NOTE]
     if table.exists():
         rows = read_table(table)
+        notes = read_notes(table) or notes
         if rows and not args.add:
             sys.exit(f"draw: {table} already has rows, later draws only add (--add)")
     taken = {f"{row['file']}:{row['line']}" for row in rows}
@@ -201,7 +209,7 @@ def main():
         rows[-1]["class"] = kind
         next_id += 1
 
-    lines = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
+    lines = notes + ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
     table.write_text("\n".join(lines) + "\n")
     print(f"draw: {len(picked)} rows added to {table}, {len(rows)} in all")
 

@@ -11,6 +11,7 @@ from run_tests import ListError, check_pass, fill, parse_tests, run_command  # n
 from draw import read_table  # noqa: E402
 
 SKIP_NAMES = {".git", "build", "obj_dir", "__pycache__"}
+MAX_WAIVERS = 2
 
 
 def copy_tree(root, folder, out):
@@ -33,26 +34,56 @@ def run_test(test, folder, log_stem, timeout):
     return ("killed" if check_pass(outcome, log_path) else "survived"), seconds
 
 
+# A line moved by edits above it is still the drawn line, as long as its text
+# occurs exactly once in the file. Otherwise the row is reported as gone.
+def find_line(lines, index, text):
+    if index < len(lines) and lines[index].rstrip("\n") == text:
+        return index
+    found = [number for number, line in enumerate(lines) if line.rstrip("\n") == text]
+    return found[0] if len(found) == 1 else None
+
+
 def run_mutant(row, tests, baseline, root, out, timeout):
     if not row["test"]:
-        return "no test assigned", 0.0
+        return "no test assigned", 0.0, None
     if row["test"] not in tests:
-        return f"test {row['test']} not in the list", 0.0
+        return f"test {row['test']} not in the list", 0.0, None
     if baseline[row["test"]] != "passes":
-        return f"test fails unmutated ({baseline[row['test']]})", 0.0
+        return f"test fails unmutated ({baseline[row['test']]})", 0.0, None
 
     source = root / row["file"]
     lines = source.read_text().splitlines(keepends=True) if source.exists() else []
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].rstrip("\n") != row["old"]:
-        return "line gone", 0.0
+    index = find_line(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
+        return "line gone", 0.0, None
 
     folder = out / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     copy_tree(root, folder, out)
     lines[index] = row["new"] + "\n"
     (folder / row["file"]).write_text("".join(lines))
-    return run_test(tests[row["test"]], folder, out / f"{row['id']}", timeout)
+    result, seconds = run_test(tests[row["test"]], folder, out / f"{row['id']}", timeout)
+    return result, seconds, index + 1
+
+
+def read_waivers(path, rows):
+    waivers = {}
+    ids = {row["id"] for row in rows}
+    if not Path(path).is_file():
+        sys.exit(f"mutants: no waiver list {path}")
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            sys.exit(f"mutants: {path}:{number}: expected a row id and a reason")
+        if fields[0] not in ids:
+            sys.exit(f"mutants: {path}:{number}: {fields[0]} is not in the table")
+        waivers[fields[0]] = fields[1]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waivers)} rows waived in {path}, at most {MAX_WAIVERS} may be")
+    return waivers
 
 
 def main():
@@ -62,6 +93,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--waivers", help="rows that may survive, each with a reason")
     args = parser.parse_args()
 
     for variable in ("SIM_RUN", "SIM_CHECK"):
@@ -79,6 +111,7 @@ def main():
     rows = read_table(args.table)
     if not rows:
         sys.exit(f"mutants: no rows in {args.table}")
+    waivers = read_waivers(args.waivers, rows) if args.waivers else {}
 
     # BASELINE
     # Every test used by a row must pass on the unmutated tree first.
@@ -92,15 +125,22 @@ def main():
         futures = [pool.submit(run_mutant, row, tests, baseline, root, out, args.timeout) for row in rows]
         results = [future.result() for future in futures]
 
+    # Only a survivor can be waived. A waived row that is killed keeps its kill.
+    results = [("survived, waived" if result == "survived" and row["id"] in waivers else result,
+                seconds, line) for row, (result, seconds, line) in zip(rows, results)]
+
     # REPORT
-    print(f"{'id':5} {'unit':18} {'class':8} {'test':24} {'result':24} seconds")
-    for row, (result, seconds) in zip(rows, results):
-        print(f"{row['id']:5} {row['unit']:18} {row['class']:8} {row['test'] or '-':24} {result:24} {seconds:.1f}")
-    killed = sum(result == "killed" for result, _ in results)
-    survived = sum(result == "survived" for result, _ in results)
-    undecided = len(results) - killed - survived
-    print(f"{killed} killed, {survived} survived, {undecided} not decided")
-    return 0 if killed == len(results) else 1
+    print(f"{'id':5} {'unit':18} {'class':8} {'line':14} {'test':24} {'result':24} seconds")
+    for row, (result, seconds, line) in zip(rows, results):
+        where = row["line"] if line is None or str(line) == row["line"] else f"{line} (was {row['line']})"
+        print(f"{row['id']:5} {row['unit']:18} {row['class']:8} {where:14} {row['test'] or '-':24} "
+              f"{result:24} {seconds:.1f}")
+    killed = sum(result == "killed" for result, _, _ in results)
+    waived = sum(result == "survived, waived" for result, _, _ in results)
+    survived = sum(result == "survived" for result, _, _ in results)
+    undecided = len(results) - killed - waived - survived
+    print(f"{killed} killed, {waived} waived, {survived} survived, {undecided} not decided")
+    return 0 if killed + waived == len(results) else 1
 
 
 if __name__ == "__main__":

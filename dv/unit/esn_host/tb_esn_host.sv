@@ -846,9 +846,65 @@ module tb_esn_host;
         write_reg(RegErrPop, 32'h1);
       end
       expect_reg(RegErrInfo, 32'h0, "log emptied");
+
+      // one report from the last source while source 0 sends a new one every
+      // cycle; round-robin takes the waiting report within two grants, and the
+      // report of source 0 that arrives while it waits is dropped and counted
+      units_scrub_err[NumErrSources-1] <= make_report(TblRule, 3, 600);
+      for (int index = 0; index < 10; index++) begin
+        units_scrub_err[0] <= make_report(TblAction, 1, 700 + index);
+        @(posedge clk);
+        units_scrub_err[NumErrSources-1] <= '0;
+      end
+      units_scrub_err <= '0;
+      repeat (20) @(posedge clk);
+      begin
+        int position;
+        position = -1;
+        for (int index = 0; index < 10; index++) begin
+          read_reg(RegErrInfo, data);
+          if (data === err_info_word(make_report(TblRule, 3, 600))) begin
+            position = index;
+          end else if (data[31:16] !== 16'h9D01 || data[11:0] < 700 || data[11:0] >= 710) begin
+            fail($sformatf("ERR_INFO %h was not reported", data));
+          end
+          write_reg(RegErrPop, 32'h1);
+        end
+        if (position < 0 || position > 1) begin
+          fail($sformatf("waiting report logged at position %0d, expected 0 or 1", position));
+        end
+      end
+      expect_reg(RegErrInfo, 32'h0, "log emptied after the stream");
+      expect_reg(RegErrOverflow, 32'd1, "one report of the stream overruns");
+      write_reg(RegErrOverflow, 32'h1);
       write_reg(RegIrqStatus, 32'hF);
       repeat (2) @(posedge clk);
       if (irq) fail("irq high after clearing the error flags");
+
+      // OVERFLOW SATURATION
+      // One new report per cycle against a full log drops one report a cycle,
+      // so 70,000 cycles pass the 16-bit count.
+      for (int index = 0; index < LogDepth; index++) begin
+        report_one(0, make_report(TblAction, 2, index));
+      end
+      for (int index = 0; index < 70000; index++) begin
+        units_scrub_err[0] <= make_report(TblRule, 0, index % 4096);
+        @(posedge clk);
+      end
+      units_scrub_err <= '0;
+      repeat (20) @(posedge clk);
+      expect_reg(RegErrOverflow, 32'h0000_FFFF, "overflow count saturated");
+      report_one(0, make_report(TblRule, 1, 1));
+      expect_reg(RegErrOverflow, 32'h0000_FFFF, "saturated count kept");
+      expect_reg(RegIrqStatus, 32'hA, "logged and overflow flags after saturation");
+      write_reg(RegErrOverflow, 32'h1);
+      expect_reg(RegErrOverflow, 32'd0, "saturated count cleared");
+      for (int index = 0; index < LogDepth; index++) begin
+        expect_reg(RegErrInfo, err_info_word(make_report(TblAction, 2, index)), "log kept");
+        write_reg(RegErrPop, 32'h1);
+      end
+      expect_reg(RegErrInfo, 32'h0, "log emptied after saturation");
+      write_reg(RegIrqStatus, 32'hF);
     end
     $display("tb_esn_host: error log done");
 

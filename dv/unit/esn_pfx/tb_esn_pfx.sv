@@ -597,6 +597,10 @@ module tb_esn_pfx;
     init_done = 1'b1;
     idle_cycles(20);
 
+    // an idle op finishes at once and changes nothing
+    pm_run(PmIdle, 1'b0, 8, 32'h0a00_0000, 0, sts);
+    if (sts.status != StOk || sts.label != '0 || sts.fresh) $fatal(1, "idle op: %p", sts);
+
     // nested IPv4
     check_prefix(1'b0, 8, 32'h0a00_0000);
     acquire(1'b0, 8, 32'h0a00_0000, label);
@@ -671,8 +675,19 @@ module tb_esn_pfx;
     end
 
     // release the crowd, then the rest
-    while (labels.size() > 8) begin
+    while (labels.size() > 9) begin
       release_label(labels.pop_back());
+    end
+
+    // A free label's row is zero from its last release. A second release
+    // must not read it, so a bad bit there is neither reported nor a failure.
+    begin
+      automatic int free_label = labels.pop_back();
+      release_label(free_label);
+      flip_label_row(free_label);
+      release_label(free_label);
+      idle_cycles(20);
+      flip_label_row(free_label);
     end
     idle_cycles(100);
     cover_all();
@@ -695,10 +710,11 @@ module tb_esn_pfx;
 
     // labels full
     begin
-      automatic int lengths[4] = '{8, 16, 24, 32};
+      // Three lengths leave one group free for the new-length case below.
+      automatic int lengths[3] = '{8, 16, 24};
       automatic int attempts = 0;
       while (model_free_label() != 0 && attempts < 2000) begin
-        automatic int length = lengths[$urandom_range(3, 0)];
+        automatic int length = lengths[$urandom_range(2, 0)];
         automatic bit [AddrW-1:0] prefix = AddrW'($urandom());
         attempts++;
         acquire(1'b0, length, prefix, label);
@@ -713,9 +729,25 @@ module tb_esn_pfx;
         acquire(1'b0, 24, spare, label);
       end
       if (label != 0) $fatal(1, "label granted past the last one");
+      check_prefix(1'b0, 12, 32'h5a50_0000);
+      acquire(1'b0, 12, 32'h5a50_0000, label);
+      if (label != 0) $fatal(1, "new length granted a label past the last one");
       cover_all();
       while (labels.size() > 0) release_label(labels.pop_back());
       check_cover(1'b0, 0, '0, StOk);
+    end
+
+    // one prefix in every rule of the full build
+    // The count reaches 1024 here even in the reduced build, so its top bit is
+    // set and the label row parity must cover it.
+    begin
+      automatic int unsigned shares = 1024;
+      for (int index = 0; index < shares; index++) begin
+        acquire(1'b0, 20, 32'hac10_0000, label);
+      end
+      if (label == 0 || label_count[label] != shares) $fatal(1, "shared prefix not counted");
+      repeat (shares) release_label(label);
+      if (model_label.size() != 0) $fatal(1, "shared prefix still held");
     end
 
     idle_cycles(200);
