@@ -325,6 +325,17 @@ NumMacBlocks-1; other rules try the other blocks first. When no such column
 exists but a block has a free column, neighbours shift one column at a time
 toward it, each shift a copy pass and a commit.
 
+When a MAC rule finds no free column in the MAC blocks, placement looks for
+a column there whose rule does not match a MAC address. esn_update keeps one
+bit per MAC-block column for this, written with the rule table and moved
+with every shift. In the first MAC block that has such columns, the one
+nearest to the gap of the MAC rule is taken. Its rule is then placed in the
+other blocks only, with the same gap rule and shifts, and is moved there by
+a copy pass, action copy, metadata write and commit that keep its priority,
+as a move does. The MAC rule is placed again afterwards and finds the freed
+column, with shifts when it is not in the gap. Every check runs before the
+first shift, so a command that ends in MAC_FULL changes nothing.
+
 Protection
 ----------
 
@@ -335,7 +346,10 @@ way. A unit reports at most one error per slot (the lowest table number), on
 the advance that moves the slot out of its check stage, as an
 ``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
 esn_scrub logs each report unless it repeats the entry logged last, and counts
-what the full log drops.
+what the full log drops. Each unit's report waits in a holding register of its
+own, and the waiting registers are served round-robin, so a unit that reports
+every cycle cannot hold back another. A report that finds its unit's register
+still holding a different entry is dropped and counted with the log drops.
 
 Latency and throughput
 ----------------------

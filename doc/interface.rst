@@ -478,9 +478,9 @@ Status codes, in the order in which they are checked:
      - a new prefix finds its two buckets and the stash full
    * - 7
      - MAC_FULL
-     - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds no
-       free column in the MAC blocks, which hold CAPS bits 31:24 times 64
-       columns
+     - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds
+       every column of the MAC blocks (CAPS bits 31:24 times 64 columns)
+       holding a rule that matches a MAC address, or finds no free column
    * - 6
      - RULES_FULL
      - no free column
@@ -491,15 +491,19 @@ Status codes, in the order in which they are checked:
 Prefixes are counted per address field: each distinct (family, length, masked
 value) with a nonzero length is one labelled prefix, shared by every rule that
 uses it. A /0 prefix takes no label and no group. For a modify or move the old
-version keeps everything it holds until the new one is committed, so the
-limits above count the old version's values, prefixes and column as held
-(a modify of a rule on a full table fails with RULES_FULL). MAP_FULL, GROUPS_FULL
-and LABELS_FULL are exact functions of the rule set. STASH_FULL, MAC_FULL
-and RULES_FULL also depend on placement; the specification only guarantees that
-RULES_FULL is not returned while a column is free in a block that the rule may
-use, that MAC_FULL is returned only for a rule matching a MAC address, and that
-STASH_FULL is returned only for a rule bringing a new prefix. A rejected
-command changes nothing that lookups or later commands can observe.
+version keeps everything it holds until the new one is committed, so the limits
+above count the old version's values, prefixes and column as held (a modify on
+a full table fails with RULES_FULL, or MAC_FULL for a rule matching a MAC
+address). MAP_FULL, GROUPS_FULL, LABELS_FULL and MAC_FULL are exact functions
+of the rule set. MAC_FULL is returned only for a rule matching a MAC address,
+and only when every MAC-block column holds a rule matching a MAC address or no
+column is free. A rule without MAC match that sits in a MAC block is moved out
+of the way first, so a MAC rule is not refused while such a column and a free
+column elsewhere exist. STASH_FULL and RULES_FULL also depend on placement; the
+specification only guarantees that RULES_FULL is not returned while a column is
+free in a block that the rule may use, and that STASH_FULL is returned only for
+a rule bringing a new prefix. A rejected command changes nothing that lookups
+or later commands can observe.
 
 Consistency with traffic
 ------------------------

@@ -68,6 +68,7 @@ module esn_update
     SeqMap,
     SeqPmCheck,
     SeqPlace,
+    SeqEvictPlace,
     SeqTake,
     SeqPmAcquire,
     SeqPmCover,
@@ -190,6 +191,8 @@ module esn_update
   logic                    place_started_q;
   logic                    place_done;
   logic                    place_shift;
+  logic                    place_evict_ready;
+  logic                    evict_q;
   logic                    shift_q;
   logic        [ ColW-1:0] shift_cursor;
   logic        [ ColW-1:0] move_source;
@@ -201,7 +204,7 @@ module esn_update
   esn_status_e             place_status;
   logic        [ ColW-1:0] place_column;
 
-  assign place_start = (state_q == SeqPlace) && !place_started_q;
+  assign place_start = ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_started_q;
 
   esn_update_place u_place (
       .clk                      (clk),
@@ -210,12 +213,17 @@ module esn_update
       .place_mac                (new_q.mac),
       .place_prio               (cmd_q.prio),
       .place_rule               (cmd_q.rule),
+      .place_evict              (state_q == SeqEvictPlace),
       .update_resolve_block     (update_resolve_block),
       .resolve_update_block_info(resolve_update_block_info),
       .place_done               (place_done),
       .place_status             (place_status),
       .place_column             (place_column),
       .place_shift              (place_shift),
+      .place_evict_ready        (place_evict_ready),
+      .mark_write               ((state_q == SeqWrite) && new_q.valid),
+      .mark_column              (new_q.column),
+      .mark_mac                 (new_q.mac),
       .shift_latch              (state_q == SeqShiftStart),
       .shift_step               (state_q == SeqShiftWrite),
       .shift_active             (shift_q),
@@ -467,7 +475,9 @@ module esn_update
         end
       end
       SeqPlace: begin
-        if (place_done && (place_status != StOk)) begin
+        if (place_done && place_evict_ready) begin
+          state_next = SeqEvictPlace;
+        end else if (place_done && (place_status != StOk)) begin
           state_next = SeqStatus;
         end else if (place_done) begin
           if (place_shift) begin
@@ -475,6 +485,11 @@ module esn_update
           end else begin
             state_next = is_move ? SeqPass : SeqTake;
           end
+        end
+      end
+      SeqEvictPlace: begin
+        if (place_done) begin
+          state_next = (place_status == StOk) ? SeqShiftStart : SeqStatus;
         end
       end
       SeqTake: begin
@@ -564,7 +579,11 @@ module esn_update
         state_next = shift_last ? SeqShiftDone : SeqShiftStart;
       end
       SeqShiftDone: begin
-        state_next = is_move ? SeqPass : SeqTake;
+        if (evict_q) begin
+          state_next = SeqPlace;
+        end else begin
+          state_next = is_move ? SeqPass : SeqTake;
+        end
       end
       SeqCount: begin
         if (slot_grant && slot_last) begin
@@ -602,11 +621,21 @@ module esn_update
   end
 
   // PLACEMENT START
+  // After an eviction the rule is placed again, and it finds the column the
+  // evicted rule left.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_started_q <= 1'b0;
+      evict_q <= 1'b0;
     end else begin
-      place_started_q <= (state_q == SeqPlace) && !place_done;
+      place_started_q <= ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_done;
+      if (state_q == SeqIdle) begin
+        evict_q <= 1'b0;
+      end else if ((state_q == SeqEvictPlace) && place_done) begin
+        evict_q <= (place_status == StOk);
+      end else if (state_q == SeqShiftDone) begin
+        evict_q <= 1'b0;
+      end
     end
   end
 
@@ -656,6 +685,11 @@ module esn_update
           if (place_done) begin
             code_q <= place_status;
             new_q.column <= place_column;
+          end
+        end
+        SeqEvictPlace: begin
+          if (place_done && (place_status != StOk)) begin
+            code_q <= StMacFull;
           end
         end
         SeqShiftWrite: begin

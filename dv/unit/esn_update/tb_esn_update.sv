@@ -5,6 +5,7 @@ module tb_esn_update;
   localparam int unsigned Watchdog = 2000000;
   localparam int unsigned SyntheticRule = 600;  // rule indices of preloaded columns
   localparam int unsigned FillRule = (1 << RuleW) - 1;  // unordered filler columns
+  localparam int unsigned EvictRule = 100;  // rule of column c of block 0 is EvictRule + c
 
   logic clk;
   logic rst_n;
@@ -683,6 +684,13 @@ module tb_esn_update;
     return spec;
   endfunction
 
+  function automatic esn_spec_t dmac_spec();
+    esn_spec_t spec = wildcard_spec();
+    spec.dmac_mask  = '1;
+    spec.dmac_value = 48'h0200_5E00_0001;
+    return spec;
+  endfunction
+
   function automatic esn_spec_t random_spec(input logic mac);
     esn_spec_t   spec = wildcard_spec();
     int unsigned length;
@@ -945,6 +953,7 @@ module tb_esn_update;
   esn_cmd_t    cmd;
   int unsigned idle_cycles;
   int unsigned load_cycles;
+  int unsigned evict_cycles;
   int unsigned scrub_reports;
 
   always @(posedge clk) begin
@@ -1199,15 +1208,6 @@ module tb_esn_update;
     expect_code(make_cmd(OpInsert, 51, 1, wildcard_spec()), StRulesFull, "table full");
     expect_code(make_cmd(OpModify, 33, 1, wildcard_spec()), StRulesFull, "modify, table full");
     expect_code(make_cmd(OpMove, 33, 1, '0), StRulesFull, "move, table full");
-    @(negedge clk);
-    for (int c = NumMacCols; c < NumCols; c++) begin
-      if (col_rule[c] == RuleW'(FillRule)) begin
-        col_valid[c] = 1'b0;
-        break;
-      end
-    end
-    expect_code(make_cmd(OpInsert, 51, 1, mac_spec()), StMacFull,
-                "MAC rule, only a non-MAC column free");
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
@@ -1230,6 +1230,82 @@ module tb_esn_update;
       end
     end
     delete_ok(52);
+
+    // MAC BLOCK EVICTION
+    // Block 0 holds real rules ranked by column, two of them without MAC
+    // match, and every other block is full of synthetic columns. Expected
+    // columns below are worked out by hand from the placement rules: the
+    // evicted rule is the one without MAC match nearest to the gap.
+    for (int b = 0; b < NumBlocks; b++) clear_block(b);
+    for (int b = 1; b < NumMacBlocks; b++) fill_block(b);
+    for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 5000);
+    for (int c = 0; c < BlockCols; c++) begin
+      insert_ok(EvictRule + c, 5001 - c, ((c == 20) || (c == 60)) ? wildcard_spec() : mac_spec(),
+                1'b0);
+      if (ref_column[EvictRule+c] != c)
+        fail($sformatf("rule %0d not in column %0d", EvictRule + c, c));
+    end
+    expect_code(make_cmd(OpInsert, EvictRule + 70, 4945, dmac_spec()), StMacFull,
+                "MAC rule, no column free for an evicted rule");
+
+    // The rule of column 60 leaves for block 2 column 59 after four shifts
+    // there, and the MAC rule takes column 57 after three shifts in block 0.
+    @(negedge clk);
+    col_valid[2*BlockCols+63] = 1'b0;
+    begin
+      int unsigned commits_before;
+      commits_before = commits_seen;
+      insert_ok(EvictRule + 70, 4945, dmac_spec(), 1'b0);
+      evict_cycles = last_cycles;
+      if (commits_seen - commits_before != 9) begin
+        fail($sformatf("eviction used %0d commits, expected 9", commits_seen - commits_before));
+      end
+    end
+    if ((ref_column[EvictRule+60] != 2 * BlockCols + 59) || (ref_column[EvictRule+70] != 57) ||
+        (ref_column[EvictRule+57] != 58) || (ref_column[EvictRule+59] != 60)) begin
+      fail($sformatf(
+           "evicted, inserted and shifted rules in columns %0d %0d %0d %0d, expected %0d 57 58 60",
+           ref_column[EvictRule+60],
+           ref_column[EvictRule+70],
+           ref_column[EvictRule+57],
+           ref_column[EvictRule+59],
+           2 * BlockCols + 59
+           ));
+    end
+    for (int c = 60; c < BlockCols; c++) begin
+      if (!col_valid[2*BlockCols+c] ||
+          (col_rule[2*BlockCols+c] != RuleW'(SyntheticRule + 2 * BlockCols + c - 1))) begin
+        fail($sformatf(
+             "column %0d after the eviction shift holds rule %0d",
+             2 * BlockCols + c,
+             col_rule[2*BlockCols+c]
+             ));
+      end
+    end
+
+    // A modify to a MAC spec evicts the old version of the same rule, which
+    // then holds block 3 column 19 until the commit clears it.
+    @(negedge clk);
+    col_valid[3*BlockCols+20] = 1'b0;
+    begin
+      int unsigned commits_before;
+      commits_before = commits_seen;
+      modify_ok(EvictRule + 20, 4981, dmac_spec());
+      if (commits_seen - commits_before != 3) begin
+        fail($sformatf("self eviction used %0d commits", commits_seen - commits_before));
+      end
+    end
+    if ((ref_column[EvictRule+20] != 20) || col_valid[3*BlockCols+19] ||
+        (col_rule[3*BlockCols+20] != RuleW'(SyntheticRule + 3 * BlockCols + 19))) begin
+      fail("modify with a self eviction left the wrong columns");
+    end
+    expect_code(make_cmd(OpInsert, EvictRule + 71, 4945, dmac_spec()), StMacFull,
+                "MAC rule, every MAC column holds a MAC rule");
+    for (int r = 0; r < NumRules; r++) begin
+      if (ref_valid[r]) delete_ok(r);
+    end
+    for (int b = 0; b < NumBlocks; b++) clear_block(b);
+    fill_block(0);
 
     // RULE TABLE PARITY
     // Rule 60 is written with a flipped parity bit; the rule stays in place
@@ -1262,8 +1338,9 @@ module tb_esn_update;
 
     if (pm_stray_start)
       fail("prefix manager started while busy or granted a slot it did not ask for");
-    $display("insert cycles: idle %0d, full key load %0d; update slots per insert %0d",
-             idle_cycles, load_cycles, PassSteps + 5);
+    $display("insert cycles: idle %0d, full key load %0d, with an eviction %0d", idle_cycles,
+             load_cycles, evict_cycles);
+    $display("update slots per insert %0d", PassSteps + 5);
     $display("passes %0d commits %0d prefix slots %0d scrub reports %0d", passes_seen,
              commits_seen, pfx_slots, scrub_reports);
     if (errors != 0) $fatal(1, "%0d errors", errors);
