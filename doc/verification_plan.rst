@@ -31,8 +31,11 @@ Testbench
      - AXI4-Lite host: writes with AW and W in random order and delay, reads,
        command staging and push, status pop
    * - ``dv/tb/esn_fault_inject.sv``
-     - ``inject_flip(table, row, column)``, included while ``tb.f`` defines
-       ``ESN_FAULT_INJECT``
+     - bit flips in stride rows, low range rows, value-map entries, stash
+       entries and bucket slots, and reads of the entries in use, included
+       while ``tb.f`` defines ``ESN_FAULT_INJECT``
+   * - ``dv/tb/esn_tests_prot.svh``
+     - the parity, error log and default action tests
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -55,9 +58,9 @@ specification's order:
   EtherType values, 15 protocol values, ``NumGroups`` (family, length) pairs
   and 511 labelled prefixes per address field.
 * STASH_FULL is accepted only for a spec that brings a new prefix, MAC_FULL
-  only for a rule matching a MAC address, RULES_FULL only when every column
-  is taken. OK is refused when every column is taken, or when a MAC rule
-  finds every MAC-block column held by MAC rules.
+  only for a rule matching a MAC address when the valid MAC rules fill the
+  MAC blocks (CAPS bits 31:24 times 64) or every column is taken, RULES_FULL
+  only when every column is taken. OK is refused in exactly those cases.
 * TABLE_ERROR is accepted only in tests that inject parity errors.
 
 When the design posts an acceptable placement code the model applies nothing.
@@ -86,7 +89,13 @@ happened in the cycle ending at *c*.
   together, so a mix of versions fails).
 * ``res_error`` must come with ``res_hit`` 0, ``res_rule`` 0 and the default
   action, and only in tests that inject errors. There, every key that reads
-  the flipped row after the flip must be flagged.
+  the flipped row after the flip must be flagged. The protection tests also
+  check that no other key is flagged, and that no key accepted after the
+  healing command's status is flagged.
+* While DEFAULT_ACTION changes under traffic, a miss may carry any value
+  written between the last write whose B response came before the key was
+  accepted and the last write whose W handshake came before the result was
+  presented.
 * Latency is measured from acceptance to the first cycle the result is
   presented, for keys with ``res_ready`` high from 40 cycles before
   acceptance until presentation. It must never change and never exceed 24
@@ -162,6 +171,47 @@ Tests
        modify with a free column in place
    * - parity_flip
      - one flipped bit in a small-stride row under traffic
+   * - mac_evict
+     - rules without MAC match fill every column, a few are deleted outside
+       the MAC block, and DMAC inserts and a modify to a DMAC spec must then
+       evict a rule from the MAC block, with keys for every rule and random
+       result backpressure; one MAC_FULL on a full table, push-to-status
+       times printed
+   * - heal_free
+     - a flipped free-column bit in a part of small stride 0 with no rule,
+       flagged and logged, then healed by the next insert; a flipped bit in
+       a part of the low sport table that holds rules, still flagged after an
+       insert, healed once its rules are deleted and a MAC rule is inserted
+   * - vmap_parity
+     - a flipped value bit of an EtherType entry in use, then after a reset
+       of a protocol entry: every key flagged, one log entry (table 27 or 28,
+       the entry), interrupt
+   * - stash_parity
+     - nine /24 prefixes on one bucket pair push one into the stash, whose
+       prefix bit is flipped: every key flagged, one log entry (table 25 or
+       26, the entry), interrupt; source engine, then after a reset the
+       destination engine
+   * - log_stall
+     - a bad small stride row and a bad low sport row, read by bursts of
+       keys that read one or both, each burst held in a 600-cycle result
+       stall that starts one key later per round; the log must equal the key
+       reports with repeats of the latest entry removed, for either order of
+       the two reports of one key, and ERR_OVERFLOW stays 0
+   * - cover_parity
+     - a flipped bit in the bucket slot of a labelled /16, then an insert of
+       a /8 over it must return TABLE_ERROR while the keys keep the old rule
+       set
+   * - default_action_traffic
+     - twelve writes of DEFAULT_ACTION while keys flow, each miss checked
+       against the window of the interface document (Results)
+   * - stash_full
+     - sixteen SIP /32 prefixes on one bucket pair fill both buckets and the
+       stash, then a new prefix by insert and by modify must get STASH_FULL;
+       a stash entry and a bucket slot are freed and taken again, with pops
+       of the empty status queue and error log first
+   * - field_forms
+     - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
+       IPv6 DIP /64, each hit as the best rule
 
 Cover points
 ------------
@@ -187,6 +237,10 @@ The cover groups sit in the testbench top.
 
 The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
+
+``make coverage`` prints every cover point that no test hits. LABELS_FULL
+cannot occur in the reduced build (see Limits of this plan), and RULES_FULL
+and MAC_FULL need every column or every MAC-block column taken.
 
 Acceptance corner cases
 -----------------------
@@ -215,7 +269,15 @@ Acceptance corner cases
    * - Modifying the rule that every key hits
      - modify_hot
    * - A flipped bit in a row under traffic
-     - parity_flip
+     - parity_flip, heal_free
+   * - A free part healed by the next pass, a part with rules kept flagged
+     - heal_free
+   * - Parity of value-map, stash and bucket entries
+     - vmap_parity, stash_parity, cover_parity
+   * - One log entry per report under a long result stall
+     - log_stall
+   * - DEFAULT_ACTION changed under traffic
+     - default_action_traffic
    * - Reset in mid-traffic, access in the first cycle after reset
      - reset_traffic
    * - Rejected commands leave the tables unchanged
@@ -228,8 +290,12 @@ Limits of this plan
   reduced build cannot hold. The model computes it and ``ref_model`` checks
   the count only in a build of 512 rules or more. The rejects test prints
   that it was not run.
-* The specification gives no bound for MAC_FULL and STASH_FULL below the
-  full table, so the model accepts them for any MAC rule and any new prefix.
-  Their counts are printed at the end of each test.
-* Only the one default action set before traffic is checked. A change of
-  DEFAULT_ACTION under traffic is not covered.
+* The specification gives no bound for STASH_FULL below the full table, so
+  the model accepts it for any new prefix. Its count is printed at the end
+  of each test.
+* The scrub order is not specified, so log_stall keeps a key on offer in
+  every cycle from the flips until the log is read. The block then has no
+  idle slot and the scrub adds no report. Log contents with the scrub
+  running are only checked for the flipped entry.
+* The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
+* ``+fault_off`` skips every flip. Each protection test fails with it.

@@ -69,6 +69,12 @@ def read_points(path):
     return points
 
 
+def user_name(body):
+    """Cover group bin or cover property of a user point, with its instance."""
+    fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+    return fields.get("h") or f"{fields.get('f', '?')}:{fields.get('l', '?')} {fields.get('o', '')}"
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -170,6 +176,7 @@ def main():
     # SUMMARY
     totals = defaultdict(lambda: defaultdict(lambda: [0, 0]))
     user = [0, 0]
+    user_missed = []
     dropped = 0
     if merged.is_file():
         try:
@@ -180,6 +187,8 @@ def main():
             if kind == "user":
                 user[0] += count > 0
                 user[1] += 1
+                if count == 0:
+                    user_missed.append(user_name(detail))
                 continue
             if not file.startswith("rtl" + os.sep):
                 continue
@@ -206,6 +215,7 @@ def main():
     lines.append(f"{'total':40} {cells[0]:>18} {cells[1]:>18}")
     lines.append(f"points excluded: {dropped}")
     lines.append(f"testbench cover points hit: {user[0]} of {user[1]}")
+    lines += [f"  not hit: {name}" for name in sorted(user_missed)]
     lines.append(f"runs passed: {len(data_files)} of {len(tests)}")
 
     failures = [f"run {name}: {problem}" for name, problem in sorted(problems.items())]

@@ -300,6 +300,8 @@ package esn_ref_pkg;
     // Returns the set of acceptable codes for a command run on the current
     // version. A deterministic outcome gives one code, and STASH_FULL,
     // MAC_FULL or RULES_FULL are added where the placement rules allow them.
+    // A MAC rule is refused only when MAC rules fill every MAC-block column
+    // or no column is free.
     function ref_codes_t expected_codes(esn_cmd_t c);
       ref_codes_t codes;
       bit exists, needs_column, full, mac_full, mac_rule, new_prefix;
@@ -354,7 +356,7 @@ package esn_ref_pkg;
       full = rules_held() >= NumRules;
       mac_full = mac_rule && (mac_rules_held() >= NumMacCols);
       if (new_prefix) codes[StStashFull] = 1;
-      if (mac_rule) codes[StMacFull] = 1;
+      if (mac_full || (mac_rule && full)) codes[StMacFull] = 1;
       if (full) codes[StRulesFull] = 1;
       if (!full && !mac_full) codes[StOk] = 1;
       return codes;

@@ -298,8 +298,11 @@ task automatic test_ref_model();
   c = make_cmd(OpInsert, 5, 0, 0, any_spec());
   require(model.expected_codes(c) == (16'b1 << StOk), "insert with a free column is rejected");
   c.spec.dmac_mask = 48'hFFFF_FFFF_FFFF;
-  require(model.expected_codes(c) == (16'b1 << StOk | 16'b1 << StMacFull),
-          "MAC rule does not allow MAC_FULL");
+  require(model.expected_codes(c) == (16'b1 << StOk), "MAC rule with a free column allows MAC_FULL");
+  model.reset();
+  for (int i = 0; i < NumMacCols; i++) model.apply(make_cmd(OpInsert, i, 0, 0, c.spec), StOk, 0);
+  c.rule = RuleW'(NumMacCols);
+  require(model.expected_codes(c) == (16'b1 << StMacFull), "MAC rule past the MAC columns is not MAC_FULL");
 
   // counters
   model.reset();
@@ -1297,3 +1300,7 @@ task automatic test_parity_flip();
   $finish;
 `endif
 endtask
+
+`include "esn_tests_prot.svh"
+`include "esn_tests_mac.svh"
+`include "esn_tests_cov.svh"

@@ -58,9 +58,12 @@ module tb_esn_acl;
   logic [1:0]            rresp;
   logic                  irq;
 
+  // rst_n falls after time zero so that the asynchronous resets see an edge
+  // even when registers start from random values
   initial begin
     clk = 1'b0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
   end
 
   always #1 clk = ~clk;
@@ -826,6 +829,15 @@ module tb_esn_acl;
       "throughput": test_throughput();
       "insert_time": test_insert_time();
       "parity_flip": test_parity_flip();
+      "stash_full": test_stash_full();
+      "field_forms": test_field_forms();
+      "mac_evict": test_mac_evict();
+      "heal_free": test_heal_free();
+      "vmap_parity": test_vmap_parity();
+      "stash_parity": test_stash_parity();
+      "log_stall": test_log_stall();
+      "cover_parity": test_cover_parity();
+      "default_action_traffic": test_default_action_traffic();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   end
