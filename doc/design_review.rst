@@ -51,7 +51,7 @@ rows marked R.
        bits it changes, copies move parity verbatim, TABLE_ERROR comes only
        from tables read before any change, and free columns are zeroed.
      - bit-vector unit test (older error stays visible, free part heals);
-       top-level ``parity_flip``
+       top-level ``parity_flip`` and ``heal_free``
    * - DR5
      - Stash and value-map entries are flops read by every lookup without
        parity, so a flipped bit silently sends keys to the wrong label or
@@ -59,7 +59,8 @@ rows marked R.
      - high
      - Parity per stash and value-map entry, checked at the compares, flagged
        and logged like a row error, covered by the scrub.
-     - value-map and prefix unit tests
+     - value-map and prefix unit tests; top-level ``vmap_parity`` and
+       ``stash_parity``
    * - DR6
      - Two binary levels of the 16-way priority tree in one stage need about
        2.0 to 2.1 ns at the slow corner, over the 2.083 ns period.
@@ -80,7 +81,7 @@ rows marked R.
      - low
      - A parity error is reported once per slot, on the advance that moves the
        slot out of its check stage.
-     - scrub and bit-vector unit tests
+     - top-level ``log_stall``; host and bit-vector unit tests
    * - R1
      - A bad free-column bit in a part that also holds rules is cleared by the
        next pass with its parity flipped, so the part stays flagged; on the
@@ -90,7 +91,8 @@ rows marked R.
        parity. A part that holds rules stays flagged until they have left it.
        A rebuild of such a part from specs resupplied by the host is not
        built.
-     - bit-vector unit test (free part heals); the rest is a known issue
+     - bit-vector unit test and top-level ``heal_free``; the rebuild is a
+       known issue
    * - R2
      - A cuckoo move of an entry with a flipped prefix bit rehashes it to a
        bucket its own keys never read, turning a flagged error into a silent
@@ -107,7 +109,7 @@ rows marked R.
      - Coverage comes from a scan of every bucket and stash entry with its
        parity checked, not from the label table; an error fails the command
        with TABLE_ERROR before the commit and releases what it took.
-     - prefix unit test (scan parity)
+     - prefix unit test (scan parity); top-level ``cover_parity``
    * - R4
      - Paired slots give groups longer than 64 bits two-entry buckets, and
        four-entry buckets of 128-bit prefixes break the area budget with one
@@ -121,12 +123,16 @@ rows marked R.
      - With blocks 0 to 3 full of rules without MAC matching and free columns
        elsewhere, an insert of a MAC rule returns MAC_FULL.
      - medium
-     - Moving a rule without MAC matching out of a MAC block first is not
-       built.
-     - known issue
+     - A MAC rule that finds no free MAC-block column first moves a rule
+       without MAC matching out of a MAC block by a hitless copy. MAC_FULL
+       is returned only when every MAC-block column holds a MAC rule or no
+       other block can take the evicted rule.
+     - update unit test; top-level ``mac_evict``
    * - R6
      - A move copies a wrong bit out of a part with bad parity into a part
        whose parity is then updated to match, hiding the error.
      - medium
-     - Not fixed yet.
-     - known issue
+     - In copy mode, when a part holding the source column reads bad, every
+       part holding the target column is written with inverted parity, unless
+       it already reads bad.
+     - bit-vector unit test (copy from a bad part)
