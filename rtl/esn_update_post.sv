@@ -118,22 +118,104 @@ module esn_update_post
   end
 
   // COUNTER SUMS
-  logic [ PktCountW-1:0] packets_q;
-  logic [ByteCountW-1:0] bytes_q;
+  // The response is registered first and each sum is then added in two halves
+  // on consecutive cycles, the low half carrying into the high half through a
+  // register. A count is seen once its high half is in, two cycles after the
+  // response.
+  localparam int unsigned PktLowW = PktCountW / 2;
+  localparam int unsigned PktHighW = PktCountW - PktLowW;
+  localparam int unsigned ByteLowW = ByteCountW / 2;
+  localparam int unsigned ByteHighW = ByteCountW - ByteLowW;
 
+  logic                 rsp_valid_q;
+  logic [  PktLowW-1:0] rsp_packets_low_q;
+  logic [ PktHighW-1:0] rsp_packets_high_q;
+  logic [ ByteLowW-1:0] rsp_bytes_low_q;
+  logic [ByteHighW-1:0] rsp_bytes_high_q;
+
+  logic                 high_valid_q;
+  logic                 packets_carry_q;
+  logic                 bytes_carry_q;
+  logic [ PktHighW-1:0] packets_high_part_q;
+  logic [ByteHighW-1:0] bytes_high_part_q;
+
+  logic [  PktLowW-1:0] packets_low_q;
+  logic [ PktHighW-1:0] packets_high_q;
+  logic [ ByteLowW-1:0] bytes_low_q;
+  logic [ByteHighW-1:0] bytes_high_q;
+  logic [  PktLowW-1:0] packets_low_sum;
+  logic                 packets_low_carry;
+  logic [ ByteLowW-1:0] bytes_low_sum;
+  logic                 bytes_low_carry;
+
+  assign {packets_low_carry, packets_low_sum} = {1'b0, packets_low_q} + {1'b0, rsp_packets_low_q};
+  assign {bytes_low_carry, bytes_low_sum} = {1'b0, bytes_low_q} + {1'b0, rsp_bytes_low_q};
+
+  // response register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else if (count_clear) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= count_enable && action_update_count_rsp.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_enable && action_update_count_rsp.valid) begin
+      rsp_packets_low_q <= action_update_count_rsp.packets[PktLowW-1:0];
+      rsp_packets_high_q <= action_update_count_rsp.packets[PktCountW-1:PktLowW];
+      rsp_bytes_low_q <= action_update_count_rsp.bytes[ByteLowW-1:0];
+      rsp_bytes_high_q <= action_update_count_rsp.bytes[ByteCountW-1:ByteLowW];
+    end
+  end
+
+  // low halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_valid_q <= 1'b0;
+      packets_carry_q <= 1'b0;
+      bytes_carry_q <= 1'b0;
+      packets_high_part_q <= '0;
+      bytes_high_part_q <= '0;
+      packets_low_q <= '0;
+      bytes_low_q <= '0;
+    end else if (count_clear) begin
+      high_valid_q <= 1'b0;
+      packets_carry_q <= 1'b0;
+      bytes_carry_q <= 1'b0;
+      packets_high_part_q <= '0;
+      bytes_high_part_q <= '0;
+      packets_low_q <= '0;
+      bytes_low_q <= '0;
+    end else begin
+      high_valid_q <= rsp_valid_q;
+      if (rsp_valid_q) begin
+        packets_carry_q <= packets_low_carry;
+        bytes_carry_q <= bytes_low_carry;
+        packets_high_part_q <= rsp_packets_high_q;
+        bytes_high_part_q <= rsp_bytes_high_q;
+        packets_low_q <= packets_low_sum;
+        bytes_low_q <= bytes_low_sum;
+      end
+    end
+  end
+
+  // high halves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_seen <= '0;
-      packets_q <= '0;
-      bytes_q <= '0;
+      packets_high_q <= '0;
+      bytes_high_q <= '0;
     end else if (count_clear) begin
       count_seen <= '0;
-      packets_q <= '0;
-      bytes_q <= '0;
-    end else if (count_enable && action_update_count_rsp.valid) begin
+      packets_high_q <= '0;
+      bytes_high_q <= '0;
+    end else if (high_valid_q) begin
       count_seen <= count_seen + 1'b1;
-      packets_q <= packets_q + action_update_count_rsp.packets;
-      bytes_q <= bytes_q + action_update_count_rsp.bytes;
+      packets_high_q <= packets_high_q + packets_high_part_q + PktHighW'(packets_carry_q);
+      bytes_high_q <= bytes_high_q + bytes_high_part_q + ByteHighW'(bytes_carry_q);
     end
   end
 
@@ -144,8 +226,8 @@ module esn_update_post
     update_host_sts.opcode = status_opcode;
     update_host_sts.rule = status_rule;
     update_host_sts.code = status_code;
-    update_host_sts.packets = packets_q;
-    update_host_sts.bytes = bytes_q;
+    update_host_sts.packets = {packets_high_q, packets_low_q};
+    update_host_sts.bytes = {bytes_high_q, bytes_low_q};
   end
 
 endmodule
