@@ -40,6 +40,29 @@ module esn_scrub
     end
   end
 
+  // REPORT REGISTERS
+  // Reports are registered as they arrive, because a report comes straight
+  // from a macro read through its parity and priority logic. The log and the
+  // overflow count follow one cycle later.
+  logic [NumErrSources-1:0]             report_valid_q;
+  logic [NumErrSources-1:0][EntryW-1:0] report_entry_q;
+
+  for (genvar source = 0; source < NumErrSources; source++) begin : g_report
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        report_valid_q[source] <= 1'b0;
+      end else begin
+        report_valid_q[source] <= units_scrub_err[source].valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (units_scrub_err[source].valid) begin
+        report_entry_q[source] <= units_scrub_err[source][EntryW-1:0];
+      end
+    end
+  end
+
   // HOLDING REGISTERS
   // One report per source waits here for the arbiter. A new report that finds
   // its register still occupied by a different one is dropped and counted.
@@ -89,21 +112,21 @@ module esn_scrub
     logic [EntryW-1:0] incoming;
     logic              keep;
 
-    assign incoming = units_scrub_err[source][EntryW-1:0];
+    assign incoming = report_entry_q[source];
     assign keep = hold_valid_q[source] && !hold_grant[source];
-    assign hold_overrun[source] = units_scrub_err[source].valid && keep &&
+    assign hold_overrun[source] = report_valid_q[source] && keep &&
         (incoming != hold_entry_q[source]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_valid_q[source] <= 1'b0;
       end else begin
-        hold_valid_q[source] <= keep || units_scrub_err[source].valid;
+        hold_valid_q[source] <= keep || report_valid_q[source];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (units_scrub_err[source].valid && !keep) begin
+      if (report_valid_q[source] && !keep) begin
         hold_entry_q[source] <= incoming;
       end
     end
