@@ -36,10 +36,21 @@ MUTANT_WAIVERS ?= dv/mutants/waivers.list
 
 export SIM_RUN SIM_CHECK
 
-.PHONY: all lint test elab synth mutants check-tools versions clean
+.PHONY: all ci lint test elab synth mutants check-tools versions clean
 .PHONY: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build) elab-$(build))
 
 all: lint test elab
+
+# CI
+# The heavy targets run one after another so that each gets every core; the
+# first failure does not stop the rest.
+ci:
+	@status=0; \
+	$(MAKE) -k -j $(JOBS) --output-sync=target lint elab formal || status=1; \
+	$(MAKE) test || status=1; \
+	$(MAKE) mutants || status=1; \
+	$(MAKE) coverage || status=1; \
+	exit $$status
 
 # LINT
 lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
@@ -76,7 +87,7 @@ mutants:
 	  --waivers $(MUTANT_WAIVERS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 check-tools:
-	@status=0; for tool in $(CI_TOOLS) verilator slang; do \
+	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; status=1; }; \
 	done; exit $$status
 
