@@ -196,7 +196,8 @@ def main():
                 sys.exit(f"draw: only {len(chosen)} {kind} lines to draw from")
             picked += [(item, kind) for item in chosen]
 
-    next_id = len(rows) + 1
+    # ids keep growing after rows have left the table
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for item, kind in picked:
         file_name, number = item.rsplit(":", 1)
         text = (root / file_name).read_text().splitlines()[int(number) - 1]
