@@ -1,0 +1,100 @@
+# Esens-ACL
+
+Esens-ACL is a 1,024-rule, 12-field IPv4/IPv6 ACL classifier in
+SystemVerilog. It takes one key per clock, returns the highest-priority
+matching rule at a fixed latency, and is built from single-port SRAM macros
+for the ASAP7 PDK at 480 MHz. Rules are inserted, modified, moved and deleted
+through AXI4-Lite commands while keys keep flowing.
+
+```
+             key stream                                    result stream
+                 |                                               ^
+                 v                                               |
+          +-------------+  slots, advance enable        +----------------+
+          |  esn_intake |------------------------------>|  output buffer |
+          +-------------+                               +----------------+
+                 | key                                           ^
+     +-----------+-----------+-------------+                     |
+     v           v           v             v                     |
+ +--------+ +---------+ +---------+  +-----------+  +-------------+  +------------+
+ |esn_vmap| | esn_pfx | | esn_pfx |  | esn_range |  | esn_resolve |->| esn_action |
+ | codes  | |  SIP    | |  DIP    |  | port codes|  | valid mask, |  | actions,   |
+ +--------+ +---------+ +---------+  +-----------+  | first hit,  |  | counters   |
+     |          | label     | label        |        | tree        |  +------------+
+     v          v           v              v        +-------------+
+   +--------------------------------------------+          ^
+   |        esn_bvmem  (code, label, small,     |----------+
+   |        MAC strides, parity, column pass)   |
+   +--------------------------------------------+
+          ^                ^               ^
+          |   update slots |               |
+   +------------+   +-------------+   +-----------+   +----------+
+   | esn_update |<->| esn_pfxmgr  |   | esn_scrub |<->| esn_host |<-- AXI4-Lite, irq
+   +------------+   |   (x2)      |   +-----------+   +----------+
+                    +-------------+
+```
+
+## Features
+
+- Twelve match fields: policy, key type, ingress port, DMAC, SMAC, EtherType,
+  VLAN, PCP, SIP and DIP prefixes (/0 to /32 or /128), IP protocol, DSCP, and
+  inclusive L4 source and destination port ranges.
+- Exact matching: prefixes are confirmed against the stored prefix, so a hash
+  collision costs a placement, never a match.
+- EtherType and protocol value maps, run-time prefix-length groups with
+  two-choice hashed buckets and a stash, two-stage 8-bit port range codes.
+- Hitless insert, modify, move and delete; each command posts one status.
+- Per-rule 36-bit packet and 48-bit byte counters with read and read-and-clear.
+- Parity on every table entry read by a lookup, flagged results, background
+  scrub, an error log and one interrupt.
+
+The design follows the mapping-encoding bit-vector scheme of the reference
+paper (MEBV: Resource Optimization for Packet Classification Based on Mapping
+Encoding Bit Vectors). What is seen at the ports is specified in
+[doc/interface.rst](doc/interface.rst), the microarchitecture is in
+[doc/architecture.rst](doc/architecture.rst), and what is not yet done or not
+yet right is in [doc/known_issues.rst](doc/known_issues.rst).
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | `make test`, top_throughput |
+| cycles taking keys while commands run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window, about 88% overall | `make test`, top_throughput |
+| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | `make test`, every top-level test |
+| SRAM macro bits per rule at 1,024 rules | at most 8,500 | 8,320 | `make synth` |
+| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,242, mean about 4,860 | `make test`, top_insert_time |
+| clock | 480 MHz (2,083 ps) | met by 62 ps in the synthesis estimate; no layout yet | `make synth` |
+
+The latency, throughput and update figures come from the reduced build.
+Updates that need moves take longer and are reported, not bounded: a modify
+that shifts neighbours took up to about 21,800 cycles and an insert that first
+evicts a rule from a MAC block about 9,500 cycles.
+
+## Building and testing
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs, in this order and without stopping at the first failure:
+
+- `lint`: Verilator and slang on the full-size and reduced builds;
+- `elab`: synthesis reads the whole design and checks it for latches, loops
+  and undriven or multiply driven nets;
+- `formal`: SymbiYosys proofs of the FIFO, the intake slot rules and the host
+  queues at small sizes;
+- `test`: the unit and top-level tests in the simulator and in Verilator;
+- `mutants`: 30 one-line faults applied to copies of the RTL
+  ([dv/mutants/README.rst](dv/mutants/README.rst));
+- `coverage`: line and branch coverage of the RTL in Verilator, at least 90%
+  each. `make synth` synthesizes the full-size design
+and counts the macro bits per rule. The tools behind each step, and their
+versions, are listed in [tools/README.rst](tools/README.rst).
+
+The file lists are `rtl/esn_acl.f` (full size) and `rtl/esn_acl_small.f`
+(reduced: 4 blocks, 1 MAC block, 4 prefix groups, 256 rules). Simulation also
+needs the macro models in `rtl/mem/sim/models.f`. The register header is
+`sw/esn_acl_regs.h`.
