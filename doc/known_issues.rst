@@ -38,8 +38,25 @@ Not measured or not run
 * ``make pnr`` does not exist yet: no layout, no routed timing at the slow and
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
-* Timing is only the synthesis estimate of ``make synth``.
+* Timing is only the synthesis estimate of ``make synth`` at the slow corner,
+  which meets 2,083 ps by 62 ps. The tightest paths are the pass-buffer parity
+  of the strides and range tables and the 48-bit add of the counter loop; a
+  host-to-scrub path shows -8.6 ps in a netlist report without layout buffers.
+* An insert or modify that needs neighbour shifts or a MAC-block eviction takes
+  one extra column pass per move, about 4,100 to 4,700 cycles each at full key
+  load, so it can exceed 8,192 cycles. The specification's figure only bounds
+  updates with a free column in place, which stay under it.
 * The top-level tests run on the reduced build only (256 rules, 4 groups).
   LABELS_FULL needs more distinct prefixes than the reduced build holds and is
   only reached in the prefix unit test.
 * Counter wrap at 2^36 packets and 2^48 bytes is not tested.
+* ``vmap_parity`` fails in Verilator with seed 2 (a key that should hit a rule
+  misses after the mid-test reset, with no error flag). It passes in the
+  simulator with seeds 1 to 3 and in Verilator with seed 1, which is the run
+  in the test list. The testbench writes the value-map flops from outside the
+  design to flip a bit, which Verilator treats as a second writer, so the
+  failure may be a testbench artifact; it is not explained yet.
+* RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
+  test are not reached by a test; their cover points are reported as not hit.
+* The coverage build of the top-level testbench is slow: its main C++ file
+  took over fifteen minutes to compile on a heavily loaded machine.
