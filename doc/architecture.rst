@@ -288,6 +288,10 @@ command fails with STASH_FULL. Before a new entry becomes visible, the row of
 its longest labelled ancestor (label 0 when none) is copied to the new label's
 row, so adding a label changes no result.
 
+Cuckoo moves are not built yet. When they are, the path search must treat a
+slot with bad parity as occupied and immovable, so a damaged entry stays in a
+bucket that its own keys read.
+
 The cover vector of prefix *P* marks every label whose stored prefix *P*
 covers: same family, at least as long, equal to *P* in *P*'s length. A /0
 prefix covers every label, label 0 included; label 0 is covered only by /0.

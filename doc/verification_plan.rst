@@ -299,3 +299,12 @@ Limits of this plan
   running are only checked for the flipped entry.
 * The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
+
+Planned
+-------
+
+* Bounded cuckoo moves are not built yet. When they are, a directed test puts
+  a labelled prefix in a full bucket, flips one bit of its stored prefix, and
+  inserts another prefix of the same length whose only path would evict it.
+  The damaged entry must stay where its own keys read it, so those keys stay
+  flagged with ``res_error`` and never turn into silent misses.
