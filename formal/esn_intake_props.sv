@@ -267,7 +267,8 @@ module esn_intake_props
     end
   end
 
-  // Init slots leave in row order, and the last one raises init_done.
+  // Init slots leave in row order, and the last one raises init_done. The
+  // stages leave reset holding init slots of row 0 as well.
   logic init_slots_ok;
   logic init_last_inside;
 
@@ -277,7 +278,8 @@ module esn_intake_props
     for (int stage = 0; stage < NumStages; stage++) begin
       if (u_intake.slot_q[stage].kind == SlotInit) begin
         init_slots_ok &= !u_intake.init_active_q
-            || (u_intake.slot_q[stage].arg < SlotArgW'(u_intake.init_row_q));
+            || (u_intake.slot_q[stage].arg < SlotArgW'(u_intake.init_row_q))
+            || (u_intake.slot_q[stage].arg == '0);
         init_last_inside |= (u_intake.slot_q[stage].arg == SlotArgW'(InitSteps - 1));
       end
     end
