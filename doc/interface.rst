@@ -340,7 +340,8 @@ unless given.
    * - 0x100
      - STS_INFO
      - RO
-     - head of the status queue: 31 valid, 19:16 opcode, 7:0 status code
+     - head of the status queue: 31 valid, 19:16 opcode, 7:0 status code;
+       every STS register reads 0 while the queue is empty
    * - 0x104
      - STS_SEQ
      - RO
@@ -356,7 +357,8 @@ unless given.
    * - 0x118
      - STS_POP
      - WO
-     - any write removes the head of the status queue
+     - any write removes the head of the status queue; on an empty queue it
+       does nothing
    * - 0x120
      - ERR_INFO
      - RO
@@ -364,7 +366,8 @@ unless given.
    * - 0x124
      - ERR_POP
      - WO
-     - any write removes the head of the error log
+     - any write removes the head of the error log; on an empty log it does
+       nothing
    * - 0x128
      - ERR_OVERFLOW
      - RW1C
