@@ -85,7 +85,7 @@ def build(key, test, out, root, timeout, jobs):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "--coverage-line", "--coverage-user",
                "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
-               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
                "-f", test["file_list"], "--top-module", test["top"], "-Mdir", str(model_dir)]
     outcome, _ = run_command(command, out / f"build_{key}.log", root, timeout)
     return (f"build {outcome}" if outcome else None), model_dir / f"V{test['top']}"

@@ -107,14 +107,15 @@ def build_key(test):
 
 # Every model build gets all cores, because the builds only overlap at the
 # start and the largest one would otherwise compile alone on one core. The C++
-# is compiled at -O1, which builds the unit models about a third faster than
-# the default -Os.
+# is compiled at -O0: the top-level testbench puts most of its code in one
+# file, which took over fifteen minutes at -O1 and one minute at -O0, while
+# the tests run only about twice as long.
 def verilator_build(key, test, out, root, timeout, jobs):
     model_dir = out / "verilator" / key
     model_dir.mkdir(parents=True, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
-               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0",
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
                "-f", test["file_list"], "--top-module", test["top"], "-Mdir", str(model_dir)]
     outcome, _ = run_command(command, out / f"build_{key}.log", root, timeout)
     return (f"build {outcome}" if outcome else None), model_dir / f"V{test['top']}"
