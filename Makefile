@@ -43,13 +43,14 @@ all: lint test elab
 
 # CI
 # The heavy targets run one after another so that each gets every core; the
-# first failure does not stop the rest.
+# first failure does not stop the rest. The tests run last, so their summary
+# closes the output.
 ci:
 	@status=0; \
-	$(MAKE) -k -j $(JOBS) --output-sync=target lint elab formal || status=1; \
-	$(MAKE) test || status=1; \
-	$(MAKE) mutants || status=1; \
-	$(MAKE) coverage || status=1; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target lint elab formal || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
 # LINT

@@ -208,7 +208,10 @@ def main():
             detail = f"{problem} (known: {known[name]})"
         print(f"{status:5} {name:32} {simulator:9} {seconds:7.1f} s  {detail}".rstrip())
     print(f"logs in {out}")
-    print(f"{passed} passed, {failed} failed")
+    known_failures = failed - unexpected
+    if known_failures:
+        print(f"{known_failures} known failures, listed in the known-failing list")
+    print(f"{passed} passed, {unexpected} failed")
     return 1 if unexpected else 0
 
 

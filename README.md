@@ -86,11 +86,15 @@ It runs, in this order and without stopping at the first failure:
   and undriven or multiply driven nets;
 - `formal`: SymbiYosys proofs of the FIFO, the intake slot rules and the host
   queues at small sizes;
-- `test`: the unit and top-level tests in the simulator and in Verilator;
 - `mutants`: 30 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst));
 - `coverage`: line and branch coverage of the RTL in Verilator, at least 90%
-  each. `make synth` synthesizes the full-size design
+  each;
+- `test`: the unit and top-level tests in the simulator and in Verilator. A
+  test listed in `dv/known_failing.list` is run and reported but does not fail
+  the target.
+
+`make synth` synthesizes the full-size design
 and counts the macro bits per rule. The tools behind each step, and their
 versions, are listed in [tools/README.rst](tools/README.rst).
 
