@@ -183,7 +183,7 @@ def main():
             points = read_points(merged)
         except ListError as error:
             sys.exit(f"coverage: {error}")
-        for (file, line, _, kind, _), count in points.items():
+        for (file, line, _, kind, detail), count in points.items():
             if kind == "user":
                 user[0] += count > 0
                 user[1] += 1
