@@ -50,12 +50,6 @@ Not measured or not run
   LABELS_FULL needs more distinct prefixes than the reduced build holds and is
   only reached in the prefix unit test.
 * Counter wrap at 2^36 packets and 2^48 bytes is not tested.
-* ``vmap_parity`` fails in Verilator with seed 2 (a key that should hit a rule
-  misses after the mid-test reset, with no error flag). It passes in the
-  simulator with seeds 1 to 3 and in Verilator with seed 1, which is the run
-  in the test list. The testbench writes the value-map flops from outside the
-  design to flip a bit, which Verilator treats as a second writer, so the
-  failure may be a testbench artifact; it is not explained yet.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
 * The coverage build of the top-level testbench is slow: its main C++ file

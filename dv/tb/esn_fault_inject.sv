@@ -85,8 +85,12 @@ module esn_fault_inject;
     return tb_esn_acl.dut.u_vmap.proto_entry_q[entry].valid;
   endfunction
 
+  // Flip on the falling edge, away from the stage 1 compare. At the rising
+  // edge a key in stage 1 can take its code and its parity check from
+  // different sides of the flip, and then misses with no error.
   task automatic inject_vmap(input int unsigned table_id, input int unsigned entry,
                              input int unsigned bit_index);
+    @(negedge tb_esn_acl.clk);
     if (off) return;
     case (table_id)
       27: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].value[bit_index] ^= 1'b1;
@@ -104,6 +108,8 @@ module esn_fault_inject;
 
   task automatic inject_stash(input int unsigned engine, input int unsigned entry,
                               input int unsigned bit_index);
+    // flip away from the rising edge, where stage 2 compares the stash
+    @(negedge tb_esn_acl.clk);
     if (off) return;
     if (engine == 0) tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[entry].prefix[bit_index] ^= 1'b1;
     else tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[entry].prefix[bit_index] ^= 1'b1;
