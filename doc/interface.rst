@@ -257,6 +257,11 @@ unless given.
      - DEFAULT_ACTION
      - RW
      - 31:0 action of a miss or an error
+   * - 0x020
+     - CMD_DEQUEUED
+     - RO
+     - 15:0 commands dequeued by the command engine since reset, which is
+       the sequence number of the next command to be dequeued (wraps at 2^16)
    * - 0x040
      - CMD_OP
      - RW
@@ -337,6 +342,11 @@ unless given.
      - SPEC_DIP_MASK_0 to _3
      - RW
      - as for SIP
+   * - 0x0D4
+     - CMD_TARGET
+     - RW
+     - repair and rebuild commands: 29:24 table, 20:16 part, 11:0 row, laid
+       out as in ERR_INFO
    * - 0x100
      - STS_INFO
      - RO
@@ -359,6 +369,11 @@ unless given.
      - WO
      - any write removes the head of the status queue; on an empty queue it
        does nothing
+   * - 0x11C
+     - STS_COLUMN
+     - RO
+     - head of the status queue, repair commands: 31 a column is still owed,
+       9:0 the next column owed
    * - 0x120
      - ERR_INFO
      - RO

@@ -163,12 +163,26 @@ package esn_pkg;
   } esn_spec_t;
 
   // COMMANDS AND STATUS
+  localparam int unsigned ErrRowW = 12;
+  localparam int unsigned ErrPartW = 5;
+
+  // table, part and row as the error log gives them
+  typedef struct packed {
+    logic [5:0]          table_id;
+    logic [ErrPartW-1:0] part;
+    logic [ErrRowW-1:0]  row;
+  } esn_target_t;
+
   typedef enum logic [3:0] {
     OpInsert   = 4'd1,
     OpModify   = 4'd2,
     OpDelete   = 4'd3,
     OpMove     = 4'd4,
-    OpCounters = 4'd5
+    OpCounters = 4'd5,
+    OpRepairOpen   = 4'd6,   // open the repair of one logged row part
+    OpRepairRule   = 4'd7,   // supply one committed rule of the open part
+    OpRebuildRule  = 4'd8,   // rebuild a rule-table entry from its spec
+    OpRebuildLabel = 4'd9    // rebuild a label-table entry
   } esn_opcode_e;
 
   typedef enum logic [7:0] {
@@ -184,7 +198,11 @@ package esn_pkg;
     StGroupsFull = 8'd9,
     StLabelsFull = 8'd10,
     StStashFull  = 8'd11,
-    StTableError = 8'd12
+    StTableError = 8'd12,
+    StNoRepair   = 8'd13,  // no repair open, or the rule is not in its part
+    StRepairOwed = 8'd14,  // column taken, more are owed
+    StMismatch   = 8'd15,  // rebuilt entry is not one bit from the stored one
+    StSpecDiffer = 8'd16   // spec disagrees with the engine's own tables
   } esn_status_e;
 
   localparam int unsigned SeqW = 16;
@@ -198,6 +216,7 @@ package esn_pkg;
     logic [PrioW-1:0]   prio;
     logic [ActionW-1:0] action;
     esn_spec_t          spec;
+    esn_target_t        target;  // repair and rebuild commands
   } esn_cmd_t;
 
   typedef struct packed {
@@ -207,6 +226,8 @@ package esn_pkg;
     esn_status_e           code;
     logic [PktCountW-1:0]  packets;
     logic [ByteCountW-1:0] bytes;
+    logic                  owed_valid;  // repair: a column is still owed
+    logic [ColW-1:0]       owed_column;
   } esn_sts_t;
 
   // TABLE IDENTIFIERS (error log)
@@ -231,9 +252,6 @@ package esn_pkg;
     TblSipLabelTab = 6'd31,
     TblDipLabelTab = 6'd32
   } esn_table_e;
-
-  localparam int unsigned ErrRowW = 12;
-  localparam int unsigned ErrPartW = 5;
 
   typedef struct packed {
     logic                valid;
@@ -263,7 +281,10 @@ package esn_pkg;
     UopValid    = 4'd9,   // commit or delete, posted by esn_update
     UopActWrite = 4'd10,  // action store write, posted by esn_update
     UopActRead  = 4'd11,  // action store read of column arg
-    UopCount    = 4'd12   // counter op on the slot's bank, arg {clear, rule}
+    UopCount    = 4'd12,  // counter op on the slot's bank, arg {clear, rule}
+    UopRepAcc   = 4'd13,  // repair: one column's bits into the part accumulator
+    UopRepWrite = 4'd14,  // repair: compare and write the accumulated part
+    UopHeal     = 4'd15   // clear the free columns of one logged part
   } esn_uop_e;
 
   typedef struct packed {
@@ -390,7 +411,8 @@ package esn_pkg;
     PmCheck   = 3'd1,  // can this prefix get a label; nothing changes
     PmAcquire = 3'd2,  // take a reference, placing a new label if needed
     PmCover   = 3'd3,  // build the cover vector of this prefix
-    PmRelease = 3'd4   // drop one reference of label
+    PmRelease = 3'd4,  // drop one reference of label
+    PmRebuild = 3'd5   // rewrite the label-table entry of label from count and a probe
   } esn_pm_op_e;
 
   typedef struct packed {
@@ -399,7 +421,8 @@ package esn_pkg;
     logic              ipv6;
     logic [PfxLenW-1:0] length;
     logic [AddrW-1:0]  prefix;  // masked to length, IPv4 in the low 32 bits
-    logic [LabelW-1:0] label;  // release
+    logic [LabelW-1:0] label;  // release, rebuild
+    logic [RefCountW-1:0] count;  // rebuild
   } esn_pm_cmd_t;
 
   typedef struct packed {

@@ -13,6 +13,7 @@
 #define ESN_IRQ_STATUS          0x014u
 #define ESN_IRQ_ENABLE          0x018u
 #define ESN_DEFAULT_ACTION      0x01Cu
+#define ESN_CMD_DEQUEUED        0x020u
 #define ESN_CMD_OP              0x040u
 #define ESN_CMD_PRIORITY        0x044u
 #define ESN_CMD_ACTION          0x048u
@@ -38,6 +39,7 @@
 #define ESN_SPEC_SIP_MASK(n)    (0x0A4u + 4u * (n))
 #define ESN_SPEC_DIP_VALUE(n)   (0x0B4u + 4u * (n))
 #define ESN_SPEC_DIP_MASK(n)    (0x0C4u + 4u * (n))
+#define ESN_CMD_TARGET          0x0D4u
 #define ESN_STS_INFO            0x100u
 #define ESN_STS_SEQ             0x104u
 #define ESN_STS_PACKETS_LO      0x108u
@@ -45,6 +47,7 @@
 #define ESN_STS_BYTES_LO        0x110u
 #define ESN_STS_BYTES_HI        0x114u
 #define ESN_STS_POP             0x118u
+#define ESN_STS_COLUMN          0x11Cu
 #define ESN_ERR_INFO            0x120u
 #define ESN_ERR_POP             0x124u
 #define ESN_ERR_OVERFLOW        0x128u
@@ -153,6 +156,10 @@
 #define ESN_OP_DELETE                 3u
 #define ESN_OP_MOVE                   4u
 #define ESN_OP_COUNTERS               5u
+#define ESN_OP_REPAIR_OPEN            6u
+#define ESN_OP_REPAIR_RULE            7u
+#define ESN_OP_REBUILD_RULE           8u
+#define ESN_OP_REBUILD_LABEL          9u
 
 /* STATUS CODES */
 #define ESN_ST_OK                     0u
@@ -168,6 +175,10 @@
 #define ESN_ST_LABELS_FULL            10u
 #define ESN_ST_STASH_FULL             11u
 #define ESN_ST_TABLE_ERROR            12u
+#define ESN_ST_NO_REPAIR              13u
+#define ESN_ST_REPAIR_OWED            14u
+#define ESN_ST_MISMATCH               15u
+#define ESN_ST_SPEC_DIFFER            16u
 
 /* ERROR LOG TABLES */
 #define ESN_TBL_CODE                  0u
