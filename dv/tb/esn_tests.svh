@@ -1304,3 +1304,6 @@ endtask
 `include "esn_tests_prot.svh"
 `include "esn_tests_mac.svh"
 `include "esn_tests_cov.svh"
+`include "esn_tests_cuckoo.svh"
+`include "esn_tests_repair.svh"
+`include "esn_tests_full.svh"

@@ -838,7 +838,14 @@ module tb_esn_acl;
       "log_stall": test_log_stall();
       "cover_parity": test_cover_parity();
       "default_action_traffic": test_default_action_traffic();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit found;
+        found = 0;
+        if (!found) run_cuckoo_test(test_name, found);
+        if (!found) run_repair_test(test_name, found);
+        if (!found) run_full_test(test_name, found);
+        if (!found) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
   end
 

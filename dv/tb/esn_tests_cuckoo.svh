@@ -1,0 +1,7 @@
+// TEST DISPATCH
+task automatic run_cuckoo_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
