@@ -282,6 +282,33 @@ nonzero label and a stored prefix equal to the masked address, and only for
 keys of its family. The longest hitting group gives the label; no hit gives
 label 0.
 
+Both bucket hashes are GF(2)-linear in the prefix masked to the group's
+length, with an IPv4 prefix in bits 31:0 and zeros above. Bit *j* of a bucket
+address is the parity of the masked prefix ANDed with row *j* of the table's
+hash:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - table 0 row
+     - table 1 row
+   * - 4
+     - ``10842108421084210842108421084210``
+     - ``6750ba44a977f5c8fa1d3e8614278770``
+   * - 3
+     - ``08421084210842108421084210842108``
+     - ``0ee1150e4a1214254c2848598f2b2163``
+   * - 2
+     - ``84210842108421084210842108421084``
+     - ``c88b25f0910d485847a65b1a2911f8c8``
+   * - 1
+     - ``42108421084210842108421084210842``
+     - ``4d0ea21b30a122848f1684f6babc322f``
+   * - 0
+     - ``21084210842108421084210842108421``
+     - ``b0cd4432169853d7a16a23887144c48e``
+
 The manager keeps, per label, a reference count and the entry's location. A
 new prefix takes a free slot in either bucket, else a stash entry, else the
 command fails with STASH_FULL. Before a new entry becomes visible, the row of
