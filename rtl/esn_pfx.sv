@@ -362,6 +362,7 @@ module esn_pfx
     pfx_pfxmgr_rsp.stash_label = stash_label_s3;
     pfx_pfxmgr_rsp.stash_cover = stash_cover_s3;
     pfx_pfxmgr_rsp.stash_error = stash_error_s3;
+    pfx_pfxmgr_rsp.stash = stash_q;
   end
 
 endmodule

@@ -27,6 +27,20 @@ package esn_pfx_pkg;
     logic              parity;  // even over the entry
   } esn_pfx_stash_t;
 
+  // LABEL TABLE
+  // A bucket location has entry 0, and a stash location has table, bucket
+  // and slot 0, so a rebuilt entry is comparable bit for bit.
+  typedef struct packed {
+    logic [RefCountW-1:0] count;
+    logic                 in_stash;
+    logic [GroupW-1:0]    group;
+    logic                 table_sel;
+    logic [BucketW-1:0]   bucket;
+    logic [SlotW-1:0]     slot;
+    logic [StashW-1:0]    entry;
+    logic                 parity;     // even over the entry
+  } esn_pfx_label_t;
+
   typedef struct packed {
     logic               valid;
     logic               ipv6;
@@ -64,6 +78,7 @@ package esn_pfx_pkg;
     logic [StashDepth-1:0][LabelW-1:0] stash_label;  // scan
     logic [StashDepth-1:0]             stash_cover;  // scan
     logic [StashDepth-1:0]             stash_error;  // scan
+    esn_pfx_stash_t [StashDepth-1:0]   stash;        // always, as stored
   } esn_pfx_rsp_t;
 
   // BUCKET HASHES
@@ -122,6 +137,9 @@ package esn_pfx_pkg;
   endfunction
 
   // PARITY
+  // A stash entry's parity also covers its group, so an entry moving between
+  // the stash and a bucket carries its stored parity with the group bits
+  // folded in or out.
   function automatic logic slot_parity(input logic [AddrW-1:0] prefix,
                                        input logic [LabelW-1:0] label);
     return ^{prefix, label};
@@ -131,6 +149,10 @@ package esn_pfx_pkg;
                                         input logic [AddrW-1:0] prefix,
                                         input logic [LabelW-1:0] label);
     return ^{group, prefix, label};
+  endfunction
+
+  function automatic esn_pfx_slot_t slot_of_stash(input esn_pfx_stash_t entry);
+    return '{prefix: entry.prefix, label: entry.label, parity: entry.parity ^ (^entry.group)};
   endfunction
 
 endpackage

@@ -21,28 +21,23 @@ module esn_pfxmgr
 
   localparam logic EngineBit = Engine[0];
   localparam esn_table_e LabelTable = (Engine == 0) ? TblSipLabelTab : TblDipLabelTab;
-
-  // LABEL TABLE ENTRY
-  typedef struct packed {
-    logic [RefCountW-1:0] count;
-    logic                 in_stash;
-    logic [GroupW-1:0]    group;
-    logic                 table_sel;
-    logic [BucketW-1:0]   bucket;
-    logic [SlotW-1:0]     slot;
-    logic [StashW-1:0]    entry;
-    logic                 parity;     // even over the entry
-  } esn_pfx_label_t;
-
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
   localparam int unsigned LabelEntryW = $bits(esn_pfx_label_t);
+  localparam int unsigned StashWalkW = $clog2(StashDepth);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     MgIdle,
     MgStart,
     MgProbeReq,
     MgProbeWait,
     MgDecide,
+    MgSearchReq,
+    MgSearchWait,
+    MgMoveReadReq,
+    MgMoveReadWait,
+    MgMoveWriteReq,
+    MgMoveWriteWait,
+    MgMoveNext,
     MgRowReadReq,
     MgRowWriteReq,
     MgRowWait,
@@ -51,9 +46,17 @@ module esn_pfxmgr
     MgDrain,
     MgBucketReq,
     MgBucketWait,
+    MgStashWalk,
     MgLabelRead,
     MgLabelCheck,
     MgLabelWrite,
+    MgRelocRead,
+    MgRelocCheck,
+    MgRelocWrite,
+    MgClearReq,
+    MgClearWait,
+    MgRebuildRead,
+    MgRebuildCheck,
     MgScanReq,
     MgScanWait,
     MgScanWalk,
@@ -68,7 +71,8 @@ module esn_pfxmgr
   logic [PfxLenW-1:0] length_q;
   logic [AddrW-1:0] prefix_q;
   logic [LabelW-1:0] cmd_label_q;
-  logic [LabelW-1:0] label_q;  // label being placed, found or released
+  logic [RefCountW-1:0] cmd_count_q;
+  logic [LabelW-1:0] label_q;  // label being placed, found, released or rebuilt
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,6 +81,7 @@ module esn_pfxmgr
       length_q <= '0;
       prefix_q <= '0;
       cmd_label_q <= '0;
+      cmd_count_q <= '0;
     end else if ((state_q == MgIdle) && update_pfxmgr_cmd.start) begin
       op_q <= update_pfxmgr_cmd.op;
       ipv6_q <= update_pfxmgr_cmd.ipv6;
@@ -85,6 +90,7 @@ module esn_pfxmgr
           update_pfxmgr_cmd.ipv6, update_pfxmgr_cmd.length
       );
       cmd_label_q <= update_pfxmgr_cmd.label;
+      cmd_count_q <= update_pfxmgr_cmd.count;
     end
   end
 
@@ -130,9 +136,10 @@ module esn_pfxmgr
   );
 
   // PROBE DECODE
-  // Placement prefers the bucket with more free slots, table 0 on a tie, and
-  // its lowest free slot. The ancestor is the longest hitting group that is
-  // shorter than the prefix.
+  // A slot is free only with label 0 and good parity. Placement prefers the
+  // bucket with more free slots, table 0 on a tie, and its lowest free slot.
+  // The ancestor is the longest hitting group that is shorter than the
+  // prefix.
   esn_pfx_row_t probe_row;
   logic [1:0][SlotsPerBucket-1:0] probe_free;
   logic [1:0][SlotW:0] probe_free_count;
@@ -145,7 +152,8 @@ module esn_pfxmgr
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
       probe_free_count[table_sel] = '0;
       for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-        probe_free[table_sel][slot] = (pfx_pfxmgr_rsp.row[table_sel][slot].label == '0);
+        probe_free[table_sel][slot] = (pfx_pfxmgr_rsp.row[table_sel][slot].label == '0)
+            && !(^pfx_pfxmgr_rsp.row[table_sel][slot]);
         probe_free_count[table_sel] += (SlotW + 1)'(probe_free[table_sel][slot]);
       end
     end
@@ -177,8 +185,11 @@ module esn_pfxmgr
     end
   end
 
-  // STASH OCCUPANCY
   logic [StashDepth-1:0] stash_used_q;
+
+  // STASH OCCUPANCY
+  // The used flags say exactly which entries a label points at, so a free
+  // entry is taken whatever it reads, which also heals a bad bit in it.
   logic [StashW-1:0] stash_free;
 
   always_comb begin
@@ -192,13 +203,16 @@ module esn_pfxmgr
 
   // LABEL TABLE
   logic label_ram_ce, label_ram_we;
-  logic [LabelW-1:0] label_ram_addr;
+  logic [LabelW-1:0] label_ram_addr, reloc_label_q;
   esn_pfx_label_t label_ram_wdata_q, label_ram_rdata;
   logic [LabelEntryW-1:0] label_ram_rdata_bits;
+  logic reloc_state;
 
-  assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite);
-  assign label_ram_we = (state_q == MgLabelWrite);
-  assign label_ram_addr = label_q;
+  assign reloc_state = (state_q == MgRelocRead) || (state_q == MgRelocWrite);
+  assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite) || reloc_state
+      || (state_q == MgRebuildRead);
+  assign label_ram_we = (state_q == MgLabelWrite) || (state_q == MgRelocWrite);
+  assign label_ram_addr = reloc_state ? reloc_label_q : label_q;
   assign label_ram_rdata = esn_pfx_label_t'(label_ram_rdata_bits);
 
   esn_ram_sp #(
@@ -220,33 +234,98 @@ module esn_pfxmgr
     return result;
   endfunction
 
-  // Unused slots are written as zeros, which heals a bad bit in one of them.
-  function automatic esn_pfx_row_t row_cleaned(input esn_pfx_row_t row);
-    esn_pfx_row_t result;
-    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-      result[slot] = (row[slot].label == '0) ? '0 : row[slot];
-    end
+  function automatic esn_pfx_label_t label_entry(
+      input logic [RefCountW-1:0] count, input logic in_stash, input logic [GroupW-1:0] group,
+      input logic table_sel, input logic [BucketW-1:0] bucket, input logic [SlotW-1:0] slot,
+      input logic [StashW-1:0] entry);
+    return label_with_parity('{
+        count: count,
+        in_stash: in_stash,
+        group: group,
+        table_sel: in_stash ? 1'b0 : table_sel,
+        bucket: in_stash ? '0 : bucket,
+        slot: in_stash ? '0 : slot,
+        entry: in_stash ? entry : '0,
+        parity: 1'b0
+    });
+  endfunction
+
+  // A location change flips the parity bit by the parity of the bits it
+  // changes, so an entry that read bad stays bad for a later rebuild.
+  function automatic esn_pfx_label_t label_moved(
+      input esn_pfx_label_t stored, input logic [GroupW-1:0] group, input logic table_sel,
+      input logic [BucketW-1:0] bucket, input logic [SlotW-1:0] slot);
+    esn_pfx_label_t result;
+    result = label_entry(stored.count, 1'b0, group, table_sel, bucket, slot, '0);
+    result.parity = stored.parity ^ (^(stored[LabelEntryW-1:1] ^ result[LabelEntryW-1:1]));
     return result;
   endfunction
 
-  // COVER SCAN
-  logic [BucketW-1:0] scan_bucket_q;
-  logic scan_error_q;
-  logic pfxmgr_cover_clear, pfxmgr_cover_fill, pfxmgr_cover_load, cover_pfxmgr_done;
+  function automatic logic one_bit_apart(input esn_pfx_label_t first,
+                                         input esn_pfx_label_t second);
+    logic [LabelEntryW-1:0] diff;
+    diff = first ^ second;
+    return (diff != '0) && ((diff & (diff - 1'b1)) == '0);
+  endfunction
+
+  // Free slots are written as zeros, which heals a bad bit in their prefix
+  // field. A slot with bad parity is carried as read.
+  function automatic esn_pfx_row_t row_cleaned(input esn_pfx_row_t row);
+    esn_pfx_row_t result;
+    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+      result[slot] = ((row[slot].label == '0) && !(^row[slot])) ? '0 : row[slot];
+    end
+    return result;
+  endfunction
 
   // WORKING REGISTERS
   logic [GroupW-1:0] group_sel_q;
   logic table_q;
   logic [BucketW-1:0] bucket_q;
   logic [SlotW-1:0] slot_q;
-  logic room_q, hit_q, stash_sel_q, fresh_q;
+  logic room_q, hit_q, stash_sel_q, fresh_q, reloc_q;
   logic [StashW-1:0] entry_q;
   logic [LabelW-1:0] ancestor_q;
-  esn_pfx_row_t row_q;
+  esn_pfx_row_t row_q, source_row_q;
   esn_pfx_stash_t stash_data_q;
   esn_status_e status_q;
   logic [LabelW-1:0] sts_label_q;
   esn_err_rpt_t scrub_err_q;
+  logic [StashWalkW-1:0] stash_walk_q;
+
+  // REBUILD LOCATION
+  // The first entry of the probed buckets, then of the stash, that holds
+  // the label with this prefix, whatever its parity.
+  logic locate_found, locate_stash, locate_table;
+  logic [SlotW-1:0] locate_slot;
+  logic [StashW-1:0] locate_entry;
+
+  always_comb begin
+    locate_found = 1'b0;
+    locate_stash = 1'b0;
+    locate_table = 1'b0;
+    locate_slot  = '0;
+    locate_entry = '0;
+    for (int entry = StashDepth - 1; entry >= 0; entry--) begin
+      if (stash_used_q[entry] && (pfx_pfxmgr_rsp.stash[entry].group == group_sel_q)
+          && (pfx_pfxmgr_rsp.stash[entry].label == label_q)
+          && (pfx_pfxmgr_rsp.stash[entry].prefix == prefix_q)) begin
+        locate_found = 1'b1;
+        locate_stash = 1'b1;
+        locate_entry = StashW'(entry);
+      end
+    end
+    for (int index = 2 * SlotsPerBucket - 1; index >= 0; index--) begin
+      esn_pfx_slot_t slot_entry;
+      slot_entry = pfx_pfxmgr_rsp.row[index/SlotsPerBucket][index%SlotsPerBucket];
+      if ((slot_entry.label == label_q) && (slot_entry.prefix == prefix_q)) begin
+        locate_found = 1'b1;
+        locate_stash = 1'b0;
+        locate_table = 1'(index / SlotsPerBucket);
+        locate_slot  = SlotW'(index % SlotsPerBucket);
+      end
+    end
+  end
 
   logic row_write_s5, write_s4;
   logic rsp_probe, rsp_write, rsp_read, rsp_scan;
@@ -261,6 +340,59 @@ module esn_pfxmgr
   assign rsp_write = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxWrite);
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
   assign rsp_scan = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxScan);
+
+  // PATH SEARCH
+  logic path_root, path_start, path_load, path_back;
+  logic path_read, path_read_table, path_done, path_found;
+  logic [BucketW-1:0] path_read_bucket;
+  logic [SlotW-1:0] path_free_slot;
+  logic path_node_table, path_parent_table, path_parent_root;
+  logic [BucketW-1:0] path_node_bucket, path_parent_bucket;
+  logic [SlotW-1:0] path_node_slot;
+
+  assign path_root = (state_q == MgProbeWait) && rsp_probe;
+  assign path_start = (state_q == MgDecide) && !hit_q && label_any && !room_q;
+  assign path_load = (state_q == MgSearchWait) && rsp_read;
+  assign path_back = (state_q == MgMoveNext);
+
+  esn_pfxmgr_path u_path (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pfxmgr_path_root         (path_root),
+      .pfxmgr_path_start        (path_start),
+      .pfxmgr_path_load         (path_load),
+      .pfxmgr_path_back         (path_back),
+      .pfxmgr_path_bucket       (pfx_pfxmgr_rsp.bucket),
+      .pfxmgr_path_row          (pfx_pfxmgr_rsp.row),
+      .path_pfxmgr_read         (path_read),
+      .path_pfxmgr_read_table   (path_read_table),
+      .path_pfxmgr_read_bucket  (path_read_bucket),
+      .path_pfxmgr_done         (path_done),
+      .path_pfxmgr_found        (path_found),
+      .path_pfxmgr_free_slot    (path_free_slot),
+      .path_pfxmgr_node_table   (path_node_table),
+      .path_pfxmgr_node_bucket  (path_node_bucket),
+      .path_pfxmgr_node_slot    (path_node_slot),
+      .path_pfxmgr_parent_table (path_parent_table),
+      .path_pfxmgr_parent_bucket(path_parent_bucket),
+      .path_pfxmgr_parent_root  (path_parent_root)
+  );
+
+  // STASH RE-PLACEMENT
+  // After a release frees a bucket slot, the lowest used stash entry of the
+  // group with good parity whose bucket in that table it is moves back.
+  esn_pfx_stash_t stash_walk_entry;
+  logic stash_walk_match;
+
+  assign stash_walk_entry = pfx_pfxmgr_rsp.stash[stash_walk_q];
+  assign stash_walk_match = stash_used_q[stash_walk_q] && (stash_walk_entry.group == group_sel_q)
+      && (stash_walk_entry.label != '0) && !(^stash_walk_entry)
+      && (pfx_hash(stash_walk_entry.prefix, table_q) == bucket_q);
+
+  // COVER SCAN
+  logic [BucketW-1:0] scan_bucket_q;
+  logic scan_error_q;
+  logic pfxmgr_cover_clear, pfxmgr_cover_fill, pfxmgr_cover_load, cover_pfxmgr_done;
 
   assign pfxmgr_cover_clear = (state_q == MgStart) && (op_q == PmCover) && (length_q != '0);
   assign pfxmgr_cover_fill = (state_q == MgStart) && (op_q == PmCover) && (length_q == '0);
@@ -277,8 +409,12 @@ module esn_pfxmgr
       .cover_pfxmgr_vector(pfxmgr_bvmem_cover)
   );
 
-  assign label_take = (state_q == MgDecide) && !hit_q && (op_q == PmAcquire) && label_any
-      && (room_q || !(&stash_used_q));
+  // LABEL TAKE AND GIVE
+  logic search_ends;
+
+  assign search_ends = (state_q == MgSearchReq) && path_done;
+  assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !hit_q && label_any
+      && room_q) || (search_ends && (path_found || !(&stash_used_q))));
   assign label_give = (state_q == MgDrain) && write_s4 && (op_q == PmRelease);
 
   // CONTROL
@@ -293,17 +429,21 @@ module esn_pfxmgr
       fresh_q <= 1'b0;
       scrub_err_q <= '0;
       label_q <= '0;
+      reloc_label_q <= '0;
       group_sel_q <= '0;
       table_q <= 1'b0;
       bucket_q <= '0;
       slot_q <= '0;
       room_q <= 1'b0;
       hit_q <= 1'b0;
+      reloc_q <= 1'b0;
       stash_sel_q <= 1'b0;
       entry_q <= '0;
       ancestor_q <= '0;
       row_q <= '0;
+      source_row_q <= '0;
       stash_data_q <= '0;
+      stash_walk_q <= '0;
       label_ram_wdata_q <= '0;
       scan_bucket_q <= '0;
       scan_error_q <= 1'b0;
@@ -323,6 +463,8 @@ module esn_pfxmgr
           status_q <= StOk;
           sts_label_q <= '0;
           fresh_q <= 1'b0;
+              reloc_q <= 1'b0;
+          stash_sel_q <= 1'b0;
           state_q <= MgDone;
           unique case (op_q)
             PmCheck, PmAcquire: begin
@@ -360,6 +502,15 @@ module esn_pfxmgr
                 state_q <= MgLabelRead;
               end
             end
+            PmRebuild: begin
+              label_q <= cmd_label_q;
+              if ((length_q == '0) || (cmd_label_q == '0) || !group_found_any) begin
+                status_q <= StMismatch;
+              end else begin
+                group_sel_q <= group_found;
+                state_q <= MgProbeReq;
+              end
+            end
             default: begin
               state_q <= MgDone;
             end
@@ -374,15 +525,25 @@ module esn_pfxmgr
 
         MgProbeWait: begin
           if (rsp_probe) begin
-            hit_q <= pfx_pfxmgr_rsp.group_hit[group_sel_q[GroupIndexW-1:0]];
-            label_q <= pfx_pfxmgr_rsp.group_label[group_sel_q[GroupIndexW-1:0]];
-            ancestor_q <= ancestor_label;
-            table_q <= probe_table;
-            bucket_q <= pfx_pfxmgr_rsp.bucket[probe_table];
-            slot_q <= probe_slot;
-            row_q <= probe_row;
-            room_q <= |probe_free;
-            state_q <= MgDecide;
+            if (op_q == PmRebuild) begin
+              hit_q <= locate_found;
+              stash_sel_q <= locate_stash;
+              table_q <= locate_table;
+              bucket_q <= pfx_pfxmgr_rsp.bucket[locate_table];
+              slot_q <= locate_slot;
+              entry_q <= locate_entry;
+              state_q <= MgRebuildRead;
+            end else begin
+              hit_q <= pfx_pfxmgr_rsp.group_hit[group_sel_q[GroupIndexW-1:0]];
+              label_q <= pfx_pfxmgr_rsp.group_label[group_sel_q[GroupIndexW-1:0]];
+              ancestor_q <= ancestor_label;
+              table_q <= probe_table;
+              bucket_q <= pfx_pfxmgr_rsp.bucket[probe_table];
+              slot_q <= probe_slot;
+              row_q <= probe_row;
+              room_q <= |probe_free;
+              state_q <= MgDecide;
+            end
           end
         end
 
@@ -395,8 +556,8 @@ module esn_pfxmgr
             end
           end else if (!label_any) begin
             status_q <= StLabelsFull;
-          end else if (!room_q && (&stash_used_q)) begin
-            status_q <= StStashFull;
+          end else if (!room_q) begin
+            state_q <= MgSearchReq;
           end else begin
             fresh_q <= 1'b1;
             if (op_q == PmAcquire) begin
@@ -406,6 +567,86 @@ module esn_pfxmgr
           end
         end
 
+        // PATH SEARCH
+        // The search only reads, so the acquire step finds the same path as
+        // the check step did. The row of every node read is kept, and the
+        // last one is the free end of the path.
+        MgSearchReq: begin
+          if (path_done) begin
+            state_q <= MgDone;
+            if (path_found) begin
+              fresh_q <= 1'b1;
+              if (op_q == PmAcquire) begin
+                label_q <= label_first;
+                table_q <= path_node_table;
+                bucket_q <= path_node_bucket;
+                slot_q <= path_free_slot;
+                room_q <= 1'b1;
+                state_q <= MgMoveReadReq;
+              end
+            end else if (&stash_used_q) begin
+              status_q <= StStashFull;
+            end else begin
+              fresh_q <= 1'b1;
+              if (op_q == PmAcquire) begin
+                label_q <= label_first;
+                state_q <= MgRowReadReq;
+              end
+            end
+          end else if (update_pfxmgr_grant) begin
+            state_q <= MgSearchWait;
+          end
+        end
+
+        MgSearchWait: begin
+          if (rsp_read) begin
+            row_q <= pfx_pfxmgr_rsp.row[path_read_table];
+            state_q <= MgSearchReq;
+          end
+        end
+
+        // MOVES
+        // A path runs from its free end back to the home bucket. Each move
+        // reads the source bucket, writes the destination with the entry as
+        // stored, then points the label at it. The source slot keeps its copy
+        // until the next move, or the new prefix, overwrites it.
+        MgMoveReadReq: begin
+          if (update_pfxmgr_grant) begin
+            state_q <= MgMoveReadWait;
+          end
+        end
+
+        MgMoveReadWait: begin
+          if (rsp_read) begin
+            source_row_q <= pfx_pfxmgr_rsp.row[path_parent_table];
+            row_q <= row_cleaned(row_q);
+            row_q[slot_q] <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot];
+            reloc_label_q <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot].label;
+            state_q <= MgMoveWriteReq;
+          end
+        end
+
+        MgMoveWriteReq: begin
+          if (update_pfxmgr_grant) begin
+            state_q <= MgMoveWriteWait;
+          end
+        end
+
+        MgMoveWriteWait: begin
+          if (rsp_write) begin
+            state_q <= MgRelocRead;
+          end
+        end
+
+        MgMoveNext: begin
+          row_q <= source_row_q;
+          table_q <= path_parent_table;
+          bucket_q <= path_parent_bucket;
+          slot_q <= path_node_slot;
+          state_q <= path_parent_root ? MgRowReadReq : MgMoveReadReq;
+        end
+
+        // ROW COPY
         MgRowReadReq: begin
           if (update_pfxmgr_grant) begin
             state_q <= MgRowWriteReq;
@@ -463,17 +704,8 @@ module esn_pfxmgr
               if (stash_sel_q) begin
                 stash_used_q[entry_q] <= 1'b1;
               end
-              label_ram_wdata_q <= label_with_parity(
-                  '{
-                      count: RefCountW'(1),
-                      in_stash: stash_sel_q,
-                      group: group_sel_q,
-                      table_sel: table_q,
-                      bucket: bucket_q,
-                      slot: slot_q,
-                      entry: entry_q,
-                      parity: 1'b0
-                  }
+              label_ram_wdata_q <= label_entry(
+                  RefCountW'(1), stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
               );
             end else begin
               group_count_q[group_sel_q[GroupIndexW-1:0]] <= group_count_q[group_sel_q[GroupIndexW-1:0]] - 1'b1;
@@ -505,31 +737,25 @@ module esn_pfxmgr
                 row: ErrRowW'(label_q)
             };
           end else if (op_q == PmAcquire) begin
-            label_ram_wdata_q <= label_with_parity(
-                '{
-                    count: label_ram_rdata.count + 1'b1,
-                    in_stash: label_ram_rdata.in_stash,
-                    group: label_ram_rdata.group,
-                    table_sel: label_ram_rdata.table_sel,
-                    bucket: label_ram_rdata.bucket,
-                    slot: label_ram_rdata.slot,
-                    entry: label_ram_rdata.entry,
-                    parity: 1'b0
-                }
+            label_ram_wdata_q <= label_entry(
+                label_ram_rdata.count + 1'b1,
+                label_ram_rdata.in_stash,
+                label_ram_rdata.group,
+                label_ram_rdata.table_sel,
+                label_ram_rdata.bucket,
+                label_ram_rdata.slot,
+                label_ram_rdata.entry
             );
             state_q <= MgLabelWrite;
           end else if (label_ram_rdata.count > RefCountW'(1)) begin
-            label_ram_wdata_q <= label_with_parity(
-                '{
-                    count: label_ram_rdata.count - 1'b1,
-                    in_stash: label_ram_rdata.in_stash,
-                    group: label_ram_rdata.group,
-                    table_sel: label_ram_rdata.table_sel,
-                    bucket: label_ram_rdata.bucket,
-                    slot: label_ram_rdata.slot,
-                    entry: label_ram_rdata.entry,
-                    parity: 1'b0
-                }
+            label_ram_wdata_q <= label_entry(
+                label_ram_rdata.count - 1'b1,
+                label_ram_rdata.in_stash,
+                label_ram_rdata.group,
+                label_ram_rdata.table_sel,
+                label_ram_rdata.bucket,
+                label_ram_rdata.slot,
+                label_ram_rdata.entry
             );
             state_q <= MgLabelWrite;
           end else if (label_ram_rdata.count == RefCountW'(1)) begin
@@ -546,10 +772,26 @@ module esn_pfxmgr
 
         MgLabelWrite: begin
           sts_label_q <= label_q;
-          state_q <= MgDone;
+          state_q <= reloc_q ? MgRelocRead : MgDone;
+        end
+
+        // LOCATION UPDATE
+        MgRelocRead: begin
+          state_q <= MgRelocCheck;
+        end
+
+        MgRelocCheck: begin
+          label_ram_wdata_q <= label_moved(label_ram_rdata, group_sel_q, table_q, bucket_q, slot_q);
+          state_q <= MgRelocWrite;
+        end
+
+        MgRelocWrite: begin
+          state_q <= (op_q == PmRelease) ? MgClearReq : MgMoveNext;
         end
 
         // RELEASE READ-MODIFY-WRITE
+        // The released slot is zeroed whatever it reads, because its own
+        // label points at it. Other slots go through the clean-up.
         MgBucketReq: begin
           if (update_pfxmgr_grant) begin
             state_q <= MgBucketWait;
@@ -560,7 +802,56 @@ module esn_pfxmgr
           if (rsp_read) begin
             row_q <= row_cleaned(pfx_pfxmgr_rsp.row[table_q]);
             row_q[slot_q] <= '0;
+            stash_walk_q <= '0;
+            state_q <= MgStashWalk;
+          end
+        end
+
+        MgStashWalk: begin
+          stash_walk_q <= stash_walk_q + 1'b1;
+          if (stash_walk_match && !reloc_q) begin
+            reloc_q <= 1'b1;
+            reloc_label_q <= stash_walk_entry.label;
+            entry_q <= stash_walk_q;
+            row_q[slot_q] <= slot_of_stash(stash_walk_entry);
+          end
+          if (stash_walk_q == StashWalkW'(StashDepth - 1)) begin
             state_q <= MgEntryReq;
+          end
+        end
+
+        // The stash copy is cleared only after the bucket copy is written and
+        // its label points at it.
+        MgClearReq: begin
+          if (update_pfxmgr_grant) begin
+            state_q <= MgClearWait;
+          end
+        end
+
+        MgClearWait: begin
+          if (rsp_write) begin
+            stash_used_q[entry_q] <= 1'b0;
+            state_q <= MgDone;
+          end
+        end
+
+        // REBUILD
+        MgRebuildRead: begin
+          state_q <= MgRebuildCheck;
+        end
+
+        MgRebuildCheck: begin
+          sts_label_q <= label_q;
+          label_ram_wdata_q <= label_entry(
+              cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
+          );
+          if (hit_q && one_bit_apart(label_entry(
+                  cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
+              ), label_ram_rdata)) begin
+            state_q <= MgLabelWrite;
+          end else begin
+            status_q <= StMismatch;
+            state_q  <= MgDone;
           end
         end
 
@@ -610,6 +901,16 @@ module esn_pfxmgr
         pfxmgr_update_req.valid = 1'b1;
         pfxmgr_update_req.uop   = UopPfxProbe;
       end
+      MgSearchReq: begin
+        pfxmgr_update_req.valid = path_read;
+        pfxmgr_update_req.uop   = UopPfxRead;
+        pfxmgr_update_req.arg   = SlotArgW'(path_read_bucket);
+      end
+      MgMoveReadReq: begin
+        pfxmgr_update_req.valid = 1'b1;
+        pfxmgr_update_req.uop   = UopPfxRead;
+        pfxmgr_update_req.arg   = SlotArgW'(path_parent_bucket);
+      end
       MgRowReadReq: begin
         pfxmgr_update_req.valid = 1'b1;
         pfxmgr_update_req.uop   = UopRowRead;
@@ -620,7 +921,7 @@ module esn_pfxmgr
         pfxmgr_update_req.uop   = UopRowWrite;
         pfxmgr_update_req.arg   = SlotArgW'(label_q);
       end
-      MgEntryReq: begin
+      MgEntryReq, MgMoveWriteReq, MgClearReq: begin
         pfxmgr_update_req.valid = 1'b1;
         pfxmgr_update_req.uop   = UopPfxWrite;
         pfxmgr_update_req.arg   = SlotArgW'(bucket_q);
@@ -641,6 +942,7 @@ module esn_pfxmgr
   end
 
   // ENGINE OPERANDS
+  // A stash clear writes zeros to the entry it names.
   always_comb begin
     pfxmgr_pfx_req = '0;
     pfxmgr_pfx_req.group_cfg = group_cfg_q;
@@ -649,10 +951,11 @@ module esn_pfxmgr
     pfxmgr_pfx_req.prefix = prefix_q;
     pfxmgr_pfx_req.group = group_sel_q;
     pfxmgr_pfx_req.table_sel = table_q;
-    pfxmgr_pfx_req.stash = stash_sel_q;
+    pfxmgr_pfx_req.stash = stash_sel_q || (state_q == MgClearReq) || (state_q == MgClearWait);
     pfxmgr_pfx_req.entry = entry_q;
     pfxmgr_pfx_req.row = row_q;
-    pfxmgr_pfx_req.stash_data = stash_data_q;
+    pfxmgr_pfx_req.stash_data = ((state_q == MgClearReq) || (state_q == MgClearWait)) ? '0
+        : stash_data_q;
   end
 
   // STATUS
@@ -664,7 +967,6 @@ module esn_pfxmgr
     pfxmgr_update_sts.label = sts_label_q;
     pfxmgr_update_sts.fresh = fresh_q;
   end
-
 
   // The scan takes the engine's summary error bit, not the per-entry ones.
   logic unused_rsp_bits;
