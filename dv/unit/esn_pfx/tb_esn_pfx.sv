@@ -4,8 +4,13 @@ module tb_esn_pfx;
   import esn_pfx_pkg::*;
 
   localparam int unsigned Engine = 0;
-  localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned KeyBits = 1 + PfxLenW + AddrW;
+  localparam int unsigned SearchNodes = 18;  // two home buckets and at most 16 reads
+  localparam int unsigned TileW = 46;
+  localparam int unsigned NumTiles = BucketRowW / TileW;
+  localparam int unsigned SlotBits = $bits(esn_pfx_slot_t);
+  localparam int unsigned LabelEntryW = $bits(esn_pfx_label_t);
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -60,20 +65,57 @@ module tb_esn_pfx;
   );
 
   // REFERENCE MODEL
-  // Labelled prefixes are keyed by {ipv6, length, prefix}. Placement is
-  // modelled with the specified hashes so the stash and its overflow can be
-  // predicted.
-  int model_label[bit [KeyBits-1:0]];
+  // Labelled prefixes are keyed by {ipv6, length, prefix}. The model holds
+  // every bucket row and stash entry bit for bit and places, searches, moves
+  // and releases by the specified rules. Its expected bucket and stash
+  // writes are compared with the manager's, one by one, as they leave
+  // stage 2.
+  int model_label[bit [KeyBits-1:0]];  // lookups see this
   int label_count[NumLabels];
   bit [KeyBits-1:0] label_key[NumLabels];
   bit label_used[NumLabels];
-  int label_where[NumLabels];  // bucket index {group, table, bucket}, or -1 - entry for the stash
-  int bucket_fill[NumGroups*2*NumBuckets];
+  bit loc_stash[NumLabels];
+  int loc_group[NumLabels];
+  int loc_table[NumLabels];
+  int loc_bucket[NumLabels];
+  int loc_slot[NumLabels];
+  int loc_entry[NumLabels];
+  esn_pfx_row_t m_row[NumTables][NumBuckets];  // planned contents
+  esn_pfx_row_t v_row[NumTables][NumBuckets];  // contents the RAM holds now
+  esn_pfx_stash_t m_stash[StashDepth];
+  esn_pfx_stash_t v_stash[StashDepth];
   bit stash_taken[StashDepth];
   bit group_valid[NumGroups];
   bit group_ipv6[NumGroups];
   int group_length[NumGroups];
   int group_entries[NumGroups];
+
+  typedef struct {
+    bit stash;
+    int group;
+    int table_sel;
+    int bucket;
+    esn_pfx_row_t row;
+    int entry;
+    esn_pfx_stash_t stash_data;
+    int visible;  // 0 no change, 1 label appears, 2 label goes
+    bit [KeyBits-1:0] key;
+    int label;
+  } exp_write_t;
+
+  exp_write_t exp_writes[$];
+  int exp_reads;
+  int reads_seen;
+
+  // last search of the model
+  int s_table[$];
+  int s_bucket[$];
+  int s_parent[$];
+  int s_slot[$];
+  int s_reads;
+  int s_leaf;
+  int s_free;
+  int s_depth;
 
   function automatic bit [AddrW-1:0] mask_of(bit ipv6, int length);
     bit [AddrW-1:0] mask = '0;
@@ -86,17 +128,58 @@ module tb_esn_pfx;
     return {ipv6, PfxLenW'(length), prefix & mask_of(ipv6, length)};
   endfunction
 
-  // Bit-serial form of the specified hash rows.
+  // Each output bit is the parity of the address under the specified row.
   function automatic int model_hash(bit [AddrW-1:0] value, int table_sel);
     int result = 0;
     for (int out = 0; out < BucketW; out++) begin
-      bit acc = 1'b0;
-      for (int bit_index = 0; bit_index < AddrW; bit_index++) begin
-        if (value[bit_index])
-          acc ^= table_sel ? HashRows1[out][bit_index] : HashRows0[out][bit_index];
-      end
-      result |= int'(acc) << out;
+      bit [AddrW-1:0] row = table_sel ? HashRows1[out] : HashRows0[out];
+      result |= int'(^(value & row)) << out;
     end
+    return result;
+  endfunction
+
+  function automatic bit bad_slot(esn_pfx_slot_t entry);
+    return ^{entry.prefix, entry.label, entry.parity};
+  endfunction
+
+  function automatic bit free_slot(esn_pfx_slot_t entry);
+    return entry.label == 0 && !bad_slot(entry);
+  endfunction
+
+  function automatic bit movable_slot(esn_pfx_slot_t entry);
+    return entry.label != 0 && !bad_slot(entry);
+  endfunction
+
+  function automatic esn_pfx_row_t model_clean(esn_pfx_row_t row);
+    for (int slot = 0; slot < SlotsPerBucket; slot++) if (free_slot(row[slot])) row[slot] = '0;
+    return row;
+  endfunction
+
+  function automatic esn_pfx_slot_t make_slot(bit [AddrW-1:0] prefix, int label);
+    esn_pfx_slot_t entry;
+    entry.prefix = prefix;
+    entry.label = LabelW'(label);
+    entry.parity = ^{prefix, LabelW'(label)};
+    return entry;
+  endfunction
+
+  function automatic esn_pfx_stash_t make_stash(int group, bit [AddrW-1:0] prefix, int label);
+    esn_pfx_stash_t entry;
+    entry.group = GroupW'(group);
+    entry.prefix = prefix;
+    entry.label = LabelW'(label);
+    entry.parity = ^{GroupW'(group), prefix, LabelW'(label)};
+    return entry;
+  endfunction
+
+  // stash to slot form, stored parity kept with the group bits taken out
+  function automatic esn_pfx_slot_t slot_from_stash(esn_pfx_stash_t entry);
+    esn_pfx_slot_t result;
+    result.prefix = entry.prefix;
+    result.label  = entry.label;
+    result.parity = entry.parity;
+    for (int bit_index = 0; bit_index < GroupW; bit_index++)
+    result.parity ^= entry.group[bit_index];
     return result;
   endfunction
 
@@ -107,6 +190,32 @@ module tb_esn_pfx;
       if (model_label.exists(key)) return model_label[key];
     end
     return 0;
+  endfunction
+
+  // any bad entry in the rows a key reads in every table, or in the stash
+  int bad_entries = 0;
+
+  function automatic void count_bad();
+    bad_entries = 0;
+    for (int table_index = 0; table_index < NumTables; table_index++)
+    for (int bucket = 0; bucket < NumBuckets; bucket++)
+    for (int slot = 0; slot < SlotsPerBucket; slot++)
+    if (bad_slot(v_row[table_index][bucket][slot])) bad_entries++;
+    for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) bad_entries++;
+  endfunction
+
+  function automatic bit model_key_error(bit [AddrW-1:0] addr);
+    if (bad_entries == 0) return 1'b0;
+    for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) return 1'b1;
+    for (int group = 0; group < NumGroups; group++) begin
+      bit [AddrW-1:0] masked = addr & mask_of(group_ipv6[group], group_length[group]);
+      for (int table_sel = 0; table_sel < 2; table_sel++) begin
+        int bucket = model_hash(masked, table_sel);
+        for (int slot = 0; slot < SlotsPerBucket; slot++)
+        if (bad_slot(v_row[group*2+table_sel][bucket][slot])) return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic int model_group(bit ipv6, int length);
@@ -140,21 +249,244 @@ module tb_esn_pfx;
     return 0;
   endfunction
 
-  // expected outcome of a check or an acquire of a new prefix
+  function automatic int free_count(esn_pfx_row_t row);
+    int count = 0;
+    for (int slot = 0; slot < SlotsPerBucket; slot++) if (free_slot(row[slot])) count++;
+    return count;
+  endfunction
+
+  // BREADTH-FIRST PATH SEARCH
+  function automatic bit in_search(int table_sel, int bucket);
+    foreach (s_table[node]) if (s_table[node] == table_sel && s_bucket[node] == bucket) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void search_expand(int group, int node);
+    esn_pfx_row_t row = m_row[group*2+s_table[node]][s_bucket[node]];
+    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+      if (movable_slot(row[slot])) begin
+        int other = 1 - s_table[node];
+        int bucket = model_hash(row[slot].prefix, other);
+        if (!in_search(other, bucket) && s_table.size() < SearchNodes) begin
+          s_table.push_back(other);
+          s_bucket.push_back(bucket);
+          s_parent.push_back(node);
+          s_slot.push_back(slot);
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit model_search(int group, bit [AddrW-1:0] prefix);
+    s_table.delete();
+    s_bucket.delete();
+    s_parent.delete();
+    s_slot.delete();
+    for (int table_sel = 0; table_sel < 2; table_sel++) begin
+      s_table.push_back(table_sel);
+      s_bucket.push_back(model_hash(prefix, table_sel));
+      s_parent.push_back(-1);
+      s_slot.push_back(-1);
+    end
+    search_expand(group, 0);
+    search_expand(group, 1);
+    s_reads = 0;
+    for (int node = 2; node < s_table.size(); node++) begin
+      esn_pfx_row_t row = m_row[group*2+s_table[node]][s_bucket[node]];
+      s_reads++;
+      for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+        if (free_slot(row[slot])) begin
+          s_leaf = node;
+          s_free = slot;
+          s_depth = 0;
+          for (int walk = node; walk >= 2; walk = s_parent[walk]) s_depth++;
+          return 1'b1;
+        end
+      end
+      search_expand(group, node);
+    end
+    s_depth = -1;
+    return 1'b0;
+  endfunction
+
+  // expected outcome of a check or an acquire of a new prefix; sets s_reads
   function automatic esn_status_e model_status(bit ipv6, int length, bit [AddrW-1:0] prefix);
     int group;
+    s_reads = 0;
+    s_depth = 0;
     if (length == 0 || model_label.exists(key_of(ipv6, length, prefix))) return StOk;
     group = model_group(ipv6, length);
     if (group < 0 && model_free_group() < 0) return StGroupsFull;
     if (model_free_label() == 0) return StLabelsFull;
     if (group >= 0) begin
       bit [AddrW-1:0] masked = prefix & mask_of(ipv6, length);
-      int fill0 = bucket_fill[(group*2+0)*NumBuckets+model_hash(masked, 0)];
-      int fill1 = bucket_fill[(group*2+1)*NumBuckets+model_hash(masked, 1)];
-      if (fill0 == SlotsPerBucket && fill1 == SlotsPerBucket && model_free_stash() < 0)
-        return StStashFull;
+      if (free_count(m_row[group*2][model_hash(masked, 0)]) == 0
+          && free_count(m_row[group*2+1][model_hash(masked, 1)]) == 0) begin
+        if (!model_search(group, masked) && model_free_stash() < 0) return StStashFull;
+      end
     end
     return StOk;
+  endfunction
+
+  // MODEL WRITES
+  function automatic void expect_row(int group, int table_sel, int bucket, esn_pfx_row_t row,
+                                     int visible, bit [KeyBits-1:0] key, int label);
+    exp_write_t write;
+    write = '{default: 0};
+    write.stash = 1'b0;
+    write.group = group;
+    write.table_sel = table_sel;
+    write.bucket = bucket;
+    write.row = row;
+    write.visible = visible;
+    write.key = key;
+    write.label = label;
+    exp_writes.push_back(write);
+    m_row[group*2+table_sel][bucket] = row;
+  endfunction
+
+  function automatic void expect_stash(int entry, esn_pfx_stash_t data, int visible,
+                                       bit [KeyBits-1:0] key, int label);
+    exp_write_t write;
+    write = '{default: 0};
+    write.stash = 1'b1;
+    write.entry = entry;
+    write.stash_data = data;
+    write.visible = visible;
+    write.key = key;
+    write.label = label;
+    exp_writes.push_back(write);
+    m_stash[entry] = data;
+  endfunction
+
+  function automatic void set_location(int label, bit stash, int group, int table_sel, int bucket,
+                                       int slot, int entry);
+    loc_stash[label] = stash;
+    loc_group[label] = group;
+    loc_table[label] = stash ? 0 : table_sel;
+    loc_bucket[label] = stash ? 0 : bucket;
+    loc_slot[label] = stash ? 0 : slot;
+    loc_entry[label] = stash ? entry : 0;
+  endfunction
+
+  // expected label-table entry of a label in use
+  function automatic esn_pfx_label_t model_label_entry(int label);
+    esn_pfx_label_t entry;
+    entry.count = RefCountW'(label_count[label]);
+    entry.in_stash = loc_stash[label];
+    entry.group = GroupW'(loc_group[label]);
+    entry.table_sel = 1'(loc_table[label]);
+    entry.bucket = BucketW'(loc_bucket[label]);
+    entry.slot = SlotW'(loc_slot[label]);
+    entry.entry = StashW'(loc_entry[label]);
+    entry.parity = 1'b0;
+    entry.parity = ^entry;
+    return entry;
+  endfunction
+
+  int depth_seen[int];
+  int replaced = 0;  // stash entries moved back by releases
+  int stash_full_reads[$];
+
+  // plans the placement of a new prefix, returns its label
+  function automatic int model_place(bit ipv6, int length, bit [AddrW-1:0] prefix);
+    bit [AddrW-1:0] masked = prefix & mask_of(ipv6, length);
+    bit [KeyBits-1:0] key = key_of(ipv6, length, prefix);
+    int label = model_free_label();
+    int group = model_group(ipv6, length);
+    int bucket0, bucket1, count0, count1;
+    if (group < 0) begin
+      group = model_free_group();
+      group_valid[group] = 1'b1;
+      group_ipv6[group] = ipv6;
+      group_length[group] = length;
+    end
+    bucket0 = model_hash(masked, 0);
+    bucket1 = model_hash(masked, 1);
+    count0 = free_count(m_row[group*2][bucket0]);
+    count1 = free_count(m_row[group*2+1][bucket1]);
+    exp_reads = 0;
+    if (count0 > 0 || count1 > 0) begin
+      int table_sel = (count1 > count0) ? 1 : 0;
+      int bucket = table_sel ? bucket1 : bucket0;
+      esn_pfx_row_t row = m_row[group*2+table_sel][bucket];
+      int slot = 0;
+      while (!free_slot(row[slot])) slot++;
+      row = model_clean(row);
+      row[slot] = make_slot(masked, label);
+      expect_row(group, table_sel, bucket, row, 1, key, label);
+      set_location(label, 1'b0, group, table_sel, bucket, slot, 0);
+      depth_seen[0]++;
+    end else if (model_search(group, masked)) begin
+      int node = s_leaf;
+      int slot = s_free;
+      exp_reads = s_reads;
+      depth_seen[s_depth]++;
+      while (node >= 2) begin
+        int source = s_parent[node];
+        int source_slot = s_slot[node];
+        esn_pfx_slot_t moving = m_row[group*2+s_table[source]][s_bucket[source]][source_slot];
+        esn_pfx_row_t row = model_clean(m_row[group*2+s_table[node]][s_bucket[node]]);
+        exp_reads++;
+        row[slot] = moving;
+        expect_row(group, s_table[node], s_bucket[node], row, 0, '0, 0);
+        set_location(int'(moving.label), 1'b0, group, s_table[node], s_bucket[node], slot, 0);
+        node = source;
+        slot = source_slot;
+      end
+      begin
+        esn_pfx_row_t row = model_clean(m_row[group*2+s_table[node]][s_bucket[node]]);
+        row[slot] = make_slot(masked, label);
+        expect_row(group, s_table[node], s_bucket[node], row, 1, key, label);
+        set_location(label, 1'b0, group, s_table[node], s_bucket[node], slot, 0);
+      end
+    end else begin
+      int entry = model_free_stash();
+      exp_reads = s_reads;
+      depth_seen[-1]++;
+      stash_taken[entry] = 1'b1;
+      expect_stash(entry, make_stash(group, masked, label), 1, key, label);
+      set_location(label, 1'b1, group, 0, 0, 0, entry);
+    end
+    group_entries[group]++;
+    label_used[label] = 1'b1;
+    label_key[label] = key;
+    return label;
+  endfunction
+
+  // plans the removal of a label's entry and the re-placement that follows
+  function automatic void model_remove(int label);
+    int group = loc_group[label];
+    bit [KeyBits-1:0] key = label_key[label];
+    exp_reads = 0;
+    if (loc_stash[label]) begin
+      stash_taken[loc_entry[label]] = 1'b0;
+      expect_stash(loc_entry[label], '0, 2, key, label);
+    end else begin
+      int table_sel = loc_table[label];
+      int bucket = loc_bucket[label];
+      int slot = loc_slot[label];
+      int moving = -1;
+      esn_pfx_row_t row = model_clean(m_row[group*2+table_sel][bucket]);
+      exp_reads = 1;
+      row[slot] = '0;
+      for (int entry = StashDepth - 1; entry >= 0; entry--) begin
+        if (stash_taken[entry] && int'(m_stash[entry].group) == group && m_stash[entry].label != 0
+            && !(^m_stash[entry]) && model_hash(m_stash[entry].prefix, table_sel) == bucket)
+          moving = entry;
+      end
+      if (moving >= 0) row[slot] = slot_from_stash(m_stash[moving]);
+      expect_row(group, table_sel, bucket, row, 2, key, label);
+      if (moving >= 0) begin
+        set_location(int'(m_stash[moving].label), 1'b0, group, table_sel, bucket, slot, 0);
+        stash_taken[moving] = 1'b0;
+        expect_stash(moving, '0, 0, '0, 0);
+        replaced++;
+      end
+    end
+    label_used[label] = 1'b0;
+    group_entries[group]--;
+    if (group_entries[group] == 0) group_valid[group] = 1'b0;
   endfunction
 
   int status_seen[esn_status_e];
@@ -167,13 +499,12 @@ module tb_esn_pfx;
   int key_percent = 70;
   int stall_percent = 20;
   bit keys_on = 1'b1;
-  bit flip_active = 1'b0;  // bucket reads return bad parity
-  bit report_window = 1'b0;  // reports of reads made while flip_active may arrive
-  bit stash_flip = 1'b0;  // the corruption is in stash entry 3, not in the buckets
+  bit flipped[bit [31:0]];  // reports allowed for these {table_id, row, part}
   int label_flip = 0;  // label whose label table row is corrupted
   int scrub_reports = 0;
   int label_reports = 0;
   int keys_checked = 0;
+  int keys_flagged = 0;
   int scrub_row = 0;
   logic adv_q;
   logic grant_roll_q;
@@ -181,12 +512,6 @@ module tb_esn_pfx;
   bit tb_ipv6[NumStages];
   int tb_label[NumStages];
   bit tb_error[NumStages];
-
-  // pending model change of the running command, applied when its write leaves stage 2
-  bit pending_valid = 1'b0;
-  bit pending_add;
-  int pending_label;
-  bit [KeyBits-1:0] pending_key;
 
   // row copy order of the running command
   int copy_state = 0;  // 0 none, 1 read seen, 2 write seen, 3 entry written
@@ -220,6 +545,55 @@ module tb_esn_pfx;
     end
   endfunction
 
+  function automatic bit [31:0] report_key(esn_err_rpt_t report);
+    return {8'(report.table_id), 16'(report.row), 8'(report.part)};
+  endfunction
+
+  // one expected write against the manager's operands
+  task automatic check_write();
+    exp_write_t write;
+    esn_slot_t slot = intake_slot[StageBucketRead];
+    if (exp_writes.size() == 0)
+      $fatal(1, "unexpected prefix write (stash %0b group %0d table %0d bucket %0d)",
+             pfxmgr_pfx_req.stash, pfxmgr_pfx_req.group, pfxmgr_pfx_req.table_sel, slot.arg);
+    write = exp_writes.pop_front();
+    if (pfxmgr_pfx_req.stash !== write.stash)
+      $fatal(1, "prefix write to the %s, expected the %s", pfxmgr_pfx_req.stash ? "stash" : "buckets",
+             write.stash ? "stash" : "buckets");
+    if (write.stash) begin
+      if (pfxmgr_pfx_req.entry !== StashW'(write.entry)
+          || pfxmgr_pfx_req.stash_data !== write.stash_data)
+        $fatal(1, "stash write entry %0d %h, expected entry %0d %h", pfxmgr_pfx_req.entry,
+               pfxmgr_pfx_req.stash_data, write.entry, write.stash_data);
+      v_stash[write.entry] = write.stash_data;
+    end else begin
+      if (pfxmgr_pfx_req.group !== GroupW'(write.group)
+          || pfxmgr_pfx_req.table_sel !== 1'(write.table_sel)
+          || slot.arg[BucketW-1:0] !== BucketW'(write.bucket))
+        $fatal(1, "bucket write to group %0d table %0d bucket %0d, expected %0d %0d %0d",
+               pfxmgr_pfx_req.group, pfxmgr_pfx_req.table_sel, slot.arg, write.group,
+               write.table_sel, write.bucket);
+      for (int slot_index = 0; slot_index < SlotsPerBucket; slot_index++) begin
+        if (pfxmgr_pfx_req.row[slot_index] !== write.row[slot_index])
+          $fatal(1, "bucket write %0d/%0d/%0d slot %0d: label %0d prefix %h parity %0b, expected label %0d prefix %h parity %0b",
+                 write.group, write.table_sel, write.bucket, slot_index,
+                 pfxmgr_pfx_req.row[slot_index].label, pfxmgr_pfx_req.row[slot_index].prefix,
+                 pfxmgr_pfx_req.row[slot_index].parity, write.row[slot_index].label,
+                 write.row[slot_index].prefix, write.row[slot_index].parity);
+      end
+      v_row[write.group*2+write.table_sel][write.bucket] = write.row;
+    end
+    if (write.visible == 1) begin
+      if (copy_state != 2) $fatal(1, "entry of label %0d written before its row copy (%0d)",
+                                  write.label, copy_state);
+      copy_state = 3;
+      model_label[write.key] = write.label;
+    end else if (write.visible == 2) begin
+      model_label.delete(write.key);
+    end
+    count_bad();
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adv_q <= 1'b0;
@@ -239,12 +613,17 @@ module tb_esn_pfx;
       if (intake_slot[StageLongest].kind == SlotKey) begin
         if (pfx_resolve_error_s4 !== tb_error[StageLongest])
           $fatal(
-              1, "key error flag %0b, expected %0b", pfx_resolve_error_s4, tb_error[StageLongest]
+              1,
+              "key %h error flag %0b, expected %0b",
+              tb_addr[StageLongest],
+              pfx_resolve_error_s4,
+              tb_error[StageLongest]
           );
       end else if (pfx_resolve_error_s4 !== 1'b0) begin
         $fatal(1, "error flag on a slot that is not a key");
       end
-      if (intake_slot[StageStrideRead].kind == SlotKey) begin
+      // A flagged key takes the default action, so its label is not checked.
+      if (intake_slot[StageStrideRead].kind == SlotKey && !tb_error[StageStrideRead]) begin
         if (pfx_bvmem_label_s5 !== LabelW'(tb_label[StageStrideRead]))
           $fatal(
               1,
@@ -255,20 +634,18 @@ module tb_esn_pfx;
               tb_label[StageStrideRead]
           );
         if (intake_adv) keys_checked++;
+      end else if (intake_slot[StageStrideRead].kind == SlotKey && intake_adv) begin
+        keys_flagged++;
       end
 
       // scrub reports
       if (pfx_scrub_err.valid) begin
         if (!intake_adv || !(intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle}))
           $fatal(1, "scrub report outside an advancing key or idle slot");
-        if (!report_window) $fatal(1, "unexpected scrub report %p", pfx_scrub_err);
-        if (stash_flip) begin
-          if (pfx_scrub_err.table_id != TblSipStash || pfx_scrub_err.row != 3)
-            $fatal(1, "scrub report %p does not name stash entry 3", pfx_scrub_err);
-        end else if (pfx_scrub_err.table_id != TblSipBucket || pfx_scrub_err.part != 0
-            || pfx_scrub_err.row[ErrRowW-1:BucketW] != 0)
-          $fatal(1, "scrub report %p does not name group 0 table 0 slot 0", pfx_scrub_err);
-        if (!stash_flip && intake_slot[StageBucketCheck].kind == SlotIdle
+        if (!flipped.exists(report_key(pfx_scrub_err)))
+          $fatal(1, "scrub report %p names no corrupted entry", pfx_scrub_err);
+        if (pfx_scrub_err.table_id == TblSipBucket
+            && intake_slot[StageBucketCheck].kind == SlotIdle
             && pfx_scrub_err.row[BucketW-1:0] != intake_slot[StageBucketCheck].arg[BucketW-1:0])
           $fatal(1, "scrub report %p is not the idle slot's bucket", pfx_scrub_err);
         scrub_reports++;
@@ -285,15 +662,9 @@ module tb_esn_pfx;
         bit [AddrW-1:0] key_addr;
         bit key_ipv6;
 
-        // the running command's write becomes visible as it leaves stage 2
-        if (slot_is(intake_slot[StageBucketRead], UopPfxWrite)) begin
-          if (copy_state == 2) copy_state = 3;
-          if (pending_valid) begin
-            if (pending_add) model_label[pending_key] = pending_label;
-            else model_label.delete(pending_key);
-            pending_valid = 1'b0;
-          end
-        end
+        // writes take effect as they leave stage 2
+        if (slot_is(intake_slot[StageBucketRead], UopPfxWrite)) check_write();
+        if (slot_is(intake_slot[StageBucketRead], UopPfxRead)) reads_seen++;
         if (slot_is(intake_slot[StageStrideRead], UopRowRead)) begin
           if (copy_state != 0 || intake_slot[StageStrideRead].arg != SlotArgW'(copy_ancestor))
             $fatal(
@@ -328,7 +699,7 @@ module tb_esn_pfx;
           tb_label[StageBucketCheck] <= model_lookup(
               tb_ipv6[StageBucketRead], tb_addr[StageBucketRead]
           );
-          tb_error[StageBucketCheck] <= flip_active;
+          tb_error[StageBucketCheck] <= model_key_error(tb_addr[StageBucketRead]);
         end
 
         // new slot
@@ -369,10 +740,88 @@ module tb_esn_pfx;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
+  // BACKDOOR
+  // Bucket bits are flipped in the macro models; the model copy follows.
+  int bd_table, bd_bucket, bd_bit;
+  event bd_flip;
+
+  for (genvar table_index = 0; table_index < NumTables; table_index++) begin : g_bd_table
+    for (genvar tile = 0; tile < NumTiles; tile++) begin : g_bd_tile
+      always @(bd_flip) begin
+        if (bd_table == table_index && bd_bit / TileW == tile) begin
+          u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row.g_tile[tile].g_macro.u_tile.g_32x46
+              .u_macro.mem[bd_bucket][bd_bit%TileW] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic flip_bucket_bit(int table_index, int bucket, int row_bit);
+    esn_err_rpt_t report;
+    bd_table  = table_index;
+    bd_bucket = bucket;
+    bd_bit    = row_bit;
+    ->bd_flip;
+    #0;
+    v_row[table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
+    m_row[table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
+    report = '0;
+    report.table_id = TblSipBucket;
+    report.part = ErrPartW'(row_bit / SlotBits);
+    report.row = ErrRowW'(table_index * NumBuckets + bucket);
+    flipped[report_key(report)] = 1'b1;
+    count_bad();
+  endtask
+
+  task automatic flip_stash_bit(int entry, int entry_bit);
+    esn_err_rpt_t report;
+    u_pfx.stash_q[entry][entry_bit] = !u_pfx.stash_q[entry][entry_bit];
+    v_stash[entry][entry_bit] = !v_stash[entry][entry_bit];
+    m_stash[entry][entry_bit] = !m_stash[entry][entry_bit];
+    report = '0;
+    report.table_id = TblSipStash;
+    report.row = ErrRowW'(entry);
+    flipped[report_key(report)] = 1'b1;
+    count_bad();
+  endtask
+
+  function automatic logic [LabelEntryW-1:0] label_row_read(int label);
+    logic [31:0] bits;
+    bits[7:0] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[15:8] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[23:16] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[31:24] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    return bits[LabelEntryW-1:0];
+  endfunction
+
+  task automatic flip_label_bit(int label, int entry_bit);
+    case (entry_bit / 8)
+      0: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      1: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      2: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      default: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+    endcase
+  endtask
+
+  task automatic flip_label_row(input int label);
+    flip_label_bit(label, 0);
+  endtask
+
+  // the engine's stash against the model after every command
+  task automatic compare_stash();
+    for (int entry = 0; entry < StashDepth; entry++) begin
+      if (u_pfx.stash_q[entry] !== v_stash[entry])
+        $fatal(1, "stash entry %0d holds %h, expected %h", entry, u_pfx.stash_q[entry],
+               v_stash[entry]);
+    end
+  endtask
+
   // COMMANDS
   task automatic pm_run(input esn_pm_op_e op, input bit ipv6, input int length,
-                        input bit [AddrW-1:0] prefix, input int label, output esn_pm_sts_t sts);
+                        input bit [AddrW-1:0] prefix, input int label, input int count,
+                        output esn_pm_sts_t sts);
     @(negedge clk);
+    reads_seen = 0;
     update_pfxmgr_cmd = '0;
     update_pfxmgr_cmd.start = 1'b1;
     update_pfxmgr_cmd.op = op;
@@ -380,10 +829,19 @@ module tb_esn_pfx;
     update_pfxmgr_cmd.length = PfxLenW'(length);
     update_pfxmgr_cmd.prefix = prefix & mask_of(ipv6, length);
     update_pfxmgr_cmd.label = LabelW'(label);
+    update_pfxmgr_cmd.count = RefCountW'(count);
     @(negedge clk);
     update_pfxmgr_cmd.start = 1'b0;
     while (!pfxmgr_update_sts.done) @(negedge clk);
     sts = pfxmgr_update_sts;
+    if (exp_writes.size() != 0)
+      $fatal(1, "%s finished with %0d expected writes not made", op.name(), exp_writes.size());
+    compare_stash();
+  endtask
+
+  task automatic check_reads(input string what);
+    if (reads_seen != exp_reads)
+      $fatal(1, "%s: %0d bucket reads, expected %0d", what, reads_seen, exp_reads);
   endtask
 
   task automatic check_prefix(input bit ipv6, input int length, input bit [AddrW-1:0] prefix);
@@ -391,7 +849,8 @@ module tb_esn_pfx;
     esn_status_e expected = model_status(ipv6, length, prefix);
     bit [KeyBits-1:0] key = key_of(ipv6, length, prefix);
     bit exists = (length > 0) && model_label.exists(key);
-    pm_run(PmCheck, ipv6, length, prefix, 0, sts);
+    exp_reads = s_reads;
+    pm_run(PmCheck, ipv6, length, prefix, 0, 0, sts);
     status_seen[sts.status]++;
     if (sts.status != expected || sts.label != LabelW'(exists ? model_label[key] : 0)
         || sts.fresh != (expected == StOk && length > 0 && !exists))
@@ -404,6 +863,7 @@ module tb_esn_pfx;
           expected.name(),
           exists ? model_label[key] : 0
       );
+    check_reads("check");
   endtask
 
   task automatic acquire(input bit ipv6, input int length, input bit [AddrW-1:0] prefix,
@@ -413,42 +873,16 @@ module tb_esn_pfx;
     bit [KeyBits-1:0] key = key_of(ipv6, length, prefix);
     bit exists = (length > 0) && model_label.exists(key);
     int expected_label = 0;
-    int group, where;
+    exp_reads = s_reads;
     if (length > 0 && exists) expected_label = model_label[key];
+    if (expected == StStashFull) stash_full_reads.push_back(s_reads);
     if (length > 0 && !exists && expected == StOk) begin
-      bit [AddrW-1:0] masked = prefix & mask_of(ipv6, length);
-      int bucket0, bucket1;
-      expected_label = model_free_label();
-      group = model_group(ipv6, length);
-      if (group < 0) begin
-        group = model_free_group();
-        group_valid[group] = 1'b1;
-        group_ipv6[group] = ipv6;
-        group_length[group] = length;
-      end
-      bucket0 = (group * 2 + 0) * NumBuckets + model_hash(masked, 0);
-      bucket1 = (group * 2 + 1) * NumBuckets + model_hash(masked, 1);
-      if (bucket_fill[bucket0] < SlotsPerBucket || bucket_fill[bucket1] < SlotsPerBucket) begin
-        // the emptier bucket, table 0 on a tie
-        where = (bucket_fill[bucket1] < bucket_fill[bucket0]) ? bucket1 : bucket0;
-        bucket_fill[where]++;
-      end else begin
-        where = -1 - model_free_stash();
-        stash_taken[-1-where] = 1'b1;
-      end
-      group_entries[group]++;
-      label_used[expected_label] = 1'b1;
-      label_key[expected_label] = key;
-      label_where[expected_label] = where;
+      expected_label = model_place(ipv6, length, prefix);
       copy_ancestor = model_ancestor(ipv6, length, prefix);
       copy_label = expected_label;
       copy_state = 0;
-      pending_valid = 1'b1;
-      pending_add = 1'b1;
-      pending_key = key;
-      pending_label = expected_label;
     end
-    pm_run(PmAcquire, ipv6, length, prefix, 0, sts);
+    pm_run(PmAcquire, ipv6, length, prefix, 0, 0, sts);
     status_seen[sts.status]++;
     if (sts.status != expected || sts.label != LabelW'(expected_label))
       $fatal(
@@ -460,7 +894,7 @@ module tb_esn_pfx;
           expected.name(),
           expected_label
       );
-    if (pending_valid) $fatal(1, "acquire finished before its entry was written");
+    check_reads("acquire");
     if (length > 0 && !exists && expected == StOk) begin
       if (copy_state != 3) $fatal(1, "row copy not completed before the entry (%0d)", copy_state);
       copy_state = 0;
@@ -472,32 +906,12 @@ module tb_esn_pfx;
   task automatic release_label(input int label);
     esn_pm_sts_t sts;
     bit last = (label != 0) && (label_count[label] == 1);
-    if (last) begin
-      pending_valid = 1'b1;
-      pending_add   = 1'b0;
-      pending_key   = label_key[label];
-    end
-    pm_run(PmRelease, 1'b0, 0, '0, label, sts);
+    exp_reads = 0;
+    if (last) model_remove(label);
+    pm_run(PmRelease, 1'b0, 0, '0, label, 0, sts);
     if (sts.status != StOk) $fatal(1, "release %0d: %p", label, sts);
-    if (pending_valid)
-      $fatal(1, "release of %0d finished before its entry was cleared: %p", label, sts);
-    if (label != 0 && label_count[label] > 0) begin
-      label_count[label]--;
-      if (last) begin
-        int where = label_where[label];
-        int group = -1;
-        for (int index = 0; index < NumGroups; index++) begin
-          if (group_valid[index] && group_ipv6[index] == label_key[label][KeyBits-1]
-              && group_length[index] == int'(label_key[label][AddrW+:PfxLenW]))
-            group = index;
-        end
-        if (where >= 0) bucket_fill[where]--;
-        else stash_taken[-1-where] = 1'b0;
-        label_used[label] = 1'b0;
-        group_entries[group]--;
-        if (group_entries[group] == 0) group_valid[group] = 1'b0;
-      end
-    end
+    check_reads("release");
+    if (label != 0 && label_count[label] > 0) label_count[label]--;
   endtask
 
   task automatic check_cover(input bit ipv6, input int length, input bit [AddrW-1:0] prefix,
@@ -505,7 +919,7 @@ module tb_esn_pfx;
     esn_pm_sts_t sts;
     bit [NumLabels-1:0] expected = '0;
     bit [AddrW-1:0] mask = mask_of(ipv6, length);
-    pm_run(PmCover, ipv6, length, prefix, 0, sts);
+    pm_run(PmCover, ipv6, length, prefix, 0, 0, sts);
     if (length == 0) expected = '1;
     else begin
       foreach (label_used[label]) begin
@@ -525,15 +939,36 @@ module tb_esn_pfx;
   endtask
 
   task automatic cover_all();
+    esn_status_e expected = (bad_entries > 0) ? StTableError : StOk;
     check_cover(1'b0, 0, '0, StOk);
     foreach (label_used[label]) begin
       if (label_used[label] && $urandom_range(3, 0) == 0) begin
         bit [KeyBits-1:0] key = label_key[label];
         int length = int'(key[AddrW+:PfxLenW]);
-        check_cover(key[KeyBits-1], length, key[AddrW-1:0], StOk);
-        if (length > 4) check_cover(key[KeyBits-1], length - 4, key[AddrW-1:0], StOk);
+        check_cover(key[KeyBits-1], length, key[AddrW-1:0], expected);
+        if (length > 4) check_cover(key[KeyBits-1], length - 4, key[AddrW-1:0], expected);
       end
     end
+  endtask
+
+  task automatic rebuild(input int label, input bit ipv6, input int length,
+                         input bit [AddrW-1:0] prefix, input int count,
+                         input esn_status_e expected, input string what);
+    esn_pm_sts_t sts;
+    logic [LabelEntryW-1:0] entry_before = label_row_read(label);
+    exp_reads = 0;
+    pm_run(PmRebuild, ipv6, length, prefix, label, count, sts);
+    status_seen[sts.status]++;
+    if (sts.status != expected) $fatal(1, "rebuild %s of label %0d: %p, expected %s", what, label,
+                                       sts, expected.name());
+    if (expected == StOk) begin
+      if (label_row_read(label) !== model_label_entry(label))
+        $fatal(1, "rebuild %s of label %0d wrote %h, expected %h", what, label,
+               label_row_read(label), model_label_entry(label));
+    end else if (label_row_read(label) !== entry_before) begin
+      $fatal(1, "refused rebuild %s of label %0d changed the entry", what, label);
+    end
+    $display("rebuild %s of label %0d: %s", what, label, sts.status.name());
   endtask
 
   task automatic idle_cycles(input int count);
@@ -541,64 +976,298 @@ module tb_esn_pfx;
   endtask
 
   task automatic flip_table0();
-    for (int bucket = 0; bucket < NumBuckets; bucket++) begin
-      u_pfx.g_table[0].u_bucket_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_32x46.u_macro
-          .mem[bucket][0] ^= 1'b1;
-    end
+    for (int bucket = 0; bucket < NumBuckets; bucket++) flip_bucket_bit(0, bucket, 0);
   endtask
 
-  task automatic flip_stash3();
-    u_pfx.stash_q[3][0] = !u_pfx.stash_q[3][0];
-  endtask
-
-  task automatic flip_label_row(input int label);
-    u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label][0] ^= 1'b1;
+  task automatic clear_flipped();
+    keys_on = 1'b0;
+    idle_cycles(40);
+    flipped.delete();
+    keys_on = 1'b1;
   endtask
 
   // corrupt, run keys and a cover scan, repair
   task automatic corrupt_window(input bit stash);
     int reports_before = scrub_reports;
+    int flagged_before = keys_flagged;
     keys_on = 1'b0;
     idle_cycles(40);
-    stash_flip = stash;
-    if (stash) flip_stash3();
+    if (stash) flip_stash_bit(3, 0);
     else flip_table0();
-    flip_active = 1'b1;
-    report_window = 1'b1;
     keys_on = 1'b1;
     idle_cycles(400);
     check_cover(1'b0, 8, 32'h0a00_0000, StTableError);
     keys_on = 1'b0;
     idle_cycles(40);
-    if (stash) flip_stash3();
+    if (stash) flip_stash_bit(3, 0);
     else flip_table0();
-    flip_active = 1'b0;
-    idle_cycles(40);
-    report_window = 1'b0;
-    keys_on = 1'b1;
+    clear_flipped();
     if (scrub_reports == reports_before) $fatal(1, "no scrub report for the corruption");
+    if (keys_flagged == flagged_before) $fatal(1, "no key flagged during the corruption");
     $display("scrub reports during the %s corruption: %0d", stash ? "stash" : "bucket",
              scrub_reports - reports_before);
   endtask
 
-  // SCENARIO
-  int labels[$];
-  int label;
-
-  initial begin
-    esn_pm_sts_t sts;
-    if ($value$plusargs("seed=%d", seed)) begin
+  // STIMULUS
+  // The engine's package hash only picks prefixes that crowd a few buckets;
+  // every outcome comes from the model.
+  function automatic bit [AddrW-1:0] crowd_prefix(int table0_buckets, int table1_buckets);
+    forever begin
+      bit [AddrW-1:0] candidate = AddrW'($urandom());
+      if (pfx_hash0(candidate) < BucketW'(table0_buckets)
+          && pfx_hash1(candidate) < BucketW'(table1_buckets)
+          && !model_label.exists(key_of(1'b0, 32, candidate)))
+        return candidate;
     end
-    void'($urandom(seed));
-    update_pfxmgr_cmd = '0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (NumStages + 256 + 4) @(negedge clk);
-    init_done = 1'b1;
-    idle_cycles(20);
+  endfunction
+
+  function automatic int bucket_entries(int group);
+    int count = 0;
+    for (int table_sel = 0; table_sel < 2; table_sel++)
+    for (int bucket = 0; bucket < NumBuckets; bucket++)
+    for (int slot = 0; slot < SlotsPerBucket; slot++)
+    if (m_row[group*2+table_sel][bucket][slot].label != 0) count++;
+    return count;
+  endfunction
+
+  task automatic release_all(ref int labels[$]);
+    while (labels.size() > 0) begin
+      automatic int pick = $urandom_range(labels.size() - 1, 0);
+      automatic int label = labels[pick];
+      labels.delete(pick);
+      release_label(label);
+    end
+  endtask
+
+  // FILL
+  task automatic test_fill();
+    int labels[$];
+    int label;
+    int attempts = 0;
+    int in_buckets;
+    int stash_used = 0;
+    esn_status_e status = StOk;
+    while (status != StStashFull && attempts < 1000) begin
+      automatic bit [AddrW-1:0] prefix = AddrW'($urandom());
+      if (model_label.exists(key_of(1'b0, 32, prefix))) continue;
+      attempts++;
+      status = model_status(1'b0, 32, prefix);
+      check_prefix(1'b0, 32, prefix);
+      acquire(1'b0, 32, prefix, label);
+      if (label != 0) labels.push_back(label);
+    end
+    in_buckets = bucket_entries(model_group(1'b0, 32));
+    foreach (stash_taken[entry]) if (stash_taken[entry]) stash_used++;
+    $display("fill at the first STASH_FULL: %0d of %0d bucket slots (%0.1f%%), %0d of %0d stash entries, %0d prefixes",
+             in_buckets, 2 * NumBuckets * SlotsPerBucket,
+             100.0 * in_buckets / (2 * NumBuckets * SlotsPerBucket), stash_used, StashDepth,
+             labels.size());
+    foreach (depth_seen[depth]) $display("placements with %0d moves: %0d", depth, depth_seen[depth]);
+    if (status != StStashFull) $fatal(1, "the group never filled");
+    if (in_buckets * 10 <= 9 * 2 * NumBuckets * SlotsPerBucket)
+      $fatal(1, "bucket fill %0d at the first STASH_FULL is not above 90%%", in_buckets);
+    release_all(labels);
+    if (model_label.size() != 0 || model_free_stash() != 0) $fatal(1, "fill not released");
+  endtask
+
+  // DIRECTED PATHS
+  // Prefixes on 4 x 8 buckets give short paths and a search that runs out of
+  // nodes; on 8 x 16 buckets the search reaches its bound of 16 reads.
+  task automatic test_paths();
+    int labels[$];
+    int label;
+    int region[2][2] = '{'{4, 8}, '{8, 16}};
+    int fills = 0;
+    int phase = 0;
+    bit bound_seen = 1'b0;
+    while (phase < 2) begin
+      automatic int full_seen = 0;
+      fills++;
+      stash_full_reads.delete();
+      while (full_seen < 4) begin
+        automatic bit [AddrW-1:0] prefix = crowd_prefix(region[phase][0], region[phase][1]);
+        automatic int held = labels.size();
+        automatic int free_label = model_free_label();
+        automatic esn_status_e status = model_status(1'b0, 32, prefix);
+        check_prefix(1'b0, 32, prefix);
+        acquire(1'b0, 32, prefix, label);
+        if (label != 0) labels.push_back(label);
+        if (status == StStashFull) begin
+          full_seen++;
+          if (labels.size() != held || model_free_label() != free_label)
+            $fatal(1, "STASH_FULL took a label");
+        end
+      end
+      $display("paths on %0d x %0d buckets: STASH_FULL after %p searched buckets",
+               region[phase][0], region[phase][1], stash_full_reads);
+      foreach (stash_full_reads[index]) begin
+        if (phase == 0 && stash_full_reads[index] >= 16)
+          $fatal(1, "small region search read %0d buckets", stash_full_reads[index]);
+        if (stash_full_reads[index] == 16) bound_seen = 1'b1;
+      end
+      if (phase == 1 && !bound_seen) $fatal(1, "no search stopped at the bound of 16 reads");
+      idle_cycles(100);
+      cover_all();
+      release_all(labels);
+      if (replaced == 0) $fatal(1, "no stash entry moved back to a bucket");
+      $display("stash entries moved back on release: %0d", replaced);
+      // The small region is filled again until paths of one and of two
+      // moves have both been seen.
+      if (phase == 1 || (depth_seen.exists(1) && depth_seen.exists(2)) || fills >= 8) phase++;
+    end
+    foreach (depth_seen[depth]) $display("placements with %0d moves: %0d", depth, depth_seen[depth]);
+    if (!depth_seen.exists(1) || !depth_seen.exists(2))
+      $fatal(1, "no path of one and of two moves");
+  endtask
+
+  // PARITY RULE
+  task automatic test_parity();
+    int labels[$];
+    int label;
+    int first, neighbour, bad_entry, stash_label;
+    int table_sel, bucket, slot;
+    bit [AddrW-1:0] first_prefix;
+
+    // the first label is 1, so one flipped label bit reads 0
+    first_prefix = crowd_prefix(2, 4);
+    acquire(1'b0, 32, first_prefix, first);
+    if (first != 1) $fatal(1, "first label is %0d", first);
+    table_sel = loc_table[first];
+    bucket = loc_bucket[first];
+    slot = loc_slot[first];
+    flip_bucket_bit(table_sel, bucket, slot * SlotBits + 1);
+    if (!bad_slot(m_row[table_sel][bucket][slot]) || m_row[table_sel][bucket][slot].label != 0)
+      $fatal(1, "label flip did not give label 0 with bad parity");
+    idle_cycles(200);
+
+    // fill around it; the bad slot is neither taken, moved nor cleaned
+    while (model_free_stash() >= 0) begin
+      acquire(1'b0, 32, crowd_prefix(2, 4), label);
+      if (label != 0) labels.push_back(label);
+    end
+    if (m_row[table_sel][bucket][slot] != v_row[table_sel][bucket][slot]
+        || !bad_slot(v_row[table_sel][bucket][slot]))
+      $fatal(1, "bad slot changed");
+
+    // release a neighbour in the same bucket; the bad slot is carried
+    neighbour = 0;
+    foreach (labels[index]) begin
+      if (!loc_stash[labels[index]] && loc_table[labels[index]] == table_sel
+          && loc_bucket[labels[index]] == bucket)
+        neighbour = labels[index];
+    end
+    if (neighbour == 0) $fatal(1, "no neighbour in the damaged bucket");
+    release_label(neighbour);
+    foreach (labels[index]) if (labels[index] == neighbour) labels.delete(index);
+
+    // a bad stash entry whose bucket frees up stays where it is
+    bad_entry = -1;
+    stash_label = 0;
+    for (int entry = 0; entry < StashDepth && stash_label == 0; entry++) begin
+      if (stash_taken[entry]) begin
+        for (int side = 0; side < 2 && stash_label == 0; side++) begin
+          automatic int home = model_hash(m_stash[entry].prefix, side);
+          foreach (labels[index]) begin
+            automatic int held = labels[index];
+            if (!loc_stash[held] && loc_table[held] == side && loc_bucket[held] == home
+                && stash_label == 0) begin
+              stash_label = held;
+              bad_entry = entry;
+            end
+          end
+        end
+      end
+    end
+    if (stash_label == 0) $fatal(1, "no stash entry with a releasable bucket");
+    flip_stash_bit(bad_entry, AddrW / 2);
+    begin
+      automatic int replaced_before = replaced;
+      automatic esn_pfx_stash_t kept = m_stash[bad_entry];
+      release_label(stash_label);
+      foreach (labels[index]) if (labels[index] == stash_label) labels.delete(index);
+      if (!stash_taken[bad_entry] || u_pfx.stash_q[bad_entry] !== kept)
+        $fatal(1, "bad stash entry %0d moved", bad_entry);
+      $display("parity: bad stash entry %0d kept, %0d other entries moved back", bad_entry,
+               replaced - replaced_before);
+    end
+    idle_cycles(300);
+    cover_all();
+
+    // the owner's release zeroes its own bad slot
+    release_label(first);
+    if (bad_slot(v_row[table_sel][bucket][slot])) $fatal(1, "owner release left the bad slot");
+    flip_stash_bit(bad_entry, AddrW / 2);
+    idle_cycles(100);
+    clear_flipped();
+    if (keys_flagged == 0) $fatal(1, "no key was flagged");
+    release_all(labels);
+    if (model_label.size() != 0) $fatal(1, "parity test left labels");
+  endtask
+
+  // LABEL-TABLE REBUILD
+  task automatic test_rebuild();
+    int labels[$];
+    int label, bucket_label, stash_label;
+    bit [AddrW-1:0] bucket_prefix, stash_prefix;
+    int region_full = 0;
+
+    // one label in a bucket with three references, one in the stash
+    while (!stash_taken[0]) begin
+      automatic bit [AddrW-1:0] prefix = crowd_prefix(1, 1);
+      acquire(1'b0, 32, prefix, label);
+      labels.push_back(label);
+    end
+    bucket_label = labels[0];
+    bucket_prefix = label_key[bucket_label][AddrW-1:0];
+    stash_label = labels[labels.size()-1];
+    stash_prefix = label_key[stash_label][AddrW-1:0];
+    if (!loc_stash[stash_label] || loc_stash[bucket_label]) $fatal(1, "rebuild setup");
+    repeat (2) begin
+      acquire(1'b0, 32, bucket_prefix, label);
+      labels.push_back(label);
+    end
+
+    // a good entry is not one bit away
+    rebuild(bucket_label, 1'b0, 32, bucket_prefix, 3, StMismatch, "of a good entry");
+
+    // one flipped bit anywhere in the entry
+    for (int round = 0; round < 4; round++) begin
+      // The wrong count differs in count bits 3 and 4, which the flipped bit
+      // must not touch or the two errors would cancel to one.
+      automatic int entry_bit = (round == 0) ? 0 : (round == 3) ? LabelEntryW - RefCountW
+          : $urandom_range(LabelEntryW - RefCountW - 1, 1);
+      flip_label_bit(bucket_label, entry_bit);
+      // stale count two bits off, then a prefix that holds another label
+      rebuild(bucket_label, 1'b0, 32, bucket_prefix, 3 ^ 24, StMismatch, "with a wrong count");
+      rebuild(bucket_label, 1'b0, 32, stash_prefix, 3, StMismatch, "with another prefix");
+      rebuild(bucket_label, 1'b0, 24, bucket_prefix, 3, StMismatch, "with an unknown length");
+      rebuild(bucket_label, 1'b0, 32, bucket_prefix, 3, StOk, $sformatf("of bit %0d", entry_bit));
+    end
+    flip_label_bit(stash_label, LabelEntryW - 2);
+    rebuild(stash_label, 1'b0, 32, stash_prefix, 1, StOk, "of a stash entry");
+
+    // two flipped bits are refused and the entry still fails its release
+    flip_label_bit(stash_label, 3);
+    flip_label_bit(stash_label, 5);
+    rebuild(stash_label, 1'b0, 32, stash_prefix, 1, StMismatch, "of two flipped bits");
+    flip_label_bit(stash_label, 3);
+    flip_label_bit(stash_label, 5);
+    rebuild(model_free_label(), 1'b0, 32, stash_prefix, 1, StMismatch, "of a free label");
+
+    // the rebuilt entries serve their releases
+    release_all(labels);
+    if (model_label.size() != 0) $fatal(1, "rebuild test left labels");
+    region_full++;
+  endtask
+
+  // MAIN SCENARIO
+  task automatic test_main();
+    int labels[$];
+    int label;
+    esn_pm_sts_t sts;
 
     // an idle op finishes at once and changes nothing
-    pm_run(PmIdle, 1'b0, 8, 32'h0a00_0000, 0, sts);
+    pm_run(PmIdle, 1'b0, 8, 32'h0a00_0000, 0, 0, sts);
     if (sts.status != StOk || sts.label != '0 || sts.fresh) $fatal(1, "idle op: %p", sts);
 
     // nested IPv4
@@ -633,13 +1302,12 @@ module tb_esn_pfx;
     idle_cycles(300);
     cover_all();
 
-    // crowded group
+    // crowded bucket pair: no path exists, so the stash fills
     begin
       automatic bit [AddrW-1:0] base = AddrW'(32'h0a01_0200);
       automatic logic [BucketW-1:0] h0 = pfx_hash0(base);
       automatic logic [BucketW-1:0] h1 = pfx_hash1(base);
       automatic int found = 0;
-      // The engine's own hash only picks the stimulus. Outcomes come from the model.
       for (
           int value = 0; value < (1 << 24) && found < 2 * SlotsPerBucket + StashDepth + 2; value++
       ) begin
@@ -663,10 +1331,9 @@ module tb_esn_pfx;
 
     // parity error in a label table row fails its release and changes nothing
     begin
-      esn_pm_sts_t sts;
       label_flip = labels[0];
       flip_label_row(label_flip);
-      pm_run(PmRelease, 1'b0, 0, '0, label_flip, sts);
+      pm_run(PmRelease, 1'b0, 0, '0, label_flip, 0, sts);
       if (sts.status != StTableError) $fatal(1, "release over a bad label row: %p", sts);
       idle_cycles(20);
       if (label_reports != 1) $fatal(1, "%0d label table reports, expected 1", label_reports);
@@ -750,7 +1417,6 @@ module tb_esn_pfx;
       if (model_label.size() != 0) $fatal(1, "shared prefix still held");
     end
 
-    idle_cycles(200);
     foreach (status_seen[code])
     $display("check and acquire status %s: %0d", code.name(), status_seen[code]);
     if (!status_seen.exists(
@@ -761,7 +1427,45 @@ module tb_esn_pfx;
             StStashFull
         ))
       $fatal(1, "a full status was never reached");
-    $display("keys checked: %0d, cycles: %0d", keys_checked, cycle);
+  endtask
+
+  // SCENARIO
+  initial begin
+    string test_name;
+    test_name = "main";
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    if ($value$plusargs("test=%s", test_name)) begin
+    end
+    void'($urandom(seed));
+    for (int table_index = 0; table_index < NumTables; table_index++) begin
+      for (int bucket = 0; bucket < NumBuckets; bucket++) begin
+        m_row[table_index][bucket] = '0;
+        v_row[table_index][bucket] = '0;
+      end
+    end
+    foreach (m_stash[entry]) begin
+      m_stash[entry] = '0;
+      v_stash[entry] = '0;
+    end
+    update_pfxmgr_cmd = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (NumStages + 256 + 4) @(negedge clk);
+    init_done = 1'b1;
+    idle_cycles(20);
+
+    case (test_name)
+      "main": test_main();
+      "fill": test_fill();
+      "paths": test_paths();
+      "parity": test_parity();
+      "rebuild": test_rebuild();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    idle_cycles(200);
+    $display("keys checked: %0d, flagged: %0d, cycles: %0d", keys_checked, keys_flagged, cycle);
     $display("TEST PASSED");
     $finish;
   end
