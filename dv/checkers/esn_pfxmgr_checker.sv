@@ -1,16 +1,29 @@
-// Assertions on the prefix manager's slot requests and command handshake.
+// Assertions on the prefix manager's slot requests, command handshake and moves.
 // Checkers look at a few fields of wide structs.
 // verilator lint_off UNUSEDSIGNAL
 module esn_pfxmgr_checker
   import esn_pkg::*;
-(
-    input logic          clk,
-    input logic          rst_n,
-    input esn_pm_cmd_t   update_pfxmgr_cmd,
-    input esn_pm_sts_t   pfxmgr_update_sts,
-    input esn_slot_req_t pfxmgr_update_req,
-    input logic          update_pfxmgr_grant
+  import esn_pfx_pkg::*;
+#(
+    parameter int unsigned Engine = 0
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          intake_adv,
+    input esn_slot_t     [NumStages-1:0] intake_slot,
+    input esn_pm_cmd_t                   update_pfxmgr_cmd,
+    input esn_pm_sts_t                   pfxmgr_update_sts,
+    input esn_slot_req_t                 pfxmgr_update_req,
+    input logic                          update_pfxmgr_grant,
+    input esn_pfx_req_t                  pfxmgr_pfx_req,
+    input esn_pfx_rsp_t                  pfx_pfxmgr_rsp,
+    input esn_pm_op_e                    op_q,
+    input logic          [ LabelW-1:0]   label_q,
+    input logic                          path_start,
+    input logic                          path_load
 );
+
+  localparam int unsigned MaxSearchReads = 16;
 
   // SLOT REQUEST
   a_req_held :
@@ -42,14 +55,148 @@ module esn_pfxmgr_checker
       pfxmgr_update_sts.done |-> !pfxmgr_update_sts.busy)
   else $fatal(1, "done while busy");
 
+  // SEARCH BOUND
+  logic [4:0] search_reads_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_reads_q <= '0;
+    end else if (path_start) begin
+      search_reads_q <= '0;
+    end else if (path_load) begin
+      search_reads_q <= search_reads_q + 1'b1;
+    end
+  end
+
+  a_search_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_load |-> (search_reads_q < 5'(MaxSearchReads)))
+  else $fatal(1, "path search read more than %0d buckets", MaxSearchReads);
+
+  // BUCKET SHADOW
+  // Rows follow the init clears and the manager's writes. The stash is read
+  // from the engine directly.
+  esn_pfx_row_t shadow_q[NumTables][NumBuckets];
+  logic write_s2, init_s2;
+  logic [BucketW-1:0] write_bucket;
+  logic [$clog2(NumTables)-1:0] write_table;
+
+  assign write_s2 = intake_adv && (intake_slot[StageBucketRead].kind == SlotUpdate)
+      && (intake_slot[StageBucketRead].uop == UopPfxWrite)
+      && (intake_slot[StageBucketRead].engine == Engine[0]);
+  assign init_s2 = intake_adv && (intake_slot[StageBucketRead].kind == SlotInit)
+      && (intake_slot[StageBucketRead].arg < SlotArgW'(NumBuckets));
+  assign write_bucket = intake_slot[StageBucketRead].arg[BucketW-1:0];
+  assign write_table = {pfxmgr_pfx_req.group, pfxmgr_pfx_req.table_sel};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int table_index = 0; table_index < NumTables; table_index++) begin
+        for (int bucket = 0; bucket < NumBuckets; bucket++) begin
+          shadow_q[table_index][bucket] <= '0;
+        end
+      end
+    end else if (init_s2) begin
+      for (int table_index = 0; table_index < NumTables; table_index++) begin
+        shadow_q[table_index][write_bucket] <= '0;
+      end
+    end else if (write_s2 && !pfxmgr_pfx_req.stash) begin
+      shadow_q[write_table][write_bucket] <= pfxmgr_pfx_req.row;
+    end
+  end
+
+  // ENTRY KEPT
+  // A good labelled entry that a write takes away must be present after the
+  // write in one of its two buckets or in the stash, unless the command is
+  // the release of its label. A slot that the write carries with bad parity
+  // was damaged outside the manager and is not followed.
+  function automatic logic present_after(input logic [GroupW-1:0] group,
+                                         input logic [AddrW-1:0] prefix,
+                                         input logic [LabelW-1:0] label);
+    logic found;
+    found = 1'b0;
+    for (int table_sel = 0; table_sel < 2; table_sel++) begin
+      logic [BucketW-1:0] bucket;
+      esn_pfx_row_t row;
+      bucket = pfx_hash(prefix, 1'(table_sel));
+      row = shadow_q[{group, 1'(table_sel)}][bucket];
+      if (!pfxmgr_pfx_req.stash && (write_table == {group, 1'(table_sel)})
+          && (write_bucket == bucket)) begin
+        row = pfxmgr_pfx_req.row;
+      end
+      for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+        if ((row[slot].label == label) && (row[slot].prefix == prefix)) begin
+          found = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < StashDepth; entry++) begin
+      esn_pfx_stash_t stash_entry;
+      stash_entry = pfx_pfxmgr_rsp.stash[entry];
+      if (pfxmgr_pfx_req.stash && (pfxmgr_pfx_req.entry == StashW'(entry))) begin
+        stash_entry = pfxmgr_pfx_req.stash_data;
+      end
+      if ((stash_entry.group == group) && (stash_entry.label == label)
+          && (stash_entry.prefix == prefix)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic entry_lost;
+
+  always_comb begin
+    entry_lost = 1'b0;
+    if (write_s2 && !pfxmgr_pfx_req.stash) begin
+      for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+        esn_pfx_slot_t before_write, after_write;
+        before_write = shadow_q[write_table][write_bucket][slot];
+        after_write  = pfxmgr_pfx_req.row[slot];
+        if ((before_write.label != '0) && !(^before_write) && (after_write != before_write)
+            && !(^after_write) && !((op_q == PmRelease) && (before_write.label == label_q))
+            && !present_after(
+                pfxmgr_pfx_req.group, before_write.prefix, before_write.label
+            )) begin
+          entry_lost = 1'b1;
+        end
+      end
+    end else if (write_s2) begin
+      esn_pfx_stash_t before_write;
+      before_write = pfx_pfxmgr_rsp.stash[pfxmgr_pfx_req.entry];
+      if ((before_write.label != '0) && !(^before_write)
+          && (pfxmgr_pfx_req.stash_data != before_write)
+          && !((op_q == PmRelease) && (before_write.label == label_q))
+          && !present_after(
+              before_write.group, before_write.prefix, before_write.label
+          )) begin
+        entry_lost = 1'b1;
+      end
+    end
+  end
+
+  a_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !entry_lost)
+  else $fatal(1, "a prefix write left a labelled entry in neither bucket nor the stash");
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
-bind esn_pfxmgr esn_pfxmgr_checker u_esn_pfxmgr_checker (
+bind esn_pfxmgr esn_pfxmgr_checker #(
+    .Engine(Engine)
+) u_esn_pfxmgr_checker (
     .clk                (clk),
     .rst_n              (rst_n),
+    .intake_adv         (intake_adv),
+    .intake_slot        (intake_slot),
     .update_pfxmgr_cmd  (update_pfxmgr_cmd),
     .pfxmgr_update_sts  (pfxmgr_update_sts),
     .pfxmgr_update_req  (pfxmgr_update_req),
-    .update_pfxmgr_grant(update_pfxmgr_grant)
+    .update_pfxmgr_grant(update_pfxmgr_grant),
+    .pfxmgr_pfx_req     (pfxmgr_pfx_req),
+    .pfx_pfxmgr_rsp     (pfx_pfxmgr_rsp),
+    .op_q               (op_q),
+    .label_q            (label_q),
+    .path_start         (path_start),
+    .path_load          (path_load)
 );

@@ -1167,7 +1167,12 @@ module tb_esn_pfx;
       if (stash_taken[entry]) begin
         for (int side = 0; side < 2 && stash_label == 0; side++) begin
           automatic int home = model_hash(m_stash[entry].prefix, side);
-          foreach (labels[index]) begin
+          // no lower entry may claim the same bucket, so only parity keeps
+          // this one from moving back
+          automatic bit shadowed = 1'b0;
+          for (int lower = 0; lower < entry; lower++)
+          if (stash_taken[lower] && model_hash(m_stash[lower].prefix, side) == home) shadowed = 1'b1;
+          if (!shadowed) foreach (labels[index]) begin
             automatic int held = labels[index];
             if (!loc_stash[held] && loc_table[held] == side && loc_bucket[held] == home
                 && stash_label == 0) begin
@@ -1179,7 +1184,7 @@ module tb_esn_pfx;
       end
     end
     if (stash_label == 0) $fatal(1, "no stash entry with a releasable bucket");
-    flip_stash_bit(bad_entry, AddrW / 2);
+    flip_stash_bit(bad_entry, 0);
     begin
       automatic int replaced_before = replaced;
       automatic esn_pfx_stash_t kept = m_stash[bad_entry];
@@ -1196,7 +1201,7 @@ module tb_esn_pfx;
     // the owner's release zeroes its own bad slot
     release_label(first);
     if (bad_slot(v_row[table_sel][bucket][slot])) $fatal(1, "owner release left the bad slot");
-    flip_stash_bit(bad_entry, AddrW / 2);
+    flip_stash_bit(bad_entry, 0);
     idle_cycles(100);
     clear_flipped();
     if (keys_flagged == 0) $fatal(1, "no key was flagged");
