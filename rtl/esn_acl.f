@@ -27,3 +27,4 @@ rtl/esn_update_post.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv
 rtl/esn_pfxmgr_path.sv
+rtl/esn_pfxmgr_probe.sv

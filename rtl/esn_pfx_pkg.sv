@@ -155,4 +155,56 @@ package esn_pfx_pkg;
     return '{prefix: entry.prefix, label: entry.label, parity: entry.parity ^ (^entry.group)};
   endfunction
 
+  // ENTRY BUILDERS
+  function automatic esn_pfx_label_t label_with_parity(input esn_pfx_label_t entry);
+    esn_pfx_label_t result;
+    result = entry;
+    result.parity = ^entry[$bits(esn_pfx_label_t)-1:1];
+    return result;
+  endfunction
+
+  function automatic esn_pfx_label_t label_entry(
+      input logic [RefCountW-1:0] count, input logic in_stash, input logic [GroupW-1:0] group,
+      input logic table_sel, input logic [BucketW-1:0] bucket, input logic [SlotW-1:0] slot,
+      input logic [StashW-1:0] entry);
+    return label_with_parity('{
+        count: count,
+        in_stash: in_stash,
+        group: group,
+        table_sel: in_stash ? 1'b0 : table_sel,
+        bucket: in_stash ? '0 : bucket,
+        slot: in_stash ? '0 : slot,
+        entry: in_stash ? entry : '0,
+        parity: 1'b0
+    });
+  endfunction
+
+  // A location change flips the parity bit by the parity of the bits it
+  // changes, so an entry that read bad stays bad for a later rebuild.
+  function automatic esn_pfx_label_t label_moved(
+      input esn_pfx_label_t stored, input logic [GroupW-1:0] group, input logic table_sel,
+      input logic [BucketW-1:0] bucket, input logic [SlotW-1:0] slot);
+    esn_pfx_label_t result;
+    result = label_entry(stored.count, 1'b0, group, table_sel, bucket, slot, '0);
+    result.parity = stored.parity ^ (^(stored[$bits(esn_pfx_label_t)-1:1] ^ result[$bits(esn_pfx_label_t)-1:1]));
+    return result;
+  endfunction
+
+  function automatic logic one_bit_apart(input esn_pfx_label_t first,
+                                         input esn_pfx_label_t second);
+    logic [$bits(esn_pfx_label_t)-1:0] diff;
+    diff = first ^ second;
+    return (diff != '0) && ((diff & (diff - 1'b1)) == '0);
+  endfunction
+
+  // Free slots are written as zeros, which heals a bad bit in their prefix
+  // field. A slot with bad parity is carried as read.
+  function automatic esn_pfx_row_t row_cleaned(input esn_pfx_row_t row);
+    esn_pfx_row_t result;
+    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+      result[slot] = ((row[slot].label == '0) && !(^row[slot])) ? '0 : row[slot];
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -135,71 +135,7 @@ module esn_pfxmgr
       .free_pfxmgr_vector    (label_free)
   );
 
-  // PROBE DECODE
-  // A slot is free only with label 0 and good parity. Placement prefers the
-  // bucket with more free slots, table 0 on a tie, and its lowest free slot.
-  // The ancestor is the longest hitting group that is shorter than the
-  // prefix.
-  esn_pfx_row_t probe_row;
-  logic [1:0][SlotsPerBucket-1:0] probe_free;
-  logic [1:0][SlotW:0] probe_free_count;
-  logic probe_table;
-  logic [SlotW-1:0] probe_slot;
-  logic [NumGroups-1:0] ancestor_hit, ancestor_win;
-  logic [LabelW-1:0] ancestor_label;
-
-  always_comb begin
-    for (int table_sel = 0; table_sel < 2; table_sel++) begin
-      probe_free_count[table_sel] = '0;
-      for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-        probe_free[table_sel][slot] = (pfx_pfxmgr_rsp.row[table_sel][slot].label == '0)
-            && !(^pfx_pfxmgr_rsp.row[table_sel][slot]);
-        probe_free_count[table_sel] += (SlotW + 1)'(probe_free[table_sel][slot]);
-      end
-    end
-    probe_table = (probe_free_count[1] > probe_free_count[0]);
-    probe_row   = pfx_pfxmgr_rsp.row[probe_table];
-    probe_slot  = '0;
-    for (int slot = SlotsPerBucket - 1; slot >= 0; slot--) begin
-      if (probe_free[probe_table][slot]) begin
-        probe_slot = SlotW'(slot);
-      end
-    end
-  end
-
-  always_comb begin
-    ancestor_label = '0;
-    for (int group = 0; group < NumGroups; group++) begin
-      ancestor_hit[group] = pfx_pfxmgr_rsp.group_hit[group] && group_cfg_q[group].valid
-          && (group_cfg_q[group].ipv6 == ipv6_q) && (group_cfg_q[group].length < length_q);
-    end
-    for (int group = 0; group < NumGroups; group++) begin
-      ancestor_win[group] = ancestor_hit[group];
-      for (int other = 0; other < NumGroups; other++) begin
-        if ((other != group) && ancestor_hit[other]
-            && (group_cfg_q[other].length > group_cfg_q[group].length)) begin
-          ancestor_win[group] = 1'b0;
-        end
-      end
-      ancestor_label |= ancestor_win[group] ? pfx_pfxmgr_rsp.group_label[group] : '0;
-    end
-  end
-
   logic [StashDepth-1:0] stash_used_q;
-
-  // STASH OCCUPANCY
-  // The used flags say exactly which entries a label points at, so a free
-  // entry is taken whatever it reads, which also heals a bad bit in it.
-  logic [StashW-1:0] stash_free;
-
-  always_comb begin
-    stash_free = '0;
-    for (int entry = StashDepth - 1; entry >= 0; entry--) begin
-      if (!stash_used_q[entry]) begin
-        stash_free = StashW'(entry);
-      end
-    end
-  end
 
   // LABEL TABLE
   logic label_ram_ce, label_ram_we;
@@ -227,57 +163,6 @@ module esn_pfxmgr
       .rdata(label_ram_rdata_bits)
   );
 
-  function automatic esn_pfx_label_t label_with_parity(input esn_pfx_label_t entry);
-    esn_pfx_label_t result;
-    result = entry;
-    result.parity = ^entry[LabelEntryW-1:1];
-    return result;
-  endfunction
-
-  function automatic esn_pfx_label_t label_entry(
-      input logic [RefCountW-1:0] count, input logic in_stash, input logic [GroupW-1:0] group,
-      input logic table_sel, input logic [BucketW-1:0] bucket, input logic [SlotW-1:0] slot,
-      input logic [StashW-1:0] entry);
-    return label_with_parity('{
-        count: count,
-        in_stash: in_stash,
-        group: group,
-        table_sel: in_stash ? 1'b0 : table_sel,
-        bucket: in_stash ? '0 : bucket,
-        slot: in_stash ? '0 : slot,
-        entry: in_stash ? entry : '0,
-        parity: 1'b0
-    });
-  endfunction
-
-  // A location change flips the parity bit by the parity of the bits it
-  // changes, so an entry that read bad stays bad for a later rebuild.
-  function automatic esn_pfx_label_t label_moved(
-      input esn_pfx_label_t stored, input logic [GroupW-1:0] group, input logic table_sel,
-      input logic [BucketW-1:0] bucket, input logic [SlotW-1:0] slot);
-    esn_pfx_label_t result;
-    result = label_entry(stored.count, 1'b0, group, table_sel, bucket, slot, '0);
-    result.parity = stored.parity ^ (^(stored[LabelEntryW-1:1] ^ result[LabelEntryW-1:1]));
-    return result;
-  endfunction
-
-  function automatic logic one_bit_apart(input esn_pfx_label_t first,
-                                         input esn_pfx_label_t second);
-    logic [LabelEntryW-1:0] diff;
-    diff = first ^ second;
-    return (diff != '0) && ((diff & (diff - 1'b1)) == '0);
-  endfunction
-
-  // Free slots are written as zeros, which heals a bad bit in their prefix
-  // field. A slot with bad parity is carried as read.
-  function automatic esn_pfx_row_t row_cleaned(input esn_pfx_row_t row);
-    esn_pfx_row_t result;
-    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-      result[slot] = ((row[slot].label == '0) && !(^row[slot])) ? '0 : row[slot];
-    end
-    return result;
-  endfunction
-
   // WORKING REGISTERS
   logic [GroupW-1:0] group_sel_q;
   logic table_q;
@@ -293,39 +178,43 @@ module esn_pfxmgr
   esn_err_rpt_t scrub_err_q;
   logic [StashWalkW-1:0] stash_walk_q;
 
-  // REBUILD LOCATION
-  // The first entry of the probed buckets, then of the stash, that holds
-  // the label with this prefix, whatever its parity.
+  // RESPONSE DECODE
+  esn_pfx_row_t probe_row;
+  logic probe_room, probe_table;
+  logic [SlotW-1:0] probe_slot;
+  logic [LabelW-1:0] ancestor_label;
   logic locate_found, locate_stash, locate_table;
   logic [SlotW-1:0] locate_slot;
-  logic [StashW-1:0] locate_entry;
+  logic [StashW-1:0] locate_entry, stash_free;
+  esn_pfx_stash_t stash_walk_entry;
+  logic stash_walk_match;
 
-  always_comb begin
-    locate_found = 1'b0;
-    locate_stash = 1'b0;
-    locate_table = 1'b0;
-    locate_slot  = '0;
-    locate_entry = '0;
-    for (int entry = StashDepth - 1; entry >= 0; entry--) begin
-      if (stash_used_q[entry] && (pfx_pfxmgr_rsp.stash[entry].group == group_sel_q)
-          && (pfx_pfxmgr_rsp.stash[entry].label == label_q)
-          && (pfx_pfxmgr_rsp.stash[entry].prefix == prefix_q)) begin
-        locate_found = 1'b1;
-        locate_stash = 1'b1;
-        locate_entry = StashW'(entry);
-      end
-    end
-    for (int index = 2 * SlotsPerBucket - 1; index >= 0; index--) begin
-      esn_pfx_slot_t slot_entry;
-      slot_entry = pfx_pfxmgr_rsp.row[index/SlotsPerBucket][index%SlotsPerBucket];
-      if ((slot_entry.label == label_q) && (slot_entry.prefix == prefix_q)) begin
-        locate_found = 1'b1;
-        locate_stash = 1'b0;
-        locate_table = 1'(index / SlotsPerBucket);
-        locate_slot  = SlotW'(index % SlotsPerBucket);
-      end
-    end
-  end
+  esn_pfxmgr_probe u_probe (
+      .pfx_pfxmgr_rsp          (pfx_pfxmgr_rsp),
+      .pfxmgr_probe_group_cfg  (group_cfg_q),
+      .pfxmgr_probe_ipv6       (ipv6_q),
+      .pfxmgr_probe_length     (length_q),
+      .pfxmgr_probe_prefix     (prefix_q),
+      .pfxmgr_probe_label      (label_q),
+      .pfxmgr_probe_group      (group_sel_q),
+      .pfxmgr_probe_table      (table_q),
+      .pfxmgr_probe_bucket     (bucket_q),
+      .pfxmgr_probe_stash_used (stash_used_q),
+      .pfxmgr_probe_stash_walk (stash_walk_q),
+      .probe_pfxmgr_row        (probe_row),
+      .probe_pfxmgr_room       (probe_room),
+      .probe_pfxmgr_table      (probe_table),
+      .probe_pfxmgr_slot       (probe_slot),
+      .probe_pfxmgr_ancestor   (ancestor_label),
+      .probe_pfxmgr_found      (locate_found),
+      .probe_pfxmgr_in_stash   (locate_stash),
+      .probe_pfxmgr_at_table   (locate_table),
+      .probe_pfxmgr_at_slot    (locate_slot),
+      .probe_pfxmgr_at_entry   (locate_entry),
+      .probe_pfxmgr_stash_free (stash_free),
+      .probe_pfxmgr_walk_entry (stash_walk_entry),
+      .probe_pfxmgr_walk_match (stash_walk_match)
+  );
 
   logic row_write_s5, write_s4;
   logic rsp_probe, rsp_write, rsp_read, rsp_scan;
@@ -377,17 +266,6 @@ module esn_pfxmgr
       .path_pfxmgr_parent_bucket(path_parent_bucket),
       .path_pfxmgr_parent_root  (path_parent_root)
   );
-
-  // STASH RE-PLACEMENT
-  // After a release frees a bucket slot, the lowest used stash entry of the
-  // group with good parity whose bucket in that table it is moves back.
-  esn_pfx_stash_t stash_walk_entry;
-  logic stash_walk_match;
-
-  assign stash_walk_entry = pfx_pfxmgr_rsp.stash[stash_walk_q];
-  assign stash_walk_match = stash_used_q[stash_walk_q] && (stash_walk_entry.group == group_sel_q)
-      && (stash_walk_entry.label != '0) && !(^stash_walk_entry)
-      && (pfx_hash(stash_walk_entry.prefix, table_q) == bucket_q);
 
   // COVER SCAN
   logic [BucketW-1:0] scan_bucket_q;
@@ -541,7 +419,7 @@ module esn_pfxmgr
               bucket_q <= pfx_pfxmgr_rsp.bucket[probe_table];
               slot_q <= probe_slot;
               row_q <= probe_row;
-              room_q <= |probe_free;
+              room_q <= probe_room;
               state_q <= MgDecide;
             end
           end

@@ -51,6 +51,19 @@ module esn_pfxmgr_path
 
   esn_path_state_e state_q;
 
+  // A node index has spare codes above the last node, which read as node 0.
+  function automatic esn_path_node_t node_at(input esn_path_node_t [MaxNodes-1:0] nodes,
+                                             input logic [NodeW-1:0] index);
+    esn_path_node_t result;
+    result = '0;
+    for (int node = 0; node < MaxNodes; node++) begin
+      if (index == NodeW'(node)) begin
+        result = nodes[node];
+      end
+    end
+    return result;
+  endfunction
+
   // ENTRY SUMMARY
   // An entry moves only with a nonzero label and good parity, and a slot is
   // free only with label 0 and good parity. Each entry's other bucket is
@@ -67,6 +80,7 @@ module esn_pfxmgr_path
   logic [NodeW-1:0] count_q, read_q, base_q, cursor_q;
   logic [WalkW-1:0] walk_q, walk_last_q;
   logic found_q;
+  logic expand_table_q;  // table of the entries being walked, entries 4 to 7 of the roots in table 1
   logic [SlotW-1:0] free_slot_q;
 
   always_comb begin
@@ -81,13 +95,11 @@ module esn_pfxmgr_path
   end
 
   // The read pointer reaches MaxNodes only when the queue is empty.
-  logic [NodeW-1:0] read_index;
   logic read_table;
   logic [BucketW-1:0] read_bucket;
 
-  assign read_index = (read_q < NodeW'(MaxNodes)) ? read_q : '0;
-  assign read_table = node_q[read_index].table_sel;
-  assign read_bucket = node_q[read_index].bucket;
+  assign read_table  = node_at(node_q, read_q).table_sel;
+  assign read_bucket = node_at(node_q, read_q).bucket;
   assign load_row = pfxmgr_path_row[read_table];
 
   always_comb begin
@@ -109,7 +121,7 @@ module esn_pfxmgr_path
 
   always_comb begin
     walk_node = '{
-        table_sel: !node_q[walk_parent].table_sel,
+        table_sel: !(expand_table_q ^ walk_q[SlotW]),
         bucket: entry_other_q[walk_q],
         parent: walk_parent,
         slot: walk_q[SlotW-1:0]
@@ -136,6 +148,15 @@ module esn_pfxmgr_path
     end
   end
 
+  // CURSOR
+  esn_path_node_t cursor_node;
+  logic parent_table;
+  logic [BucketW-1:0] parent_bucket;
+
+  assign cursor_node   = node_at(node_q, cursor_q);
+  assign parent_table  = node_at(node_q, cursor_node.parent).table_sel;
+  assign parent_bucket = node_at(node_q, cursor_node.parent).bucket;
+
   // SEARCH
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,6 +172,7 @@ module esn_pfxmgr_path
       walk_q <= '0;
       walk_last_q <= '0;
       found_q <= 1'b0;
+      expand_table_q <= 1'b0;
       free_slot_q <= '0;
     end else begin
       if (pfxmgr_path_root) begin
@@ -168,10 +190,11 @@ module esn_pfxmgr_path
             base_q <= '0;
             walk_q <= '0;
             walk_last_q <= WalkW'(RootEntries - 1);
+            expand_table_q <= 1'b0;
             found_q <= 1'b0;
             state_q <= PaExpand;
           end else if (pfxmgr_path_back) begin
-            cursor_q <= node_q[cursor_q].parent;
+            cursor_q <= cursor_node.parent;
           end
         end
 
@@ -205,6 +228,7 @@ module esn_pfxmgr_path
             state_q <= PaDone;
           end else begin
             base_q <= read_q;
+            expand_table_q <= read_table;
             read_q <= read_q + 1'b1;
             walk_q <= '0;
             walk_last_q <= WalkW'(SlotsPerBucket - 1);
@@ -220,9 +244,6 @@ module esn_pfxmgr_path
   end
 
   // OUTPUTS
-  esn_path_node_t cursor_node;
-
-  assign cursor_node = node_q[cursor_q];
 
   assign path_pfxmgr_read = (state_q == PaRead) && (read_q != count_q);
   assign path_pfxmgr_read_table = read_table;
@@ -233,8 +254,8 @@ module esn_pfxmgr_path
   assign path_pfxmgr_node_table = cursor_node.table_sel;
   assign path_pfxmgr_node_bucket = cursor_node.bucket;
   assign path_pfxmgr_node_slot = cursor_node.slot;
-  assign path_pfxmgr_parent_table = node_q[cursor_node.parent].table_sel;
-  assign path_pfxmgr_parent_bucket = node_q[cursor_node.parent].bucket;
+  assign path_pfxmgr_parent_table = parent_table;
+  assign path_pfxmgr_parent_bucket = parent_bucket;
   assign path_pfxmgr_parent_root = (cursor_node.parent < NodeW'(2));
 
 endmodule

@@ -11,6 +11,7 @@ rtl/esn_pfx.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv
 rtl/esn_pfxmgr_path.sv
+rtl/esn_pfxmgr_probe.sv
 rtl/esn_pfxmgr.sv
 dv/checkers/esn_pfx_checker.sv
 dv/checkers/esn_pfxmgr_checker.sv
