@@ -329,9 +329,38 @@ module tb_esn_pfx;
   endfunction
 
   // MODEL WRITES
+  // Before a bucket write, a slot that reads bad is zeroed unless the stored
+  // label or a label one bit from it is in use and located at that slot. The
+  // label of the running command is not a candidate.
+  int command_label = 0;
+
+  function automatic esn_pfx_row_t model_owned(int group, int table_sel, int bucket,
+                                               esn_pfx_row_t row);
+    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+      if (bad_slot(row[slot])) begin
+        bit owned = 1'b0;
+        for (int flip = 0; flip <= LabelW; flip++) begin
+          int candidate = (flip == LabelW) ? int'(row[slot].label)
+              : int'(row[slot].label) ^ (1 << flip);
+          if (candidate != 0 && candidate != command_label && label_used[candidate]
+              && !loc_stash[candidate] && loc_group[candidate] == group
+              && loc_table[candidate] == table_sel && loc_bucket[candidate] == bucket
+              && loc_slot[candidate] == slot)
+            owned = 1'b1;
+        end
+        if (!owned) begin
+          row[slot] = '0;
+          unowned_cleared++;
+        end
+      end
+    end
+    return row;
+  endfunction
+
   function automatic void expect_row(int group, int table_sel, int bucket, esn_pfx_row_t row,
                                      int visible, bit [KeyBits-1:0] key, int label);
     exp_write_t write;
+    row = model_owned(group, table_sel, bucket, row);
     write = '{default: 0};
     write.stash = 1'b0;
     write.group = group;
@@ -385,6 +414,7 @@ module tb_esn_pfx;
   endfunction
 
   int depth_seen[int];
+  int unowned_cleared = 0;  // bad slots that no label points at, zeroed by a write
   int replaced = 0;  // stash entries moved back by releases
   int stash_full_reads[$];
 
@@ -395,6 +425,7 @@ module tb_esn_pfx;
     int label = model_free_label();
     int group = model_group(ipv6, length);
     int bucket0, bucket1, count0, count1;
+    command_label = label;
     if (group < 0) begin
       group = model_free_group();
       group_valid[group] = 1'b1;
@@ -459,6 +490,7 @@ module tb_esn_pfx;
     int group = loc_group[label];
     bit [KeyBits-1:0] key = label_key[label];
     exp_reads = 0;
+    command_label = label;
     if (loc_stash[label]) begin
       stash_taken[loc_entry[label]] = 1'b0;
       expect_stash(loc_entry[label], '0, 2, key, label);
@@ -1126,10 +1158,18 @@ module tb_esn_pfx;
     int label;
     int first, neighbour, bad_entry, stash_label;
     int table_sel, bucket, slot;
+    int unowned_table, unowned_bucket;
     bit [AddrW-1:0] first_prefix;
 
     // the first label is 1, so one flipped label bit reads 0
     first_prefix = crowd_prefix(2, 4);
+
+    // A flipped prefix bit in a free slot of its table-1 bucket belongs to
+    // no label, so the next write of that row zeroes it. The bucket has one
+    // slot less meanwhile, so the prefix goes to table 0.
+    unowned_table = 1;
+    unowned_bucket = model_hash(first_prefix, 1);
+    flip_bucket_bit(unowned_table, unowned_bucket, 3 * SlotBits + 20);
     acquire(1'b0, 32, first_prefix, first);
     if (first != 1) $fatal(1, "first label is %0d", first);
     table_sel = loc_table[first];
@@ -1148,6 +1188,8 @@ module tb_esn_pfx;
     if (m_row[table_sel][bucket][slot] != v_row[table_sel][bucket][slot]
         || !bad_slot(v_row[table_sel][bucket][slot]))
       $fatal(1, "bad slot changed");
+    if (unowned_cleared == 0 || bad_slot(v_row[unowned_table][unowned_bucket][3]))
+      $fatal(1, "bad slot that no label owns was not zeroed");
 
     // release a neighbour in the same bucket; the bad slot is carried
     neighbour = 0;
