@@ -38,6 +38,24 @@ module esn_pfxmgr_cover
 
   assign walk_last = walk_active_q && (walk_q == WalkW'(WalkSteps - 1));
 
+  // LANE SELECT
+  // The step counter has spare codes past the last step, which select step 0.
+  logic [WalkWidth-1:0][LabelW-1:0] lane_label;
+  logic [WalkWidth-1:0] lane_cover;
+
+  always_comb begin
+    lane_label = '0;
+    lane_cover = '0;
+    for (int step = 0; step < WalkSteps; step++) begin
+      if (walk_q == WalkW'(step)) begin
+        for (int lane = 0; lane < WalkWidth; lane++) begin
+          lane_label[lane] = scan_label_q[step*WalkWidth+lane];
+          lane_cover[lane] = scan_cover_q[step*WalkWidth+lane];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q <= 1'b0;
@@ -58,9 +76,8 @@ module esn_pfxmgr_cover
         cover_q <= '1;
       end else if (walk_active_q) begin
         for (int lane = 0; lane < WalkWidth; lane++) begin
-          if (scan_cover_q[int'(walk_q)*WalkWidth+lane]
-              && (scan_label_q[int'(walk_q)*WalkWidth+lane] != '0)) begin
-            cover_q[scan_label_q[int'(walk_q)*WalkWidth+lane]] <= 1'b1;
+          if (lane_cover[lane] && (lane_label[lane] != '0)) begin
+            cover_q[lane_label[lane]] <= 1'b1;
           end
         end
       end
