@@ -31,8 +31,8 @@ Units
      - per engine: 16 groups of two 32-bucket tables, 8-entry stash, hashing,
        compare, longest hit
    * - esn_pfxmgr (x2)
-     - group configuration, label table, label free list, placement, ancestor
-       search, cover vectors
+     - group configuration, label table, label free list, placement, path
+       search and moves, ancestor search, cover vectors, label-table rebuild
    * - esn_bvmem
      - code, label, small and MAC strides with parity and the column pass
    * - esn_range
@@ -309,15 +309,132 @@ hash:
      - ``21084210842108421084210842108421``
      - ``b0cd4432169853d7a16a23887144c48e``
 
-The manager keeps, per label, a reference count and the entry's location. A
-new prefix takes a free slot in either bucket, else a stash entry, else the
-command fails with STASH_FULL. Before a new entry becomes visible, the row of
-its longest labelled ancestor (label 0 when none) is copied to the new label's
+The manager keeps, per label, a reference count and the entry's location in
+a 512-entry label table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - value
+   * - count
+     - 27:17
+     - references held by rules
+   * - in_stash
+     - 16
+     - the entry is in the stash
+   * - group
+     - 15:12
+     - group of the prefix
+   * - table, bucket, slot
+     - 11, 10:6, 5:4
+     - bucket location, zero for a stash entry
+   * - entry
+     - 3:1
+     - stash entry, zero for a bucket location
+   * - parity
+     - 0
+     - even over the entry
+
+A new prefix goes to the bucket with more free slots (table 0 on a tie), in
+its lowest free slot. Before a new entry becomes visible, the row of its
+longest labelled ancestor (label 0 when none) is copied to the new label's
 row, so adding a label changes no result.
 
-Cuckoo moves are not built yet. When they are, the path search must treat a
-slot with bad parity as occupied and immovable, so a damaged entry stays in a
-bucket that its own keys read.
+Free slots and parity
+~~~~~~~~~~~~~~~~~~~~~
+
+One rule holds for every writer of buckets and stash: placement, search,
+moves, release and re-placement. A slot is free only when its label is 0 and
+its parity is good. A slot with bad parity is never chosen, moved or
+overwritten, and every row write carries it as read, so a damaged entry stays
+where its own keys read it and keeps flagging them. A free slot with good
+parity is written as zeros.
+
+A slot that reads bad is zeroed only when no label in use points at it.
+Before each bucket write the manager reads, for every bad slot of the row, the
+label-table entries of the stored label and of the nine labels one bit away
+from it that are in use (the command's own label excepted). The slot is zeroed
+when none of them has that slot as its location, and kept when one has or when
+one reads bad. The release of a label zeroes its own slot whatever the slot
+reads. Stash occupancy is kept in flops, so a free stash entry is taken
+whatever it reads, which heals a bad bit in it.
+
+Cuckoo path search
+~~~~~~~~~~~~~~~~~~
+
+When both buckets of a new prefix have no free slot, the manager searches for
+a path of moves breadth-first. The search tree is held in registers, one node
+per bucket (table, bucket, parent node, slot of the moving entry in the
+parent):
+
+* Nodes 0 and 1 are the prefix's buckets in tables 0 and 1, read by the
+  probe.
+* Expanding a node walks its slots 0 to 3. A slot with a nonzero label and
+  good parity adds a child node for the entry's bucket in the other table
+  (the other table's hash of its stored prefix), unless that bucket is already
+  in the tree. Node 0 is expanded before node 1.
+* Nodes 2 onwards are read in the order they were added, one update slot each.
+  The first node read with a free slot ends the search, with its lowest free
+  slot as the free end. Otherwise the node is expanded.
+* The tree holds at most 18 nodes, so a search reads at most 16 buckets and
+  never one bucket twice. A search that runs out of nodes or reaches the
+  bound has found no path.
+
+The result is a shortest path within the bound. The search only reads. It
+runs in the check step of an insert or modify, and again in the take step,
+where it finds the same path because only the running command writes the
+tables. A prefix with no path goes to the lowest free stash entry, and with the
+stash full the check step fails the command with STASH_FULL before anything
+has changed.
+
+Filled with random /32 prefixes, a group held 251 of its 256 bucket slots
+(98.0%) when the first STASH_FULL came, with 16 placements of one move and 5
+of two (prefix unit test ``pfx_fill``, seed 1, run by ``make test``).
+
+Moves
+~~~~~
+
+A path is executed from its free end back to the prefix's bucket. Each move
+reads the source bucket, writes the destination row with the moving entry in
+its free slot, as stored and parity included, and then rewrites the moving
+label's location. The location update flips the parity bit by the parity of
+the bits it changes, so a label-table entry that read bad stays bad for a
+later rebuild. For a while the entry sits in both buckets with the same
+label, which gives the same lookup result. The next move, or finally the new
+prefix, overwrites the source slot. At every advance each labelled prefix is
+therefore present in one of its buckets or the stash.
+
+A move costs two update slots (source read and destination write), so a
+prefix whose buckets are full costs up to 16 read slots in each of the check
+and take steps plus two slots per move.
+
+Release and re-placement
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a label's last reference goes, its bucket row is read and written back
+with its slot cleared, or its stash entry is written as zeros. A freed bucket
+slot is taken in the same write by the lowest used stash entry of the group
+that has good parity and whose bucket in that table it is. The stash entry's
+stored parity is kept, with the parity of its group bits taken out for the
+slot format. The label's location is then rewritten, and only after that the
+stash entry is cleared, so the stash stays free for collisions. A stash entry
+with bad parity stays where it is.
+
+Label-table rebuild
+~~~~~~~~~~~~~~~~~~~
+
+A label-table entry that reads bad is rebuilt from a count supplied by the
+update engine (from its rule table) and a location found by probing the
+engine with the label's prefix. The location is the first slot of the two
+probed buckets, then the first used stash entry of the group, that holds the
+label with that prefix, whatever its parity. The rebuilt entry (with fresh
+parity) is written only when the probe finds the label and the entry differs
+from the stored one (as read, parity included) in exactly one bit. Otherwise
+the status is MISMATCH and nothing is written, so a stale count or a wrong
+prefix is never sealed under good parity. A good entry is left alone with
+MISMATCH.
 
 The cover vector of prefix *P* marks every label whose stored prefix *P*
 covers: same family, at least as long, equal to *P* in *P*'s length. A /0
@@ -334,7 +451,8 @@ An insert or modify:
 1. checks opcode, index, rule state, spec, the rule table parity, value-map
    room, both prefixes (check op) and a column;
 2. takes the value-map entries;
-3. takes both prefixes (acquire op), which may copy rows and place entries;
+3. takes both prefixes (acquire op), which may move entries, copy rows and
+   place entries;
 4. builds both cover vectors (cover op); a TABLE_ERROR here releases what
    steps 2 and 3 took;
 5. runs the column pass in write mode;

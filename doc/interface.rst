@@ -493,7 +493,8 @@ Status codes, in the order in which they are checked:
      - a 512th distinct labelled prefix in one address field
    * - 11
      - STASH_FULL
-     - a new prefix finds its two buckets and the stash full
+     - a new prefix finds no free slot in its two buckets, no path of moves
+       to one within a search of 16 bucket reads, and the stash full
    * - 7
      - MAC_FULL
      - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds
@@ -522,6 +523,11 @@ specification only guarantees that RULES_FULL is not returned while a column is
 free in a block that the rule may use, and that STASH_FULL is returned only for
 a rule bringing a new prefix. A rejected command changes nothing that lookups
 or later commands can observe.
+
+A new prefix whose two buckets are full costs up to 16 update slots for the
+path search in each of the check and take steps, plus two update slots for
+every entry it moves (at most 16 cycles each at full key load). Moves change
+no lookup result.
 
 Consistency with traffic
 ------------------------

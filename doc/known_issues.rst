@@ -8,10 +8,6 @@ with its reason. Tests listed as known failures in the test list are run by
 Features not built
 ------------------
 
-* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
-  of its two buckets, else a stash entry, else the command fails with
-  STASH_FULL. When they are built, the path search must treat a slot with bad
-  parity as occupied and immovable (design review R2).
 * A row part that holds committed rules and has a bad bit is not rebuilt from
   specs resupplied by the host. It stays flagged until its rules have been
   deleted, modified or moved out (design review R1).
@@ -31,6 +27,21 @@ Behaviour to note
   strides are small enough that the RAM wrapper builds them from flops. They
   are not in the macro-bit figure; the flops are counted in the synthesis
   cell area instead.
+
+* A bucket slot that reads bad and that no label in use points at (a flipped
+  bit in a free slot) is zeroed only when its row is next written by a
+  placement, move or release. Until then its bucket has one slot less and
+  every key and scrub read of it is flagged.
+* The owner check before a bucket write assumes one flipped bit. A slot with
+  three or more flipped bits, one of them in the label, can be taken as
+  ownerless and zeroed, and its prefix then misses without an error flag.
+* A label-table rebuild cannot tell a stale count one bit away from the true
+  one when the stored entry's only damage is its parity bit: the two differ in
+  exactly one bit and the stale count is written. The count comes from the
+  rule table, which has parity of its own.
+* That a moved entry keeps its stored parity is seen only by comparing write
+  data bit for bit. Only good entries move, and for them stored and fresh
+  parity are equal, so no lookup could tell the two apart.
 
 Not measured or not run
 -----------------------
