@@ -427,9 +427,10 @@ Label-table rebuild
 
 A label-table entry that reads bad is rebuilt from a count supplied by the
 update engine (from its rule table) and a location found by probing the
-engine with the label's prefix. The location is the first slot of the two
-probed buckets, then the first used stash entry of the group, that holds the
-label with that prefix, whatever its parity. The rebuilt entry (with fresh
+engine with the label's prefix. The location is the lowest slot of the
+probed table-0 bucket, else of the table-1 bucket, else the lowest used stash
+entry of the group, that holds the label with that prefix, whatever its
+parity. The rebuilt entry (with fresh
 parity) is written only when the probe finds the label and the entry differs
 from the stored one (as read, parity included) in exactly one bit. Otherwise
 the status is MISMATCH and nothing is written, so a stale count or a wrong
