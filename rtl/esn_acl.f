@@ -26,5 +26,6 @@ rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv
+rtl/esn_pfxmgr_label.sv
 rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv

@@ -22,10 +22,7 @@ module esn_pfxmgr
   localparam logic EngineBit = Engine[0];
   localparam esn_table_e LabelTable = (Engine == 0) ? TblSipLabelTab : TblDipLabelTab;
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
-  localparam int unsigned LabelEntryW = $bits(esn_pfx_label_t);
   localparam int unsigned StashWalkW = $clog2(StashDepth);
-  localparam int unsigned OwnCands = LabelW + 1;  // the stored label and its one-bit neighbours
-  localparam int unsigned OwnCandW = $clog2(OwnCands + 1);
 
   typedef enum logic [5:0] {
     MgIdle,
@@ -52,12 +49,10 @@ module esn_pfxmgr
     MgLabelRead,
     MgLabelCheck,
     MgLabelWrite,
-    MgOwnSlot,
-    MgOwnCand,
-    MgOwnCheck,
-    MgRelocRead,
-    MgRelocCheck,
-    MgRelocWrite,
+    MgOwnStart,
+    MgOwnWait,
+    MgRelocStart,
+    MgRelocWait,
     MgClearReq,
     MgClearWait,
     MgRebuildRead,
@@ -143,32 +138,16 @@ module esn_pfxmgr
   logic [StashDepth-1:0] stash_used_q;
 
   // LABEL TABLE
-  logic label_ram_ce, label_ram_we;
-  logic [LabelW-1:0] label_ram_addr, reloc_label_q;
+  logic label_ram_ce, label_ram_we, label_own, label_move, label_done;
+  logic [LabelW-1:0] reloc_label_q;
+  logic [SlotsPerBucket-1:0] label_clear;
   esn_pfx_label_t label_ram_wdata_q, label_ram_rdata;
-  logic [LabelEntryW-1:0] label_ram_rdata_bits;
-  logic reloc_state;
-  logic own_read;
-  logic [LabelW-1:0] own_label;
 
-  assign reloc_state = (state_q == MgRelocRead) || (state_q == MgRelocWrite);
-  assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite) || reloc_state
-      || (state_q == MgRebuildRead) || own_read;
-  assign label_ram_we = (state_q == MgLabelWrite) || (state_q == MgRelocWrite);
-  assign label_ram_addr = reloc_state ? reloc_label_q : own_read ? own_label : label_q;
-  assign label_ram_rdata = esn_pfx_label_t'(label_ram_rdata_bits);
-
-  esn_ram_sp #(
-      .Depth(NumLabels),
-      .Width(LabelEntryW)
-  ) u_label_ram (
-      .clk  (clk),
-      .ce   (label_ram_ce),
-      .we   (label_ram_we),
-      .addr (label_ram_addr),
-      .wdata(label_ram_wdata_q),
-      .rdata(label_ram_rdata_bits)
-  );
+  assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite)
+      || (state_q == MgRebuildRead);
+  assign label_ram_we = (state_q == MgLabelWrite);
+  assign label_own = (state_q == MgOwnStart);
+  assign label_move = (state_q == MgRelocStart);
 
   // WORKING REGISTERS
   logic [GroupW-1:0] group_sel_q;
@@ -185,9 +164,6 @@ module esn_pfxmgr
   esn_err_rpt_t scrub_err_q;
   logic [StashWalkW-1:0] stash_walk_q;
   esn_pfxmgr_state_e own_next_q;
-  logic [SlotW-1:0] own_slot_q;
-  logic [OwnCandW-1:0] own_cand_q;
-  logic own_hit_q;
 
   // RESPONSE DECODE
   esn_pfx_row_t probe_row;
@@ -298,22 +274,27 @@ module esn_pfxmgr
       .cover_pfxmgr_vector(pfxmgr_bvmem_cover)
   );
 
-  // SLOT OWNERSHIP
-  // Before a bucket write, each slot of the row that reads bad is checked
-  // against the label table. Under one flipped bit its owner is the stored
-  // label or one of its one-bit neighbours, so each of those in use is read.
-  // A slot that none of them points at is zeroed; a slot whose candidate
-  // entry reads bad is kept. The command's own label has no location yet,
-  // or is the one being released, so it is skipped.
-  logic own_bad, own_done, own_last_slot;
-
-  assign own_label = (own_cand_q == OwnCandW'(LabelW)) ? row_q[own_slot_q].label
-      : row_q[own_slot_q].label ^ (LabelW'(1) << own_cand_q);
-  assign own_bad = ^row_q[own_slot_q];
-  assign own_done = own_hit_q || (own_cand_q == OwnCandW'(OwnCands));
-  assign own_last_slot = (own_slot_q == SlotW'(SlotsPerBucket - 1));
-  assign own_read = (state_q == MgOwnCand) && !own_done && (own_label != '0)
-      && (own_label != label_q) && !label_free[own_label];
+  esn_pfxmgr_label u_label (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pfxmgr_label_ce    (label_ram_ce),
+      .pfxmgr_label_we    (label_ram_we),
+      .pfxmgr_label_addr  (label_q),
+      .pfxmgr_label_wdata (label_ram_wdata_q),
+      .pfxmgr_label_own   (label_own),
+      .pfxmgr_label_move  (label_move),
+      .pfxmgr_label_row   (row_q),
+      .pfxmgr_label_moved (reloc_label_q),
+      .pfxmgr_label_skip  (label_q),
+      .pfxmgr_label_free  (label_free),
+      .pfxmgr_label_group (group_sel_q),
+      .pfxmgr_label_table (table_q),
+      .pfxmgr_label_bucket(bucket_q),
+      .pfxmgr_label_slot  (slot_q),
+      .label_pfxmgr_rdata (label_ram_rdata),
+      .label_pfxmgr_done  (label_done),
+      .label_pfxmgr_clear (label_clear)
+  );
 
   // LABEL TAKE AND GIVE
   logic search_ends;
@@ -351,9 +332,6 @@ module esn_pfxmgr
       stash_data_q <= '0;
       stash_walk_q <= '0;
       own_next_q <= MgIdle;
-      own_slot_q <= '0;
-      own_cand_q <= '0;
-      own_hit_q <= 1'b0;
       label_ram_wdata_q <= '0;
       scan_bucket_q <= '0;
       scan_error_q <= 1'b0;
@@ -532,9 +510,8 @@ module esn_pfxmgr
             row_q <= row_cleaned(row_q);
             row_q[slot_q] <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot];
             reloc_label_q <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot].label;
-            own_slot_q <= '0;
             own_next_q <= MgMoveWriteReq;
-            state_q <= MgOwnSlot;
+            state_q <= MgOwnStart;
           end
         end
 
@@ -546,7 +523,7 @@ module esn_pfxmgr
 
         MgMoveWriteWait: begin
           if (rsp_write) begin
-            state_q <= MgRelocRead;
+            state_q <= MgRelocStart;
           end
         end
 
@@ -590,9 +567,8 @@ module esn_pfxmgr
                 label: label_q,
                 parity: stash_parity(group_sel_q, prefix_q, label_q)
             };
-            own_slot_q <= '0;
             own_next_q <= MgEntryReq;
-            state_q <= room_q ? MgOwnSlot : MgEntryReq;
+            state_q <= room_q ? MgOwnStart : MgEntryReq;
           end
         end
 
@@ -686,62 +662,35 @@ module esn_pfxmgr
 
         MgLabelWrite: begin
           sts_label_q <= label_q;
-          state_q <= reloc_q ? MgRelocRead : MgDone;
+          state_q <= reloc_q ? MgRelocStart : MgDone;
         end
 
         // SLOT OWNERSHIP
-        MgOwnSlot: begin
-          own_cand_q <= '0;
-          own_hit_q  <= 1'b0;
-          if (own_bad) begin
-            state_q <= MgOwnCand;
-          end else if (own_last_slot) begin
+        // Bad slots of the row that no label in use points at are zeroed.
+        MgOwnStart: begin
+          state_q <= MgOwnWait;
+        end
+
+        MgOwnWait: begin
+          if (label_done) begin
+            for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+              if (label_clear[slot]) begin
+                row_q[slot] <= '0;
+              end
+            end
             state_q <= own_next_q;
-          end else begin
-            own_slot_q <= own_slot_q + 1'b1;
           end
-        end
-
-        MgOwnCand: begin
-          if (own_done) begin
-            if (!own_hit_q) begin
-              row_q[own_slot_q] <= '0;
-            end
-            if (own_last_slot) begin
-              state_q <= own_next_q;
-            end else begin
-              own_slot_q <= own_slot_q + 1'b1;
-              state_q <= MgOwnSlot;
-            end
-          end else if (own_read) begin
-            state_q <= MgOwnCheck;
-          end else begin
-            own_cand_q <= own_cand_q + 1'b1;
-          end
-        end
-
-        MgOwnCheck: begin
-          if ((^label_ram_rdata) || (!label_ram_rdata.in_stash
-              && (label_ram_rdata.group == group_sel_q) && (label_ram_rdata.table_sel == table_q)
-              && (label_ram_rdata.bucket == bucket_q) && (label_ram_rdata.slot == own_slot_q))) begin
-            own_hit_q <= 1'b1;
-          end
-          own_cand_q <= own_cand_q + 1'b1;
-          state_q <= MgOwnCand;
         end
 
         // LOCATION UPDATE
-        MgRelocRead: begin
-          state_q <= MgRelocCheck;
+        MgRelocStart: begin
+          state_q <= MgRelocWait;
         end
 
-        MgRelocCheck: begin
-          label_ram_wdata_q <= label_moved(label_ram_rdata, group_sel_q, table_q, bucket_q, slot_q);
-          state_q <= MgRelocWrite;
-        end
-
-        MgRelocWrite: begin
-          state_q <= (op_q == PmRelease) ? MgClearReq : MgMoveNext;
+        MgRelocWait: begin
+          if (label_done) begin
+            state_q <= (op_q == PmRelease) ? MgClearReq : MgMoveNext;
+          end
         end
 
         // RELEASE READ-MODIFY-WRITE
@@ -771,9 +720,8 @@ module esn_pfxmgr
             row_q[slot_q] <= slot_of_stash(stash_walk_entry);
           end
           if (stash_walk_q == StashWalkW'(StashDepth - 1)) begin
-            own_slot_q <= '0;
             own_next_q <= MgEntryReq;
-            state_q <= MgOwnSlot;
+            state_q <= MgOwnStart;
           end
         end
 

@@ -10,6 +10,7 @@ rtl/mem/esn_reset_sync.sv
 rtl/esn_pfx.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv
+rtl/esn_pfxmgr_label.sv
 rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv
 rtl/esn_pfxmgr.sv

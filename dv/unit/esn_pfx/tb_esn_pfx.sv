@@ -819,19 +819,19 @@ module tb_esn_pfx;
 
   function automatic logic [LabelEntryW-1:0] label_row_read(int label);
     logic [31:0] bits;
-    bits[7:0] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label];
-    bits[15:8] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile.g_512x8.u_macro.mem[label];
-    bits[23:16] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile.g_512x8.u_macro.mem[label];
-    bits[31:24] = u_pfxmgr.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[7:0] = u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[15:8] = u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[23:16] = u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile.g_512x8.u_macro.mem[label];
+    bits[31:24] = u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile.g_512x8.u_macro.mem[label];
     return bits[LabelEntryW-1:0];
   endfunction
 
   task automatic flip_label_bit(int label, int entry_bit);
     case (entry_bit / 8)
-      0: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
-      1: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
-      2: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
-      default: u_pfxmgr.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      0: u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      1: u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      2: u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
+      default: u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile.g_512x8.u_macro.mem[label][entry_bit%8] ^= 1'b1;
     endcase
   endtask
 
