@@ -135,6 +135,7 @@ module esn_pfxmgr
       .free_pfxmgr_vector    (label_free)
   );
 
+  // STASH OCCUPANCY
   logic [StashDepth-1:0] stash_used_q;
 
   // LABEL TABLE
@@ -274,6 +275,7 @@ module esn_pfxmgr
       .cover_pfxmgr_vector(pfxmgr_bvmem_cover)
   );
 
+  // OWNER CHECK AND LOCATION UPDATE
   esn_pfxmgr_label u_label (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -1256,7 +1256,6 @@ module tb_esn_pfx;
     int labels[$];
     int label, bucket_label, stash_label;
     bit [AddrW-1:0] bucket_prefix, stash_prefix;
-    int region_full = 0;
 
     // one label in a bucket with three references, one in the stash
     while (!stash_taken[0]) begin
@@ -1304,7 +1303,6 @@ module tb_esn_pfx;
     // the rebuilt entries serve their releases
     release_all(labels);
     if (model_label.size() != 0) $fatal(1, "rebuild test left labels");
-    region_full++;
   endtask
 
   // MAIN SCENARIO
