@@ -1046,8 +1046,8 @@ module tb_esn_pfx;
   function automatic bit [AddrW-1:0] crowd_prefix(int table0_buckets, int table1_buckets);
     forever begin
       bit [AddrW-1:0] candidate = AddrW'($urandom());
-      if (pfx_hash0(candidate) < BucketW'(table0_buckets)
-          && pfx_hash1(candidate) < BucketW'(table1_buckets)
+      if (int'(pfx_hash0(candidate)) < table0_buckets
+          && int'(pfx_hash1(candidate)) < table1_buckets
           && !model_label.exists(key_of(1'b0, 32, candidate)))
         return candidate;
     end
@@ -1104,11 +1104,11 @@ module tb_esn_pfx;
 
   // DIRECTED PATHS
   // Prefixes on 4 x 8 buckets give short paths and a search that runs out of
-  // nodes; on 8 x 16 buckets the search reaches its bound of 16 reads.
+  // nodes; on 16 x 32 buckets the search reaches its bound of 16 reads.
   task automatic test_paths();
     int labels[$];
     int label;
-    int region[2][2] = '{'{4, 8}, '{8, 16}};
+    int region[2][2] = '{'{4, 8}, '{16, 32}};
     int fills = 0;
     int phase = 0;
     bit bound_seen = 1'b0;
@@ -1116,7 +1116,10 @@ module tb_esn_pfx;
       automatic int full_seen = 0;
       fills++;
       stash_full_reads.delete();
-      while (full_seen < 4) begin
+      // STASH_FULL changes nothing, so further new prefixes are tried until
+      // one search stops at the bound.
+      while (full_seen < 4 || (phase == 1 && !bound_seen && full_seen < 64))
+      begin
         automatic bit [AddrW-1:0] prefix = crowd_prefix(region[phase][0], region[phase][1]);
         automatic int held = labels.size();
         automatic int free_label = model_free_label();
@@ -1126,6 +1129,7 @@ module tb_esn_pfx;
         if (label != 0) labels.push_back(label);
         if (status == StStashFull) begin
           full_seen++;
+          if (stash_full_reads[$] == 16) bound_seen = 1'b1;
           if (labels.size() != held || model_free_label() != free_label)
             $fatal(1, "STASH_FULL took a label");
         end
