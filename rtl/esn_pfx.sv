@@ -20,6 +20,7 @@ module esn_pfx
   localparam logic EngineBit = Engine[0];
   localparam esn_table_e BucketTable = (Engine == 0) ? TblSipBucket : TblDipBucket;
   localparam esn_table_e StashTable = (Engine == 0) ? TblSipStash : TblDipStash;
+  localparam int unsigned GroupIndexW = $clog2(NumGroups);
 
   // verilator lint_off UNUSEDSIGNAL
   // Only kind, uop and engine of a slot select an op.
@@ -169,8 +170,10 @@ module esn_pfx
     for (int entry = 0; entry < StashDepth; entry++) begin
       esn_pfx_group_t entry_cfg;
       logic [AddrW-1:0] entry_mask;
-      entry_cfg = group_cfg[stash_q[entry].group];
-      entry_mask = group_mask[stash_q[entry].group];
+      // A reduced build has fewer groups than the group field can name, so
+      // the field is cut to the index width. Only a bad entry can hold more.
+      entry_cfg = group_cfg[stash_q[entry].group[GroupIndexW-1:0]];
+      entry_mask = group_mask[stash_q[entry].group[GroupIndexW-1:0]];
       stash_hit_s2[entry] = (stash_q[entry].label != '0) && entry_cfg.valid
           && (entry_cfg.ipv6 == ipv6_s2) && (stash_q[entry].prefix == (addr_s2 & entry_mask));
       stash_cover_s2[entry] = (entry_cfg.ipv6 == ipv6_s2) && (entry_cfg.length >= length_s2)
@@ -202,7 +205,7 @@ module esn_pfx
   // Lookups compare the whole stored prefix with the address masked to the
   // group, and a scan compares only the posted prefix length. Both share one
   // comparator per slot.
-  logic [GroupW-1:0] group_s3;
+  logic [GroupIndexW-1:0] group_s3;  // group of a probe or read
   logic [NumEntries-1:0] entry_hit_s3, entry_cover_s3, entry_error_s3;
   logic [NumGroups-1:0] group_hit_s3;
   logic [NumGroups-1:0][LabelW-1:0] group_label_s3;
@@ -210,7 +213,7 @@ module esn_pfx
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
-      group_s3 <= pfxmgr_pfx_req.group;
+      group_s3 <= pfxmgr_pfx_req.group[GroupIndexW-1:0];
     end
   end
 
