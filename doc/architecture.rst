@@ -376,11 +376,23 @@ and rule 0. Idle slots read row ``arg`` of every table and check it the same
 way. A unit reports at most one error per slot (the lowest table number), on
 the advance that moves the slot out of its check stage, as an
 ``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
-esn_scrub logs each report unless it repeats the entry logged last, and counts
-what the full log drops. Each unit's report waits in a holding register of its
-own, and the waiting registers are served round-robin, so a unit that reports
-every cycle cannot hold back another. A report that finds its unit's register
-still holding a different entry is dropped and counted with the log drops.
+
+esn_scrub registers each report, then compares it with its own unit's holding
+register, the candidate register and every valid log entry. A match is a
+repeat and is dropped uncounted. Every table is reported by exactly one unit,
+so the other holding registers cannot match. A fresh report waits in its
+unit's holding register, and the waiting registers are served round-robin
+into the candidate register, one per cycle, so a unit that reports every
+cycle cannot hold back another. A fresh report that finds its unit's register
+still holding a different entry loses arbitration. The candidate is pushed
+into the log unless the log is full. Lost arbitrations and full-log drops are
+registered and then added to the saturating overflow count; the host's clear
+only selects between the registered drops and the sum.
+
+The log is a ring of 16 entries, each with a valid bit, so that all of them
+can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
+``scrub_update_logged`` (the entry, valid for one cycle) rise in the next
+cycle, when the entry is visible in the log.
 
 Latency and throughput
 ----------------------

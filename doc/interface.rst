@@ -386,8 +386,8 @@ unless given.
    * - 0x128
      - ERR_OVERFLOW
      - RW1C
-     - 15:0 reports dropped because the log was full (saturates); writing
-       any value with bit 0 set clears it
+     - 15:0 reports dropped because the log was full or because they lost
+       arbitration (saturates); writing any value with bit 0 set clears it
    * - 0x130
      - COLUMN_SELECT
      - RW
@@ -556,18 +556,32 @@ Interrupt and error log
 
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Bit 0 is set
 whenever a status entry is posted, bit 1 when an entry is added to the error
-log, bit 2 when a push is dropped, bit 3 when a report is dropped because the
-log is full.
+log, bit 2 when a push is dropped, bit 3 when ERR_OVERFLOW changes to a
+nonzero value.
 
 Every table entry a lookup reads carries parity. A stride or range row is
 read whole, so a key that reads a row with any bad part, or any other entry
 with bad parity, gets ``res_error`` (see Results). The block also reads every
 table entry in turn in cycles with no key and no command work (scrub). Each
 error found by a key or by the scrub is reported to the error log with the
-table, row and part, unless it repeats the entry most recently added to the
-log. The log holds 16 entries; a report that finds it full is counted in
-ERR_OVERFLOW. A parity error never stops or fails a command except TABLE_ERROR
-above. Table numbers:
+table, row and part. The log holds 16 entries and ERR_INFO shows the oldest.
+
+A report that equals an entry in the log, or a report still waiting to enter
+it, is a repeat and is dropped without being counted. So the log never holds
+the same table, part and row twice, and a row that is read by every key
+cannot keep a rarely read bad row out of the log. Once the host has popped an
+entry, the next report of that row is logged again. Every other report is
+logged unless one of these drops it, and each such drop adds one to
+ERR_OVERFLOW:
+
+* the log is full when the report reaches it;
+* the report loses arbitration, which happens when the unit that found it
+  still has a different report waiting for the log. Up to nine reports can
+  arrive in one cycle and the log takes one per cycle.
+
+A dropped report is not lost for good, because the next key or scrub read of
+that row reports it again. A parity error never stops or fails a command
+except TABLE_ERROR above. Table numbers:
 
 .. list-table::
    :header-rows: 1

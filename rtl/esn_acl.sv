@@ -114,6 +114,7 @@ module esn_acl
   logic [LogOverflowW-1:0]       scrub_host_overflow;
   logic                          host_scrub_overflow_clear;
   logic                          scrub_host_logged;
+  esn_err_rpt_t                  scrub_update_logged;
 
   // INTAKE
   esn_intake u_intake (
@@ -317,7 +318,8 @@ module esn_acl
     .host_scrub_log_pop       (host_scrub_log_pop),
     .scrub_host_overflow      (scrub_host_overflow),
     .host_scrub_overflow_clear(host_scrub_overflow_clear),
-    .scrub_host_logged        (scrub_host_logged)
+    .scrub_host_logged        (scrub_host_logged),
+    .scrub_update_logged      (scrub_update_logged)
   );
 
   // HOST

@@ -54,6 +54,7 @@ module esn_host
   localparam logic [WordW-1:0] WordIrqStatus = WordW'('h014 >> 2);
   localparam logic [WordW-1:0] WordIrqEnable = WordW'('h018 >> 2);
   localparam logic [WordW-1:0] WordDefaultAction = WordW'('h01C >> 2);
+  localparam logic [WordW-1:0] WordCmdDequeued = WordW'('h020 >> 2);
   localparam logic [WordW-1:0] WordCmdOp = WordW'('h040 >> 2);
   localparam logic [WordW-1:0] WordCmdPush = WordW'('h04C >> 2);
   localparam logic [WordW-1:0] WordStsInfo = WordW'('h100 >> 2);
@@ -213,7 +214,7 @@ module esn_host
   always_comb begin
     case (aw_word_q)
       WordId, WordVersion, WordCaps, WordStatus, WordIrqStatus, WordIrqEnable,
-      WordDefaultAction, WordStsInfo, WordStsSeq, WordStsPacketsLo, WordStsPacketsHi,
+      WordDefaultAction, WordCmdDequeued, WordStsInfo, WordStsSeq, WordStsPacketsLo, WordStsPacketsHi,
       WordStsBytesLo, WordStsBytesHi, WordStsPop, WordErrInfo, WordErrPop,
       WordErrOverflow, WordColumnSelect, WordColumnInfo:
       write_mapped = 1'b1;
@@ -366,6 +367,19 @@ module esn_host
     end
   end
 
+  // DEQUEUE COUNT
+  // Counts on the edge that takes the command from the queue, so it is the
+  // sequence number of the next command to be dequeued.
+  logic [SeqW-1:0] cmd_dequeued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_dequeued_q <= '0;
+    end else if (cmd_pop) begin
+      cmd_dequeued_q <= cmd_dequeued_q + 1'b1;
+    end
+  end
+
   // Unwritten queue entries are undefined, so the head is forced to zero while empty.
   assign host_update_cmd = cmd_head_valid ? esn_cmd_t'(cmd_head) : '0;
   assign host_update_cmd_valid = cmd_head_valid;
@@ -476,6 +490,7 @@ module esn_host
       WordIrqStatus: read_data = AxiDataW'(irq_status_q);
       WordIrqEnable: read_data = AxiDataW'(irq_enable_q);
       WordDefaultAction: read_data = default_action_q;
+      WordCmdDequeued: read_data = AxiDataW'(cmd_dequeued_q);
       WordStsInfo: begin
         read_data[31] = sts_head_valid;
         read_data[19:16] = sts_head.opcode;

@@ -12,12 +12,15 @@ module esn_scrub
     input  logic                             host_scrub_log_pop,
     output logic         [ LogOverflowW-1:0] scrub_host_overflow,
     input  logic                             host_scrub_overflow_clear,
-    output logic                             scrub_host_logged
+    output logic                             scrub_host_logged,
+    output esn_err_rpt_t                     scrub_update_logged
 );
 
   localparam int unsigned EntryW = $bits(esn_err_rpt_t) - 1;
   localparam int unsigned SourceW = $clog2(NumErrSources);
   localparam int unsigned DropW = $clog2(NumErrSources + 2);
+  localparam int unsigned LogPtrW = $clog2(LogDepth);
+  localparam logic [LogPtrW-1:0] LogPtrLast = LogPtrW'(LogDepth - 1);
   localparam logic [SourceW-1:0] SourceLast = SourceW'(NumErrSources - 1);
 
   // SCRUB ROW
@@ -64,15 +67,41 @@ module esn_scrub
   end
 
   // HOLDING REGISTERS
-  // One report per source waits here for the arbiter. A new report that finds
-  // its register still occupied by a different one is dropped and counted.
+  // One report per source waits here for the arbiter. A report equal to an
+  // entry already held, picked or logged is a repeat and is dropped without
+  // being counted. Any other report that finds its register still occupied by
+  // a different one loses arbitration and is dropped and counted.
   logic [NumErrSources-1:0]             hold_valid_q;
   logic [NumErrSources-1:0][EntryW-1:0] hold_entry_q;
   logic [NumErrSources-1:0]             hold_grant;
   logic [NumErrSources-1:0]             hold_overrun;
+  logic [NumErrSources-1:0]             report_repeat;
   logic [      SourceW-1:0]             rr_next_q;
   logic                                 pick_valid;
   logic [      SourceW-1:0]             pick_source;
+  logic                                 cand_valid_q;
+  logic [       EntryW-1:0]             cand_entry_q;
+  logic [     LogDepth-1:0]             log_valid_q;
+  logic [     LogDepth-1:0][EntryW-1:0] log_entry_q;
+
+  // REPEAT FILTER
+  // Every table is reported by one source only, so a report is compared with
+  // the holding register of its own source, the candidate and the log.
+  always_comb begin
+    for (int source = 0; source < NumErrSources; source++) begin
+      logic [EntryW-1:0] incoming;
+      logic              seen;
+      incoming = report_entry_q[source];
+      seen = (hold_valid_q[source] && (hold_entry_q[source] == incoming)) ||
+          (cand_valid_q && (cand_entry_q == incoming));
+      for (int entry = 0; entry < LogDepth; entry++) begin
+        if (log_valid_q[entry] && (log_entry_q[entry] == incoming)) begin
+          seen = 1'b1;
+        end
+      end
+      report_repeat[source] = report_valid_q[source] && seen;
+    end
+  end
 
   // round-robin pick, the lowest waiting source at or above rr_next_q first
   logic [NumErrSources-1:0]             pick_upper;
@@ -109,25 +138,24 @@ module esn_scrub
   end
 
   for (genvar source = 0; source < NumErrSources; source++) begin : g_hold
-    logic [EntryW-1:0] incoming;
-    logic              keep;
+    logic fresh;
+    logic keep;
 
-    assign incoming = report_entry_q[source];
+    assign fresh = report_valid_q[source] && !report_repeat[source];
     assign keep = hold_valid_q[source] && !hold_grant[source];
-    assign hold_overrun[source] = report_valid_q[source] && keep &&
-        (incoming != hold_entry_q[source]);
+    assign hold_overrun[source] = fresh && keep;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_valid_q[source] <= 1'b0;
       end else begin
-        hold_valid_q[source] <= keep || report_valid_q[source];
+        hold_valid_q[source] <= keep || fresh;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (report_valid_q[source] && !keep) begin
-        hold_entry_q[source] <= incoming;
+      if (fresh && !keep) begin
+        hold_entry_q[source] <= report_entry_q[source];
       end
     end
   end
@@ -141,23 +169,20 @@ module esn_scrub
   end
 
   // CANDIDATE
-  logic              cand_valid_q;
-  logic [EntryW-1:0] cand_entry_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-    end else begin
-      cand_valid_q <= pick_valid;
-    end
-  end
-
   logic [EntryW-1:0] pick_entry;
 
   always_comb begin
     pick_entry = '0;
     for (int source = 0; source < NumErrSources; source++) begin
       pick_entry |= hold_grant[source] ? hold_entry_q[source] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= pick_valid;
     end
   end
 
@@ -168,80 +193,98 @@ module esn_scrub
   end
 
   // LOG
-  logic                          last_valid_q;
-  logic [            EntryW-1:0] last_entry_q;
-  logic                          cand_repeat;
-  logic                          log_push;
-  logic                          log_full_drop;
-  logic                          log_pop;
-  logic [            EntryW-1:0] log_head;
-  logic                          log_head_valid;
-  logic                          log_full;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(LogDepth+1)-1:0] log_level;  // only full and empty are needed
-  // verilator lint_on UNUSEDSIGNAL
+  // A ring of valid entries. The slot at the write pointer is free exactly
+  // when the log is not full, and the slot at the read pointer holds the head.
+  logic [LogPtrW-1:0] log_write_ptr_q;
+  logic [LogPtrW-1:0] log_read_ptr_q;
+  logic               log_push;
+  logic               log_full_drop;
+  logic               log_pop;
+  logic               log_head_valid;
+  logic               log_full;
 
-  assign cand_repeat = last_valid_q && (cand_entry_q == last_entry_q);
-  assign log_push = cand_valid_q && !cand_repeat && !log_full;
-  assign log_full_drop = cand_valid_q && !cand_repeat && log_full;
+  assign log_full = log_valid_q[log_write_ptr_q];
+  assign log_head_valid = log_valid_q[log_read_ptr_q];
+  assign log_push = cand_valid_q && !log_full;
+  assign log_full_drop = cand_valid_q && log_full;
   assign log_pop = host_scrub_log_pop && log_head_valid;
-
-  esn_fifo #(
-      .Depth(LogDepth),
-      .Width(EntryW)
-  ) u_log_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (log_push),
-      .push_data (cand_entry_q),
-      .pop       (log_pop),
-      .head_data (log_head),
-      .head_valid(log_head_valid),
-      .full      (log_full),
-      .level     (log_level)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid_q <= 1'b0;
-      scrub_host_logged <= 1'b0;
+      log_valid_q <= '0;
+      log_write_ptr_q <= '0;
+      log_read_ptr_q <= '0;
     end else begin
-      if (log_push) begin
-        last_valid_q <= 1'b1;
+      for (int entry = 0; entry < LogDepth; entry++) begin
+        if (log_push && (log_write_ptr_q == LogPtrW'(entry))) begin
+          log_valid_q[entry] <= 1'b1;
+        end else if (log_pop && (log_read_ptr_q == LogPtrW'(entry))) begin
+          log_valid_q[entry] <= 1'b0;
+        end
       end
-      scrub_host_logged <= log_push;
+      if (log_push) begin
+        log_write_ptr_q <= (log_write_ptr_q == LogPtrLast) ? '0 : log_write_ptr_q + 1'b1;
+      end
+      if (log_pop) begin
+        log_read_ptr_q <= (log_read_ptr_q == LogPtrLast) ? '0 : log_read_ptr_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (log_push) begin
-      last_entry_q <= cand_entry_q;
+    for (int entry = 0; entry < LogDepth; entry++) begin
+      if (log_push && (log_write_ptr_q == LogPtrW'(entry))) begin
+        log_entry_q[entry] <= cand_entry_q;
+      end
     end
   end
 
-  assign scrub_host_log_head = log_head_valid ? {1'b1, log_head} : '0;
+  assign scrub_host_log_head = log_head_valid ? {1'b1, log_entry_q[log_read_ptr_q]} : '0;
+
+  // NEW ENTRY NOTICE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_host_logged <= 1'b0;
+      scrub_update_logged <= '0;
+    end else begin
+      scrub_host_logged <= log_push;
+      scrub_update_logged <= log_push ? {1'b1, cand_entry_q} : '0;
+    end
+  end
 
   // OVERFLOW COUNT
-  // Drops in the same cycle as a clear are kept, so none is lost.
+  // Drops are registered before they are summed, and a clear only selects
+  // between the registered drops and the saturated sum, so the host write
+  // that clears the count stays off the adder. Drops seen in the cycle of a
+  // clear are counted after it.
+  logic [NumErrSources:0]  drop_q;  // one per source, and the full log
   logic [       DropW-1:0] drop_count;
   logic [  LogOverflowW:0] overflow_sum;
-  logic [LogOverflowW-1:0] overflow_base;
   logic [LogOverflowW-1:0] overflow_q;
 
-  always_comb begin
-    drop_count = DropW'(log_full_drop);
-    for (int source = 0; source < NumErrSources; source++) begin
-      drop_count = drop_count + DropW'(hold_overrun[source]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+    end else begin
+      drop_q <= {log_full_drop, hold_overrun};
     end
   end
 
-  assign overflow_base = host_scrub_overflow_clear ? '0 : overflow_q;
-  assign overflow_sum  = {1'b0, overflow_base} + (LogOverflowW + 1)'(drop_count);
+  always_comb begin
+    drop_count = '0;
+    for (int index = 0; index <= NumErrSources; index++) begin
+      drop_count = drop_count + DropW'(drop_q[index]);
+    end
+  end
+
+  assign overflow_sum = {1'b0, overflow_q} + (LogOverflowW + 1)'(drop_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= '0;
-    end else if (host_scrub_overflow_clear || (drop_count != '0)) begin
+    end else if (host_scrub_overflow_clear) begin
+      overflow_q <= LogOverflowW'(drop_count);
+    end else if (drop_count != '0) begin
       overflow_q <= overflow_sum[LogOverflowW] ? '1 : overflow_sum[LogOverflowW-1:0];
     end
   end

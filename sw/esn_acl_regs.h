@@ -85,6 +85,8 @@
 #define ESN_IRQ_LOG_OVERFLOW          (1u << 3)
 #define ESN_IRQ_ALL                   0xFu
 
+#define ESN_CMD_DEQUEUED_MASK         0xFFFFu
+
 #define ESN_CMD_OP_OPCODE_SHIFT       0
 #define ESN_CMD_OP_OPCODE_MASK        0xFu
 #define ESN_CMD_OP_CLEAR              (1u << 8)

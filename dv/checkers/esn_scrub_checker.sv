@@ -1,16 +1,51 @@
 // Error log and scrub row assertions for esn_scrub.
-module esn_scrub_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        log_push,
-    input logic        log_pop,
-    input logic        log_full,
-    input logic        log_head_valid,
-    input logic        logged,
-    input logic        overflow_clear,
-    input logic [15:0] overflow,
-    input logic [ 8:0] row
+module esn_scrub_checker
+  import esn_pkg::*;
+#(
+    localparam int unsigned EntryW = $bits(esn_err_rpt_t) - 1
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 log_push,
+    input logic                                 log_pop,
+    input logic                                 log_full,
+    input logic                                 log_head_valid,
+    input logic         [     LogDepth-1:0]     log_valid,
+    input logic         [     LogDepth-1:0][EntryW-1:0] log_entry,
+    input logic                                 cand_valid,
+    input logic         [       EntryW-1:0]     cand_entry,
+    input logic                                 logged,
+    input esn_err_rpt_t                         update_logged,
+    input logic                                 overflow_clear,
+    input logic         [ LogOverflowW-1:0]     overflow,
+    input logic         [  StrideAddrW-1:0]     row
 );
+
+  // LOG CONTENTS
+  // No entry is held twice, and a candidate is never already in the log.
+  logic log_twin;
+  logic cand_in_log;
+
+  always_comb begin
+    log_twin = 1'b0;
+    cand_in_log = 1'b0;
+    for (int first = 0; first < LogDepth; first++) begin
+      for (int second = first + 1; second < LogDepth; second++) begin
+        if (log_valid[first] && log_valid[second] && (log_entry[first] == log_entry[second])) begin
+          log_twin = 1'b1;
+        end
+      end
+      if (cand_valid && log_valid[first] && (log_entry[first] == cand_entry)) begin
+        cand_in_log = 1'b1;
+      end
+    end
+  end
+
+  a_log_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !log_twin);
+
+  a_cand_not_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_in_log);
 
   // LOG QUEUE
   a_log_no_overflow :
@@ -21,6 +56,16 @@ module esn_scrub_checker (
 
   a_logged_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) logged |-> log_head_valid);
+
+  // NEW ENTRY NOTICE
+  a_update_logged_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) update_logged.valid == logged);
+
+  a_update_logged_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_push |=> update_logged == {1'b1, $past(
+      cand_entry
+  )});
 
   // OVERFLOW COUNT
   a_overflow_grows :
@@ -34,7 +79,7 @@ module esn_scrub_checker (
       row
   )) || (row == $past(
       row
-  ) + 9'd1));
+  ) + 1'b1));
 
 endmodule
 
@@ -45,7 +90,12 @@ bind esn_scrub esn_scrub_checker u_scrub_checker (
     .log_pop       (log_pop),
     .log_full      (log_full),
     .log_head_valid(log_head_valid),
+    .log_valid     (log_valid_q),
+    .log_entry     (log_entry_q),
+    .cand_valid    (cand_valid_q),
+    .cand_entry    (cand_entry_q),
     .logged        (scrub_host_logged),
+    .update_logged (scrub_update_logged),
     .overflow_clear(host_scrub_overflow_clear),
     .overflow      (scrub_host_overflow),
     .row           (scrub_intake_row)

@@ -2,7 +2,7 @@
 module tb_esn_host;
   import esn_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned WatchdogCycles = 800000;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
 
@@ -14,6 +14,7 @@ module tb_esn_host;
   localparam logic [11:0] RegIrqStatus = 12'h014;
   localparam logic [11:0] RegIrqEnable = 12'h018;
   localparam logic [11:0] RegDefaultAction = 12'h01C;
+  localparam logic [11:0] RegCmdDequeued = 12'h020;
   localparam logic [11:0] RegCmdOp = 12'h040;
   localparam logic [11:0] RegCmdPriority = 12'h044;
   localparam logic [11:0] RegCmdAction = 12'h048;
@@ -343,7 +344,7 @@ module tb_esn_host;
         writable = 32'h0000_FFFF;
       end
       RegStsInfo, RegStsSeq, RegStsPacketsLo, RegStsPacketsHi, RegStsBytesLo, RegStsBytesHi,
-      RegErrInfo, RegColumnInfo:
+      RegErrInfo, RegColumnInfo, RegCmdDequeued:
       ;
       RegErrOverflow: access = AccRw1c;
       RegColumnSelect: begin
@@ -368,6 +369,50 @@ module tb_esn_host;
   always @(posedge clk) begin
     if (host_update_cmd_valid && update_host_cmd_ready) begin
       popped_cmd.push_back(host_update_cmd);
+    end
+  end
+
+  // DEQUEUE COUNT MONITOR
+  // A read of CMD_DEQUEUED must return the number of commands taken on the
+  // edges before the edge that accepts the read. Reads complete in order.
+  int unsigned dequeued_total;
+  int          read_expect[$];  // -1 for reads of other registers
+  int unsigned dequeued_reads;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dequeued_total = 0;
+      read_expect.delete();
+      dequeued_reads = 0;
+    end else begin
+      if (s_axi_rvalid && s_axi_rready) begin
+        int expected;
+        if (read_expect.size() == 0) fail("read data without an accepted read");
+        expected = read_expect.pop_front();
+        if (expected >= 0) begin
+          if (s_axi_rdata !== 32'(expected % 65536)) begin
+            fail($sformatf("CMD_DEQUEUED reads %0d, expected %0d", s_axi_rdata,
+                           expected % 65536));
+          end
+          dequeued_reads++;
+        end
+      end
+      if (s_axi_arvalid && s_axi_arready) begin
+        read_expect.push_back((s_axi_araddr[11:2] == RegCmdDequeued[11:2]) ? int'(dequeued_total) :
+                              -1);
+      end
+      if (host_update_cmd_valid && update_host_cmd_ready) begin
+        dequeued_total++;
+      end
+    end
+  end
+
+  // NEW LOG ENTRY MONITOR
+  esn_err_rpt_t update_logged_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_scrub.scrub_update_logged.valid) begin
+      update_logged_seen.push_back(u_scrub.scrub_update_logged);
     end
   end
 
@@ -461,7 +506,7 @@ module tb_esn_host;
     units_scrub_err[source] <= report;
     @(posedge clk);
     units_scrub_err[source] <= '0;
-    repeat (3) @(posedge clk);
+    repeat (5) @(posedge clk);
   endtask
 
   // TEST SEQUENCE
@@ -751,9 +796,10 @@ module tb_esn_host;
         report_one($urandom_range(NumErrSources - 1), report);
         logged.push_back(report);
       end
-      report = logged[0];
-      report_one(0, report);
-      logged.push_back(report);
+      // a report equal to any entry still in the log is a repeat
+      report_one(0, logged[0]);
+      report_one($urandom_range(NumErrSources - 1), logged[3]);
+      expect_reg(RegErrOverflow, 32'h0, "repeats are not counted");
       if (!irq) fail("irq low after an error was logged");
       expect_reg(RegIrqStatus, 32'h2, "error logged flag");
       expect_reg(RegStatus, 32'h11, "error log not empty");
@@ -763,6 +809,11 @@ module tb_esn_host;
       end
       expect_reg(RegErrInfo, 32'h0, "empty log");
       expect_reg(RegStatus, 32'h1, "error log empty");
+      // once popped, the same report is logged again
+      report_one(0, logged[0]);
+      expect_reg(RegErrInfo, err_info_word(logged[0]), "report logged again after its pop");
+      write_reg(RegErrPop, 32'h1);
+      expect_reg(RegErrInfo, 32'h0, "empty log");
       write_reg(RegIrqStatus, 32'hF);
 
       // every source in the same cycle, all kept
@@ -881,6 +932,70 @@ module tb_esn_host;
       repeat (2) @(posedge clk);
       if (irq) fail("irq high after clearing the error flags");
 
+      // HOT AND COLD ROWS
+      // Seven sources each report a hot entry in nearly every cycle and, now
+      // and then, a cold entry instead. Each distinct entry must be logged
+      // exactly once, in the order of the new-entry notices, and nothing is
+      // dropped because the log never fills.
+      begin
+        esn_err_rpt_t expected[$];
+        esn_err_rpt_t read_back[$];
+        int unsigned  cold_sent[7];
+        update_logged_seen.delete();
+        for (int source = 0; source < 7; source++) cold_sent[source] = 0;
+        for (int step = 0; step < 3000; step++) begin
+          for (int source = 0; source < 7; source++) begin
+            if ((step % (41 + 6 * source)) == 40) begin
+              units_scrub_err[source] <= make_report(TblSmall0 + source, 1, 800 + source);
+              cold_sent[source]++;
+            end else begin
+              units_scrub_err[source] <= make_report(TblSmall0 + source, 0, 900 + source);
+            end
+          end
+          @(posedge clk);
+        end
+        units_scrub_err <= '0;
+        repeat (20) @(posedge clk);
+        for (int source = 0; source < 7; source++) begin
+          if (cold_sent[source] == 0) fail("cold entry never sent");
+          expected.push_back(make_report(TblSmall0 + source, 0, 900 + source));
+          expected.push_back(make_report(TblSmall0 + source, 1, 800 + source));
+        end
+        expect_reg(RegErrOverflow, 32'h0, "hot rows drop nothing");
+        for (int index = 0; index < 16; index++) begin
+          read_reg(RegErrInfo, data);
+          if (data[31] !== 1'b1) break;
+          read_back.push_back(make_report(data[29:24], data[20:16], data[11:0]));
+          write_reg(RegErrPop, 32'h1);
+        end
+        expect_reg(RegErrInfo, 32'h0, "log drained after hot and cold rows");
+        if (read_back.size() != expected.size()) begin
+          fail($sformatf("%0d entries logged for %0d distinct reports", read_back.size(),
+                         expected.size()));
+        end
+        foreach (expected[index]) begin
+          int found;
+          found = 0;
+          foreach (read_back[entry]) begin
+            if (read_back[entry] === expected[index]) found++;
+          end
+          if (found != 1) begin
+            fail($sformatf("entry %h logged %0d times", expected[index], found));
+          end
+        end
+        if (update_logged_seen.size() != read_back.size()) begin
+          fail($sformatf("%0d new-entry notices for %0d entries", update_logged_seen.size(),
+                         read_back.size()));
+        end
+        foreach (read_back[index]) begin
+          if (update_logged_seen[index] !== read_back[index]) begin
+            fail($sformatf("new-entry notice %0d is %h, log entry %h", index,
+                           update_logged_seen[index], read_back[index]));
+          end
+        end
+        write_reg(RegIrqStatus, 32'hF);
+      end
+
       // OVERFLOW SATURATION
       // One new report per cycle against a full log drops one report a cycle,
       // so 70,000 cycles pass the 16-bit count.
@@ -916,6 +1031,36 @@ module tb_esn_host;
       expect_reg(RegColumnInfo, {column[0], 5'b0, column[4:0], column[9:5], column[5:0], column},
                  "COLUMN_INFO");
     end
+
+    // DEQUEUE COUNT
+    // Reads race random dequeues, then the count is taken past its wrap.
+    fork
+      begin
+        for (int round = 0; round < 200; round++) begin
+          write_reg(RegCmdPush, 32'h1);
+        end
+      end
+      begin
+        for (int round = 0; round < 400; round++) begin
+          read_reg(RegCmdDequeued, data);
+        end
+      end
+      begin
+        for (int round = 0; round < 1600; round++) begin
+          update_host_cmd_ready <= ($urandom_range(2) == 0);
+          @(posedge clk);
+        end
+      end
+    join
+    update_host_cmd_ready <= 1'b1;
+    while (65536 + 20 > dequeued_total) begin
+      write_reg(RegCmdPush, 32'h1);
+      if ((dequeued_total % 4096) < 2) read_reg(RegCmdDequeued, data);
+    end
+    repeat (4) @(posedge clk);
+    read_reg(RegCmdDequeued, data);
+    if (dequeued_reads < 400) fail("too few dequeue count reads checked");
+    $display("tb_esn_host: %0d dequeue count reads, %0d commands", dequeued_reads, dequeued_total);
 
     if (idle_count < 100) fail("too few idle slots to check the scrub row");
     $display("tb_esn_host: %0d idle slots checked", idle_count);
