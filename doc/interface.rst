@@ -448,6 +448,14 @@ Commands execute one at a time, in push order. A command is dequeued only when
 the status queue has room, and each command posts exactly one status entry, in
 command order.
 
+CMD_DEQUEUED counts the commands that the command engine has dequeued. A
+command is dequeued on the rising edge that removes it from the command
+queue, and the count includes it from the cycle after that edge, the same
+cycle in which STATUS bits 11:8 fall. A read of CMD_DEQUEUED accepted in cycle
+*r* returns the number *N* (modulo 2^16) of commands dequeued on edges before
+cycle *r*. The commands with sequence numbers from *N* on were still queued
+in cycle *r*, so every key accepted in or before cycle *r* sees none of them.
+
 Insert makes a new rule. Modify replaces the priority, action and spec of an
 existing rule and keeps its counters. Delete removes a rule. Move gives a rule
 a new priority and keeps its spec, action and counters. Read counters returns
