@@ -26,6 +26,7 @@ module esn_action
   localparam int unsigned NumBanks = 2;
   localparam int unsigned CountW = PktCountW + ByteCountW;
   localparam int unsigned CountAddrW = $clog2(NumRules);
+  localparam int unsigned HighW = ByteCountW - PktLenW;  // byte count bits above the length
 
   typedef struct packed {
     logic [PktCountW-1:0]  packets;
@@ -229,6 +230,8 @@ module esn_action
   logic                              data_clear_q;
   logic   [ PktLenW-1:0]             data_len_q;
   count_t                            data_value_q;
+  logic   [PktCountW-1:0]            data_packets_plus_q;
+  logic   [   HighW-1:0]             data_high_plus_q;
 
   logic                              sum_valid_q;
   logic                              sum_bank_q;
@@ -241,10 +244,18 @@ module esn_action
   logic                              forward;
   count_t                            read_value;
   count_t                            next_sum;
+  logic   [ PktLenW:0]               low_sum;
 
   // Two slots apart in the same bank the write is still in the sum register.
   assign forward = sum_valid_q && (sum_bank_q == read_bank_q) && (sum_rule_q == read_rule_q);
   assign read_value = forward ? sum_value_q : count_t'(bank_rdata[read_bank_q]);
+
+  // SPLIT ADD
+  // The packet increment and the increment of the byte count above the
+  // length bits are taken in the read stage. The add stage then only adds the
+  // length to the low bits and picks the upper bits by the carry, because a
+  // full 48-bit add there left too little slack for layout.
+  assign low_sum = {1'b0, data_value_q.bytes[PktLenW-1:0]} + {1'b0, data_len_q};
 
   always_comb begin
     next_sum = data_value_q;
@@ -253,8 +264,11 @@ module esn_action
         next_sum = '0;
       end
     end else begin
-      next_sum.packets = data_value_q.packets + 1'b1;
-      next_sum.bytes   = data_value_q.bytes + ByteCountW'(data_len_q);
+      next_sum.packets = data_packets_plus_q;
+      next_sum.bytes[PktLenW-1:0] = low_sum[PktLenW-1:0];
+      if (low_sum[PktLenW]) begin
+        next_sum.bytes[ByteCountW-1:PktLenW] = data_high_plus_q;
+      end
     end
   end
 
@@ -291,6 +305,8 @@ module esn_action
       data_rule_q  <= read_rule_q;
       data_len_q   <= read_len_q;
       data_value_q <= read_value;
+      data_packets_plus_q <= read_value.packets + 1'b1;
+      data_high_plus_q <= read_value.bytes[ByteCountW-1:PktLenW] + 1'b1;
       sum_rule_q   <= data_rule_q;
       sum_value_q  <= next_sum;
     end

@@ -89,6 +89,15 @@ module tb_esn_action;
   int unsigned errors_seen;
   int unsigned checks_done;
 
+  // counter wrap section
+  int unsigned wrap_rule;
+  bit wrap_active;
+  longint unsigned wrap_hits[2];
+  longint unsigned wrap_len[2];
+  longint unsigned wrap_read_packets;
+  longint unsigned wrap_read_bytes;
+  int unsigned wrap_reads;
+
   // SLOT PIPE
   item_t pipe_q[NumStages];
   logic parity_pipe_q[NumStages];  // parity of each slot
@@ -172,6 +181,10 @@ module tb_esn_action;
         bytes_model[bank][item.rule] += ByteCountW'(item.pkt_len);
         hits_total[item.rule] += 1;
         bytes_total[item.rule] += item.pkt_len;
+        if (wrap_active && item.rule == RuleW'(wrap_rule)) begin
+          wrap_hits[bank] += 1;
+          wrap_len[bank] += item.pkt_len;
+        end
       end
       checks_done++;
     end else if (action_intake_error_s12 !== 1'b0) begin
@@ -248,6 +261,11 @@ module tb_esn_action;
            expect_count.packets,
            expect_count.bytes
            ));
+    end
+    if (wrap_active && expect_count.clear && expect_count.rule == RuleW'(wrap_rule)) begin
+      wrap_read_packets += action_update_count_rsp.packets;
+      wrap_read_bytes += action_update_count_rsp.bytes;
+      wrap_reads++;
     end
     if (expect_count.clear) begin
       read_packets_total[expect_count.rule] += action_update_count_rsp.packets;
@@ -385,6 +403,7 @@ module tb_esn_action;
     stall_percent = 0;
     errors_seen   = 0;
     checks_done   = 0;
+    wrap_active   = 0;
     for (int rule = 0; rule < NumRules; rule++) begin
       hits_total[rule] = 0;
       bytes_total[rule] = 0;
@@ -503,6 +522,85 @@ module tb_esn_action;
     drain();
     if (errors_seen != 8) begin
       fail($sformatf("%0d forced errors seen, expected 8", errors_seen));
+    end
+
+    // COUNTER WRAP
+    // Both banks of one rule are preloaded just below 2^36 packets and 2^48
+    // bytes by writing the counter macro models' arrays through the
+    // hierarchy; this bench runs the reduced build, where each bank is one
+    // 256x128 macro holding {packets, bytes} in its low 84 bits. The rule is
+    // then hit past the wrap, and the counts read back are checked against
+    // sums taken modulo 2^36 and 2^48 here.
+    begin
+      longint unsigned packet_base[2];
+      longint unsigned byte_base[2];
+      longint unsigned expect_packets;
+      longint unsigned expect_bytes;
+      bit crossed_packets;
+      bit crossed_bytes;
+      do wrap_rule = $urandom_range(NumRules - 1); while (wrap_rule inside {hot_rule});
+      stall_percent = 25;
+      drain();
+      for (int bank = 0; bank < 2; bank++) begin
+        logic [127:0] word;
+        packet_base[bank] = (64'd1 << PktCountW) - 64'($urandom_range(12, 4));
+        byte_base[bank] = (64'd1 << ByteCountW) - 64'($urandom_range(40000, 2000));
+        word = '0;
+        word[ByteCountW+:PktCountW] = PktCountW'(packet_base[bank]);
+        word[ByteCountW-1:0] = ByteCountW'(byte_base[bank]);
+        packets_model[bank][wrap_rule] = PktCountW'(packet_base[bank]);
+        bytes_model[bank][wrap_rule] = ByteCountW'(byte_base[bank]);
+        wrap_hits[bank] = 0;
+        wrap_len[bank] = 0;
+        if (bank == 0) begin
+          u_dut.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[wrap_rule]
+              = word;
+        end else begin
+          u_dut.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[wrap_rule]
+              = word;
+        end
+      end
+      wrap_read_packets = 0;
+      wrap_read_bytes = 0;
+      wrap_reads = 0;
+      wrap_active = 1;
+      for (int slot = 0; slot < 120; slot++) begin
+        issue_queue.push_back(key_item(1'b1, wrap_rule, $urandom_range(NumCols - 1), 1'b0));
+        if ((slot % 29) == 7) begin
+          issue_queue.push_back(count_item(wrap_rule, 1'b0, 1'b1));
+        end
+      end
+      issue_queue.push_back(count_item(wrap_rule, 1'b1, 1'b1));
+      issue_queue.push_back(count_item(wrap_rule, 1'b1, 1'b1));
+      drain();
+      wrap_active = 0;
+      expect_packets = 0;
+      expect_bytes = 0;
+      crossed_packets = 1;
+      crossed_bytes = 1;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (packet_base[bank] + wrap_hits[bank] < (64'd1 << PktCountW)) crossed_packets = 0;
+        if (byte_base[bank] + wrap_len[bank] < (64'd1 << ByteCountW)) crossed_bytes = 0;
+        expect_packets += (packet_base[bank] + wrap_hits[bank]) % (64'd1 << PktCountW);
+        expect_bytes += (byte_base[bank] + wrap_len[bank]) % (64'd1 << ByteCountW);
+      end
+      if (!crossed_packets || !crossed_bytes) begin
+        fail("the wrap section did not take both banks past the wrap");
+      end
+      if (wrap_reads != 2 || wrap_read_packets != expect_packets ||
+          wrap_read_bytes != expect_bytes) begin
+        fail($sformatf(
+             "rule %0d after the wrap: %0d reads gave %0d/%0d, expected %0d/%0d",
+             wrap_rule,
+             wrap_reads,
+             wrap_read_packets,
+             wrap_read_bytes,
+             expect_packets,
+             expect_bytes
+             ));
+      end
+      $display("tb_esn_action: rule %0d wrapped to %0d packets, %0d bytes", wrap_rule,
+               expect_packets, expect_bytes);
     end
 
     // final reads: cleared reads of both banks add up to every counted hit
