@@ -37,7 +37,24 @@ module esn_vmap
   eth_entry_t [NumEthEntries-1:0] eth_entry_q;
   proto_entry_t [NumProtoEntries-1:0] proto_entry_q;
 
+  // ENTRY PARITY
+  logic [NumEthEntries-1:0] eth_entry_bad;
+  logic [NumProtoEntries-1:0] proto_entry_bad;
+
+  always_comb begin
+    for (int i = 0; i < NumEthEntries; i++) begin
+      eth_entry_bad[i] = ^{eth_entry_q[i].valid, eth_entry_q[i].value, eth_entry_q[i].parity};
+    end
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      proto_entry_bad[i] = ^{proto_entry_q[i].valid, proto_entry_q[i].value,
+                             proto_entry_q[i].parity};
+    end
+  end
+
   // UPDATE QUERY
+  // An entry with bad parity is neither hit nor free, so a take never seals
+  // a damaged value under fresh parity and never reuses an entry that rules
+  // may still reference.
   logic [NumEthEntries-1:0] eth_query_hit;
   logic [NumEthEntries-1:0] eth_free;
   logic [NumProtoEntries-1:0] proto_query_hit;
@@ -45,13 +62,14 @@ module esn_vmap
 
   always_comb begin
     for (int i = 0; i < NumEthEntries; i++) begin
-      eth_query_hit[i] = eth_entry_q[i].valid && (eth_entry_q[i].value == update_vmap_eth_ctl.value);
-      eth_free[i] = !eth_entry_q[i].valid;
+      eth_query_hit[i] = !eth_entry_bad[i] && eth_entry_q[i].valid &&
+          (eth_entry_q[i].value == update_vmap_eth_ctl.value);
+      eth_free[i] = !eth_entry_bad[i] && !eth_entry_q[i].valid;
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_query_hit[i] = proto_entry_q[i].valid &&
+      proto_query_hit[i] = !proto_entry_bad[i] && proto_entry_q[i].valid &&
           (proto_entry_q[i].value == update_vmap_proto_ctl.value);
-      proto_free[i] = !proto_entry_q[i].valid;
+      proto_free[i] = !proto_entry_bad[i] && !proto_entry_q[i].valid;
     end
   end
 
@@ -88,6 +106,14 @@ module esn_vmap
   end
 
   // ENTRY UPDATE
+  // A release is taken by a bad entry too, and the last one zeroes it with
+  // good parity. A bad entry that no rule references is zeroed on the advance
+  // that reports it.
+  logic                  eth_report;
+  logic                  proto_report;
+  logic [  EthCodeW-1:0] eth_bad_row;
+  logic [ProtoCodeW-1:0] proto_bad_row;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eth_entry_q <= '0;
@@ -100,11 +126,14 @@ module esn_vmap
           eth_entry_q[i].value <= update_vmap_eth_ctl.value;
           eth_entry_q[i].parity <= ~^update_vmap_eth_ctl.value;
         end else if (update_vmap_eth_ctl.drop && (update_vmap_eth_ctl.code == EthCodeW'(i)) &&
-                     eth_entry_q[i].valid) begin
+                     (eth_entry_q[i].valid || eth_entry_bad[i])) begin
           eth_entry_q[i].count <= eth_entry_q[i].count - 1'b1;
           if (eth_entry_q[i].count == RefCountW'(1)) begin
             eth_entry_q[i] <= '0;
           end
+        end else if (eth_report && (eth_bad_row == EthCodeW'(i)) &&
+                     (eth_entry_q[i].count == '0)) begin
+          eth_entry_q[i] <= '0;
         end
       end
     end
@@ -123,11 +152,15 @@ module esn_vmap
           proto_entry_q[i].value <= update_vmap_proto_ctl.value;
           proto_entry_q[i].parity <= ~^update_vmap_proto_ctl.value;
         end else if (update_vmap_proto_ctl.drop &&
-                     (update_vmap_proto_ctl.code == ProtoCodeW'(i)) && proto_entry_q[i].valid) begin
+                     (update_vmap_proto_ctl.code == ProtoCodeW'(i)) &&
+                     (proto_entry_q[i].valid || proto_entry_bad[i])) begin
           proto_entry_q[i].count <= proto_entry_q[i].count - 1'b1;
           if (proto_entry_q[i].count == RefCountW'(1)) begin
             proto_entry_q[i] <= '0;
           end
+        end else if (proto_report && (proto_bad_row == ProtoCodeW'(i)) &&
+                     (proto_entry_q[i].count == '0)) begin
+          proto_entry_q[i] <= '0;
         end
       end
     end
@@ -158,11 +191,11 @@ module esn_vmap
   always_comb begin
     for (int i = 0; i < NumEthEntries; i++) begin
       eth_key_hit_s1[i] = eth_entry_q[i].valid && (eth_entry_q[i].value == key_ethertype_s1);
-      eth_bad_s1[i] = ^{eth_entry_q[i].valid, eth_entry_q[i].value, eth_entry_q[i].parity};
+      eth_bad_s1[i] = eth_entry_bad[i];
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_key_hit_s1[i] = proto_entry_q[i].valid && (proto_entry_q[i].value == key_proto_s1);
-      proto_bad_s1[i] = ^{proto_entry_q[i].valid, proto_entry_q[i].value, proto_entry_q[i].parity};
+      proto_bad_s1[i] = proto_entry_bad[i];
     end
   end
 
@@ -202,8 +235,8 @@ module esn_vmap
 
   // ERROR REPORT
   // Raised only in the advancing cycle, so a stalled slot reports once.
-  logic [  EthCodeW-1:0] eth_bad_row;
-  logic [ProtoCodeW-1:0] proto_bad_row;
+  assign eth_report = intake_adv && slot_reports_s1 && (|eth_bad_s1);
+  assign proto_report = intake_adv && slot_reports_s1 && !(|eth_bad_s1) && (|proto_bad_s1);
 
   always_comb begin
     eth_bad_row = '0;

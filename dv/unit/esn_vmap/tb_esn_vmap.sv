@@ -52,6 +52,10 @@ module tb_esn_vmap;
   int unsigned                proto_count         [NumProtoEntries];
   logic                       eth_bad             [  NumEthEntries];
   logic                       proto_bad           [NumProtoEntries];
+  logic                       eth_valid_flip      [  NumEthEntries];
+  int                         drain_eth;  // entry whose releases are favoured, -1 for none
+  int                         drain_proto;
+  bit                         no_takes;
   logic        [EthTypeW-1:0] eth_pool            [        EthPool];
   logic        [  ProtoW-1:0] proto_pool          [      ProtoPool];
 
@@ -67,31 +71,48 @@ module tb_esn_vmap;
   int unsigned                drops;
   int unsigned                full_seen;
   int unsigned                reports;
+  int unsigned                zeroed;
 
+  // A take neither hits nor reuses an entry with bad parity.
   function automatic int unsigned eth_lookup(input logic [EthTypeW-1:0] value);
     for (int i = 0; i < NumEthEntries; i++) begin
-      if ((eth_count[i] != 0) && (eth_value[i] == value)) return i;
+      if ((eth_count[i] != 0) && !eth_bad[i] && (eth_value[i] == value)) return i;
     end
     return NumEthEntries;
   endfunction
 
   function automatic int unsigned proto_lookup(input logic [ProtoW-1:0] value);
     for (int i = 0; i < NumProtoEntries; i++) begin
-      if ((proto_count[i] != 0) && (proto_value[i] == value)) return i;
+      if ((proto_count[i] != 0) && !proto_bad[i] && (proto_value[i] == value)) return i;
     end
     return NumProtoEntries;
   endfunction
 
   function automatic int unsigned eth_first_free();
     for (int i = 0; i < NumEthEntries; i++) begin
-      if (eth_count[i] == 0) return i;
+      if ((eth_count[i] == 0) && !eth_bad[i]) return i;
     end
     return NumEthEntries;
   endfunction
 
   function automatic int unsigned proto_first_free();
     for (int i = 0; i < NumProtoEntries; i++) begin
-      if (proto_count[i] == 0) return i;
+      if ((proto_count[i] == 0) && !proto_bad[i]) return i;
+    end
+    return NumProtoEntries;
+  endfunction
+
+  // Keys compare every entry whose valid bit is set, whatever its parity.
+  function automatic int unsigned eth_key_lookup(input logic [EthTypeW-1:0] value);
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if (((eth_count[i] != 0) ^ eth_valid_flip[i]) && (eth_value[i] == value)) return i;
+    end
+    return NumEthEntries;
+  endfunction
+
+  function automatic int unsigned proto_key_lookup(input logic [ProtoW-1:0] value);
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if ((proto_count[i] != 0) && (proto_value[i] == value)) return i;
     end
     return NumProtoEntries;
   endfunction
@@ -184,7 +205,8 @@ module tb_esn_vmap;
     proto_ctl.value = proto_pool[$urandom_range(ProtoPool-1)];
     if ($urandom_range(99) < op_pct) begin
       pick = $urandom_range(NumEthEntries - 1);
-      if (($urandom_range(1) == 0) || (eth_count[pick] == 0)) begin
+      if ((drain_eth >= 0) && ($urandom_range(1) == 0)) pick = drain_eth;
+      if ((($urandom_range(1) == 0) || (eth_count[pick] == 0)) && !no_takes) begin
         eth_ctl.take = 1'b1;
       end else begin
         eth_ctl.drop = 1'b1;
@@ -193,7 +215,8 @@ module tb_esn_vmap;
     end
     if ($urandom_range(99) < op_pct) begin
       pick = $urandom_range(NumProtoEntries - 1);
-      if (($urandom_range(1) == 0) || (proto_count[pick] == 0)) begin
+      if ((drain_proto >= 0) && ($urandom_range(1) == 0)) pick = drain_proto;
+      if ((($urandom_range(1) == 0) || (proto_count[pick] == 0)) && !no_takes) begin
         proto_ctl.take = 1'b1;
       end else begin
         proto_ctl.drop = 1'b1;
@@ -206,10 +229,26 @@ module tb_esn_vmap;
   task automatic model_edge();
     int unsigned hit;
     int unsigned free;
+    int          zero_eth;
+    int          zero_proto;
+    // the entry reported on this edge is zeroed if no rule references it
+    zero_eth   = -1;
+    zero_proto = -1;
+    if (intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle})) begin
+      if (any_eth_bad()) begin
+        zero_eth = 0;
+        while (!eth_bad[zero_eth]) zero_eth++;
+        if (eth_count[zero_eth] != 0) zero_eth = -1;
+      end else if (any_proto_bad()) begin
+        zero_proto = 0;
+        while (!proto_bad[zero_proto]) zero_proto++;
+        if (proto_count[zero_proto] != 0) zero_proto = -1;
+      end
+    end
     if (intake_adv) begin
-      hit = eth_lookup(model_eth_s1);
+      hit = eth_key_lookup(model_eth_s1);
       model_eth_code_s2 = (hit < NumEthEntries) ? hit : int'(EthCodeOther);
-      hit = proto_lookup(model_proto_s1);
+      hit = proto_key_lookup(model_proto_s1);
       model_proto_code_s2 = (hit < NumProtoEntries) ? hit : int'(ProtoCodeOther);
       model_error_s2 = (intake_slot[StageHash].kind == SlotKey) &&
           (any_eth_bad() || any_proto_bad());
@@ -232,6 +271,10 @@ module tb_esn_vmap;
     end else if (eth_ctl.drop && (eth_count[eth_ctl.code] != 0)) begin
       eth_count[eth_ctl.code]--;
       drops++;
+      if (eth_count[eth_ctl.code] == 0) begin
+        eth_bad[eth_ctl.code] = 1'b0;
+        eth_valid_flip[eth_ctl.code] = 1'b0;
+      end
     end
     if (proto_ctl.take) begin
       hit  = proto_lookup(proto_ctl.value);
@@ -244,6 +287,16 @@ module tb_esn_vmap;
       end
     end else if (proto_ctl.drop && (proto_count[proto_ctl.code] != 0)) begin
       proto_count[proto_ctl.code]--;
+      if (proto_count[proto_ctl.code] == 0) proto_bad[proto_ctl.code] = 1'b0;
+    end
+    if (zero_eth >= 0) begin
+      eth_bad[zero_eth] = 1'b0;
+      eth_valid_flip[zero_eth] = 1'b0;
+      zeroed++;
+    end
+    if (zero_proto >= 0) begin
+      proto_bad[zero_proto] = 1'b0;
+      zeroed++;
     end
   endtask
 
@@ -310,42 +363,85 @@ module tb_esn_vmap;
   endtask
 
   // PARITY ERRORS
-  // A bit of one entry is forced bad through the hierarchy, traffic runs, and
-  // the entry is forced back to its stored value before release.
-  localparam int unsigned EthEntryW = EthTypeW + RefCountW + 2;
-  localparam int unsigned ProtoEntryW = ProtoW + RefCountW + 2;
-
-  logic [    NumEthEntries*EthEntryW-1:0] eth_saved;
-  logic [NumProtoEntries*ProtoEntryW-1:0] proto_saved;
-  logic [    NumEthEntries*EthEntryW-1:0] eth_forced;
-  logic [NumProtoEntries*ProtoEntryW-1:0] proto_forced;
-
+  // A stored bit of one entry is flipped through the hierarchy, once, and
+  // traffic runs. An entry that no rule references is zeroed by the block at
+  // its first report; otherwise the bit is flipped back afterwards.
   task automatic parity_case(input logic proto_table, input int unsigned entry);
     cycle(30, 0);
     @(posedge clk);
     #1;
-    eth_saved = dut.eth_entry_q;
-    proto_saved = dut.proto_entry_q;
-    eth_forced = eth_saved;
-    proto_forced = proto_saved;
     if (!proto_table) begin
-      eth_forced[entry*EthEntryW] = ~eth_forced[entry*EthEntryW];
+      dut.eth_entry_q[entry].parity = ~dut.eth_entry_q[entry].parity;
       eth_bad[entry] = 1'b1;
-      force dut.eth_entry_q = eth_forced;
     end else begin
-      proto_forced[entry*ProtoEntryW] = ~proto_forced[entry*ProtoEntryW];
+      dut.proto_entry_q[entry].parity = ~dut.proto_entry_q[entry].parity;
       proto_bad[entry] = 1'b1;
-      force dut.proto_entry_q = proto_forced;
     end
     repeat (200) cycle(30, 0);
     @(posedge clk);
     #1;
-    force dut.eth_entry_q = eth_saved;
-    force dut.proto_entry_q = proto_saved;
-    eth_bad[entry]   = 1'b0;
-    proto_bad[entry] = 1'b0;
-    release dut.eth_entry_q;
-    release dut.proto_entry_q;
+    if (eth_bad[entry] && !proto_table) begin
+      dut.eth_entry_q[entry].parity = ~dut.eth_entry_q[entry].parity;
+      eth_bad[entry] = 1'b0;
+    end
+    if (proto_bad[entry] && proto_table) begin
+      dut.proto_entry_q[entry].parity = ~dut.proto_entry_q[entry].parity;
+      proto_bad[entry] = 1'b0;
+    end
+  endtask
+
+  // WAY BACK
+  // A referenced entry goes bad (its parity bit, or its valid bit) and rules
+  // keep being taken and released. Takes of its value must go elsewhere, and
+  // the release of its last reference must zero it with good parity.
+  task automatic way_back_case(input logic proto_table, input logic valid_bit);
+    int unsigned entry;
+    int unsigned guard;
+    guard = 0;
+    do begin
+      cycle(10, 60);
+      entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
+      guard++;
+      if (guard > 5000) begin
+        fail("no referenced entry to damage");
+        return;
+      end
+    end while (proto_table ? (proto_count[entry] < 2) : (eth_count[entry] < 2));
+    @(posedge clk);
+    #1;
+    if (!proto_table && valid_bit) begin
+      dut.eth_entry_q[entry].valid = 1'b0;
+      eth_valid_flip[entry] = 1'b1;
+      eth_bad[entry] = 1'b1;
+      drain_eth = entry;
+    end else if (!proto_table) begin
+      dut.eth_entry_q[entry].parity = ~dut.eth_entry_q[entry].parity;
+      eth_bad[entry] = 1'b1;
+      drain_eth = entry;
+    end else begin
+      dut.proto_entry_q[entry].parity = ~dut.proto_entry_q[entry].parity;
+      proto_bad[entry] = 1'b1;
+      drain_proto = entry;
+    end
+    guard = 0;
+    while (proto_table ? proto_bad[entry] : eth_bad[entry]) begin
+      cycle(20, 50);
+      guard++;
+      if (guard > 20000) begin
+        fail("damaged entry never released");
+        break;
+      end
+    end
+    drain_eth   = -1;
+    drain_proto = -1;
+    cycle(20, 0);
+    if (!proto_table && dut.eth_entry_q[entry] !== '0) begin
+      fail($sformatf("released eth entry %0d holds %h", entry, dut.eth_entry_q[entry]));
+    end
+    if (proto_table && dut.proto_entry_q[entry] !== '0) begin
+      fail($sformatf("released proto entry %0d holds %h", entry, dut.proto_entry_q[entry]));
+    end
+    repeat (200) cycle(20, 40);
   endtask
 
   // WATCHDOG
@@ -362,10 +458,15 @@ module tb_esn_vmap;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     for (int i = 0; i < EthPool; i++) eth_pool[i] = 16'($urandom());
     for (int i = 0; i < ProtoPool; i++) proto_pool[i] = 8'($urandom());
+    drain_eth = -1;
+    drain_proto = -1;
+    no_takes = 0;
+    zeroed = 0;
     for (int i = 0; i < NumEthEntries; i++) begin
       eth_count[i] = 0;
       eth_value[i] = '0;
       eth_bad[i]   = 1'b0;
+      eth_valid_flip[i] = 1'b0;
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_count[i] = 0;
@@ -404,8 +505,28 @@ module tb_esn_vmap;
     if (reports == reports_before) fail("no parity report seen");
     repeat (Cycles / 4) cycle(10, 40);
 
-    $display("checks %0d takes %0d drops %0d full %0d reports %0d", checks, takes, drops,
-             full_seen, reports);
+    // Ways back to good parity: free entries are zeroed when reported,
+    // referenced ones when their last reference is released.
+    begin
+      drain_eth = 0;
+      drain_proto = 0;
+      no_takes = 1;
+      while (eth_count[0] != 0 || proto_count[0] != 0) cycle(10, 50);
+      no_takes = 0;
+      drain_eth = -1;
+      drain_proto = -1;
+      parity_case(1'b0, 0);
+      if (dut.eth_entry_q[0] !== '0) fail("reported free eth entry not zeroed");
+      parity_case(1'b1, 0);
+      if (dut.proto_entry_q[0] !== '0) fail("reported free proto entry not zeroed");
+    end
+    way_back_case(1'b0, 1'b0);
+    way_back_case(1'b0, 1'b1);
+    way_back_case(1'b1, 1'b0);
+    if (zeroed < 2) fail("no unreferenced bad entry was zeroed");
+
+    $display("checks %0d takes %0d drops %0d full %0d reports %0d zeroed %0d", checks, takes,
+             drops, full_seen, reports, zeroed);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
