@@ -265,6 +265,7 @@ module esn_acl
     .action_intake_action_s12(action_intake_action_s12),
     .action_intake_error_s12 (action_intake_error_s12),
     .action_scrub_err        (units_scrub_err[ErrSrcAction]),
+    .resolve_action_valid    (resolve_valid),
     .update_action_wr        (update_action_wr),
     .action_update_act_rsp   (action_update_act_rsp),
     .action_update_count_rsp (action_update_count_rsp)

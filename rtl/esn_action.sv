@@ -15,6 +15,7 @@ module esn_action
     output logic           [  ActionW-1:0] action_intake_action_s12,
     output logic                           action_intake_error_s12,
     output esn_err_rpt_t                   action_scrub_err,
+    input  logic           [  NumCols-1:0] resolve_action_valid,
     input  esn_act_wr_t                    update_action_wr,
     output esn_act_rsp_t                   action_update_act_rsp,
     output esn_count_rsp_t                 action_update_count_rsp
@@ -47,6 +48,7 @@ module esn_action
   logic                key_read_s11;
   logic                act_write_s11;
   logic                act_read_s11;
+  logic                commit_s11;
   logic [    ColW-1:0] column_s11;
   logic [BankRowW-1:0] row_s11;
   logic [  PieceW-1:0] piece_s11;
@@ -57,6 +59,7 @@ module esn_action
   assign key_read_s11 = (slot_s11.kind == SlotKey) && resolve_lookup_s11.hit;
   assign act_write_s11 = (slot_s11.kind == SlotUpdate) && (slot_s11.uop == UopActWrite);
   assign act_read_s11 = (slot_s11.kind == SlotUpdate) && (slot_s11.uop == UopActRead);
+  assign commit_s11 = (slot_s11.kind == SlotUpdate) && (slot_s11.uop == UopValid);
 
   always_comb begin
     column_s11 = slot_s11.arg[ColW-1:0];
@@ -76,19 +79,72 @@ module esn_action
     assign piece_s11 = '0;
   end
 
-  assign write_entry_s11 = act_write_s11 ? {^update_action_wr.action, update_action_wr.action} : '0;
+  // COPIED PARITY
+  // The update engine reads an action only to copy it into the write that
+  // follows. When the read found the entry bad, that write inverts its parity,
+  // so a copied bad action stays flagged instead of being sealed. A write or
+  // a commit ends the copy.
+  logic copy_bad_q;
+
+  assign write_entry_s11 = act_write_s11 ?
+      {^update_action_wr.action ^ copy_bad_q, update_action_wr.action} : '0;
+
+  // FREE ENTRY HEAL
+  // An idle read that finds the entry of a column without a committed rule
+  // bad arms a heal, and the next idle slot writes that entry to zero with
+  // good parity in its piece instead of reading it. A write of the column's
+  // action disarms the heal. The heal waits while a commit is between the
+  // valid mask and this stage, because keys ahead of a commit that frees the
+  // column may still read its action here. It also waits from an action
+  // write until the next commit has passed, because the written column is
+  // not yet valid and may hold a copied bad action on purpose. A heal whose
+  // column has meanwhile been committed is dropped.
+  logic                write_open_q;
+  logic                heal_armed_q;
+  logic [    ColW-1:0] heal_column_q;
+  logic                heal_blocked_s11;
+  logic                heal_now_s11;
+  logic                heal_drop_s11;
+  logic [  PieceW-1:0] heal_piece;
+  logic [BankRowW-1:0] heal_row;
+
+  assign heal_row = heal_column_q[BankRowW-1:0];
+
+  if (NumPieces > 1) begin : g_heal_piece
+    assign heal_piece = heal_column_q[BankRowW+:PieceW];
+  end else begin : g_heal_single
+    assign heal_piece = '0;
+  end
+
+  always_comb begin
+    heal_blocked_s11 = write_open_q || resolve_action_valid[heal_column_q[$clog2(NumCols)-1:0]];
+    for (int stage = StageStrideCheck + 1; stage < StageActionRead; stage++) begin
+      if ((intake_slot[stage].kind == SlotUpdate) && (intake_slot[stage].uop == UopValid)) begin
+        heal_blocked_s11 = 1'b1;
+      end
+    end
+  end
+
+  assign heal_now_s11 = heal_armed_q && idle_s11 && !heal_blocked_s11;
+  assign heal_drop_s11 = heal_armed_q && idle_s11 &&
+      resolve_action_valid[heal_column_q[$clog2(NumCols)-1:0]];
 
   // ACTION STORE
   logic [NumPieces-1:0]             piece_ce;
   logic [NumPieces-1:0]             piece_we;
   logic [NumPieces-1:0][EntryW-1:0] piece_rdata;
   logic [NumPieces-1:0]             piece_bad;
+  logic [NumPieces-1:0]             piece_heal_s11;
 
   for (genvar piece = 0; piece < NumPieces; piece++) begin : g_piece
-    logic selected;
+    logic                selected;
+    logic [BankRowW-1:0] piece_row;
 
     assign selected = (piece_s11 == PieceW'(piece));
-    assign piece_we[piece] = intake_adv && (init_s11 || (act_write_s11 && selected));
+    assign piece_heal_s11[piece] = heal_now_s11 && (heal_piece == PieceW'(piece));
+    assign piece_row = piece_heal_s11[piece] ? heal_row : row_s11;
+    assign piece_we[piece] = intake_adv && (init_s11 || (act_write_s11 && selected) ||
+        piece_heal_s11[piece]);
     assign piece_ce[piece] = piece_we[piece] || (intake_adv && (idle_s11 ||
         ((key_read_s11 || act_read_s11) && selected)));
 
@@ -99,7 +155,7 @@ module esn_action
         .clk  (clk),
         .ce   (piece_ce[piece]),
         .we   (piece_we[piece]),
-        .addr (row_s11),
+        .addr (piece_row),
         .wdata(write_entry_s11),
         .rdata(piece_rdata[piece])
     );
@@ -114,6 +170,7 @@ module esn_action
   logic [    ColW-1:0] column_s12_q;
   logic [BankRowW-1:0] row_s12_q;
   logic [  PieceW-1:0] piece_s12_q;
+  logic [NumPieces-1:0] heal_s12_q;  // pieces written by a heal, not read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,6 +180,7 @@ module esn_action
       column_s12_q <= '0;
       row_s12_q <= '0;
       piece_s12_q <= '0;
+      heal_s12_q <= '0;
     end else if (intake_adv) begin
       key_read_s12_q <= key_read_s11;
       idle_s12_q <= idle_s11;
@@ -130,6 +188,7 @@ module esn_action
       column_s12_q <= column_s11;
       row_s12_q <= row_s11;
       piece_s12_q <= piece_s11;
+      heal_s12_q <= piece_heal_s11;
     end
   end
 
@@ -154,7 +213,7 @@ module esn_action
     idle_bad_s12   = 1'b0;
     idle_piece_s12 = '0;
     for (int piece = NumPieces - 1; piece >= 0; piece--) begin
-      if (piece_bad[piece]) begin
+      if (piece_bad[piece] && !heal_s12_q[piece]) begin
         idle_bad_s12   = 1'b1;
         idle_piece_s12 = PieceW'(piece);
       end
@@ -173,6 +232,43 @@ module esn_action
     end else if (idle_s12_q) begin
       action_scrub_err.valid = intake_adv && idle_bad_s12;
       action_scrub_err.row   = (ErrRowW'(idle_piece_s12) << BankRowW) | ErrRowW'(row_s12_q);
+    end
+  end
+
+  // HEAL AND COPY STATE
+  logic [ColW-1:0] idle_bad_column_s12;
+  logic            heal_arm;
+
+  assign idle_bad_column_s12 = ColW'({idle_piece_s12, row_s12_q});
+  assign heal_arm = intake_adv && idle_s12_q && idle_bad_s12 &&
+      !resolve_action_valid[idle_bad_column_s12[$clog2(NumCols)-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_armed_q <= 1'b0;
+      heal_column_q <= '0;
+      copy_bad_q <= 1'b0;
+      write_open_q <= 1'b0;
+    end else begin
+      if (intake_adv && act_write_s11) begin
+        write_open_q <= 1'b1;
+      end else if (intake_adv && commit_s11) begin
+        write_open_q <= 1'b0;
+      end
+      if (intake_adv && act_write_s11 && (update_action_wr.column == heal_column_q)) begin
+        heal_armed_q <= 1'b0;
+      end else if (intake_adv && (heal_now_s11 || heal_drop_s11)) begin
+        heal_armed_q <= 1'b0;
+      end else if (heal_arm && !heal_armed_q && !(act_write_s11 &&
+                   (update_action_wr.column == idle_bad_column_s12))) begin
+        heal_armed_q <= 1'b1;
+        heal_column_q <= idle_bad_column_s12;
+      end
+      if (intake_adv && act_read_s12_q) begin
+        copy_bad_q <= entry_bad_s12;
+      end else if (intake_adv && (act_write_s11 || commit_s11)) begin
+        copy_bad_q <= 1'b0;
+      end
     end
   end
 

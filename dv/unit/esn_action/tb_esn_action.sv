@@ -19,6 +19,10 @@ module tb_esn_action;
     logic                force_bad;
     logic                check;
     logic [ActionW-1:0]  expect_action;
+    logic                expect_bad;  // stored entry bad when read in stage 11
+    logic                healed;  // a heal wrote heal_piece in stage 11
+    logic                frees;  // a commit that clears the valid bit of column
+    logic [1:0]          heal_piece;
   } item_t;
 
   typedef struct packed {
@@ -40,6 +44,7 @@ module tb_esn_action;
   logic           [  ActionW-1:0] action_intake_action_s12;
   logic                           action_intake_error_s12;
   esn_err_rpt_t                   action_scrub_err;
+  logic           [  NumCols-1:0] valid_mask;
   esn_act_wr_t                    update_action_wr;
   esn_act_rsp_t                   action_update_act_rsp;
   esn_count_rsp_t                 action_update_count_rsp;
@@ -55,6 +60,7 @@ module tb_esn_action;
       .action_intake_action_s12(action_intake_action_s12),
       .action_intake_error_s12 (action_intake_error_s12),
       .action_scrub_err        (action_scrub_err),
+      .resolve_action_valid    (valid_mask),
       .update_action_wr        (update_action_wr),
       .action_update_act_rsp   (action_update_act_rsp),
       .action_update_count_rsp (action_update_count_rsp)
@@ -77,6 +83,15 @@ module tb_esn_action;
 
   // REFERENCE STATE
   logic [ActionW-1:0] action_model[NumCols];
+  bit stored_bad[NumCols];  // entry stored with bad parity
+  bit copy_bad_model;  // the last action read found its entry bad
+  bit write_open_model;  // an action write waits for its commit
+  bit heal_armed_model;
+  int unsigned heal_column_model;
+  bit arm_request;
+  int unsigned arm_column;
+  int unsigned heals_done;
+  int unsigned stored_reports[NumCols];
   logic [PktCountW-1:0] packets_model[2][NumRules];
   logic [ByteCountW-1:0] bytes_model[2][NumRules];
   longint unsigned hits_total[NumRules];
@@ -155,12 +170,12 @@ module tb_esn_action;
     expect_err = '0;
 
     if (item.kind == SlotKey && item.hit) begin
-      if (action_intake_error_s12 !== item.force_bad) begin
+      if (action_intake_error_s12 !== (item.force_bad || item.expect_bad)) begin
         fail($sformatf(
              "key on column %0d error %b, expected %b",
              item.column,
              action_intake_error_s12,
-             item.force_bad
+             item.force_bad || item.expect_bad
              ));
       end
       if (!item.force_bad && action_intake_action_s12 !== item.expect_action) begin
@@ -171,11 +186,11 @@ module tb_esn_action;
              item.expect_action
              ));
       end
-      if (item.force_bad) begin
+      if (item.force_bad || item.expect_bad) begin
         expect_err.valid = 1'b1;
         expect_err.table_id = TblAction;
         expect_err.row = ErrRowW'(item.column);
-        errors_seen++;
+        if (item.force_bad) errors_seen++;
       end else begin
         packets_model[bank][item.rule] += 1;
         bytes_model[bank][item.rule] += ByteCountW'(item.pkt_len);
@@ -191,12 +206,29 @@ module tb_esn_action;
       fail("error flagged on a slot that is not a hit key");
     end
 
-    // an idle slot reports the bad row of the piece that was corrupted
-    if (item.kind == SlotIdle && item.force_bad) begin
-      expect_err.valid = 1'b1;
-      expect_err.table_id = TblAction;
-      expect_err.row = ErrRowW'(item.column);
-      errors_seen++;
+    // an idle slot reports the lowest piece whose entry in its row is bad,
+    // leaving out a piece that a heal wrote instead of reading
+    if (item.kind == SlotIdle) begin
+      for (int piece = NumPieces - 1; piece >= 0; piece--) begin
+        int unsigned column;
+        bit bad;
+        column = piece * BankRows + item.arg[BankRowW-1:0];
+        bad = (item.force_bad && (item.column / BankRows) == piece) ||
+            (stored_bad[column] && !(item.healed && item.heal_piece == 2'(piece)));
+        if (bad) begin
+          expect_err.valid = 1'b1;
+          expect_err.table_id = TblAction;
+          expect_err.row = ErrRowW'(column);
+        end
+      end
+      if (item.force_bad) errors_seen++;
+      if (expect_err.valid && stored_bad[expect_err.row]) begin
+        stored_reports[expect_err.row]++;
+        if (!valid_mask[expect_err.row] && !heal_armed_model) begin
+          arm_request = 1;
+          arm_column  = expect_err.row;
+        end
+      end
     end
 
     if (action_scrub_err.valid !== expect_err.valid) begin
@@ -208,15 +240,22 @@ module tb_esn_action;
     end
 
     if (item.kind == SlotUpdate && item.uop == UopActRead) begin
-      if (action_update_act_rsp.valid !== 1'b1 || action_update_act_rsp.error !== 1'b0 ||
-          action_update_act_rsp.action !== item.expect_action) begin
+      logic [ActionW-1:0] read_action;
+      read_action = item.expect_action;
+      if (item.force_bad) read_action[0] = ~read_action[0];
+      if (action_update_act_rsp.valid !== 1'b1 ||
+          action_update_act_rsp.error !== (item.force_bad || item.expect_bad) ||
+          action_update_act_rsp.action !== read_action) begin
         fail($sformatf(
-             "action read of column %0d gave %h, expected %h",
+             "action read of column %0d gave %h error %b, expected %h error %b",
              item.column,
              action_update_act_rsp.action,
-             item.expect_action
+             action_update_act_rsp.error,
+             read_action,
+             item.force_bad || item.expect_bad
              ));
       end
+      copy_bad_model = item.force_bad || item.expect_bad;
       checks_done++;
     end else if (action_update_act_rsp.valid !== 1'b0) begin
       fail("action response without an action read");
@@ -293,10 +332,49 @@ module tb_esn_action;
 
         // stage 11 exit: action model and snapshots
         leaving11 = pipe_q[StageActionRead];
+        leaving11.expect_bad = stored_bad[leaving11.column];
+        leaving11.expect_action = action_model[leaving11.column];
         if (leaving11.kind == SlotUpdate && leaving11.uop == UopActWrite) begin
           action_model[leaving11.column] = leaving11.action;
+          stored_bad[leaving11.column] = copy_bad_model;
+          copy_bad_model = 0;
+          write_open_model = 1;
+          if (heal_armed_model && heal_column_model == leaving11.column) heal_armed_model = 0;
+          if (arm_request && arm_column == leaving11.column) arm_request = 0;
+          arm_request = arm_request && !heal_armed_model;
+        end else if (leaving11.kind == SlotUpdate && leaving11.uop == UopValid) begin
+          write_open_model = 0;
+          copy_bad_model = 0;
+        end else if (leaving11.kind == SlotIdle && heal_armed_model) begin
+          bit blocked;
+          blocked = write_open_model || valid_mask[heal_column_model];
+          for (int stage = StageStrideCheck + 1; stage < StageActionRead; stage++) begin
+            if (pipe_q[stage].kind == SlotUpdate && pipe_q[stage].uop == UopValid) blocked = 1;
+          end
+          if (valid_mask[heal_column_model]) begin
+            heal_armed_model = 0;
+            arm_request = 0;
+          end else if (!blocked) begin
+            action_model[heal_column_model] = '0;
+            stored_bad[heal_column_model] = 0;
+            leaving11.healed = 1;
+            leaving11.heal_piece = 2'(heal_column_model / BankRows);
+            heal_armed_model = 0;
+            arm_request = 0;
+            heals_done++;
+          end
         end
-        leaving11.expect_action = action_model[leaving11.column];
+        if (arm_request && !heal_armed_model) begin
+          heal_armed_model = 1;
+          heal_column_model = arm_column;
+        end
+        arm_request = 0;
+
+        // a freeing commit clears the valid bit as it leaves stage 6
+        if (pipe_q[StageStrideCheck].kind == SlotUpdate && pipe_q[StageStrideCheck].uop == UopValid &&
+            pipe_q[StageStrideCheck].frees) begin
+          valid_mask[pipe_q[StageStrideCheck].column] = 1'b0;
+        end
 
         for (int stage = NumStages - 1; stage > 0; stage--) begin
           pipe_q[stage] <= (stage == StageResult) ? leaving11 : pipe_q[stage-1];
@@ -328,7 +406,8 @@ module tb_esn_action;
   initial forcing = 1'b0;
 
   always @(negedge clk) begin
-    if (pipe_q[StageResult].kind inside {SlotKey, SlotIdle} && pipe_q[StageResult].force_bad) begin
+    if ((pipe_q[StageResult].kind inside {SlotKey, SlotIdle} || (pipe_q[StageResult].kind == SlotUpdate &&
+        pipe_q[StageResult].uop == UopActRead)) && pipe_q[StageResult].force_bad) begin
       if (!forcing) begin
         forced_rdata = u_dut.piece_rdata;
         forced_rdata[pipe_q[StageResult].column/BankRows][pipe_q[StageResult].pkt_len%EntryW] ^= 1'b1;
@@ -404,6 +483,17 @@ module tb_esn_action;
     errors_seen   = 0;
     checks_done   = 0;
     wrap_active   = 0;
+    valid_mask    = '1;
+    copy_bad_model = 0;
+    write_open_model = 0;
+    heal_armed_model = 0;
+    heal_column_model = 0;
+    arm_request = 0;
+    heals_done = 0;
+    for (int column = 0; column < NumCols; column++) begin
+      stored_bad[column] = 0;
+      stored_reports[column] = 0;
+    end
     for (int rule = 0; rule < NumRules; rule++) begin
       hits_total[rule] = 0;
       bytes_total[rule] = 0;
@@ -522,6 +612,104 @@ module tb_esn_action;
     drain();
     if (errors_seen != 8) begin
       fail($sformatf("%0d forced errors seen, expected 8", errors_seen));
+    end
+
+    // COPIED BAD ACTIONS AND FREE ENTRY HEAL
+    // An action read that finds its entry bad is copied by the next action
+    // write with the parity still bad. Copies go into a column that is
+    // scrubbed between its write and its commit and must not be zeroed, into
+    // a committed column, which stays bad and is reported on every pass, and
+    // into two free columns of neighbouring rows, which the scrub reports and
+    // the block zeroes one after the other. The committed column is then
+    // freed by a commit that keys ahead of it still hit.
+    begin
+      int unsigned source;
+      int unsigned target[4];  // pending, committed, free, its neighbour
+      item_t item;
+      stall_percent = 15;
+      drain();
+      source = $urandom_range(NumCols - 1);
+      for (int index = 0; index < 4; index++) begin
+        bit clash;
+        do begin
+          target[index] = (index == 3) ? target[2] + 1 : $urandom_range(NumCols - 2);
+          clash = (target[index] % BankRows) == (source % BankRows);
+          if (index == 2) clash = clash || ((target[2] + 1) % BankRows) == (source % BankRows);
+          for (int other = 0; other < index; other++) begin
+            if ((target[index] % BankRows) == (target[other] % BankRows)) clash = 1;
+            if (index == 2 && ((target[2] + 1) % BankRows) == (target[other] % BankRows)) clash = 1;
+          end
+          if (index == 3 && clash) fail("neighbour column clashes");
+        end while (clash);
+      end
+      valid_mask[target[0]] = 1'b0;
+      valid_mask[target[2]] = 1'b0;
+      valid_mask[target[3]] = 1'b0;
+      for (int round = 0; round < 4; round++) begin
+        logic [ActionW-1:0] copied;
+        item = update_item(UopActRead, source, '0);
+        item.force_bad = 1'b1;
+        issue_queue.push_back(item);
+        repeat (20) issue_queue.push_back(idle_item(StrideAddrW'($urandom)));
+        drain();
+        copied = action_model[source];
+        copied[0] = ~copied[0];
+        issue_queue.push_back(update_item(UopActWrite, target[round], copied));
+        if (round == 0) begin
+          // scrubbed while its commit is still to come
+          repeat (12) issue_queue.push_back(idle_item(StrideAddrW'(target[0] % BankRows)));
+          drain();
+          if (stored_reports[target[0]] == 0) fail("pending column not scrubbed");
+          valid_mask[target[0]] = 1'b1;
+        end
+        repeat (3) issue_queue.push_back(idle_item(StrideAddrW'($urandom)));
+        issue_queue.push_back(update_item(UopValid, 0, '0));
+        drain();
+        if (round < 2 && !stored_bad[target[round]]) fail("copy of a bad read not modelled bad");
+      end
+      // keys on the committed columns see the error; the scrub passes every row twice
+      for (int slot = 0; slot < 2 * BankRows + 40; slot++) begin
+        issue_queue.push_back(idle_item(StrideAddrW'(slot)));
+        if ((slot % 50) == 10) begin
+          issue_queue.push_back(key_item(1'b1, pick_rule(), target[slot % 2], 1'b0));
+        end
+      end
+      drain();
+      if (heals_done != 2) fail($sformatf("%0d heals, expected 2", heals_done));
+      for (int round = 0; round < 4; round++) begin
+        if ((round < 2) != stored_bad[target[round]] || stored_reports[target[round]] == 0 ||
+            (round < 2 && stored_reports[target[round]] < 2)) begin
+          fail($sformatf("column %0d: bad %b, %0d reports", target[round],
+                         stored_bad[target[round]], stored_reports[target[round]]));
+        end
+        if (round >= 2 && action_model[target[round]] !== '0) fail("healed column not zero");
+      end
+      // The scrub reports the committed column four slots ahead of the commit
+      // that frees it, so the heal falls while the commit is between the
+      // valid mask and the action read, and a key ahead of the commit still
+      // reads the column after the next idle slot.
+      issue_queue.push_back(idle_item(StrideAddrW'(target[1] % BankRows)));
+      issue_queue.push_back(idle_item(StrideAddrW'($urandom)));
+      issue_queue.push_back(idle_item(StrideAddrW'($urandom)));
+      issue_queue.push_back(key_item(1'b1, pick_rule(), target[1], 1'b0));
+      item = update_item(UopValid, target[1], '0);
+      item.frees = 1'b1;
+      issue_queue.push_back(item);
+      for (int slot = 0; slot < 2 * BankRows; slot++) begin
+        issue_queue.push_back(idle_item(StrideAddrW'(slot)));
+      end
+      drain();
+      if (heals_done != 3 || stored_bad[target[1]]) fail("freed column not healed");
+      // a fresh write seals a committed column again
+      issue_queue.push_back(update_item(UopActWrite, target[0], ActionW'($urandom)));
+      issue_queue.push_back(idle_item('0));
+      issue_queue.push_back(update_item(UopValid, 0, '0));
+      issue_queue.push_back(key_item(1'b1, pick_rule(), target[0], 1'b0));
+      drain();
+      if (stored_bad[target[0]]) fail("fresh write left the column bad");
+      valid_mask = '1;
+      $display("tb_esn_action: columns %0d, %0d and %0d healed, %0d rewritten", target[1],
+               target[2], target[3], target[0]);
     end
 
     // COUNTER WRAP
