@@ -634,6 +634,84 @@ clears a bad bit there. Otherwise every write flips the parity bit of a part
 only for the bits it changes, so a bad bit stays flagged until every rule of
 its part has been deleted, modified or moved out and the part is rewritten.
 
+Ways back to good parity
+------------------------
+
+Every entry that can read bad has a way back to good parity through commands,
+or the block rewrites it on its own, so no bad entry is left that only a
+reset clears. The host learns of a bad entry from ERR_INFO and knows it is
+gone when the scrub stops reporting it. The table gives the way back for each
+table, by its number in ERR_INFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - what the host does
+     - what the block does
+     - what the host sees
+   * - stride and range row parts (0 to 22), free columns only
+     - nothing
+     - rewrites the free columns of the part as zeros, flipping parity for
+       each bit it clears
+     - the entry is not logged again
+   * - stride and range row parts (0 to 22), committed columns
+     - REPAIR_OPEN (6) with CMD_TARGET from ERR_INFO, then REPAIR_RULE (7)
+       with the spec of each committed rule of the part; or delete, modify or
+       move every rule of the part
+     - rebuilds the part and writes it only if it differs from the part as
+       read in exactly one bit
+     - OK when the part is written; REPAIR_OWED (14), NO_REPAIR (13) or
+       MISMATCH (15) otherwise
+   * - SIP and DIP buckets (23, 24), stash entries (25, 26)
+     - deletes or modifies every rule whose prefix is stored in the entry
+       (the prefix of the logged group that hashes to the logged bucket)
+     - never chooses, moves or overwrites a bad entry, and zeroes it once no
+       label-table location points at it, which the release of the prefix's
+       last rule does
+     - OK for each release
+   * - rule table (30)
+     - REBUILD_RULE (8) with the rule index and its spec, or delete of the
+       rule
+     - derives the entry from the spec and the engine's own tables and
+       writes it only if it differs from the stored entry in exactly one bit
+     - OK, or MISMATCH (15)
+   * - SIP and DIP label tables (31, 32)
+     - REBUILD_LABEL (9) with CMD_TARGET naming the table and the label
+     - rebuilds the reference count from the rule table and the location by
+       a probe, and writes the entry only if it differs from the stored entry
+       in exactly one bit
+     - OK, or MISMATCH (15)
+   * - EtherType and protocol maps (27, 28), entry no rule refers to
+     - nothing
+     - zeroes the entry on the advance that reports it
+     - the entry is logged once
+   * - EtherType and protocol maps (27, 28), entry rules refer to
+     - modifies, or deletes and inserts again, every rule with an exact
+       match on that field
+     - never hits or reuses a bad entry when a rule takes a value, so each
+       modify moves its rule to a good entry, and zeroes the bad entry at its
+       last release
+     - OK; MAP_FULL when no good entry is free for the value, in which case
+       the rules are deleted first and inserted again
+   * - action store (29), column without a committed rule
+     - nothing
+     - zeroes the entry in the next idle cycle after the scrub reports it
+     - the entry is logged once
+   * - action store (29), committed column
+     - modifies the rule (the column is found with COLUMN_SELECT and
+       COLUMN_INFO), or deletes it
+     - writes the action into a new column; the old column is freed and then
+       zeroed as above. A move copies the entry with its bad parity.
+     - OK
+
+While a value-map entry is bad every key gets ``res_error``, because a damaged
+value could give any key a wrong code. A value whose entry is bad takes a
+second entry when a rule is inserted with it, so MAP_FULL can come earlier
+than the rule set alone would give until the bad entry is released. The
+column metadata (priority and rule index of each column) carries no parity;
+it is rewritten whenever a rule takes the column.
+
 Reset
 -----
 

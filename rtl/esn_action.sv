@@ -28,6 +28,8 @@ module esn_action
   localparam int unsigned CountW = PktCountW + ByteCountW;
   localparam int unsigned CountAddrW = $clog2(NumRules);
   localparam int unsigned HighW = ByteCountW - PktLenW;  // byte count bits above the length
+  localparam int unsigned HighLowW = HighW / 2;
+  localparam int unsigned PacketLowW = PktCountW / 2;
 
   typedef struct packed {
     logic [PktCountW-1:0]  packets;
@@ -326,8 +328,10 @@ module esn_action
   logic                              data_clear_q;
   logic   [ PktLenW-1:0]             data_len_q;
   count_t                            data_value_q;
-  logic   [PktCountW-1:0]            data_packets_plus_q;
-  logic   [   HighW-1:0]             data_high_plus_q;
+  logic   [PacketLowW:0]             data_packets_low_plus_q;  // carry on top
+  logic   [PktCountW-1:PacketLowW]   data_packets_high_plus_q;
+  logic   [HighLowW:0]               data_high_low_plus_q;  // carry on top
+  logic   [HighW-1:HighLowW]         data_high_high_plus_q;
 
   logic                              sum_valid_q;
   logic                              sum_bank_q;
@@ -347,11 +351,20 @@ module esn_action
   assign read_value = forward ? sum_value_q : count_t'(bank_rdata[read_bank_q]);
 
   // SPLIT ADD
-  // The packet increment and the increment of the byte count above the
-  // length bits are taken in the read stage. The add stage then only adds the
-  // length to the low bits and picks the upper bits by the carry, because a
-  // full 48-bit add there left too little slack for layout.
+  // The read stage increments each half of the packet count and of the byte
+  // count above the length bits, with the carry out of each lower half. The
+  // add stage then only adds the length to the low bits and picks the upper
+  // bits by the carries. A full 48-bit add in one stage, or a 34-bit increment
+  // behind the bank select, left too little slack for layout.
+  logic [ByteCountW-1:PktLenW] high_next;
+
   assign low_sum = {1'b0, data_value_q.bytes[PktLenW-1:0]} + {1'b0, data_len_q};
+
+  always_comb begin
+    high_next[PktLenW+:HighLowW] = data_high_low_plus_q[HighLowW-1:0];
+    high_next[ByteCountW-1:PktLenW+HighLowW] = data_high_low_plus_q[HighLowW] ?
+        data_high_high_plus_q : data_value_q.bytes[ByteCountW-1:PktLenW+HighLowW];
+  end
 
   always_comb begin
     next_sum = data_value_q;
@@ -360,10 +373,13 @@ module esn_action
         next_sum = '0;
       end
     end else begin
-      next_sum.packets = data_packets_plus_q;
+      next_sum.packets[PacketLowW-1:0] = data_packets_low_plus_q[PacketLowW-1:0];
+      if (data_packets_low_plus_q[PacketLowW]) begin
+        next_sum.packets[PktCountW-1:PacketLowW] = data_packets_high_plus_q;
+      end
       next_sum.bytes[PktLenW-1:0] = low_sum[PktLenW-1:0];
       if (low_sum[PktLenW]) begin
-        next_sum.bytes[ByteCountW-1:PktLenW] = data_high_plus_q;
+        next_sum.bytes[ByteCountW-1:PktLenW] = high_next;
       end
     end
   end
@@ -401,8 +417,10 @@ module esn_action
       data_rule_q  <= read_rule_q;
       data_len_q   <= read_len_q;
       data_value_q <= read_value;
-      data_packets_plus_q <= read_value.packets + 1'b1;
-      data_high_plus_q <= read_value.bytes[ByteCountW-1:PktLenW] + 1'b1;
+      data_packets_low_plus_q <= {1'b0, read_value.packets[PacketLowW-1:0]} + 1'b1;
+      data_packets_high_plus_q <= read_value.packets[PktCountW-1:PacketLowW] + 1'b1;
+      data_high_low_plus_q <= {1'b0, read_value.bytes[PktLenW+:HighLowW]} + 1'b1;
+      data_high_high_plus_q <= read_value.bytes[ByteCountW-1:PktLenW+HighLowW] + 1'b1;
       sum_rule_q   <= data_rule_q;
       sum_value_q  <= next_sum;
     end

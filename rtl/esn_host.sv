@@ -521,12 +521,13 @@ module esn_host
         read_data[25:16] = resolve_host_column_info.rule;
         read_data[15:0] = resolve_host_column_info.prio;
       end
+      // The address comes straight from the port, so the staging words are
+      // ORed under one-hot selects rather than picked by a priority chain.
       default: begin
         read_mapped = (read_word >= WordCmdOp) && (read_stage_offset < WordW'(NumStageWords));
         for (int index = 0; index < NumStageWords; index++) begin
-          if (read_mapped && (read_stage_index == StageIndexW'(index))) begin
-            read_data = stage_q[index];
-          end
+          read_data = read_data | (stage_q[index] & {AxiDataW{read_mapped &&
+              (read_stage_index == StageIndexW'(index))}});
         end
       end
     endcase

@@ -105,6 +105,30 @@ module esn_vmap
     end
   end
 
+  // TAKE SELECT
+  // The entry that a take writes is picked one-hot, the hit entry or else the
+  // lowest free one, so the write enables do not wait for the code encoder.
+  // A value has at most one good entry, so the hit vector is one-hot.
+  logic [NumEthEntries-1:0] eth_take_sel;
+  logic [NumProtoEntries-1:0] proto_take_sel;
+
+  always_comb begin
+    logic eth_free_below;
+    logic proto_free_below;
+    eth_free_below = 1'b0;
+    for (int i = 0; i < NumEthEntries; i++) begin
+      eth_take_sel[i] = update_vmap_eth_ctl.take && ((|eth_query_hit) ? eth_query_hit[i] :
+          (eth_free[i] && !eth_free_below));
+      eth_free_below = eth_free_below || eth_free[i];
+    end
+    proto_free_below = 1'b0;
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      proto_take_sel[i] = update_vmap_proto_ctl.take && ((|proto_query_hit) ?
+          proto_query_hit[i] : (proto_free[i] && !proto_free_below));
+      proto_free_below = proto_free_below || proto_free[i];
+    end
+  end
+
   // ENTRY UPDATE
   // A release is taken by a bad entry too, and the last one zeroes it with
   // good parity. A bad entry that no rule references is zeroed on the advance
@@ -119,8 +143,7 @@ module esn_vmap
       eth_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumEthEntries; i++) begin
-        if (update_vmap_eth_ctl.take && (vmap_update_eth_sts.code == EthCodeW'(i)) &&
-            (vmap_update_eth_sts.hit || vmap_update_eth_sts.room)) begin
+        if (eth_take_sel[i]) begin
           eth_entry_q[i].count  <= vmap_update_eth_sts.hit ? eth_entry_q[i].count + 1'b1 : RefCountW'(1);
           eth_entry_q[i].valid <= 1'b1;
           eth_entry_q[i].value <= update_vmap_eth_ctl.value;
@@ -144,8 +167,7 @@ module esn_vmap
       proto_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumProtoEntries; i++) begin
-        if (update_vmap_proto_ctl.take && (vmap_update_proto_sts.code == ProtoCodeW'(i)) &&
-            (vmap_update_proto_sts.hit || vmap_update_proto_sts.room)) begin
+        if (proto_take_sel[i]) begin
           proto_entry_q[i].count <= vmap_update_proto_sts.hit ?
               proto_entry_q[i].count + 1'b1 : RefCountW'(1);
           proto_entry_q[i].valid <= 1'b1;
