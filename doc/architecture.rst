@@ -367,6 +367,19 @@ as a move does. The MAC rule is placed again afterwards and finds the freed
 column, with shifts when it is not in the gap. Every check runs before the
 first shift, so a command that ends in MAC_FULL changes nothing.
 
+Counter pipe
+------------
+
+A hit key or a UopCount slot reads its bank on the advance that moves it out
+of stage 12. The next advance registers the value read, or the sum still in
+the sum register when the previous operation of that bank was on the same
+rule. The advance after that registers the new sum, and the third writes it
+back in a slot of the other parity. The read stage also registers the
+increment of each half of the packet count and of the byte count above the
+14 length bits, with the carry out of each lower half, so the add stage only
+adds the length to the low 14 bits and picks the upper bits by the carries.
+Counters wrap at 2^36 packets and 2^48 bytes.
+
 Protection
 ----------
 
@@ -393,6 +406,27 @@ The log is a ring of 16 entries, each with a valid bit, so that all of them
 can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
 ``scrub_update_logged`` (the entry, valid for one cycle) rise in the next
 cycle, when the entry is visible in the log.
+
+A value-map entry with bad parity is neither hit nor free for a take, so a
+take never seals a damaged value under fresh parity and never reuses an entry
+that rules may still reference. Releases still count it down, and the last
+one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
+on the advance that reports it. The reference counts themselves carry no
+parity.
+
+The action store writes an action with inverted parity when the action read
+just before it, with no commit in between, found its entry bad. The update
+engine reads an action only to copy it (moves and shifts), so a copied bad
+action stays flagged. When an idle slot reports a bad entry whose column is
+not in the valid mask, esn_action arms a heal of that column, and the next
+idle slot writes the entry to zero with good parity in its piece instead of
+reading it there; that piece is left out of the slot's own check. An action
+write to the column disarms the heal, and a heal whose column has become
+valid is dropped. The heal waits while a UopValid slot is in stages 7 to 10,
+because keys ahead of a commit that frees the column still read its action in
+stage 11, and from an action write until the next UopValid slot has left
+stage 11, because the written column is not yet valid and may hold a copied
+bad action on purpose.
 
 Latency and throughput
 ----------------------

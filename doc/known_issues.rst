@@ -18,15 +18,33 @@ Features not built
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
 
+Protection gaps
+---------------
+
+* The column metadata (priority and rule index of each column, in flops in
+  esn_resolve) carries no parity. A flipped bit silently changes which rule
+  wins or which rule index a result names. Adding parity needs a table
+  number, an error source and a check at metadata select.
+* The reference counts of the value maps are not covered by parity. A
+  flipped count bit frees an entry while rules still use it, or never frees
+  it.
+
 Behaviour to note
 -----------------
 
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result
   stream (interface document, Counters). No hit is lost or counted twice.
-* When several sources report errors faster than the log takes them, a
-  second different report from a source whose holding register is still full
-  is dropped and counted in ERR_OVERFLOW although the log is not full.
+* A report that loses arbitration (its unit still has a different report
+  waiting) is dropped and counted in ERR_OVERFLOW although the log is not
+  full. The next read of that row reports it again.
+* While any value-map entry reads bad, every key gets ``res_error``. The host
+  cannot read which value a bad entry held, so its way back is to modify, or
+  delete and insert again, every rule with an exact match on that field.
+* The action store heals one free entry at a time. Another bad free entry
+  found meanwhile waits for the next scrub pass over its row.
+* ``scrub_update_logged`` (a new error-log entry, for the clear of the free
+  columns of a logged part) is not used by the update engine yet.
 * The parity arrays of the stride banks (2,048 bits each) and of the MAC
   strides are small enough that the RAM wrapper builds them from flops. They
   are not in the macro-bit figure; the flops are counted in the synthesis
@@ -49,7 +67,9 @@ Not measured or not run
 * The top-level tests run on the reduced build only (256 rules, 4 groups).
   LABELS_FULL needs more distinct prefixes than the reduced build holds and is
   only reached in the prefix unit test.
-* Counter wrap at 2^36 packets and 2^48 bytes is not tested.
+* Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
+  unit test, from counts preloaded into the counter macro models; no
+  top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
 * The coverage build of the top-level testbench is slow: its main C++ file

@@ -341,14 +341,16 @@ module esn_action
   logic   [NumBanks-1:0]             bank_read;
   logic   [NumBanks-1:0]             bank_write;
   logic   [NumBanks-1:0][CountW-1:0] bank_rdata;
-  logic                              forward;
+  logic                              forward_q;
   count_t                            read_value;
   count_t                            next_sum;
   logic   [ PktLenW:0]               low_sum;
 
   // Two slots apart in the same bank the write is still in the sum register.
-  assign forward = sum_valid_q && (sum_bank_q == read_bank_q) && (sum_rule_q == read_rule_q);
-  assign read_value = forward ? sum_value_q : count_t'(bank_rdata[read_bank_q]);
+  // The match is decided one advance early, from the operations that move
+  // into the read and sum registers together, so the forward select comes
+  // straight from a flop.
+  assign read_value = forward_q ? sum_value_q : count_t'(bank_rdata[read_bank_q]);
 
   // SPLIT ADD
   // The read stage increments each half of the packet count and of the byte
@@ -396,6 +398,7 @@ module esn_action
       data_clear_q <= 1'b0;
       sum_valid_q  <= 1'b0;
       sum_bank_q   <= 1'b0;
+      forward_q    <= 1'b0;
     end else if (intake_adv) begin
       read_valid_q <= op_s12;
       read_bank_q  <= slot_s12.parity;
@@ -407,6 +410,8 @@ module esn_action
       data_clear_q <= read_clear_q;
       sum_valid_q  <= data_valid_q;
       sum_bank_q   <= data_bank_q;
+      forward_q    <= data_valid_q && (data_bank_q == slot_s12.parity) &&
+          (data_rule_q == op_rule_s12);
     end
   end
 

@@ -6,7 +6,16 @@ module esn_action_checker (
     input logic [1:0] bank_read,
     input logic [1:0] bank_write,
     input logic       count_rsp_valid,
-    input logic       act_rsp_valid
+    input logic       act_rsp_valid,
+    input logic       forward,
+    input logic       sum_valid,
+    input logic       sum_bank,
+    input logic       read_bank,
+    input logic [9:0] sum_rule,
+    input logic [9:0] read_rule,
+    input logic       heal_armed,
+    input logic       heal_now,
+    input logic       write_open
 );
 
   // SINGLE PORT
@@ -23,6 +32,20 @@ module esn_action_checker (
   a_act_rsp_adv :
   assert property (@(posedge clk) disable iff (!rst_n) act_rsp_valid |-> intake_adv);
 
+  // FORWARDING
+  // The forward select is registered one advance early and must equal the
+  // match of the sum and read registers it stands for.
+  a_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    forward == (sum_valid && (sum_bank == read_bank) && (sum_rule == read_rule)));
+
+  // FREE ENTRY HEAL
+  a_heal_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) heal_now |-> heal_armed);
+
+  a_heal_not_open :
+  assert property (@(posedge clk) disable iff (!rst_n) heal_now |-> !write_open);
+
 endmodule
 
 bind esn_action esn_action_checker u_action_checker (
@@ -32,5 +55,14 @@ bind esn_action esn_action_checker u_action_checker (
     .bank_read      (bank_read),
     .bank_write     (bank_write),
     .count_rsp_valid(action_update_count_rsp.valid),
-    .act_rsp_valid  (action_update_act_rsp.valid)
+    .act_rsp_valid  (action_update_act_rsp.valid),
+    .forward        (forward_q),
+    .sum_valid      (sum_valid_q),
+    .sum_bank       (sum_bank_q),
+    .read_bank      (read_bank_q),
+    .sum_rule       (sum_rule_q),
+    .read_rule      (read_rule_q),
+    .heal_armed     (heal_armed_q),
+    .heal_now       (heal_now_s11),
+    .write_open     (write_open_q)
 );
