@@ -11,23 +11,22 @@ out_dir=$1
 top=$2
 file_list=$3
 sdc=$4
+script=$(dirname "$0")/synth.tcl
 
 : "${SYNTH_LIBS:?SYNTH_LIBS is not set}"
-mkdir -p "$out_dir"
-rm -f "$out_dir/$top.v" "$out_dir/stat.txt"
-
-options=(--top "$top" --threads "$(nproc)" --same-polarity --separator / --sdc "$sdc")
 for lib in $SYNTH_LIBS; do
   [[ -f $lib ]] || { echo "synth: missing library $lib" >&2; exit 1; }
-  options+=(--lib "$lib")
 done
-for pattern in ${SYNTH_DONT_USE:-}; do
-  options+=(--dont-use "$pattern")
-done
+mkdir -p "$out_dir"
+rm -f "$out_dir"/*.v "$out_dir"/*.txt
+
+export SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)}
+export SYNTH_DONT_USE=${SYNTH_DONT_USE:-}
+export SYNTH_WORST=${SYNTH_WORST:-20}
+export SYNTH_SLACK_LIMIT=${SYNTH_SLACK_LIMIT:-150}
 
 status=0
-gatesyn "${options[@]}" --stat "$out_dir/stat.txt" -o "$out_dir/$top.v" -f "$file_list" \
-  > "$out_dir/synth.log" 2>&1 || status=$?
+gatesyn "$script" "$out_dir" "$top" "$file_list" "$sdc" > "$out_dir/synth.log" 2>&1 || status=$?
 cat "$out_dir/synth.log"
 
 # An SDC line that gatesyn cannot run, or a port left without a delay, is only
@@ -41,3 +40,4 @@ if (( status != 0 )); then
   exit "$status"
 fi
 [[ -s $out_dir/$top.v ]] || { echo "synth: no netlist written" >&2; exit 1; }
+[[ -s $out_dir/timing.txt ]] || { echo "synth: no timing summary written" >&2; exit 1; }
