@@ -28,8 +28,15 @@ SYNTH_LIBS = $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 NUM_RULES = 1024
 
-# Macro bits are counted for every table except the action store and counters.
+# AREA AND TIMING
+# Table bits are the macros and the flop groups that syn/table_registers.list
+# names, in every unit but the action store and counters.
 AREA_EXCLUDE = u_action
+AREA_LIMIT = 8500
+AREA_GROUPS = syn/table_registers.list
+FLOP_ARRAY = */g_flops.u_flops/mem_q
+TIMING_WORST = 20
+TIMING_SLACK_LIMIT = 150
 
 MUTANTS ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS ?= dv/mutants/waivers.list
@@ -78,9 +85,12 @@ $(BUILDS:%=elab-%): elab-%:
 synth:
 	@test -n "$(wildcard $(LIB_DIR)/fakeram*.lib)" || { echo "synth: no macro libraries in $(LIB_DIR)"; exit 1; }
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYNTH_WORST=$(TIMING_WORST) SYNTH_SLACK_LIMIT=$(TIMING_SLACK_LIMIT) \
 	  $(SYNTH) $(BUILD)/synth $(TOP) $(FILELIST_full) syn/esn_acl.sdc
-	$(PYTHON) syn/macro_bits.py $(BUILD)/synth/$(TOP).v --top $(TOP) --exclude $(AREA_EXCLUDE) \
-	  --rules $(NUM_RULES) -o $(BUILD)/synth/area.txt
+	$(PYTHON) syn/table_bits.py $(BUILD)/synth/$(TOP).v --top $(TOP) $(SYNTH_LIBS:%=--lib %) \
+	  --groups $(AREA_GROUPS) --flop-array '$(FLOP_ARRAY)' --exclude $(AREA_EXCLUDE) \
+	  --rules $(NUM_RULES) --limit $(AREA_LIMIT) -o $(BUILD)/synth/area.txt
+	@cat $(BUILD)/synth/timing.txt
 
 # MUTANTS
 mutants:
