@@ -685,7 +685,7 @@ table, by its number in ERR_INFO.
    * - EtherType and protocol maps (27, 28), entry no rule refers to
      - nothing
      - zeroes the entry on the advance that reports it
-     - the entry is logged once
+     - the entry is not reported again
    * - EtherType and protocol maps (27, 28), entry rules refer to
      - modifies, or deletes and inserts again, every rule with an exact
        match on that field
@@ -696,8 +696,8 @@ table, by its number in ERR_INFO.
        the rules are deleted first and inserted again
    * - action store (29), column without a committed rule
      - nothing
-     - zeroes the entry in the next idle cycle after the scrub reports it
-     - the entry is logged once
+     - zeroes the entry in an idle cycle soon after the scrub reports it
+     - the entry is not reported again
    * - action store (29), committed column
      - modifies the rule (the column is found with COLUMN_SELECT and
        COLUMN_INFO), or deletes it

@@ -29,8 +29,24 @@ Protection gaps
   flipped count bit frees an entry while rules still use it, or never frees
   it.
 
+Tests not yet matching the specification
+----------------------------------------
+
+* ``top_log_stall``, ``top_heal_free``, ``top_vmap_parity`` and
+  ``top_vmap_parity_s2`` fail. They were written for the earlier error-log
+  rule, which dropped a repeat of the last logged entry even after the host
+  had popped it. The log now drops a report only while an equal entry is in
+  the log or waiting for it, so a persistent error comes back after each pop
+  and an alternating pair is logged once each. The tests' expectations have
+  to follow the interface document, section Interrupt and error log.
+
 Behaviour to note
 -----------------
+
+* A persistent error is logged again after each pop of its entry, and each
+  time IRQ_STATUS bit 1 is set, until the entry is repaired. A host that
+  pops the log in its interrupt handler sees the entry come back at most
+  once per pop.
 
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result

@@ -157,6 +157,8 @@ module esn_host_props
   a_cmd_seq : assert property (@(posedge clk)
       !rst_n || !host_update_cmd_valid || host_update_cmd.seq == cmd_expected_q);
   a_cmd_count : assert property (@(posedge clk) !rst_n || u_host.cmd_level == cmd_count_q);
+  a_cmd_dequeued : assert property (@(posedge clk)
+      !rst_n || u_host.cmd_dequeued_q == cmd_expected_q);
 
   // STATUS PROPERTIES
   a_sts_count : assert property (@(posedge clk) !rst_n || u_host.sts_level == sts_count_q);

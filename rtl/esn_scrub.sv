@@ -45,8 +45,8 @@ module esn_scrub
 
   // REPORT REGISTERS
   // Reports are registered as they arrive, because a report comes straight
-  // from a macro read through its parity and priority logic. The log and the
-  // overflow count follow one cycle later.
+  // from a macro read through its parity and priority logic. The repeat
+  // filter works on the registered reports.
   logic [NumErrSources-1:0]             report_valid_q;
   logic [NumErrSources-1:0][EntryW-1:0] report_entry_q;
 

@@ -23,6 +23,7 @@ module esn_host_mirror_checker
     input logic                          host_update_sts_ready,
     input logic                          cmd_push,
     input logic       [   CmdLevelW-1:0] cmd_level,
+    input logic       [        SeqW-1:0] cmd_dequeued_q,
     input logic                          sts_pop,
     input logic       [   StsLevelW-1:0] sts_level,
     input esn_sts_t                      sts_head
@@ -130,6 +131,9 @@ module esn_host_mirror_checker
   a_cmd_seq :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     host_update_cmd_valid |-> host_update_cmd.seq == cmd_expected_q);
+
+  a_cmd_dequeued :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cmd_dequeued_q == cmd_expected_q);
 
   a_cmd_count :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cmd_level == cmd_count_q);
