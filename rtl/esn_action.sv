@@ -335,7 +335,7 @@ module esn_action
 
   logic                              sum_valid_q;
   logic                              sum_bank_q;
-  logic   [   RuleW-1:0]             sum_rule_q;
+  logic   [CountAddrW-1:0]           sum_rule_q;
   count_t                            sum_value_q;
 
   logic   [NumBanks-1:0]             bank_read;
@@ -426,7 +426,7 @@ module esn_action
       data_packets_high_plus_q <= read_value.packets[PktCountW-1:PacketLowW] + 1'b1;
       data_high_low_plus_q <= {1'b0, read_value.bytes[PktLenW+:HighLowW]} + 1'b1;
       data_high_high_plus_q <= read_value.bytes[ByteCountW-1:PktLenW+HighLowW] + 1'b1;
-      sum_rule_q   <= data_rule_q;
+      sum_rule_q   <= data_rule_q[CountAddrW-1:0];
       sum_value_q  <= next_sum;
     end
   end
@@ -442,7 +442,7 @@ module esn_action
         .clk  (clk),
         .ce   (intake_adv && (bank_read[bank] || bank_write[bank])),
         .we   (bank_write[bank]),
-        .addr (bank_write[bank] ? sum_rule_q[CountAddrW-1:0] : op_rule_s12[CountAddrW-1:0]),
+        .addr (bank_write[bank] ? sum_rule_q : op_rule_s12[CountAddrW-1:0]),
         .wdata(sum_value_q),
         .rdata(bank_rdata[bank])
     );

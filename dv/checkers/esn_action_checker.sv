@@ -60,8 +60,8 @@ bind esn_action esn_action_checker u_action_checker (
     .sum_valid      (sum_valid_q),
     .sum_bank       (sum_bank_q),
     .read_bank      (read_bank_q),
-    .sum_rule       (sum_rule_q),
-    .read_rule      (read_rule_q),
+    .sum_rule       (10'(sum_rule_q)),
+    .read_rule      (10'(read_rule_q[CountAddrW-1:0])),
     .heal_armed     (heal_armed_q),
     .heal_now       (heal_now_s11),
     .write_open     (write_open_q)
