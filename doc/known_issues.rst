@@ -73,9 +73,14 @@ Not measured or not run
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
 * Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 62 ps. The tightest paths are the pass-buffer parity
-  of the strides and range tables and the 48-bit add of the counter loop; a
-  host-to-scrub path shows -8.6 ps in a netlist report without layout buffers.
+  which meets 2,083 ps by 114 ps. The tightest paths are the pass-buffer
+  parity of the strides. A synthesis run with the settings of ``make synth``
+  and a path report, which the target does not print, gave these slacks
+  before fanout repair and layout buffers: the counter increments +138 ps,
+  a register read from ``s_axi_araddr`` +140 ps, and a value-map take from
+  the update engine's command register -48 ps (its reference count is
+  incremented after the entry select). The forward select of the counter
+  pipe was registered after that run and has not been synthesized since.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
