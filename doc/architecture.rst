@@ -390,10 +390,10 @@ way. A unit reports at most one error per slot (the lowest table number), on
 the advance that moves the slot out of its check stage, as an
 ``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
 
-esn_scrub registers each report, then compares it with its own unit's holding
-register, the candidate register and every valid log entry. A match is a
-repeat and is dropped uncounted. Every table is reported by exactly one unit,
-so the other holding registers cannot match. A fresh report waits in its
+esn_scrub registers each report, then compares it with every holding
+register, the candidate register, every valid log entry and the reports of
+lower-numbered units that arrive in the same cycle. A match is a repeat and
+is dropped uncounted. A fresh report waits in its
 unit's holding register, and the waiting registers are served round-robin
 into the candidate register, one per cycle, so a unit that reports every
 cycle cannot hold back another. A fresh report that finds its unit's register
@@ -416,7 +416,7 @@ parity.
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update
-engine reads an action only to copy it (moves and shifts), so a copied bad
+engine reads an action only to copy it (moves, shifts and evictions), so a copied bad
 action stays flagged. When an idle slot reports a bad entry whose column is
 not in the valid mask, esn_action arms a heal of that column, and the next
 idle slot writes the entry to zero with good parity in its piece instead of

@@ -85,15 +85,23 @@ module esn_scrub
   logic [     LogDepth-1:0][EntryW-1:0] log_entry_q;
 
   // REPEAT FILTER
-  // Every table is reported by one source only, so a report is compared with
-  // the holding register of its own source, the candidate and the log.
+  // A report is compared with every holding register, the candidate, every
+  // log entry and the reports of lower sources in the same cycle, so two
+  // copies of one entry never both go on.
   always_comb begin
     for (int source = 0; source < NumErrSources; source++) begin
       logic [EntryW-1:0] incoming;
       logic              seen;
       incoming = report_entry_q[source];
-      seen = (hold_valid_q[source] && (hold_entry_q[source] == incoming)) ||
-          (cand_valid_q && (cand_entry_q == incoming));
+      seen = cand_valid_q && (cand_entry_q == incoming);
+      for (int other = 0; other < NumErrSources; other++) begin
+        if (hold_valid_q[other] && (hold_entry_q[other] == incoming)) begin
+          seen = 1'b1;
+        end
+        if ((other < source) && report_valid_q[other] && (report_entry_q[other] == incoming)) begin
+          seen = 1'b1;
+        end
+      end
       for (int entry = 0; entry < LogDepth; entry++) begin
         if (log_valid_q[entry] && (log_entry_q[entry] == incoming)) begin
           seen = 1'b1;

@@ -996,6 +996,27 @@ module tb_esn_host;
         write_reg(RegIrqStatus, 32'hF);
       end
 
+      // ONE ENTRY FROM SEVERAL SOURCES
+      // Two sources report the same entry in one cycle and a third while the
+      // first copy waits in its holding register: one copy is logged and
+      // nothing is counted.
+      update_logged_seen.delete();
+      units_scrub_err[2] <= make_report(TblRule, 4, 1000);
+      units_scrub_err[6] <= make_report(TblRule, 4, 1000);
+      @(posedge clk);
+      units_scrub_err[2] <= '0;
+      units_scrub_err[6] <= '0;
+      units_scrub_err[5] <= make_report(TblRule, 4, 1000);
+      @(posedge clk);
+      units_scrub_err <= '0;
+      repeat (20) @(posedge clk);
+      expect_reg(RegErrInfo, err_info_word(make_report(TblRule, 4, 1000)), "shared entry");
+      write_reg(RegErrPop, 32'h1);
+      expect_reg(RegErrInfo, 32'h0, "shared entry logged once");
+      expect_reg(RegErrOverflow, 32'h0, "shared entry not counted");
+      if (update_logged_seen.size() != 1) fail("shared entry announced more than once");
+      write_reg(RegIrqStatus, 32'hF);
+
       // OVERFLOW SATURATION
       // One new report per cycle against a full log drops one report a cycle,
       // so 70,000 cycles pass the 16-bit count.
