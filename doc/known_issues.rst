@@ -80,7 +80,8 @@ Not measured or not run
   a register read from ``s_axi_araddr`` +140 ps, and a value-map take from
   the update engine's command register -48 ps (its reference count is
   incremented after the entry select). The forward select of the counter
-  pipe was registered after that run and has not been synthesized since.
+  pipe was registered, and the error-log repeat filter widened to every
+  holding register, after that run; neither has been synthesized since.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
