@@ -27,6 +27,7 @@ module esn_action
   localparam int unsigned NumBanks = 2;
   localparam int unsigned CountW = PktCountW + ByteCountW;
   localparam int unsigned CountAddrW = $clog2(NumRules);
+  localparam int unsigned ColIndexW = $clog2(NumCols);
   localparam int unsigned HighW = ByteCountW - PktLenW;  // byte count bits above the length
   localparam int unsigned HighLowW = HighW / 2;
   localparam int unsigned PacketLowW = PktCountW / 2;
@@ -119,7 +120,7 @@ module esn_action
   end
 
   always_comb begin
-    heal_blocked_s11 = write_open_q || resolve_action_valid[heal_column_q[$clog2(NumCols)-1:0]];
+    heal_blocked_s11 = write_open_q || resolve_action_valid[heal_column_q[ColIndexW-1:0]];
     for (int stage = StageStrideCheck + 1; stage < StageActionRead; stage++) begin
       if ((intake_slot[stage].kind == SlotUpdate) && (intake_slot[stage].uop == UopValid)) begin
         heal_blocked_s11 = 1'b1;
@@ -129,7 +130,7 @@ module esn_action
 
   assign heal_now_s11 = heal_armed_q && idle_s11 && !heal_blocked_s11;
   assign heal_drop_s11 = heal_armed_q && idle_s11 &&
-      resolve_action_valid[heal_column_q[$clog2(NumCols)-1:0]];
+      resolve_action_valid[heal_column_q[ColIndexW-1:0]];
 
   // ACTION STORE
   logic [NumPieces-1:0]             piece_ce;
@@ -243,7 +244,7 @@ module esn_action
 
   assign idle_bad_column_s12 = ColW'({idle_piece_s12, row_s12_q});
   assign heal_arm = intake_adv && idle_s12_q && idle_bad_s12 &&
-      !resolve_action_valid[idle_bad_column_s12[$clog2(NumCols)-1:0]];
+      !resolve_action_valid[idle_bad_column_s12[ColIndexW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
