@@ -29,8 +29,24 @@ Protection gaps
   flipped count bit frees an entry while rules still use it, or never frees
   it.
 
+Tests not yet matching the specification
+----------------------------------------
+
+* ``top_log_stall``, ``top_heal_free``, ``top_vmap_parity`` and
+  ``top_vmap_parity_s2`` fail. They were written for the earlier error-log
+  rule, which dropped a repeat of the last logged entry even after the host
+  had popped it. The log now drops a report only while an equal entry is in
+  the log or waiting for it, so a persistent error comes back after each pop
+  and an alternating pair is logged once each. The tests' expectations have
+  to follow the interface document, section Interrupt and error log.
+
 Behaviour to note
 -----------------
+
+* A persistent error is logged again after each pop of its entry, and each
+  time IRQ_STATUS bit 1 is set, until the entry is repaired. A host that
+  pops the log in its interrupt handler sees the entry come back at most
+  once per pop.
 
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result
@@ -57,9 +73,15 @@ Not measured or not run
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
 * Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 62 ps. The tightest paths are the pass-buffer parity
-  of the strides and range tables and the 48-bit add of the counter loop; a
-  host-to-scrub path shows -8.6 ps in a netlist report without layout buffers.
+  which meets 2,083 ps by 114 ps. The tightest paths are the pass-buffer
+  parity of the strides. A synthesis run with the settings of ``make synth``
+  and a path report, which the target does not print, gave these slacks
+  before fanout repair and layout buffers: the counter increments +138 ps,
+  a register read from ``s_axi_araddr`` +140 ps, and a value-map take from
+  the update engine's command register -48 ps (its reference count is
+  incremented after the entry select). The forward select of the counter
+  pipe was registered, and the error-log repeat filter widened to every
+  holding register, after that run; neither has been synthesized since.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds

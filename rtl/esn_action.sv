@@ -27,6 +27,7 @@ module esn_action
   localparam int unsigned NumBanks = 2;
   localparam int unsigned CountW = PktCountW + ByteCountW;
   localparam int unsigned CountAddrW = $clog2(NumRules);
+  localparam int unsigned ColIndexW = $clog2(NumCols);
   localparam int unsigned HighW = ByteCountW - PktLenW;  // byte count bits above the length
   localparam int unsigned HighLowW = HighW / 2;
   localparam int unsigned PacketLowW = PktCountW / 2;
@@ -119,7 +120,7 @@ module esn_action
   end
 
   always_comb begin
-    heal_blocked_s11 = write_open_q || resolve_action_valid[heal_column_q[$clog2(NumCols)-1:0]];
+    heal_blocked_s11 = write_open_q || resolve_action_valid[heal_column_q[ColIndexW-1:0]];
     for (int stage = StageStrideCheck + 1; stage < StageActionRead; stage++) begin
       if ((intake_slot[stage].kind == SlotUpdate) && (intake_slot[stage].uop == UopValid)) begin
         heal_blocked_s11 = 1'b1;
@@ -129,7 +130,7 @@ module esn_action
 
   assign heal_now_s11 = heal_armed_q && idle_s11 && !heal_blocked_s11;
   assign heal_drop_s11 = heal_armed_q && idle_s11 &&
-      resolve_action_valid[heal_column_q[$clog2(NumCols)-1:0]];
+      resolve_action_valid[heal_column_q[ColIndexW-1:0]];
 
   // ACTION STORE
   logic [NumPieces-1:0]             piece_ce;
@@ -243,7 +244,7 @@ module esn_action
 
   assign idle_bad_column_s12 = ColW'({idle_piece_s12, row_s12_q});
   assign heal_arm = intake_adv && idle_s12_q && idle_bad_s12 &&
-      !resolve_action_valid[idle_bad_column_s12[$clog2(NumCols)-1:0]];
+      !resolve_action_valid[idle_bad_column_s12[ColIndexW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +336,7 @@ module esn_action
 
   logic                              sum_valid_q;
   logic                              sum_bank_q;
-  logic   [   RuleW-1:0]             sum_rule_q;
+  logic   [CountAddrW-1:0]           sum_rule_q;
   count_t                            sum_value_q;
 
   logic   [NumBanks-1:0]             bank_read;
@@ -426,7 +427,7 @@ module esn_action
       data_packets_high_plus_q <= read_value.packets[PktCountW-1:PacketLowW] + 1'b1;
       data_high_low_plus_q <= {1'b0, read_value.bytes[PktLenW+:HighLowW]} + 1'b1;
       data_high_high_plus_q <= read_value.bytes[ByteCountW-1:PktLenW+HighLowW] + 1'b1;
-      sum_rule_q   <= data_rule_q;
+      sum_rule_q   <= data_rule_q[CountAddrW-1:0];
       sum_value_q  <= next_sum;
     end
   end
@@ -442,7 +443,7 @@ module esn_action
         .clk  (clk),
         .ce   (intake_adv && (bank_read[bank] || bank_write[bank])),
         .we   (bank_write[bank]),
-        .addr (bank_write[bank] ? sum_rule_q[CountAddrW-1:0] : op_rule_s12[CountAddrW-1:0]),
+        .addr (bank_write[bank] ? sum_rule_q : op_rule_s12[CountAddrW-1:0]),
         .wdata(sum_value_q),
         .rdata(bank_rdata[bank])
     );
