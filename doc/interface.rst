@@ -183,6 +183,7 @@ With no command running and ``res_ready`` high, ``key_ready`` is high in every
 cycle. While commands run back to back, ``key_ready`` is high in at least 7 of
 every 8 consecutive cycles, as long as ``res_ready`` is high. When results are
 held, the whole pipeline stops and ``key_ready`` falls until results drain.
+The same holds while free-column heals run (Interrupt and error log).
 
 Rules
 -----
@@ -443,6 +444,18 @@ and wrap at 2^16.
    * - 5
      - read counters
      - rule index, clear
+   * - 6
+     - REPAIR_OPEN
+     - CMD_TARGET
+   * - 7
+     - REPAIR_RULE
+     - rule index, spec
+   * - 8
+     - REBUILD_RULE
+     - rule index, spec
+   * - 9
+     - REBUILD_LABEL
+     - CMD_TARGET, spec
 
 Commands execute one at a time, in push order. A command is dequeued only when
 the status queue has room, and each command posts exactly one status entry, in
@@ -452,9 +465,13 @@ Insert makes a new rule. Modify replaces the priority, action and spec of an
 existing rule and keeps its counters. Delete removes a rule. Move gives a rule
 a new priority and keeps its spec, action and counters. Read counters returns
 the packet and byte counts of a rule and, with clear set, zeroes them. Insert
-zeroes the rule's counters.
+zeroes the rule's counters. Opcodes 6 to 9 repair a stride or range row part
+and rebuild rule-table and label-table entries; they are described under
+Repair of a row part and Rebuild of rule and label entries. Every command
+carries the staged CMD_TARGET; only opcodes 6 and 9 use it.
 
-Status codes, in the order in which they are checked:
+Status codes of opcodes 1 to 5, in the order in which they are checked (the
+order for opcodes 6 to 9 is given with those commands):
 
 .. list-table::
    :header-rows: 1
@@ -464,7 +481,7 @@ Status codes, in the order in which they are checked:
      - when
    * - 1
      - BAD_OPCODE
-     - opcode not 1 to 5
+     - opcode not 1 to 9
    * - 2
      - BAD_INDEX
      - rule index not below ``NumRules``
@@ -505,6 +522,31 @@ Status codes, in the order in which they are checked:
    * - 0
      - OK
      - done
+
+Four more codes belong to the repair and rebuild commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - when
+   * - 13
+     - NO_REPAIR
+     - REPAIR_RULE with no repair open, or for a rule that is not committed
+       in a column of the open part
+   * - 14
+     - REPAIR_OWED
+     - REPAIR_OPEN or REPAIR_RULE done, and a column of the part is still
+       owed (STS_COLUMN names it)
+   * - 15
+     - MISMATCH
+     - a rebuilt part or entry does not differ from the stored one in
+       exactly one bit, so nothing was written
+   * - 16
+     - SPEC_DIFFER
+     - REPAIR_RULE with a spec whose labels, codes or MAC flag disagree with
+       the rule's entry
 
 Prefixes are counted per address field: each distinct (family, length, masked
 value) with a nonzero length is one labelled prefix, shared by every rule that
@@ -606,11 +648,310 @@ above. Table numbers:
      - 30 to 32
      - rule index or label
 
-A row part (128 columns of one row) that holds no committed rule is rewritten
+A row part (see Part layout below) that holds no committed rule is rewritten
 as zeros with fresh parity by the next command that writes that row, which
 clears a bad bit there. Otherwise every write flips the parity bit of a part
-only for the bits it changes, so a bad bit stays flagged until every rule of
-its part has been deleted, modified or moved out and the part is rewritten.
+only for the bits it changes and clears every free column, so a bad bit in a
+free column is healed by the next insert, modify or move, and a bad bit in a
+column holding a rule stays flagged until its part is repaired (see Repair of
+a row part) or every rule of the part has been deleted, modified or moved out.
+
+Free-column heal
+~~~~~~~~~~~~~~~~
+
+Each entry added to the error log for a stride or range part (tables 0 to 22)
+queues a heal of that part. Up to four heals wait; a heal queued while four
+wait is dropped (the next column pass over that row clears the free columns
+anyway). When no command executes, the engine takes the oldest heal before it
+dequeues the next command. A heal reads the logged row in one update slot and
+writes it back in a later one with that part changed as follows:
+
+* when the part holds a committed rule, every column of the part whose
+  committed-valid bit is clear is set to zeros, and the part's parity bit is
+  flipped once for each bit cleared, so a bad bit that sat in a free column
+  is healed and a bad bit in a column holding a rule stays flagged;
+* when the part holds no committed rule, it is written as zeros with parity 0.
+
+The other parts of the row are written back with their data and parity as
+read. A heal never changes a bit of a column holding a rule, so no lookup
+result changes except ``res_error``: a key that reads the row behind the write
+slot sees the healed part, a key ahead of it the part as it was. A part is
+healed once for each time it is added to the log. Heal slots are update slots
+and follow the same spacing, so ``key_ready`` stays high in at least 7 of
+every 8 cycles while heals and commands run. While a heal runs, STATUS bit 1
+(busy) is set and the command queue waits. A heal takes two update slots and
+keeps the engine busy for at most 40 cycles at full key load.
+
+Part layout
+~~~~~~~~~~~
+
+A stride or range row is cut into parts of 128 data bits, each with one
+even-parity bit (the XOR of the part's data bits, so a part of zeros has
+parity 0). Column *c* of a table with *k* bits per column holds row bits
+*k·c* to *k·c + k - 1*, with bit *j* of its code in row bit *k·c + j*, and part
+*p* holds row bits *128p* to *128p + 127*. The code bits are those of the
+column pass: a high range code is 111, 100, 001, 010 or 000 as its bits 2 to
+0; a low range code has bit 1 for "row at or below the upper bound's low byte"
+and bit 0 for "row at or above the lower bound's low byte".
+
+.. list-table::
+   :header-rows: 1
+
+   * - tables
+     - bits per column
+     - parts, full build
+     - parts, reduced build
+     - columns of part *p*
+   * - 0 to 7 (code, SIP and DIP label, small 0 to 4)
+     - 1
+     - 8
+     - 2
+     - *128p* to *128p + 127*
+   * - 8 to 18 (MAC 0 to 10)
+     - 1
+     - 2
+     - 1
+     - *128p* to *128p + 127* of the MAC-block columns (reduced build: part 0
+       holds the 64 columns 0 to 63)
+   * - 19, 21 (sport high, dport high)
+     - 3
+     - 24
+     - 6
+     - floor(*128p* / 3) to floor((*128p* + 127) / 3)
+   * - 20, 22 (sport low, dport low)
+     - 2
+     - 16
+     - 4
+     - *64p* to *64p + 63*
+
+In the high range tables a column whose three bits cross a part boundary
+belongs to both parts. These are the columns *128m + 42* (in parts *3m* and
+*3m + 1*) and *128m + 85* (in parts *3m + 1* and *3m + 2*). For example part 1
+holds columns 42 to 85: column 42 has code bits 1 and 0 in part 0 (row bits
+127 and 126) and code bit 2 in part 1 (row bit 128).
+
+The rows of tables 0 to 4 and 8 to 15 are 0 to 511; the rows of tables 5 to 7,
+16 to 18 and 19 to 22 are 0 to 255.
+
+Repair of a row part
+--------------------
+
+A part whose bad bit sits in a column holding a rule keeps its error, because
+column passes only flip parity for the bits they change. The host holds every
+rule's spec, so it can have the engine rebuild such a part. The engine
+accepts the rebuilt part only if it differs from the part as stored in exactly
+one bit, parity bit included, so a stale or wrong spec can never be sealed
+under good parity.
+
+* REPAIR_OPEN (opcode 6) names the part in CMD_TARGET, in the layout of
+  ERR_INFO (table 29:24, part 20:16, row 11:0), so a log entry can be copied
+  into it. The engine clears its part accumulator and records which columns
+  of the part hold committed rules; these columns are owed. The rule index,
+  priority, action and spec are not used.
+* REPAIR_RULE (opcode 7) supplies one committed rule of the open part: its
+  rule index and spec. The rule must be committed in a column of the part, and
+  the spec must agree with what the engine's own tables hold for the rule: the
+  label of each address prefix (found by probing the prefix engine; a /0
+  prefix and a prefix the engine does not hold have label 0), the EtherType and
+  protocol codes (a wildcard or the value's entry in the value map) and the MAC
+  flag (a nonzero DMAC or SMAC mask). The engine then computes that column's
+  bits in the logged row exactly as a column pass would and puts them into the
+  accumulator. For a label table it first builds the cover vector of the rule's
+  prefix, as a pass does. Priority and action are not used. A rule can be
+  supplied again, for example after MISMATCH, and its bits are then replaced.
+* When no column is owed any more, the same command goes on to the write step:
+  the engine reads the row, compares the rebuilt part (the accumulator, in
+  which free columns are zeros, with fresh parity) with the part as read, and
+  writes the row back with the rebuilt part only if the two differ in exactly
+  one bit, parity bit included. The other parts of the row are written with
+  their data and parity as read. The status is then OK and the repair is
+  closed. Otherwise the status is MISMATCH, nothing is written and the repair
+  stays open, with nothing owed. A part that already reads good therefore
+  always gets MISMATCH. REPAIR_OPEN of a part that holds no committed rule goes
+  to the write step at once, with a part of zeros.
+
+The write is hitless: a key whose slot is ahead of the write slot sees the
+part as it was (flagged), a key behind it the repaired part, so a key accepted
+after the OK status is posted sees the repaired part. Nothing else changes
+for any key.
+
+While a repair is open, STS_COLUMN of every REPAIR_OPEN and REPAIR_RULE status
+gives the lowest owed column of the part (bit 31 set, 9:0 the column); bit 31
+is clear when no column is owed or no repair is open. Other statuses read
+STS_COLUMN as 0.
+
+Only one repair is open at a time. Insert, modify, delete, move, REBUILD_RULE
+and REBUILD_LABEL close an open repair when they are dequeued, whatever their
+status, without writing anything. REPAIR_OPEN closes the open repair and then
+opens its own (it stays closed when REPAIR_OPEN is rejected). Counter reads,
+REPAIR_RULE and commands rejected with BAD_OPCODE leave it open. A reset closes
+it. A free-column heal does not affect an open repair.
+
+Status codes of REPAIR_OPEN, in the order in which they are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - when
+   * - BAD_INDEX
+     - the table is not 0 to 22, or the part or row is outside that table
+       (Part layout)
+   * - REPAIR_OWED
+     - the repair is open and columns are owed
+   * - OK, MISMATCH
+     - the part holds no committed rule: result of the write step
+
+Status codes of REPAIR_RULE, in the order in which they are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - when
+   * - BAD_INDEX
+     - rule index not below ``NumRules``
+   * - ABSENT
+     - the rule does not exist
+   * - BAD_SPEC
+     - the spec is rejected as for an insert
+   * - TABLE_ERROR
+     - the rule's rule-table entry reads with bad parity
+   * - NO_REPAIR
+     - no repair is open, or the rule's column is not one of the part's
+       columns holding a committed rule, or that column's metadata does not
+       name the rule
+   * - SPEC_DIFFER
+     - EtherType code, protocol code or MAC flag disagree, then the labels
+   * - TABLE_ERROR
+     - the cover scan of a label-table repair read a bucket with bad parity
+   * - REPAIR_OWED
+     - the column was taken and columns are still owed
+   * - OK, MISMATCH
+     - the column was taken and nothing is owed: result of the write step
+
+Every status but REPAIR_OWED, OK and MISMATCH leaves the accumulator and the
+owed columns as they were.
+
+Finding the rules of a part
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The columns of a part follow from Part layout. For each column *c*, the host
+writes *c* to COLUMN_SELECT and reads COLUMN_INFO: bit 31 tells whether the
+column holds a committed rule and bits 25:16 give its rule index. The host can
+also just follow STS_COLUMN: after each status it reads the metadata of the
+owed column and supplies that rule next.
+
+Example
+~~~~~~~
+
+In the reduced build the log holds ERR_INFO 0x9401_0035: table 20 (sport low),
+part 1, row 0x35. Part 1 holds columns 64 to 127, and columns 70 and 100 hold
+rules 12 and 40. The host repairs it with three commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - host
+     - STS_INFO code
+     - STS_COLUMN
+   * - 1
+     - CMD_TARGET = 0x1401_0035, CMD_OP = 0x0000_0006, CMD_PUSH
+     - 14 (REPAIR_OWED)
+     - 0x8000_0046 (column 70)
+   * - 2
+     - COLUMN_SELECT = 70, COLUMN_INFO reads rule 12; stage rule 12's spec,
+       CMD_OP = 0x000C_0007, CMD_PUSH
+     - 14 (REPAIR_OWED)
+     - 0x8000_0064 (column 100)
+   * - 3
+     - COLUMN_SELECT = 100, COLUMN_INFO reads rule 40; stage rule 40's spec,
+       CMD_OP = 0x0028_0007, CMD_PUSH
+     - 0 (OK)
+     - 0x0000_0000
+
+Had rule 40's spec carried a stale port range, step 3 would have returned
+MISMATCH with nothing written, and the host could supply rule 40 again with
+the right spec.
+
+Cost
+~~~~
+
+The counts below are in update slots, each at most 8 cycles apart at full key
+load, plus a few cycles of bookkeeping per command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - update slots
+   * - REPAIR_OPEN
+     - none, or 2 for the write step when nothing is owed
+   * - REPAIR_RULE
+     - 1 probe per address with a nonzero prefix length, 32 for the cover
+       scan of a label table, 1 accumulate, 2 for the write step after the
+       last owed column
+   * - heal
+     - 2
+
+Rebuild of rule and label entries
+---------------------------------
+
+The rule table and the two label tables are read by commands before they
+change anything, so an entry with bad parity fails a command with TABLE_ERROR
+(a delete of such a rule too). The host rebuilds the entry from the spec it
+holds and can then delete the rule or keep it. Like a part repair, a rebuilt
+entry with fresh parity is written only if it differs from the stored entry in
+exactly one bit, parity bit included; otherwise the status is MISMATCH and
+nothing is written, so an entry that reads good always gets MISMATCH.
+
+REBUILD_RULE (opcode 8) rebuilds the rule-table entry of the rule index from
+the staged spec. The entry holds the rule's column, priority, the labels of
+its two prefixes, its EtherType and protocol codes and its MAC flag. The
+engine derives them as follows:
+
+* column and priority from the column metadata: the committed column whose
+  metadata names the rule index (the same as COLUMN_INFO), found by a scan of
+  one block of 64 columns per cycle;
+* each label by probing the prefix engine with the spec's prefix (label 0 for
+  a /0 prefix or a prefix the engine does not hold);
+* each code by comparing the spec's value with the value map (wildcard, or the
+  code of the value's entry);
+* the MAC flag from the DMAC and SMAC masks.
+
+A rule index with no committed column derives the empty entry, so a deleted
+rule whose entry reads bad is rebuilt as empty. Priority and action of the
+command are not used. Status codes in the order checked: BAD_INDEX (rule index
+not below ``NumRules``), BAD_SPEC, then OK or MISMATCH. Cost: at most 16 cycles
+of metadata scan, one probe slot per address with a nonzero prefix length, and
+a few cycles.
+
+REBUILD_LABEL (opcode 9) rebuilds a label-table entry. CMD_TARGET names table
+31 (SIP label table) or 32 (DIP label table) and, in its row field, the label
+(1 to 511); the part field is not used. The spec's SIP (table 31) or DIP
+(table 32) value and mask name the labelled prefix, and the other fields are
+checked as for an insert but not used. The engine counts the valid rule-table
+entries that hold this label for that address, one entry per cycle
+(``NumRules`` + 2 cycles, 1,026 at full size), and the prefix manager rewrites
+the label-table entry from this count and the prefix's location found by a
+probe, under the exactly-one-bit rule above. Status codes in the order checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - when
+   * - BAD_INDEX
+     - table not 31 or 32, or label 0 or above 511
+   * - BAD_SPEC
+     - the spec is rejected as for an insert, or that address has prefix
+       length 0
+   * - TABLE_ERROR
+     - a rule-table entry read with bad parity during the count (rebuild it
+       first with REBUILD_RULE)
+   * - OK, MISMATCH
+     - result of the prefix manager's rebuild
 
 Reset
 -----
