@@ -24,5 +24,6 @@ rtl/esn_update_place.sv
 rtl/esn_fifo.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
+rtl/esn_update_repair.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv

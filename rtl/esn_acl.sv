@@ -114,6 +114,11 @@ module esn_acl
   logic [LogOverflowW-1:0]       scrub_host_overflow;
   logic                          host_scrub_overflow_clear;
   logic                          scrub_host_logged;
+  esn_err_rpt_t                  scrub_update_logged;
+  esn_target_t                   update_repair_target;
+  logic                          update_repair_clear;
+  logic                          bvmem_update_repair_ok;
+  logic                          range_update_repair_ok;
 
   // INTAKE
   esn_intake u_intake (
@@ -210,6 +215,9 @@ module esn_acl
     .pfxmgr_bvmem_sip_cover  (pfxmgr_bvmem_cover[0]),
     .pfxmgr_bvmem_dip_cover  (pfxmgr_bvmem_cover[1]),
     .resolve_valid           (resolve_valid),
+    .update_repair_target    (update_repair_target),
+    .update_repair_clear     (update_repair_clear),
+    .bvmem_update_repair_ok  (bvmem_update_repair_ok),
     .bvmem_resolve_match_s6  (bvmem_resolve_match_s6),
     .bvmem_resolve_error_s6  (bvmem_resolve_error_s6),
     .bvmem_scrub_err         (units_scrub_err[ErrSrcBvmem])
@@ -224,6 +232,9 @@ module esn_acl
     .intake_key_s0         (intake_key_s0),
     .update_pass           (update_pass),
     .resolve_valid         (resolve_valid),
+    .update_repair_target  (update_repair_target),
+    .update_repair_clear   (update_repair_clear),
+    .range_update_repair_ok(range_update_repair_ok),
     .range_resolve_match_s6(range_resolve_match_s6),
     .range_resolve_error_s6(range_resolve_error_s6),
     .range_scrub_err       (units_scrub_err[ErrSrcRange])
@@ -302,7 +313,12 @@ module esn_acl
     .resolve_update_block_info(resolve_update_block_info),
     .action_update_act_rsp    (action_update_act_rsp),
     .action_update_count_rsp  (action_update_count_rsp),
-    .update_scrub_err         (units_scrub_err[ErrSrcUpdate])
+    .update_scrub_err         (units_scrub_err[ErrSrcUpdate]),
+    .scrub_update_logged      (scrub_update_logged),
+    .update_repair_target     (update_repair_target),
+    .update_repair_clear      (update_repair_clear),
+    .bvmem_update_repair_ok   (bvmem_update_repair_ok),
+    .range_update_repair_ok   (range_update_repair_ok)
   );
 
   // SCRUB AND ERROR LOG
@@ -317,7 +333,8 @@ module esn_acl
     .host_scrub_log_pop       (host_scrub_log_pop),
     .scrub_host_overflow      (scrub_host_overflow),
     .host_scrub_overflow_clear(host_scrub_overflow_clear),
-    .scrub_host_logged        (scrub_host_logged)
+    .scrub_host_logged        (scrub_host_logged),
+    .scrub_update_logged      (scrub_update_logged)
   );
 
   // HOST

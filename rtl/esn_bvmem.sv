@@ -17,6 +17,9 @@ module esn_bvmem
     input logic [NumLabels-1:0] pfxmgr_bvmem_sip_cover,
     input logic [NumLabels-1:0] pfxmgr_bvmem_dip_cover,
     input logic [NumCols-1:0] resolve_valid,
+    input esn_target_t update_repair_target,
+    input logic update_repair_clear,
+    output logic bvmem_update_repair_ok,
     output logic [NumCols-1:0] bvmem_resolve_match_s6,
     output logic bvmem_resolve_error_s6,
     output esn_err_rpt_t bvmem_scrub_err
@@ -84,6 +87,24 @@ module esn_bvmem
   assign step_s5      = slot_s5.arg[StepW-1:0];
   assign step_prev_s5 = step_s5[StrideAddrW-1:0] - StrideAddrW'(1);
 
+  // REPAIR AND HEAL SLOTS
+  // Each is a read or a write of the posted target row in the target table
+  // only; arg bit 0 tells the write of a rebuild or heal from its read.
+  logic repair_acc_s5;
+  logic repair_read_s5;
+  logic repair_write_s5;
+  logic heal_read_s5;
+  logic heal_write_s5;
+  logic repair_ok_q;
+
+  assign repair_acc_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepAcc);
+  assign repair_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
+      !slot_s5.arg[0];
+  assign repair_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
+      slot_s5.arg[0];
+  assign heal_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && !slot_s5.arg[0];
+  assign heal_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && slot_s5.arg[0];
+
   for (genvar engine = 0; engine < 2; engine++) begin : gen_copy
     assign copy_read_s5[engine] = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRowRead) &&
         (slot_s5.engine == 1'(engine));
@@ -135,6 +156,8 @@ module esn_bvmem
   logic [NumTables-1:0]                  write_en_s5;
   logic [NumTables-1:0][StrideAddrW-1:0] write_row_s5;
   logic [NumTables-1:0]                  write_copy_s5;
+  logic [NumTables-1:0]                  read_part_s5;
+  logic [NumTables-1:0]                  read_rebuild_s5;
 
   assign key_row_s5[TableCode] = {
     vmap_eth_code_q[StageStrideRead], vmap_proto_code_q[StageStrideRead]
@@ -165,6 +188,9 @@ module esn_bvmem
     logic pass_write;
     logic copy_read;
     logic copy_write;
+    logic target;
+    logic part_read;
+    logic part_write;
     logic [StrideAddrW-1:0] pass_read_row;
     logic [StrideAddrW-1:0] pass_write_row;
 
@@ -174,11 +200,17 @@ module esn_bvmem
     assign pass_write_row          = Wide ? wide_write_row_s5 : narrow_row_s5;
     assign copy_read               = Label && copy_read_s5[Engine];
     assign copy_write              = Label && copy_write_s5[Engine];
+    assign target                  = update_repair_target.table_id == 6'(index);
+    assign part_read               = target && (repair_read_s5 || heal_read_s5);
+    assign part_write              = target && (heal_write_s5 || (repair_write_s5 && repair_ok_q));
 
-    assign read_en_s5[index]       = key_s5 || idle_s5 || pass_read || copy_read;
-    assign read_load_s5[index]     = pass_read || copy_read;
+    assign read_en_s5[index]       = key_s5 || idle_s5 || pass_read || copy_read || part_read ||
+        (target && repair_acc_s5);
+    assign read_load_s5[index]     = pass_read || copy_read || part_read;
     assign read_verbatim_s5[index] = copy_read;
-    assign write_en_s5[index]      = init_s5 || pass_write || copy_write;
+    assign read_part_s5[index]     = part_read;
+    assign read_rebuild_s5[index]  = target && repair_read_s5;
+    assign write_en_s5[index]      = init_s5 || pass_write || copy_write || part_write;
     assign write_copy_s5[index]    = copy_write;
 
     always_comb begin
@@ -187,6 +219,8 @@ module esn_bvmem
         read_row_s5[index] = key_row_s5[index];
       end else if (pass_read) begin
         read_row_s5[index] = pass_read_row;
+      end else if (part_read || (target && repair_acc_s5)) begin
+        read_row_s5[index] = update_repair_target.row[StrideAddrW-1:0];
       end
     end
 
@@ -196,16 +230,23 @@ module esn_bvmem
         write_row_s5[index] = {1'b0, slot_s5.arg[BankRowW-1:0]};
       end else if (pass_write) begin
         write_row_s5[index] = pass_write_row;
+      end else if (part_write) begin
+        write_row_s5[index] = update_repair_target.row[StrideAddrW-1:0];
       end
     end
   end
 
   // PASS OPERANDS
+  // A heal clears free columns and writes no target.
   logic [NumCols-1:0] pass_target_s6;
   logic               pass_copy_s6;
+  logic               heal_s6;
+
+  assign heal_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
+      (intake_slot[StageStrideCheck].uop == UopHeal);
 
   for (genvar column = 0; column < NumCols; column++) begin : gen_target
-    assign pass_target_s6[column] = update_pass.column == ColW'(column);
+    assign pass_target_s6[column] = !heal_s6 && (update_pass.column == ColW'(column));
   end
 
   assign pass_copy_s6 = update_pass.mode == PassCopy;
@@ -216,6 +257,8 @@ module esn_bvmem
   logic [NumTables-1:0]                  error_s6;
   logic [NumTables-1:0][   ErrPartW-1:0] error_part_s6;
   logic [NumTables-1:0][    NumCols-1:0] rdata_s6;
+  logic [NumTables-1:0][   PartBits-1:0] part_data_s6;
+  logic [NumTables-1:0]                  part_parity_s6;
 
   assign value_s6[TableCode] =
       (update_pass.eth_any || (row_s6[TableCode][StrideAddrW-1-:EthCodeW] == update_pass.eth_code)) &&
@@ -239,6 +282,8 @@ module esn_bvmem
         .read_check_s5   (check_s5),
         .read_load_s5    (read_load_s5[index]),
         .read_verbatim_s5(read_verbatim_s5[index]),
+        .read_part_s5    (read_part_s5[index]),
+        .read_rebuild_s5 (read_rebuild_s5[index]),
         .write_en_s5     (write_en_s5[index]),
         .write_row_s5    (write_row_s5[index]),
         .write_init_s5   (init_s5),
@@ -248,10 +293,14 @@ module esn_bvmem
         .pass_value_s6   (value_s6[index]),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .repair_part     (update_repair_target.part),
+        .repair_acc      (repair_acc_q),
         .rdata_s6        (rdata_s6[index]),
         .row_s6          (row_s6[index]),
         .error_s6        (error_s6[index]),
-        .error_part_s6   (error_part_s6[index])
+        .error_part_s6   (error_part_s6[index]),
+        .part_data_s6    (part_data_s6[index]),
+        .part_parity_s6  (part_parity_s6[index])
     );
   end
 
@@ -286,6 +335,8 @@ module esn_bvmem
         .read_check_s5   (check_s5),
         .read_load_s5    (read_load_s5[TableMac+stride]),
         .read_verbatim_s5(read_verbatim_s5[TableMac+stride]),
+        .read_part_s5    (read_part_s5[TableMac+stride]),
+        .read_rebuild_s5 (read_rebuild_s5[TableMac+stride]),
         .write_en_s5     (write_en_s5[TableMac+stride]),
         .write_row_s5    (write_row_s5[TableMac+stride]),
         .write_init_s5   (init_s5),
@@ -295,10 +346,14 @@ module esn_bvmem
         .pass_value_s6   (value_s6[TableMac+stride]),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .repair_part     (update_repair_target.part),
+        .repair_acc      (repair_acc_q),
         .rdata_s6        (rdata_s6[TableMac+stride][NumMacCols-1:0]),
         .row_s6          (row_s6[TableMac+stride]),
         .error_s6        (error_s6[TableMac+stride]),
-        .error_part_s6   (error_part_s6[TableMac+stride])
+        .error_part_s6   (error_part_s6[TableMac+stride]),
+        .part_data_s6    (part_data_s6[TableMac+stride]),
+        .part_parity_s6  (part_parity_s6[TableMac+stride])
     );
 
     // blocks without MAC strides match any MAC
@@ -306,6 +361,57 @@ module esn_bvmem
       assign rdata_s6[TableMac+stride][NumCols-1:NumMacCols] = '1;
     end
   end
+
+  // PART ACCUMULATOR
+  // A repair builds its part here one column at a time, from the same
+  // descriptor logic as a pass step at the logged row.
+  logic                repair_acc_s6;
+  logic                repair_read_s6;
+  logic [PartBits-1:0] repair_acc_q;
+  logic [  PartBits:0] repair_diff_q;
+  logic                target_value;
+  logic [PartBits-1:0] target_part;
+  logic                target_parity;
+  logic                target_here;
+
+  assign repair_acc_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
+      (intake_slot[StageStrideCheck].uop == UopRepAcc);
+  assign repair_read_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
+      (intake_slot[StageStrideCheck].uop == UopRepWrite) && !intake_slot[StageStrideCheck].arg[0];
+  assign target_here = update_repair_target.table_id < 6'(NumTables);
+
+  always_comb begin
+    target_value  = 1'b0;
+    target_part   = '0;
+    target_parity = 1'b0;
+    for (int index = 0; index < NumTables; index++) begin
+      if (update_repair_target.table_id == 6'(index)) begin
+        target_value  = value_s6[index];
+        target_part   = part_data_s6[index];
+        target_parity = part_parity_s6[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_acc_q  <= '0;
+      repair_diff_q <= '0;
+      repair_ok_q   <= 1'b0;
+    end else begin
+      if (update_repair_clear) begin
+        repair_acc_q <= '0;
+      end else if (intake_adv && repair_acc_s6 && target_here) begin
+        repair_acc_q[update_pass.column[BlockColW:0]] <= target_value;
+      end
+      if (intake_adv && repair_read_s6 && target_here) begin
+        repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
+      end
+      repair_ok_q <= (repair_diff_q != '0) && ((repair_diff_q & (repair_diff_q - 1'b1)) == '0);
+    end
+  end
+
+  assign bvmem_update_repair_ok = repair_ok_q;
 
   // MATCH
   always_comb begin

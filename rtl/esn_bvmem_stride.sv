@@ -18,6 +18,8 @@ module esn_bvmem_stride
     input logic read_check_s5,  // key or idle slot
     input logic read_load_s5,  // row goes to the pass buffer
     input logic read_verbatim_s5,  // row copy, no modification
+    input logic read_part_s5,  // heal or rebuild: only the repair part changes
+    input logic read_rebuild_s5,  // the repair part takes the accumulator
     input logic write_en_s5,
     input logic [StrideAddrW-1:0] write_row_s5,
     input logic write_init_s5,  // zeros to every bank
@@ -30,14 +32,23 @@ module esn_bvmem_stride
     input logic [ColumnBits-1:0] pass_value_s6,
     input logic pass_copy_s6,
     input logic [ColW-1:0] pass_source_s6,
+    // REPAIR OPERANDS
+    input logic [ErrPartW-1:0] repair_part,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PartBits-1:0] repair_acc,  // a narrow table uses the low bits only
+    /* verilator lint_on UNUSEDSIGNAL */
     // STAGE 6 RESULT
     output logic [RowW-1:0] rdata_s6,
     output logic [StrideAddrW-1:0] row_s6,
     output logic error_s6,
-    output logic [ErrPartW-1:0] error_part_s6
+    output logic [ErrPartW-1:0] error_part_s6,
+    output logic [PartBits-1:0] part_data_s6,  // repair part as read
+    output logic part_parity_s6
 );
 
   localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+  localparam int unsigned ChunkBits = 32;  // parity is summed over chunks of a part
+  localparam int unsigned NumChunks = PartBits / ChunkBits;
 
   // BANK ACCESS
   logic [NumBanks-1:0]               bank_ce;
@@ -48,7 +59,7 @@ module esn_bvmem_stride
   logic [    RowW-1:0]               write_data;
   logic [NumParts-1:0]               write_parity;
   logic [    RowW-1:0]               buffer_data_q;
-  logic [NumParts-1:0]               buffer_parity_q;
+  logic [NumParts-1:0]               buffer_parity;
   logic [   BankW-1:0]               read_bank;
   logic [   BankW-1:0]               write_bank;
 
@@ -56,7 +67,7 @@ module esn_bvmem_stride
   assign write_bank = (NumBanks > 1) ? BankW'(write_row_s5[StrideAddrW-1]) : '0;
 
   assign write_data = write_init_s5 ? '0 : buffer_data_q;
-  assign write_parity = write_init_s5 ? '0 : buffer_parity_q;
+  assign write_parity = write_init_s5 ? '0 : buffer_parity;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     logic bank_read;
@@ -98,17 +109,23 @@ module esn_bvmem_stride
   logic check_s6;
   logic load_s6;
   logic verbatim_s6;
+  logic part_s6;
+  logic rebuild_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_s6    <= 1'b0;
       load_s6     <= 1'b0;
       verbatim_s6 <= 1'b0;
+      part_s6     <= 1'b0;
+      rebuild_s6  <= 1'b0;
       row_s6      <= '0;
     end else if (intake_adv) begin
       check_s6    <= read_en_s5 && read_check_s5;
       load_s6     <= read_en_s5 && read_load_s5;
       verbatim_s6 <= read_verbatim_s5;
+      part_s6     <= read_part_s5;
+      rebuild_s6  <= read_rebuild_s5;
       if (read_en_s5) begin
         row_s6 <= (NumBanks > 1) ? read_row_s5 : {1'b0, read_row_s5[BankRowW-1:0]};
       end
@@ -158,39 +175,96 @@ module esn_bvmem_stride
   assign touched_bits = touched_columns;
 
   // PARTS
-  logic [NumParts-1:0] syndrome_s6;
-  logic [NumParts-1:0] pass_parity;
-  logic [NumParts-1:0] target_parts;
-  logic                source_bad;
+  // The parity of a loaded part is kept as a base bit and one partial sum per
+  // chunk of changed bits, and summed when the buffer is written. This takes
+  // the wide parity trees out of the cycle that sees the macro read.
+  logic [NumParts-1:0]                syndrome_s6;
+  logic [NumParts-1:0]                target_parts;
+  logic [NumParts-1:0]                part_sel_s6;
+  logic [NumParts-1:0]                next_base;
+  logic [NumParts-1:0]                next_zero;
+  logic [NumParts-1:0][NumChunks-1:0] next_chunks;
+  logic [    RowW-1:0]                next_data;
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_part
     localparam int unsigned PartLsb = part * PartBits;
     localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
 
-    logic heal;
-    logic poison;
+    logic [PartSize-1:0]  read_bits;
+    logic [PartSize-1:0]  changed_bits;
+    logic                 untouched;
+    logic                 keep_read;
+    logic [PartSize-1:0]  data;
+    logic                 base;
+    logic                 zero;
+    logic [NumChunks-1:0] chunks;
 
-    assign syndrome_s6[part] = parity_s6[part] ^ (^rdata_s6[PartLsb+:PartSize]);
+    assign read_bits = rdata_s6[PartLsb+:PartSize];
+    assign changed_bits = read_bits ^ pass_data[PartLsb+:PartSize];
+    assign syndrome_s6[part] = parity_s6[part] ^ (^read_bits);
+    assign part_sel_s6[part] = repair_part == ErrPartW'(part);
+    assign untouched = ~|touched_bits[PartLsb+:PartSize];
+
+    // Row copies and the other parts of a heal or rebuild keep the row as read.
+    assign keep_read = verbatim_s6 || (part_s6 && !part_sel_s6[part]);
 
     // An untouched part is written as zeros with parity 0, which heals it.
     // Elsewhere the parity flips once per changed bit, so an older error stays.
-    // A copy out of a bad source part may carry a wrong bit, so a target part
-    // that still reads good is written with inverted parity.
-    assign heal = ~|touched_bits[PartLsb+:PartSize];
-    assign poison = source_bad && target_parts[part] && !syndrome_s6[part];
-    assign pass_parity[part] = !heal &&
-        (parity_s6[part] ^ poison ^
-         (^(rdata_s6[PartLsb+:PartSize] ^ pass_data[PartLsb+:PartSize])));
+    always_comb begin
+      data   = pass_data[PartLsb+:PartSize];
+      base   = parity_s6[part];
+      zero   = untouched;
+      chunks = '0;
+      if (keep_read) begin
+        data = read_bits;
+        zero = 1'b0;
+      end else if (part_s6 && rebuild_s6) begin
+        data = repair_acc[PartSize-1:0];
+        base = ^repair_acc[PartSize-1:0];
+        zero = 1'b0;
+      end else begin
+        for (int index = 0; index < PartSize; index++) begin
+          chunks[index/ChunkBits] ^= changed_bits[index];
+        end
+      end
+    end
+
+    assign next_data[PartLsb+:PartSize] = data;
+    assign next_base[part] = base;
+    assign next_zero[part] = zero;
+    assign next_chunks[part] = chunks;
+  end
+
+  // REPAIR PART AS READ
+  always_comb begin
+    part_data_s6   = '0;
+    part_parity_s6 = 1'b0;
+    for (int part = 0; part < NumParts; part++) begin
+      if (part_sel_s6[part]) begin
+        for (int index = 0; index < PartBits; index++) begin
+          if (part * PartBits + index < RowW) begin
+            part_data_s6[index] = rdata_s6[part*PartBits+index];
+          end
+        end
+        part_parity_s6 = parity_s6[part];
+      end
+    end
   end
 
   // COPY SOURCE CHECK
+  // A copy out of a bad source part may carry a wrong bit, so a target part
+  // that still reads good is written with inverted parity. The syndromes and
+  // target parts are kept with the buffer and the decision is made at the write.
+  logic [NumParts-1:0]   syndrome_q;
+  logic [NumParts-1:0]   target_parts_q;
   logic [NumColumns-1:0] column_bad;
+  logic                  source_bad;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_bad
     localparam int unsigned FirstPart = (column * ColumnBits) / PartBits;
     localparam int unsigned LastPart = (column * ColumnBits + ColumnBits - 1) / PartBits;
 
-    assign column_bad[column] = |syndrome_s6[LastPart:FirstPart];
+    assign column_bad[column] = |syndrome_q[LastPart:FirstPart];
   end
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_target_part
@@ -205,11 +279,26 @@ module esn_bvmem_stride
   assign source_bad = pass_copy_s6 && source_inside && column_bad[pass_source_s6[SourceW-1:0]];
 
   // PASS BUFFER
+  logic [NumParts-1:0]                base_q;
+  logic [NumParts-1:0]                zero_q;
+  logic [NumParts-1:0][NumChunks-1:0] chunks_q;
+
   always_ff @(posedge clk) begin
     if (intake_adv && load_s6) begin
-      buffer_data_q   <= verbatim_s6 ? rdata_s6 : pass_data;
-      buffer_parity_q <= verbatim_s6 ? parity_s6 : pass_parity;
+      buffer_data_q  <= next_data;
+      base_q         <= next_base;
+      zero_q         <= next_zero;
+      chunks_q       <= next_chunks;
+      syndrome_q     <= syndrome_s6;
+      target_parts_q <= (verbatim_s6 || part_s6) ? '0 : target_parts;
     end
+  end
+
+  for (genvar part = 0; part < NumParts; part++) begin : gen_buffer_parity
+    logic poison;
+
+    assign poison = source_bad && target_parts_q[part] && !syndrome_q[part];
+    assign buffer_parity[part] = !zero_q[part] && (base_q[part] ^ poison ^ (^chunks_q[part]));
   end
 
   // ERROR

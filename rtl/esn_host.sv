@@ -63,6 +63,7 @@ module esn_host
   localparam logic [WordW-1:0] WordStsBytesLo = WordW'('h110 >> 2);
   localparam logic [WordW-1:0] WordStsBytesHi = WordW'('h114 >> 2);
   localparam logic [WordW-1:0] WordStsPop = WordW'('h118 >> 2);
+  localparam logic [WordW-1:0] WordStsColumn = WordW'('h11C >> 2);
   localparam logic [WordW-1:0] WordErrInfo = WordW'('h120 >> 2);
   localparam logic [WordW-1:0] WordErrPop = WordW'('h124 >> 2);
   localparam logic [WordW-1:0] WordErrOverflow = WordW'('h128 >> 2);
@@ -78,7 +79,7 @@ module esn_host
   // STAGING WORDS
   // CMD_OP to SPEC_DIP_MASK_3 sit in one array indexed from CMD_OP. The
   // CMD_PUSH word is in the array too, with no writable bit.
-  localparam int unsigned NumStageWords = 37;
+  localparam int unsigned NumStageWords = 38;
   localparam int unsigned StageIndexW = $clog2(NumStageWords);
   localparam int unsigned StagePriority = 1;
   localparam int unsigned StageAction = 2;
@@ -98,6 +99,7 @@ module esn_host
   localparam int unsigned StageSipMask = 25;
   localparam int unsigned StageDipValue = 29;
   localparam int unsigned StageDipMask = 33;
+  localparam int unsigned StageTarget = 37;  // CMD_TARGET
 
   localparam int unsigned NumIrqBits = 4;
   localparam int unsigned IrqStsPosted = 0;
@@ -122,6 +124,7 @@ module esn_host
       StageKeyType: return 32'h0001_0001;
       StageVlan: return 32'h0FFF_0FFF;
       StagePcpDscp: return 32'h3F3F_0077;
+      StageTarget: return 32'h3F1F_0FFF;
       StageProto: return 32'h0000_FFFF;
       StageDmac + 1, StageDmac + 3, StageSmac + 1, StageSmac + 3: return 32'h0000_FFFF;
       default: return 32'hFFFF_FFFF;
@@ -214,7 +217,7 @@ module esn_host
     case (aw_word_q)
       WordId, WordVersion, WordCaps, WordStatus, WordIrqStatus, WordIrqEnable,
       WordDefaultAction, WordStsInfo, WordStsSeq, WordStsPacketsLo, WordStsPacketsHi,
-      WordStsBytesLo, WordStsBytesHi, WordStsPop, WordErrInfo, WordErrPop,
+      WordStsBytesLo, WordStsBytesHi, WordStsPop, WordStsColumn, WordErrInfo, WordErrPop,
       WordErrOverflow, WordColumnSelect, WordColumnInfo:
       write_mapped = 1'b1;
       default: write_mapped = stage_hit;
@@ -330,6 +333,9 @@ module esn_host
     staged_cmd.spec.sport_hi = stage_q[StageSport][31:16];
     staged_cmd.spec.dport_lo = stage_q[StageDport][15:0];
     staged_cmd.spec.dport_hi = stage_q[StageDport][31:16];
+    staged_cmd.target.table_id = stage_q[StageTarget][29:24];
+    staged_cmd.target.part = stage_q[StageTarget][20:16];
+    staged_cmd.target.row = stage_q[StageTarget][11:0];
   end
 
   // COMMAND QUEUE
@@ -490,6 +496,10 @@ module esn_host
       WordStsBytesLo: read_data = sts_head.bytes[31:0];
       WordStsBytesHi: read_data[15:0] = sts_head.bytes[47:32];
       WordStsPop: read_data = '0;
+      WordStsColumn: begin
+        read_data[31]  = sts_head.owed_valid;
+        read_data[9:0] = sts_head.owed_column;
+      end
       WordErrInfo: begin
         if (scrub_host_log_head.valid) begin
           read_data[31] = 1'b1;

@@ -11,6 +11,9 @@ module esn_range
     input esn_pass_t update_pass,  // only mode, columns and bounds are used
     // verilator lint_on UNUSEDSIGNAL
     input logic [NumCols-1:0] resolve_valid,
+    input esn_target_t update_repair_target,
+    input logic update_repair_clear,
+    output logic range_update_repair_ok,
     output logic [NumCols-1:0] range_resolve_match_s6,
     output logic range_resolve_error_s6,
     output esn_err_rpt_t range_scrub_err
@@ -64,6 +67,39 @@ module esn_range
   assign write_en_s5   = init_s5 || pass_write_s5;
   assign write_row_s5  = init_s5 ? {1'b0, slot_s5.arg[BankRowW-1:0]} : pass_row_s5;
 
+  // REPAIR AND HEAL SLOTS
+  // Each is a read or a write of the posted target row in the target table
+  // only; arg bit 0 tells the write of a rebuild or heal from its read.
+  logic                 repair_acc_s5;
+  logic                 repair_read_s5;
+  logic                 repair_write_s5;
+  logic                 heal_read_s5;
+  logic                 heal_write_s5;
+  logic                 repair_ok_q;
+  logic [NumTables-1:0] target_s5;
+  logic [NumTables-1:0] part_read_s5;
+  logic [NumTables-1:0] part_write_s5;
+  logic [NumTables-1:0] table_read_s5;
+  logic [NumTables-1:0] table_write_s5;
+
+  assign repair_acc_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepAcc);
+  assign repair_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
+      !slot_s5.arg[0];
+  assign repair_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
+      slot_s5.arg[0];
+  assign heal_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && !slot_s5.arg[0];
+  assign heal_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && slot_s5.arg[0];
+
+  for (genvar index = 0; index < NumTables; index++) begin : gen_table
+    assign target_s5[index] = update_repair_target.table_id == (TblSportHigh + 6'(index));
+    assign part_read_s5[index] = target_s5[index] && (repair_read_s5 || heal_read_s5);
+    assign part_write_s5[index] = target_s5[index] &&
+        (heal_write_s5 || (repair_write_s5 && repair_ok_q));
+    assign table_read_s5[index] = read_en_s5 || part_read_s5[index] ||
+        (target_s5[index] && repair_acc_s5);
+    assign table_write_s5[index] = write_en_s5 || part_write_s5[index];
+  end
+
   // CHECK ENABLE
   // Slots already in the pipeline at reset read rows the init slots have not
   // cleared yet, so rows are checked only after the last init slot has passed.
@@ -81,11 +117,16 @@ module esn_range
   assign check_s5 = init_done_q && (key_s5 || idle_s5);
 
   // PASS TARGET DECODE
+  // A heal clears free columns and writes no target.
   logic [NumCols-1:0] pass_target_s6;
   logic               pass_copy_s6;
+  logic               heal_s6;
+
+  assign heal_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
+      (intake_slot[StageStrideCheck].uop == UopHeal);
 
   for (genvar column = 0; column < NumCols; column++) begin : gen_target
-    assign pass_target_s6[column] = update_pass.column == ColW'(column);
+    assign pass_target_s6[column] = !heal_s6 && (update_pass.column == ColW'(column));
   end
 
   assign pass_copy_s6 = update_pass.mode == PassCopy;
@@ -99,6 +140,12 @@ module esn_range
   logic [ NumPorts-1:0][    NumCols-1:0][HighCodeW-1:0] high_s6;
   logic [ NumPorts-1:0][    NumCols-1:0][ LowCodeW-1:0] low_s6;
   logic [ NumPorts-1:0][    NumCols-1:0]                port_match_s6;
+  logic [NumTables-1:0][   PartBits-1:0]                part_data_s6;
+  logic [NumTables-1:0]                                 part_parity_s6;
+  logic [ NumPorts-1:0][  HighCodeW-1:0]                high_value_s6;
+  logic [ NumPorts-1:0][   LowCodeW-1:0]                low_value_s6;
+  logic [NumTables-1:0][StrideAddrW-1:0]                table_row_s5;
+  logic [    PartBits-1:0]                              repair_acc_q;
 
   assign pass_lo = {update_pass.dport_lo, update_pass.sport_lo};
   assign pass_hi = {update_pass.dport_hi, update_pass.sport_hi};
@@ -134,8 +181,18 @@ module esn_range
       end else if (pass_read_s5) begin
         high_read_row_s5 = pass_row_s5;
         low_read_row_s5  = pass_row_s5;
+      end else if (repair_acc_s5 || repair_read_s5 || heal_read_s5) begin
+        high_read_row_s5 = update_repair_target.row[StrideAddrW-1:0];
+        low_read_row_s5  = update_repair_target.row[StrideAddrW-1:0];
       end
     end
+
+    assign table_row_s5[HighTable] = part_write_s5[HighTable] ?
+        update_repair_target.row[StrideAddrW-1:0] : write_row_s5;
+    assign table_row_s5[LowTable] = part_write_s5[LowTable] ?
+        update_repair_target.row[StrideAddrW-1:0] : write_row_s5;
+    assign high_value_s6[port] = high_value;
+    assign low_value_s6[port] = low_value;
 
     // High code of row v for bounds [lo, hi]
     always_comb begin
@@ -161,13 +218,15 @@ module esn_range
         .clk             (clk),
         .rst_n           (rst_n),
         .intake_adv      (intake_adv),
-        .read_en_s5      (read_en_s5),
+        .read_en_s5      (table_read_s5[HighTable]),
         .read_row_s5     (high_read_row_s5),
         .read_check_s5   (check_s5),
-        .read_load_s5    (pass_read_s5),
+        .read_load_s5    (pass_read_s5 || part_read_s5[HighTable]),
         .read_verbatim_s5(1'b0),
-        .write_en_s5     (write_en_s5),
-        .write_row_s5    (write_row_s5),
+        .read_part_s5    (part_read_s5[HighTable]),
+        .read_rebuild_s5 (target_s5[HighTable] && repair_read_s5),
+        .write_en_s5     (table_write_s5[HighTable]),
+        .write_row_s5    (table_row_s5[HighTable]),
         .write_init_s5   (init_s5),
         .write_copy_s5   (1'b0),
         .pass_keep_s6    (resolve_valid),
@@ -175,10 +234,14 @@ module esn_range
         .pass_value_s6   (high_value),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .repair_part     (update_repair_target.part),
+        .repair_acc      (repair_acc_q),
         .rdata_s6        (high_s6[port]),
         .row_s6          (row_s6[HighTable]),
         .error_s6        (error_s6[HighTable]),
-        .error_part_s6   (error_part_s6[HighTable])
+        .error_part_s6   (error_part_s6[HighTable]),
+        .part_data_s6    (part_data_s6[HighTable]),
+        .part_parity_s6  (part_parity_s6[HighTable])
     );
 
     esn_bvmem_stride #(
@@ -189,13 +252,15 @@ module esn_range
         .clk             (clk),
         .rst_n           (rst_n),
         .intake_adv      (intake_adv),
-        .read_en_s5      (read_en_s5),
+        .read_en_s5      (table_read_s5[LowTable]),
         .read_row_s5     (low_read_row_s5),
         .read_check_s5   (check_s5),
-        .read_load_s5    (pass_read_s5),
+        .read_load_s5    (pass_read_s5 || part_read_s5[LowTable]),
         .read_verbatim_s5(1'b0),
-        .write_en_s5     (write_en_s5),
-        .write_row_s5    (write_row_s5),
+        .read_part_s5    (part_read_s5[LowTable]),
+        .read_rebuild_s5 (target_s5[LowTable] && repair_read_s5),
+        .write_en_s5     (table_write_s5[LowTable]),
+        .write_row_s5    (table_row_s5[LowTable]),
         .write_init_s5   (init_s5),
         .write_copy_s5   (1'b0),
         .pass_keep_s6    (resolve_valid),
@@ -203,10 +268,14 @@ module esn_range
         .pass_value_s6   (low_value),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .repair_part     (update_repair_target.part),
+        .repair_acc      (repair_acc_q),
         .rdata_s6        (low_s6[port]),
         .row_s6          (row_s6[LowTable]),
         .error_s6        (error_s6[LowTable]),
-        .error_part_s6   (error_part_s6[LowTable])
+        .error_part_s6   (error_part_s6[LowTable]),
+        .part_data_s6    (part_data_s6[LowTable]),
+        .part_parity_s6  (part_parity_s6[LowTable])
     );
 
     // RANGE COMBINE
@@ -225,6 +294,86 @@ module esn_range
           ((high == HighAtBoth) && low[1] && low[0]);
     end
   end
+
+  // PART ACCUMULATOR
+  // A repair builds its part here one column at a time, from the same code
+  // logic as a pass step at the logged row. A column's code bits that fall
+  // outside the part are dropped, so a column straddling two parts is
+  // supplied to each part's repair.
+  localparam int unsigned OffsetW = ColW + 4;
+
+  logic                       repair_acc_s6;
+  logic                       repair_read_s6;
+  logic [       PartBits:0]   repair_diff_q;
+  logic                       target_here;
+  logic                       target_high;
+  logic                       target_port;
+  logic [  HighCodeW-1:0]     target_value;
+  logic [   PartBits-1:0]     target_part;
+  logic                       target_parity;
+  logic [    OffsetW-1:0]     target_base;
+  logic [  HighCodeW-1:0][OffsetW-1:0] target_offset;
+
+  assign repair_acc_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
+      (intake_slot[StageStrideCheck].uop == UopRepAcc);
+  assign repair_read_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
+      (intake_slot[StageStrideCheck].uop == UopRepWrite) && !intake_slot[StageStrideCheck].arg[0];
+  assign target_here = (update_repair_target.table_id >= TblSportHigh) &&
+      (update_repair_target.table_id <= TblDportLow);
+  assign target_high = !update_repair_target.table_id[0];  // 19 and 21
+  assign target_port = update_repair_target.table_id >= TblDportHigh;
+
+  always_comb begin
+    target_value  = '0;
+    target_part   = '0;
+    target_parity = 1'b0;
+    for (int index = 0; index < NumTables; index++) begin
+      if (update_repair_target.table_id == (TblSportHigh + 6'(index))) begin
+        target_part   = part_data_s6[index];
+        target_parity = part_parity_s6[index];
+      end
+    end
+    if (target_high) begin
+      target_value = high_value_s6[target_port];
+    end else begin
+      target_value = HighCodeW'(low_value_s6[target_port]);
+    end
+  end
+
+  // row bit of code bit 0, relative to the first bit of the part
+  assign target_base = target_high ?
+      (OffsetW'(update_pass.column) * OffsetW'(HighCodeW)) :
+      (OffsetW'(update_pass.column) * OffsetW'(LowCodeW));
+
+  for (genvar code_bit = 0; code_bit < HighCodeW; code_bit++) begin : gen_offset
+    assign target_offset[code_bit] = target_base + OffsetW'(code_bit) -
+        (OffsetW'(update_repair_target.part) << $clog2(PartBits));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_acc_q  <= '0;
+      repair_diff_q <= '0;
+      repair_ok_q   <= 1'b0;
+    end else begin
+      if (update_repair_clear) begin
+        repair_acc_q <= '0;
+      end else if (intake_adv && repair_acc_s6 && target_here) begin
+        for (int code_bit = 0; code_bit < HighCodeW; code_bit++) begin
+          if ((target_high || (code_bit < LowCodeW)) &&
+              (target_offset[code_bit] < OffsetW'(PartBits))) begin
+            repair_acc_q[target_offset[code_bit][$clog2(PartBits)-1:0]] <= target_value[code_bit];
+          end
+        end
+      end
+      if (intake_adv && repair_read_s6 && target_here) begin
+        repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
+      end
+      repair_ok_q <= (repair_diff_q != '0) && ((repair_diff_q & (repair_diff_q - 1'b1)) == '0);
+    end
+  end
+
+  assign range_update_repair_ok = repair_ok_q;
 
   // MATCH
   assign range_resolve_match_s6 = port_match_s6[0] & port_match_s6[1];

@@ -12,7 +12,8 @@ module esn_scrub
     input  logic                             host_scrub_log_pop,
     output logic         [ LogOverflowW-1:0] scrub_host_overflow,
     input  logic                             host_scrub_overflow_clear,
-    output logic                             scrub_host_logged
+    output logic                             scrub_host_logged,
+    output esn_err_rpt_t                     scrub_update_logged
 );
 
   localparam int unsigned EntryW = $bits(esn_err_rpt_t) - 1;
@@ -220,6 +221,7 @@ module esn_scrub
   end
 
   assign scrub_host_log_head = log_head_valid ? {1'b1, log_head} : '0;
+  assign scrub_update_logged = {log_push, cand_entry_q};
 
   // OVERFLOW COUNT
   // Drops in the same cycle as a clear are kept, so none is lost.

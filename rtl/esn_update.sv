@@ -46,7 +46,13 @@ module esn_update
     input esn_act_rsp_t action_update_act_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input esn_count_rsp_t action_update_count_rsp,
-    output esn_err_rpt_t update_scrub_err
+    output esn_err_rpt_t update_scrub_err,
+    // PART REPAIR AND HEAL
+    input esn_err_rpt_t scrub_update_logged,
+    output esn_target_t update_repair_target,
+    output logic update_repair_clear,
+    input logic bvmem_update_repair_ok,
+    input logic range_update_repair_ok
 );
 
   typedef struct packed {
@@ -61,7 +67,7 @@ module esn_update
     logic                              mac;
   } rule_entry_t;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SeqIdle,
     SeqRead,
     SeqVerify,
@@ -91,7 +97,25 @@ module esn_update
     SeqShiftRead,
     SeqShiftWrite,
     SeqShiftDone,
-    SeqStatus
+    SeqStatus,
+    SeqRepOpen,
+    SeqRepWindow,
+    SeqRepNext,
+    SeqRepMeta,
+    SeqRepLabels,
+    SeqRepAcc,
+    SeqRepAccWait,
+    SeqRepRead,
+    SeqRepReadWait,
+    SeqRepWrite,
+    SeqRepWriteWait,
+    SeqHealRead,
+    SeqHealWrite,
+    SeqHealWait,
+    SeqRbScan,
+    SeqRbCompare,
+    SeqRlScan,
+    SeqRlRebuild
   } seq_state_e;
 
   localparam int unsigned StepW = $clog2(PassSteps);
@@ -117,12 +141,77 @@ module esn_update
   assign is_delete = (cmd_q.opcode == OpDelete);
   assign is_move   = (cmd_q.opcode == OpMove);
 
-  // COMMAND INTAKE
-  logic cmd_pop;
+  logic is_repair_open;
+  logic is_repair_rule;
+  logic is_rebuild_rule;
+  logic is_rebuild_label;
+  logic repair_flow;  // spec checked against the rule's own entry
 
-  assign update_host_cmd_ready = (state_q == SeqIdle) && intake_init_done && host_update_sts_ready;
+  assign is_repair_open   = (cmd_q.opcode == OpRepairOpen);
+  assign is_repair_rule   = (cmd_q.opcode == OpRepairRule);
+  assign is_rebuild_rule  = (cmd_q.opcode == OpRebuildRule);
+  assign is_rebuild_label = (cmd_q.opcode == OpRebuildLabel);
+  assign repair_flow      = is_repair_rule || is_rebuild_rule;
+
+  // REPAIR AND REBUILD STATE
+  logic                                     repair_target_bad;
+  logic                                     label_target_bad;
+  logic                                     repair_member;
+  logic        [                       5:0] repair_table;
+  logic                                     owed_valid;
+  logic        [                  ColW-1:0] owed_column;
+  logic                                     repair_label;
+  logic                                     repair_ok;
+  logic                                     label_engine;
+  logic                                     target_bad;
+  logic                                     verify_fail;
+  esn_status_e                              verify_code;
+  logic                                     meta_ok;
+  logic                                     spec_differ;
+  logic                                     labels_differ;
+  logic                                     repair_close;
+  logic        [NumEngines-1:0][LabelW-1:0] probe_label_q;
+  logic                                     old_error_q;
+  logic                                     found_q;
+  logic        [                  ColW-1:0] found_column_q;
+  logic        [                 PrioW-1:0] found_prio_q;
+  logic                                     block_hit;
+  logic        [             BlockColW-1:0] block_hit_column;
+  logic        [              EthCodeW-1:0] derived_eth_code;
+  logic        [            ProtoCodeW-1:0] derived_proto_code;
+  rule_entry_t                              rebuild_entry;
+  logic        [ $bits(rule_entry_t)-1:0]   rebuild_diff;
+  logic                                     rebuild_accept;
+  logic        [                   RuleW:0] scan_index_q;
+  logic                                     scan_pending_q;
+  logic                                     scan_error_q;
+  logic                                     scan_last;
+  logic        [             RefCountW-1:0] label_count_q;
+
+  // COMMAND INTAKE
+  // A waiting heal goes ahead of the next command, but never twice in a row
+  // while a command waits.
+  logic cmd_pop;
+  logic heal_valid;
+  logic heal_go;
+  logic heal_last_q;
+
+  assign heal_go = (state_q == SeqIdle) && intake_init_done && heal_valid &&
+      !(heal_last_q && host_update_cmd_valid && host_update_sts_ready);
+  assign update_host_cmd_ready = (state_q == SeqIdle) && intake_init_done && host_update_sts_ready &&
+      !heal_go;
   assign cmd_pop = update_host_cmd_ready && host_update_cmd_valid;
   assign update_host_busy = (state_q != SeqIdle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_last_q <= 1'b0;
+    end else if (heal_go) begin
+      heal_last_q <= 1'b1;
+    end else if (cmd_pop) begin
+      heal_last_q <= 1'b0;
+    end
+  end
 
   // RULE TABLE
   logic                    index_bad;
@@ -132,7 +221,10 @@ module esn_update
   rule_entry_t             rtab_wdata;
   rule_entry_t             rtab_rdata;
   logic                    rtab_error;
-  assign rtab_read  = ((state_q == SeqRead) && !index_bad) || (state_q == SeqShiftRead);
+  logic                    scan_read;
+  logic        [RuleW-1:0] scan_rule;
+
+  assign rtab_read  = ((state_q == SeqRead) && !index_bad) || (state_q == SeqShiftRead) || scan_read;
   assign rtab_write = (state_q == SeqWrite) || (state_q == SeqShiftWrite);
 
   esn_update_rtab #(
@@ -206,6 +298,19 @@ module esn_update
 
   assign place_start = ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_started_q;
 
+  // Repair checks and the rebuild scan read the metadata of other blocks.
+  logic [BlockW-1:0] place_block;
+  logic [BlockW-1:0] scan_block_q;
+
+  always_comb begin
+    update_resolve_block = place_block;
+    if (state_q == SeqRepMeta) begin
+      update_resolve_block = BlockW'(old_q.column >> BlockColW);
+    end else if (state_q == SeqRbScan) begin
+      update_resolve_block = scan_block_q;
+    end
+  end
+
   esn_update_place u_place (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -214,7 +319,7 @@ module esn_update
       .place_prio               (cmd_q.prio),
       .place_rule               (cmd_q.rule),
       .place_evict              (state_q == SeqEvictPlace),
-      .update_resolve_block     (update_resolve_block),
+      .update_resolve_block     (place_block),
       .resolve_update_block_info(resolve_update_block_info),
       .place_done               (place_done),
       .place_status             (place_status),
@@ -249,7 +354,7 @@ module esn_update
     shift_entry.column = shift_cursor;
   end
 
-  assign rtab_rule  = shift_q ? move_rule_q : cmd_q.rule;
+  assign rtab_rule  = scan_read ? scan_rule : (shift_q ? move_rule_q : cmd_q.rule);
   assign rtab_wdata = shift_q ? shift_entry : new_q;
 
   // PREFIX MANAGER OPS
@@ -267,7 +372,8 @@ module esn_update
   logic                                     slot_grant;
 
   assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmAcquire) ||
-      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease);
+      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease) ||
+      (state_q == SeqRlRebuild);
   assign pm_skipped = pm_skip[pm_engine];
 
   always_comb begin
@@ -275,6 +381,9 @@ module esn_update
     pm_skip = '0;
     for (int engine = 0; engine < NumEngines; engine++) begin
       pm_label[engine] = (state_q == SeqPmRelease) ? old_q.label[engine] : new_q.label[engine];
+      if (state_q == SeqRlRebuild) begin
+        pm_label[engine] = cmd_q.target.row[LabelW-1:0];
+      end
       unique case (state_q)
         SeqPmCheck: begin
           pm_op = PmCheck;
@@ -286,6 +395,11 @@ module esn_update
         end
         SeqPmCover: begin
           pm_op = PmCover;
+          pm_skip[engine] = is_repair_rule && (label_engine != 1'(engine));
+        end
+        SeqRlRebuild: begin
+          pm_op = PmRebuild;
+          pm_skip[engine] = label_engine != 1'(engine);
         end
         SeqPmUndo: begin
           pm_op = PmRelease;
@@ -312,6 +426,7 @@ module esn_update
       .pm_length          (check_length),
       .pm_prefix          (check_prefix),
       .pm_label           (pm_label),
+      .pm_count           (label_count_q),
       .pm_engine          (pm_engine),
       .pm_done            (pm_done),
       .pm_result          (pm_result),
@@ -355,6 +470,17 @@ module esn_update
       SeqCommit: begin
         slot_next.uop = UopValid;
       end
+      SeqRepAcc: begin
+        slot_next.uop = UopRepAcc;
+      end
+      SeqRepRead, SeqRepWrite: begin
+        slot_next.uop = UopRepWrite;
+        slot_next.arg[0] = (state_q == SeqRepWrite);
+      end
+      SeqHealRead, SeqHealWrite: begin
+        slot_next.uop = UopHeal;
+        slot_next.arg[0] = (state_q == SeqHealWrite);
+      end
       SeqCountClear, SeqCount: begin
         slot_next.uop = UopCount;
         slot_next.parity_en = 1'b1;
@@ -386,11 +512,40 @@ module esn_update
   assign valid_done = intake_adv && (intake_slot[StageResult].kind == SlotUpdate) &&
       (intake_slot[StageResult].uop == UopValid);
 
+  // A repair or heal slot has done its work once it reaches stage 8: the
+  // accumulator and the rebuild compare are loaded and any write is made.
+  logic       slot_seen;
+  esn_uop_e   slot_wait_uop;
+  logic       slot_wait_write;
+
+  always_comb begin
+    slot_wait_uop   = UopRepAcc;
+    slot_wait_write = 1'b0;
+    unique case (state_q)
+      SeqRepReadWait: slot_wait_uop = UopRepWrite;
+      SeqRepWriteWait: begin
+        slot_wait_uop   = UopRepWrite;
+        slot_wait_write = 1'b1;
+      end
+      SeqHealWait: begin
+        slot_wait_uop   = UopHeal;
+        slot_wait_write = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign slot_seen = (intake_slot[StageMetaSelect].kind == SlotUpdate) &&
+      (intake_slot[StageMetaSelect].uop == slot_wait_uop) &&
+      (intake_slot[StageMetaSelect].arg[0] == slot_wait_write);
+
   // OPERANDS, MAPS AND STATUS
   esn_update_post u_post (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .post_pass              ((state_next == SeqPass) && (state_q != SeqPass)),
+      .post_pass              (((state_next == SeqPass) && (state_q != SeqPass)) ||
+                               ((state_next == SeqRepAcc) && (state_q != SeqRepAcc))),
       .post_commit            ((state_next == SeqCommit) && (state_q != SeqCommit)),
       .post_meta              ((state_next == SeqMeta) && (state_q != SeqMeta)),
       .post_act               ((state_next == SeqActWrite) && (state_q != SeqActWrite)),
@@ -401,7 +556,8 @@ module esn_update
       .check_pass             (check_pass),
       .post_eth_code          (new_q.eth_code),
       .post_proto_code        (new_q.proto_code),
-      .post_pass_column       ((state_q == SeqPlace) ? place_column : move_target),
+      .post_pass_column       (repair_flow ? new_q.column :
+                               ((state_q == SeqPlace) ? place_column : move_target)),
       .post_source            (shift_q ? move_source : old_q.column),
       .post_target            (move_target),
       .post_clear_column      (clear_column),
@@ -435,6 +591,8 @@ module esn_update
       .status_opcode          (cmd_q.opcode),
       .status_rule            (cmd_q.rule),
       .status_code            (code_q),
+      .status_owed_valid      ((is_repair_open || is_repair_rule) && owed_valid),
+      .status_owed_column     ((is_repair_open || is_repair_rule) ? owed_column : '0),
       .update_host_sts        (update_host_sts)
   );
 
@@ -444,7 +602,9 @@ module esn_update
     state_next = state_q;
     unique case (state_q)
       SeqIdle: begin
-        if (cmd_pop) begin
+        if (heal_go) begin
+          state_next = SeqHealRead;
+        end else if (cmd_pop) begin
           state_next = SeqRead;
         end
       end
@@ -452,7 +612,7 @@ module esn_update
         state_next = SeqVerify;
       end
       SeqVerify: begin
-        if (check_fail) begin
+        if (verify_fail) begin
           state_next = SeqStatus;
         end else if (is_insert || is_modify) begin
           state_next = SeqMap;
@@ -460,18 +620,38 @@ module esn_update
           state_next = SeqPlace;
         end else if (is_delete) begin
           state_next = SeqCommit;
+        end else if (is_repair_open) begin
+          state_next = SeqRepOpen;
+        end else if (is_repair_rule) begin
+          state_next = SeqRepMeta;
+        end else if (is_rebuild_rule) begin
+          state_next = SeqRbScan;
+        end else if (is_rebuild_label) begin
+          state_next = SeqRlScan;
         end else begin
           state_next = SeqCount;
         end
       end
       SeqMap: begin
-        state_next = map_full ? SeqStatus : SeqPmCheck;
+        if (is_repair_rule) begin
+          state_next = spec_differ ? SeqStatus : SeqPmCheck;
+        end else if (is_rebuild_rule) begin
+          state_next = SeqPmCheck;
+        end else begin
+          state_next = map_full ? SeqStatus : SeqPmCheck;
+        end
       end
       SeqPmCheck: begin
-        if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
+        if (!repair_flow && pm_done && !pm_skipped && (pm_result.status != StOk)) begin
           state_next = SeqStatus;
         end else if (pm_done && pm_engine) begin
-          state_next = SeqPlace;
+          if (is_repair_rule) begin
+            state_next = SeqRepLabels;
+          end else if (is_rebuild_rule) begin
+            state_next = SeqRbCompare;
+          end else begin
+            state_next = SeqPlace;
+          end
         end
       end
       SeqPlace: begin
@@ -497,9 +677,13 @@ module esn_update
       end
       SeqPmAcquire, SeqPmCover: begin
         if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
-          state_next = SeqUndoMap;
+          state_next = is_repair_rule ? SeqStatus : SeqUndoMap;
         end else if (pm_done && pm_engine) begin
-          state_next = (state_q == SeqPmAcquire) ? SeqPmCover : SeqPass;
+          if (is_repair_rule) begin
+            state_next = SeqRepAcc;
+          end else begin
+            state_next = (state_q == SeqPmAcquire) ? SeqPmCover : SeqPass;
+          end
         end
       end
       SeqUndoMap: begin
@@ -600,6 +784,88 @@ module esn_update
           state_next = SeqIdle;
         end
       end
+      SeqRepOpen: begin
+        state_next = SeqRepWindow;
+      end
+      SeqRepWindow: begin
+        state_next = SeqRepNext;
+      end
+      SeqRepNext: begin
+        state_next = owed_valid ? SeqStatus : SeqRepRead;
+      end
+      SeqRepMeta: begin
+        state_next = meta_ok ? SeqMap : SeqStatus;
+      end
+      SeqRepLabels: begin
+        if (labels_differ) begin
+          state_next = SeqStatus;
+        end else begin
+          state_next = repair_label ? SeqPmCover : SeqRepAcc;
+        end
+      end
+      SeqRepAcc: begin
+        if (slot_grant) begin
+          state_next = SeqRepAccWait;
+        end
+      end
+      SeqRepAccWait: begin
+        if (slot_seen) begin
+          state_next = SeqRepNext;
+        end
+      end
+      SeqRepRead: begin
+        if (slot_grant) begin
+          state_next = SeqRepReadWait;
+        end
+      end
+      SeqRepReadWait: begin
+        if (slot_seen) begin
+          state_next = repair_ok ? SeqRepWrite : SeqStatus;
+        end
+      end
+      SeqRepWrite: begin
+        if (slot_grant) begin
+          state_next = SeqRepWriteWait;
+        end
+      end
+      SeqRepWriteWait: begin
+        if (slot_seen) begin
+          state_next = SeqStatus;
+        end
+      end
+      SeqHealRead: begin
+        if (slot_grant) begin
+          state_next = SeqHealWrite;
+        end
+      end
+      SeqHealWrite: begin
+        if (slot_grant) begin
+          state_next = SeqHealWait;
+        end
+      end
+      SeqHealWait: begin
+        if (slot_seen) begin
+          state_next = SeqIdle;
+        end
+      end
+      SeqRbScan: begin
+        if (scan_block_q == BlockW'(NumBlocks - 1)) begin
+          state_next = SeqMap;
+        end
+      end
+      SeqRbCompare: begin
+        state_next = rebuild_accept ? SeqWrite : SeqStatus;
+      end
+      SeqRlScan: begin
+        if (scan_last) begin
+          state_next = scan_error_q ? SeqStatus : SeqRlRebuild;
+        end
+      end
+      SeqRlRebuild: begin
+        if (pm_done && pm_engine) begin
+          state_next = SeqStatus;
+        end
+      end
       default: begin
         state_next = SeqIdle;
       end
@@ -658,7 +924,7 @@ module esn_update
         end
         SeqVerify: begin
           old_q <= rtab_rdata;
-          code_q <= check_code;
+          code_q <= verify_code;
           new_q <= rtab_rdata;
           new_q.prio <= cmd_q.prio;
           if (is_insert || is_modify) begin
@@ -672,11 +938,52 @@ module esn_update
           end
         end
         SeqMap: begin
-          if (map_full) begin
+          if (is_repair_rule) begin
+            code_q <= spec_differ ? StSpecDiffer : code_q;
+          end else if (is_rebuild_rule) begin
+            new_q.eth_any    <= check_pass.eth_any;
+            new_q.eth_code   <= derived_eth_code;
+            new_q.proto_any  <= check_pass.proto_any;
+            new_q.proto_code <= derived_proto_code;
+          end else if (map_full) begin
             code_q <= StMapFull;
           end
         end
         SeqPmCheck: begin
+          if (pm_done && !pm_skipped && !repair_flow) begin
+            code_q <= pm_result.status;
+          end
+        end
+        SeqRepNext: begin
+          if (owed_valid) begin
+            code_q <= StRepairOwed;
+          end
+        end
+        SeqRepMeta: begin
+          if (!meta_ok) begin
+            code_q <= StNoRepair;
+          end
+        end
+        SeqRepLabels: begin
+          if (labels_differ) begin
+            code_q <= StSpecDiffer;
+          end
+        end
+        SeqRepReadWait: begin
+          if (slot_seen && !repair_ok) begin
+            code_q <= StMismatch;
+          end
+        end
+        SeqRbCompare: begin
+          new_q <= rebuild_entry;
+          code_q <= rebuild_accept ? StOk : StMismatch;
+        end
+        SeqRlScan: begin
+          if (scan_error_q) begin
+            code_q <= StTableError;
+          end
+        end
+        SeqRlRebuild: begin
           if (pm_done && !pm_skipped) begin
             code_q <= pm_result.status;
           end
@@ -711,7 +1018,7 @@ module esn_update
           end
         end
         SeqPmCover: begin
-          if (pm_done) begin
+          if (pm_done && !pm_skipped) begin
             code_q <= pm_result.status;
           end
         end
@@ -722,5 +1029,191 @@ module esn_update
   end
 
   assign update_host_sts_valid = (state_q == SeqStatus);
+
+  // REPAIR CHECKS
+  // verilator lint_off UNUSEDSIGNAL
+  esn_col_info_t                           meta_info;  // the priority is not checked
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign repair_label = (repair_table == TblSipLabel) || (repair_table == TblDipLabel);
+  assign repair_ok = (repair_table >= TblSportHigh) ? range_update_repair_ok : bvmem_update_repair_ok;
+  assign label_engine = is_rebuild_label ? (cmd_q.target.table_id == TblDipLabelTab) :
+      (repair_table == TblDipLabel);
+
+  // The target is checked ahead of the spec; a label rebuild needs a prefix.
+  assign target_bad = (is_repair_open && repair_target_bad) ||
+      (is_rebuild_label && label_target_bad);
+  assign verify_fail = target_bad || check_fail ||
+      (is_rebuild_label && (check_length[label_engine] == '0));
+
+  always_comb begin
+    verify_code = check_code;
+    if (target_bad) begin
+      verify_code = StBadIndex;
+    end else if (verify_fail && !check_fail) begin
+      verify_code = StBadSpec;
+    end
+  end
+
+  assign meta_info = resolve_update_block_info[old_q.column[BlockColW-1:0]];
+  assign meta_ok = repair_member && meta_info.valid && (meta_info.rule == cmd_q.rule);
+
+  assign spec_differ = (check_pass.eth_any != old_q.eth_any) ||
+      (!check_pass.eth_any &&
+       !(vmap_update_eth_sts.hit && (vmap_update_eth_sts.code == old_q.eth_code))) ||
+      (check_pass.proto_any != old_q.proto_any) ||
+      (!check_pass.proto_any &&
+       !(vmap_update_proto_sts.hit && (vmap_update_proto_sts.code == old_q.proto_code))) ||
+      (check_mac != old_q.mac);
+  assign labels_differ = probe_label_q != old_q.label;
+
+  // Every table-changing command closes an open repair when it is dequeued.
+  always_comb begin
+    unique case (host_update_cmd.opcode)
+      OpInsert, OpModify, OpDelete, OpMove, OpRepairOpen, OpRebuildRule, OpRebuildLabel: begin
+        repair_close = cmd_pop;
+      end
+      default: begin
+        repair_close = 1'b0;
+      end
+    endcase
+    if ((state_q == SeqRepWriteWait) && slot_seen) begin
+      repair_close = 1'b1;
+    end
+  end
+
+  esn_update_repair u_repair (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cmd_target          (cmd_q.target),
+      .repair_target_bad   (repair_target_bad),
+      .label_target_bad    (label_target_bad),
+      .repair_close        (repair_close),
+      .repair_open         (state_q == SeqRepOpen),
+      .repair_window       (state_q == SeqRepWindow),
+      .resolve_valid       (resolve_valid),
+      .repair_supply       ((state_q == SeqRepAccWait) && slot_seen),
+      .repair_column       (old_q.column),
+      .repair_member       (repair_member),
+      .repair_table        (repair_table),
+      .owed_valid          (owed_valid),
+      .owed_column         (owed_column),
+      .scrub_update_logged (scrub_update_logged),
+      .heal_valid          (heal_valid),
+      .heal_done           ((state_q == SeqHealWait) && slot_seen),
+      .post_repair         (((state_next == SeqRepAcc) && (state_q != SeqRepAcc)) ||
+                            ((state_next == SeqRepRead) && (state_q != SeqRepRead))),
+      .post_heal           (heal_go),
+      .update_repair_target(update_repair_target)
+  );
+
+  assign update_repair_clear = (state_q == SeqRepOpen);
+
+  // PROBED LABELS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_label_q <= '0;
+    end else if ((state_q == SeqPmCheck) && pm_done) begin
+      probe_label_q[pm_engine] <= pm_skipped ? '0 : pm_result.label;
+    end
+  end
+
+  // RULE ENTRY REBUILD
+  // The rule's column is found by a scan of the column metadata, one block
+  // per cycle; the lowest committed column naming the rule is taken.
+
+  always_comb begin
+    block_hit = 1'b0;
+    block_hit_column = '0;
+    for (int column = BlockCols - 1; column >= 0; column--) begin
+      if (resolve_update_block_info[column].valid &&
+          (resolve_update_block_info[column].rule == cmd_q.rule)) begin
+        block_hit = 1'b1;
+        block_hit_column = BlockColW'(column);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_error_q    <= 1'b0;
+      scan_block_q   <= '0;
+      found_q        <= 1'b0;
+      found_column_q <= '0;
+      found_prio_q   <= '0;
+    end else if (state_q == SeqVerify) begin
+      old_error_q  <= rtab_error;
+      scan_block_q <= '0;
+      found_q      <= 1'b0;
+    end else if (state_q == SeqRbScan) begin
+      scan_block_q <= scan_block_q + 1'b1;
+      if (block_hit && !found_q) begin
+        found_q        <= 1'b1;
+        found_column_q <= ColW'({scan_block_q, block_hit_column});
+        found_prio_q   <= resolve_update_block_info[block_hit_column].prio;
+      end
+    end
+  end
+
+  assign derived_eth_code = (check_pass.eth_any || !vmap_update_eth_sts.hit) ? '0 :
+      vmap_update_eth_sts.code;
+  assign derived_proto_code = (check_pass.proto_any || !vmap_update_proto_sts.hit) ? '0 :
+      vmap_update_proto_sts.code;
+
+  always_comb begin
+    rebuild_entry = '0;
+    if (found_q) begin
+      rebuild_entry.valid      = 1'b1;
+      rebuild_entry.column     = found_column_q;
+      rebuild_entry.label      = probe_label_q;
+      rebuild_entry.eth_code   = new_q.eth_code;
+      rebuild_entry.eth_any    = new_q.eth_any;
+      rebuild_entry.proto_code = new_q.proto_code;
+      rebuild_entry.proto_any  = new_q.proto_any;
+      rebuild_entry.prio       = found_prio_q;
+      rebuild_entry.mac        = check_mac;
+    end
+  end
+
+  // The stored parity bit differs from fresh parity exactly when the entry
+  // reads bad, so one differing bit in all means a bad read and at most one
+  // differing data bit.
+  assign rebuild_diff = rebuild_entry ^ old_q;
+  assign rebuild_accept = old_error_q && ((rebuild_diff & (rebuild_diff - 1'b1)) == '0);
+
+  // LABEL ENTRY COUNT
+  // The rule table is read one entry per cycle; each entry is checked in the
+  // cycle after its read.
+
+  assign scan_read = (state_q == SeqRlScan) && (scan_index_q < (RuleW + 1)'(NumRules));
+  assign scan_rule = scan_index_q[RuleW-1:0];
+  assign scan_last = (scan_index_q == (RuleW + 1)'(NumRules)) && !scan_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_index_q   <= '0;
+      scan_pending_q <= 1'b0;
+      scan_error_q   <= 1'b0;
+      label_count_q  <= '0;
+    end else if (state_q == SeqVerify) begin
+      scan_index_q   <= '0;
+      scan_pending_q <= 1'b0;
+      scan_error_q   <= 1'b0;
+      label_count_q  <= '0;
+    end else if (state_q == SeqRlScan) begin
+      scan_pending_q <= scan_read;
+      if (scan_read) begin
+        scan_index_q <= scan_index_q + 1'b1;
+      end
+      if (scan_pending_q) begin
+        if (rtab_error) begin
+          scan_error_q <= 1'b1;
+        end else if (rtab_rdata.valid &&
+                     (rtab_rdata.label[label_engine] == cmd_q.target.row[LabelW-1:0])) begin
+          label_count_q <= label_count_q + 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

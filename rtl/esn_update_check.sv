@@ -105,27 +105,67 @@ module esn_update_check
   // FIRST FAILING CHECK
   // The rule table entry is read while the spec checks settle, so state and
   // parity arrive one cycle after the command.
+  // Which checks apply to each opcode. A rebuild reads an entry that may be
+  // bad, so it skips the state and parity checks; the repair-open and
+  // label-rebuild targets are checked by the repair logic.
   logic spec_bad_q;
   logic is_insert;
+  logic uses_rule;
+  logic needs_rule;
+  logic uses_spec;
+  logic reads_entry;
 
   assign is_insert = (update_cmd_q.opcode == OpInsert);
   assign check_index_bad = ({22'd0, update_cmd_q.rule} >= NumRules);
 
   always_comb begin
+    uses_rule   = 1'b0;
+    needs_rule  = 1'b0;
+    uses_spec   = 1'b0;
+    reads_entry = 1'b0;
+    unique case (update_cmd_q.opcode)
+      OpInsert: begin
+        uses_rule   = 1'b1;
+        uses_spec   = 1'b1;
+        reads_entry = 1'b1;
+      end
+      OpModify, OpRepairRule: begin
+        uses_rule   = 1'b1;
+        needs_rule  = 1'b1;
+        uses_spec   = 1'b1;
+        reads_entry = 1'b1;
+      end
+      OpDelete, OpMove, OpCounters: begin
+        uses_rule   = 1'b1;
+        needs_rule  = 1'b1;
+        reads_entry = 1'b1;
+      end
+      OpRebuildRule: begin
+        uses_rule = 1'b1;
+        uses_spec = 1'b1;
+      end
+      OpRebuildLabel: begin
+        uses_spec = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin
     check_fail = 1'b1;
     check_code = StOk;
-    if ((update_cmd_q.opcode < OpInsert) || (update_cmd_q.opcode > OpCounters)) begin
+    if ((update_cmd_q.opcode < OpInsert) || (update_cmd_q.opcode > OpRebuildLabel)) begin
       check_code = StBadOpcode;
-    end else if (check_index_bad) begin
+    end else if (uses_rule && check_index_bad) begin
       check_code = StBadIndex;
     end else if (is_insert && rtab_valid) begin
       check_code = StExists;
-    end else if (!is_insert && !rtab_valid) begin
+    end else if (needs_rule && !rtab_valid) begin
       check_code = StAbsent;
-    end else if (((update_cmd_q.opcode == OpInsert) || (update_cmd_q.opcode == OpModify)) &&
-                 spec_bad_q) begin
+    end else if (uses_spec && spec_bad_q) begin
       check_code = StBadSpec;
-    end else if (rtab_error) begin
+    end else if (reads_entry && rtab_error) begin
       check_code = StTableError;
     end else begin
       check_fail = 1'b0;

@@ -13,6 +13,7 @@ module esn_update_pm
     input  logic          [NumEngines-1:0][PfxLenW-1:0] pm_length,
     input  logic          [NumEngines-1:0][  AddrW-1:0] pm_prefix,
     input  logic          [NumEngines-1:0][ LabelW-1:0] pm_label,
+    input  logic          [RefCountW-1:0]               pm_count,
     output logic                                        pm_engine,
     output logic                                        pm_done,
     output esn_pm_sts_t                                 pm_result,
@@ -75,6 +76,7 @@ module esn_update_pm
         update_pfxmgr_cmd[engine_q].length <= pm_length[engine_q];
         update_pfxmgr_cmd[engine_q].prefix <= pm_prefix[engine_q];
         update_pfxmgr_cmd[engine_q].label <= pm_label[engine_q];
+        update_pfxmgr_cmd[engine_q].count <= pm_count;
       end
     end
   end

@@ -52,6 +52,8 @@ module esn_update_post
     input  logic                [   OpcodeW-1:0] status_opcode,
     input  logic                [     RuleW-1:0] status_rule,
     input  esn_status_e                          status_code,
+    input  logic                                 status_owed_valid,
+    input  logic                [      ColW-1:0] status_owed_column,
     output esn_sts_t                             update_host_sts
 );
 
@@ -228,6 +230,8 @@ module esn_update_post
     update_host_sts.code = status_code;
     update_host_sts.packets = {packets_high_q, packets_low_q};
     update_host_sts.bytes = {bytes_high_q, bytes_low_q};
+    update_host_sts.owed_valid = status_owed_valid;
+    update_host_sts.owed_column = status_owed_column;
   end
 
 endmodule

@@ -20,6 +20,7 @@ module tb_esn_host;
   localparam logic [11:0] RegCmdPush = 12'h04C;
   localparam logic [11:0] RegSpecPolicy = 12'h050;
   localparam logic [11:0] RegSpecLast = 12'h0D0;
+  localparam logic [11:0] RegCmdTarget = 12'h0D4;
   localparam logic [11:0] RegStsInfo = 12'h100;
   localparam logic [11:0] RegStsSeq = 12'h104;
   localparam logic [11:0] RegStsPacketsLo = 12'h108;
@@ -27,6 +28,7 @@ module tb_esn_host;
   localparam logic [11:0] RegStsBytesLo = 12'h110;
   localparam logic [11:0] RegStsBytesHi = 12'h114;
   localparam logic [11:0] RegStsPop = 12'h118;
+  localparam logic [11:0] RegStsColumn = 12'h11C;
   localparam logic [11:0] RegErrInfo = 12'h120;
   localparam logic [11:0] RegErrPop = 12'h124;
   localparam logic [11:0] RegErrOverflow = 12'h128;
@@ -343,8 +345,12 @@ module tb_esn_host;
         writable = 32'h0000_FFFF;
       end
       RegStsInfo, RegStsSeq, RegStsPacketsLo, RegStsPacketsHi, RegStsBytesLo, RegStsBytesHi,
-      RegErrInfo, RegColumnInfo:
+      RegStsColumn, RegErrInfo, RegColumnInfo:
       ;
+      RegCmdTarget: begin
+        access   = AccRw;
+        writable = 32'h3F1F_0FFF;
+      end
       RegErrOverflow: access = AccRw1c;
       RegColumnSelect: begin
         access   = AccRw;
@@ -424,11 +430,14 @@ module tb_esn_host;
       cmd.spec.dip_value[32*word+:32] = staged[12'h0B4+12'(4*word)];
       cmd.spec.dip_mask[32*word+:32]  = staged[12'h0C4+12'(4*word)];
     end
+    cmd.target.table_id = staged[RegCmdTarget][29:24];
+    cmd.target.part = staged[RegCmdTarget][20:16];
+    cmd.target.row = staged[RegCmdTarget][11:0];
     return cmd;
   endfunction
 
   task automatic stage_random();
-    for (logic [11:0] addr = RegCmdOp; addr <= RegSpecLast; addr += 12'h4) begin
+    for (logic [11:0] addr = RegCmdOp; addr <= RegCmdTarget; addr += 12'h4) begin
       access_e        access;
       logic    [31:0] reset_value;
       logic    [31:0] writable;
@@ -634,7 +643,7 @@ module tb_esn_host;
     intake_init_done = 1'b1;
     expect_reg(RegStatus, 32'h1, "init done");
     staged.delete();
-    for (logic [11:0] addr = RegCmdOp; addr <= RegSpecLast; addr += 12'h4) staged[addr] = '0;
+    for (logic [11:0] addr = RegCmdOp; addr <= RegCmdTarget; addr += 12'h4) staged[addr] = '0;
     begin
       esn_cmd_t expected[$];
       logic [15:0] seq;

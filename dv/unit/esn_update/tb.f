@@ -11,6 +11,8 @@ rtl/esn_update_rtab.sv
 rtl/esn_update_place.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
+rtl/esn_fifo.sv
+rtl/esn_update_repair.sv
 rtl/esn_update.sv
 dv/checkers/esn_update_checker.sv
 dv/unit/esn_update/tb_esn_update.sv

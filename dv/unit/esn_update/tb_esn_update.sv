@@ -2,7 +2,7 @@
 module tb_esn_update;
   import esn_pkg::*;
 
-  localparam int unsigned Watchdog = 2000000;
+  localparam int unsigned Watchdog = 3000000;
   localparam int unsigned SyntheticRule = 600;  // rule indices of preloaded columns
   localparam int unsigned FillRule = (1 << RuleW) - 1;  // unordered filler columns
   localparam int unsigned EvictRule = 100;  // rule of column c of block 0 is EvictRule + c
@@ -56,6 +56,11 @@ module tb_esn_update;
   logic                                 vmap_error_s2;
   esn_err_rpt_t                         vmap_scrub_err;
   esn_key_t                             intake_key_s0;
+  esn_err_rpt_t                         scrub_update_logged;
+  esn_target_t                          update_repair_target;
+  logic                                 update_repair_clear;
+  logic                                 bvmem_update_repair_ok;
+  logic                                 range_update_repair_ok;
 
   esn_update dut (
       .clk                      (clk),
@@ -89,7 +94,12 @@ module tb_esn_update;
       .resolve_update_block_info(resolve_update_block_info),
       .action_update_act_rsp    (action_update_act_rsp),
       .action_update_count_rsp  (action_update_count_rsp),
-      .update_scrub_err         (update_scrub_err)
+      .update_scrub_err         (update_scrub_err),
+      .scrub_update_logged      (scrub_update_logged),
+      .update_repair_target     (update_repair_target),
+      .update_repair_clear      (update_repair_clear),
+      .bvmem_update_repair_ok   (bvmem_update_repair_ok),
+      .range_update_repair_ok   (range_update_repair_ok)
   );
 
   esn_vmap u_vmap (
@@ -327,6 +337,7 @@ module tb_esn_update;
   int unsigned pm_wait_q      [NumEngines];
   int unsigned pm_slots_left_q[NumEngines];
   esn_pm_cmd_t pm_cmd_q       [NumEngines];
+  esn_pm_cmd_t pm_rebuild_cmd [NumEngines];
   int unsigned pm_ops         [NumEngines] [        8];
   logic        pm_stray_start;
 
@@ -356,6 +367,7 @@ module tb_esn_update;
           pm_cmd_q[e] <= update_pfxmgr_cmd[e];
           pm_wait_q[e] <= $urandom_range(12, 2);
           pm_slots_left_q[e] <= (update_pfxmgr_cmd[e].op inside {PmAcquire, PmCover}) ? 2 : 0;
+          if (update_pfxmgr_cmd[e].op == PmRebuild) pm_rebuild_cmd[e] <= update_pfxmgr_cmd[e];
           pm_ops[e][update_pfxmgr_cmd[e].op]++;
         end else if (pm_busy_q[e]) begin
           if (update_pfxmgr_grant[e]) pm_slots_left_q[e] <= pm_slots_left_q[e] - 1;
@@ -941,6 +953,161 @@ module tb_esn_update;
     end
   endtask
 
+  // REPAIR MODEL
+  // The bit-vector units are replaced by two ok flags the test sets, and the
+  // operands of every repair and heal slot are checked where the units use
+  // them: the posted target at stage 5 and the pass operand of an accumulate
+  // at stage 6.
+  logic        model_bvmem_ok;
+  logic        model_range_ok;
+  esn_target_t exp_target;
+  logic        check_target;
+  int unsigned repair_clears;
+  int          acc_columns[$];
+
+  assign bvmem_update_repair_ok = model_bvmem_ok;
+  assign range_update_repair_ok = model_range_ok;
+
+  always @(posedge clk) begin
+    if (update_repair_clear) repair_clears++;
+    if (intake_adv) begin
+      if (is_update(intake_slot[StageStrideRead], UopRepAcc) ||
+          is_update(intake_slot[StageStrideRead], UopRepWrite) ||
+          is_update(intake_slot[StageStrideRead], UopHeal)) begin
+        if (check_target && (update_repair_target !== exp_target)) begin
+          fail($sformatf("repair target %h, expected %h", update_repair_target, exp_target));
+        end
+      end
+      if (is_update(intake_slot[StageStrideCheck], UopRepAcc)) begin
+        acc_columns.push_back(int'(update_pass.column));
+        if (check_operands && (update_pass !== exp_pass)) begin
+          fail($sformatf("accumulate operand %h, expected %h", update_pass, exp_pass));
+        end
+      end
+    end
+  end
+
+  // Columns of a part, from the part layout: a column belongs to every part
+  // that holds one of its code bits.
+  function automatic int table_bits(input int table_id);
+    if ((table_id == 19) || (table_id == 21)) return 3;
+    if ((table_id == 20) || (table_id == 22)) return 2;
+    return 1;
+  endfunction
+
+  function automatic bit in_part(input int table_id, input int part, input int column);
+    int bits = table_bits(table_id);
+    int columns = ((table_id >= 8) && (table_id <= 18)) ? NumMacCols : NumCols;
+    if (column >= columns) return 0;
+    return ((column * bits) / 128 <= part) && ((column * bits + bits - 1) / 128 >= part);
+  endfunction
+
+  int supplied[int];
+
+  function automatic int next_owed(input int table_id, input int part);
+    for (int c = 0; c < NumCols; c++) begin
+      if (col_valid[c] && in_part(table_id, part, c) && !supplied.exists(c)) return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic string slot_text();
+    string text = "";
+    foreach (slot_log[i]) text = {text, $sformatf(" %s/%0d", slot_log[i].uop.name(), slot_log[i].arg[0])};
+    return text;
+  endfunction
+
+  task automatic repair_cmd(input esn_cmd_t cmd, input esn_status_e code, input int owed,
+                            input string slots, input string what);
+    slot_log.delete();
+    run_cmd(cmd);
+    if (last_sts.code != code) begin
+      fail($sformatf("%s: status %s, expected %s", what, last_sts.code.name(), code.name()));
+    end
+    if ((owed < 0) ? last_sts.owed_valid :
+        (!last_sts.owed_valid || (last_sts.owed_column != ColW'(owed)))) begin
+      fail($sformatf("%s: owed %0b column %0d, expected %0d", what, last_sts.owed_valid,
+                     last_sts.owed_column, owed));
+    end
+    if (slot_text() != slots) begin
+      fail($sformatf("%s: slots '%s', expected '%s'", what, slot_text(), slots));
+    end
+  endtask
+
+  function automatic logic unit_ok(input int table_id);
+    return (table_id >= 19) ? model_range_ok : model_bvmem_ok;
+  endfunction
+
+  function automatic esn_cmd_t open_cmd(input int table_id, input int part, input int row);
+    esn_cmd_t cmd = make_cmd(OpRepairOpen, 0, 0, '0);
+    cmd.target = '{table_id: 6'(table_id), part: ErrPartW'(part), row: ErrRowW'(row)};
+    return cmd;
+  endfunction
+
+  // Opens a repair and checks the owed column against the layout.
+  task automatic open_ok(input int table_id, input int part, input int row, input string what);
+    int owed;
+    int unsigned clears;
+    supplied.delete();
+    owed = next_owed(table_id, part);
+    exp_target = '{table_id: 6'(table_id), part: ErrPartW'(part), row: ErrRowW'(row)};
+    clears = repair_clears;
+    if (owed >= 0) begin
+      repair_cmd(open_cmd(table_id, part, row), StRepairOwed, owed, "", what);
+    end else begin
+      repair_cmd(open_cmd(table_id, part, row), unit_ok(table_id) ? StOk : StMismatch, -1,
+                 unit_ok(table_id) ? " UopRepWrite/0 UopRepWrite/1" : " UopRepWrite/0", what);
+    end
+    if (repair_clears != clears + 1) fail($sformatf("%s: accumulator cleared %0d times", what,
+                                                    repair_clears - clears));
+  endtask
+
+  // Supplies a committed rule of the open part with its own spec.
+  task automatic supply_ok(input int unsigned rule, input string what);
+    esn_cmd_t cmd;
+    int owed;
+    esn_status_e code;
+    string slots;
+    cmd = make_cmd(OpRepairRule, rule, 0, ref_cmd[rule].spec);
+    supplied[ref_column[rule]] = 1;
+    owed = next_owed(exp_target.table_id, exp_target.part);
+    slots = " UopRepAcc/0";
+    code = StRepairOwed;
+    if (owed < 0) begin
+      slots = {slots, " UopRepWrite/0"};
+      code = StMismatch;
+      if (unit_ok(exp_target.table_id)) begin
+        slots = {slots, " UopRepWrite/1"};
+        code = StOk;
+      end
+    end
+    check_operands = 1'b1;
+    exp_pass = expected_pass(ref_cmd[rule].spec, ref_column[rule]);
+    acc_columns.delete();
+    repair_cmd(cmd, code, (code == StOk) ? -1 : owed, slots, what);
+    check_operands = 1'b0;
+    if ((acc_columns.size() != 1) || (acc_columns[0] != ref_column[rule])) begin
+      fail($sformatf("%s: accumulated columns %p", what, acc_columns));
+    end
+  endtask
+
+  // Waits until the engine has been idle for a while.
+  task automatic settle();
+    int unsigned quiet = 0;
+    while (quiet < 40) begin
+      @(negedge clk);
+      quiet = update_host_busy ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic log_entry(input int table_id, input int part, input int row);
+    @(negedge clk);
+    scrub_update_logged = '{valid: 1'b1, table_id: 6'(table_id), part: ErrPartW'(part),
+                            row: ErrRowW'(row)};
+    @(negedge clk);
+    scrub_update_logged = '0;
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -1002,6 +1169,10 @@ module tb_esn_update;
         pm_ops[e][o] = 0;
       end
     end
+    scrub_update_logged = '0;
+    model_bvmem_ok = 1'b0;
+    model_range_ok = 1'b0;
+    check_target = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1021,9 +1192,9 @@ module tb_esn_update;
     cmd = make_cmd(OpInsert, 5, 10, spec);
     cmd.opcode = 4'd0;
     expect_code(cmd, StBadOpcode, "opcode 0");
-    cmd.opcode = 4'd6;
+    cmd.opcode = 4'd10;
     cmd.rule   = RuleW'(NumRules + 1);
-    expect_code(cmd, StBadOpcode, "opcode 6 with a bad index");
+    expect_code(cmd, StBadOpcode, "opcode 10 with a bad index");
     cmd.opcode = 4'd15;
     expect_code(cmd, StBadOpcode, "opcode 15");
     if (NumRules < (1 << RuleW)) begin
@@ -1322,6 +1493,238 @@ module tb_esn_update;
     scrub_reports = 0;
     repeat (1200) @(negedge clk);
     if (scrub_reports == 0) fail("the idle slots never reported the bad rule table entry");
+
+    // LABEL ENTRY REBUILD
+    // Rule 60's entry still reads bad, so a count over the rule table fails.
+    spec = wildcard_spec();
+    spec.key_type_mask = 1'b1;
+    spec.sip_mask = 128'hFFFF_0000;
+    spec.sip_value = 128'h0A0B_0000;
+    cmd = make_cmd(OpRebuildLabel, 0, 0, spec);
+    cmd.target = '{table_id: 6'd31, part: '0, row: 12'd1};
+    expect_code(cmd, StTableError, "label rebuild over a bad rule entry");
+
+    // RULE ENTRY REBUILD
+    spec = wildcard_spec();
+    spec.dmac_mask = '1;
+    spec.ethertype_mask = '1;
+    expect_code(make_cmd(OpRebuildRule, 60, 0, spec), StMismatch, "rule rebuild, wrong spec");
+    expect_code(make_cmd(OpRebuildRule, 60, 0, wildcard_spec()), StOk, "rule rebuild");
+    expect_code(make_cmd(OpRebuildRule, 60, 0, wildcard_spec()), StMismatch,
+                "rule rebuild of a good entry");
+    expect_code(make_cmd(OpRebuildRule, 70, 0, wildcard_spec()), StMismatch,
+                "rule rebuild of an unused good entry");
+    cmd = make_cmd(OpRebuildRule, 60, 0, wildcard_spec());
+    cmd.spec.sport_lo = 16'd9;
+    cmd.spec.sport_hi = 16'd8;
+    expect_code(cmd, StBadSpec, "rule rebuild with a bad spec");
+    delete_ok(60);
+
+    // A data bit of the entry flipped: the priority's low bit.
+    spec = wildcard_spec();
+    spec.key_type_mask = 1'b1;
+    spec.sip_mask = 128'hFFFF_0000;
+    spec.sip_value = 128'h0A0B_0000;
+    spec.ethertype_mask = '1;
+    spec.ethertype_value = 16'h0800;
+    force dut.u_rtab.piece_wdata = {^dut.new_q, dut.new_q ^ 2};
+    insert_ok(61, 78, spec, 1'b0);
+    release dut.u_rtab.piece_wdata;
+    expect_code(make_cmd(OpDelete, 61, 1, '0), StTableError, "delete a bad entry");
+    cmd = make_cmd(OpRebuildRule, 61, 0, spec);
+    cmd.spec.dmac_mask = '1;
+    cmd.spec.ethertype_mask = '0;
+    expect_code(cmd, StMismatch, "rule rebuild, two fields wrong");
+    expect_code(make_cmd(OpRebuildRule, 61, 0, spec), StOk, "rule rebuild of a data bit");
+    delete_ok(61);
+
+    // LABEL ENTRY REBUILD, COUNTS
+    for (int r = 62; r < 66; r++) begin
+      spec.sip_value = (r == 65) ? 128'h0A0C_0000 : 128'h0A0B_0000;
+      spec.dip_mask = 128'hFF00_0000;
+      spec.dip_value = 128'h0B00_0000;
+      insert_ok(r, 400 - r, spec, 1'b0);
+    end
+    begin
+      pfx_key_t    key;
+      int unsigned label;
+      int unsigned rebuilds;
+      key = {1'b0, PfxLenW'(16), 128'h0A0B_0000};
+      label = pm_label_of[0][key];
+      spec.sip_value = 128'h0A0B_0000;
+      cmd = make_cmd(OpRebuildLabel, 0, 0, spec);
+      cmd.target = '{table_id: 6'd31, part: '0, row: ErrRowW'(label)};
+      rebuilds = pm_ops[1][PmRebuild];
+      expect_code(cmd, StOk, "SIP label rebuild");
+      if ((pm_rebuild_cmd[0].count != 3) || (pm_rebuild_cmd[0].label != LabelW'(label)) ||
+          (pm_rebuild_cmd[0].length != 16) || (pm_rebuild_cmd[0].prefix != 128'h0A0B_0000) ||
+          (pm_ops[1][PmRebuild] != rebuilds)) begin
+        fail($sformatf("SIP label rebuild sent %p", pm_rebuild_cmd[0]));
+      end
+      if (last_cycles < NumRules) fail($sformatf("label count took %0d cycles", last_cycles));
+      pm_inject[0][PmRebuild] = StMismatch;
+      expect_code(cmd, StMismatch, "SIP label rebuild refused by the manager");
+      key = {1'b0, PfxLenW'(8), 128'h0B00_0000};
+      cmd.target = '{table_id: 6'd32, part: '0, row: ErrRowW'(pm_label_of[1][key])};
+      expect_code(cmd, StOk, "DIP label rebuild");
+      if ((pm_rebuild_cmd[1].count != 4) || (pm_rebuild_cmd[1].length != 8)) begin
+        fail($sformatf("DIP label rebuild sent %p", pm_rebuild_cmd[1]));
+      end
+      cmd.target.table_id = 6'd30;
+      expect_code(cmd, StBadIndex, "label rebuild of table 30");
+      cmd.target = '{table_id: 6'd31, part: '0, row: 12'd0};
+      expect_code(cmd, StBadIndex, "label rebuild of label 0");
+      cmd.target.row = 12'd512;
+      expect_code(cmd, StBadIndex, "label rebuild of label 512");
+      cmd.target.row = ErrRowW'(label);
+      cmd.spec.sip_mask = '0;
+      expect_code(cmd, StBadSpec, "label rebuild of a /0 prefix");
+    end
+
+    // PART REPAIR
+    // Rules 62 to 65 sit in block 1, in part 0 of every one-bit table.
+    clear_block(0);
+    model_bvmem_ok = 1'b1;
+    model_range_ok = 1'b1;
+    check_target = 1'b1;
+    repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, -1, "",
+               "repair rule with no repair open");
+    repair_cmd(open_cmd(23, 0, 0), StBadIndex, -1, "", "open table 23");
+    repair_cmd(open_cmd(3, NumCols / 128, 0), StBadIndex, -1, "", "open past the last part");
+    repair_cmd(open_cmd(8, (NumMacCols + 127) / 128, 0), StBadIndex, -1, "",
+               "open past the last MAC part");
+    repair_cmd(open_cmd(19, 3 * NumCols / 128, 0), StBadIndex, -1, "",
+               "open past the last high range part");
+    repair_cmd(open_cmd(22, 2 * NumCols / 128, 0), StBadIndex, -1, "",
+               "open past the last low range part");
+    repair_cmd(open_cmd(5, 0, 256), StBadIndex, -1, "", "open row 256 of a 256-row table");
+    repair_cmd(open_cmd(0, 0, 512), StBadIndex, -1, "", "open row 512");
+    open_ok(4, 1, 300, "open an empty part");
+    model_bvmem_ok = 1'b0;
+    open_ok(4, 1, 300, "open an empty part that reads good");
+    repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, -1, "",
+               "repair rule outside the part");
+    model_bvmem_ok = 1'b1;
+    open_ok(4, 0, 300, "open part 0");
+    begin
+      int owed;
+      owed = next_owed(4, 0);
+      repair_cmd(make_cmd(OpRepairRule, 70, 0, ref_cmd[62].spec), StAbsent, owed, "",
+                 "repair rule of an unused index");
+      cmd = make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec);
+      cmd.spec.sport_lo = 16'd9;
+      cmd.spec.sport_hi = 16'd8;
+      repair_cmd(cmd, StBadSpec, owed, "", "repair rule with a bad spec");
+      cmd = make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec);
+      cmd.spec.ethertype_value = 16'h86DD;
+      repair_cmd(cmd, StSpecDiffer, owed, "", "repair rule with another EtherType");
+      cmd = make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec);
+      cmd.spec.smac_mask = 48'hFF;
+      repair_cmd(cmd, StSpecDiffer, owed, "", "repair rule with a MAC match");
+      cmd = make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec);
+      cmd.spec.sip_value = 128'h0A0C_0000;
+      repair_cmd(cmd, StSpecDiffer, owed, "", "repair rule with another prefix");
+      @(negedge clk);
+      col_rule[ref_column[62]] = RuleW'(SyntheticRule);
+      repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, owed, "",
+                 "repair rule whose column names another rule");
+      @(negedge clk);
+      col_rule[ref_column[62]] = RuleW'(62);
+    end
+    supply_ok(62, "supply rule 62");
+    expect_code(make_cmd(OpCounters, 62, 0, '0), StOk, "counter read in a repair");
+    supply_ok(63, "supply rule 63 after a counter read");
+    supply_ok(62, "supply rule 62 again");
+    cmd = make_cmd(OpRepairRule, 62, 0, '0);
+    cmd.opcode = 4'd12;
+    expect_code(cmd, StBadOpcode, "opcode 12 in a repair");
+    supply_ok(64, "supply rule 64 after a bad opcode");
+    model_bvmem_ok = 1'b0;
+    supply_ok(65, "supply the last rule, part mismatch");
+    model_bvmem_ok = 1'b1;
+    supply_ok(65, "supply the last rule again");
+    repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, -1, "",
+               "repair rule after the repair closed");
+
+    // The write step takes the ok flag of the unit that owns the table.
+    open_ok(20, 1, 7, "open a low range part");
+    model_range_ok = 1'b0;
+    for (int r = 62; r < 66; r++) supply_ok(r, "supply to a low range part");
+    model_range_ok = 1'b1;
+    model_bvmem_ok = 1'b0;
+    supply_ok(62, "resupply to a low range part");
+    model_bvmem_ok = 1'b1;
+
+    // Table-changing commands close the repair; a rebuild does too.
+    open_ok(4, 0, 300, "open before an insert");
+    insert_ok(66, 100, ref_cmd[62].spec, 1'b0);
+    repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, -1, "",
+               "repair rule after an insert");
+    open_ok(4, 0, 300, "open before a rule rebuild");
+    expect_code(make_cmd(OpRebuildRule, 62, 0, ref_cmd[62].spec), StMismatch,
+                "rebuild of a good entry");
+    repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, -1, "",
+               "repair rule after a rule rebuild");
+
+    // A label-table part builds the cover of the rule's own engine.
+    begin
+      int unsigned covers[NumEngines];
+      for (int e = 0; e < NumEngines; e++) covers[e] = pm_ops[e][PmCover];
+      open_ok(1, 0, 5, "open a SIP label part");
+      for (int r = 62; r < 67; r++) supply_ok(r, "supply to a SIP label part");
+      if ((pm_ops[0][PmCover] != covers[0] + 5) || (pm_ops[1][PmCover] != covers[1])) begin
+        fail("a SIP label repair did not build one SIP cover per rule");
+      end
+    end
+
+    // Columns 42 and 85 straddle two high range parts.
+    preload_block(0, 42, 42, 4000);
+    preload_block(1, 85 - BlockCols, 85 - BlockCols, 50);
+    open_ok(19, 0, 5, "open high range part 0");
+    open_ok(19, 1, 5, "open high range part 1");
+    open_ok(19, 2, 5, "open high range part 2");
+    open_ok(20, 0, 5, "open low range part 0");
+    if ((next_owed(19, 0) != 42) || (next_owed(19, 2) != 85)) begin
+      fail("straddling columns not owed by both parts");
+    end
+    clear_block(0);
+    clear_block(1);
+
+    // FREE-COLUMN HEAL
+    settle();
+    exp_target = '{table_id: 6'd5, part: 5'd1, row: 12'd7};
+    slot_log.delete();
+    log_entry(5, 1, 7);
+    settle();
+    if (slot_text() != " UopHeal/0 UopHeal/1") fail($sformatf("heal slots '%s'", slot_text()));
+    slot_log.delete();
+    log_entry(23, 0, 3);
+    log_entry(30, 0, 3);
+    settle();
+    if (slot_log.size() != 0) fail("a bucket or rule-table log entry was healed");
+    check_target = 1'b0;
+    for (int t = 0; t < 6; t++) log_entry(t, 0, 9);
+    settle();
+    if (slot_log.size() != 8) fail($sformatf("six quick log entries gave %0d heal slots, expected 8",
+                                             slot_log.size()));
+    slot_log.delete();
+    log_entry(5, 1, 7);
+    log_entry(6, 0, 9);
+    run_cmd(make_cmd(OpCounters, 62, 0, '0));
+    settle();
+    if (slot_text() != " UopHeal/0 UopHeal/1 UopCount/0 UopCount/0 UopHeal/0 UopHeal/1") begin
+      fail($sformatf("heals and a waiting command ran as '%s'", slot_text()));
+    end
+    check_target = 1'b1;
+
+    // A heal leaves an open repair alone.
+    open_ok(3, 0, 11, "open before a heal");
+    exp_target = '{table_id: 6'd7, part: 5'd0, row: 12'd11};
+    log_entry(7, 0, 11);
+    settle();
+    exp_target = '{table_id: 6'd3, part: 5'd0, row: 12'd11};
+    for (int r = 62; r < 67; r++) supply_ok(r, "supply after a heal");
+    check_target = 1'b0;
 
     // STATUS BACKPRESSURE
     @(negedge clk);
