@@ -116,6 +116,7 @@ module esn_acl
   logic                          scrub_host_logged;
   esn_err_rpt_t                  scrub_update_logged;
   esn_target_t                   update_repair_target;
+  logic [NumCols-1:0]            update_written;
   logic                          update_repair_clear;
   logic                          bvmem_update_repair_ok;
   logic                          range_update_repair_ok;
@@ -215,6 +216,7 @@ module esn_acl
     .pfxmgr_bvmem_sip_cover  (pfxmgr_bvmem_cover[0]),
     .pfxmgr_bvmem_dip_cover  (pfxmgr_bvmem_cover[1]),
     .resolve_valid           (resolve_valid),
+    .update_written          (update_written),
     .update_repair_target    (update_repair_target),
     .update_repair_clear     (update_repair_clear),
     .bvmem_update_repair_ok  (bvmem_update_repair_ok),
@@ -232,6 +234,7 @@ module esn_acl
     .intake_key_s0         (intake_key_s0),
     .update_pass           (update_pass),
     .resolve_valid         (resolve_valid),
+    .update_written        (update_written),
     .update_repair_target  (update_repair_target),
     .update_repair_clear   (update_repair_clear),
     .range_update_repair_ok(range_update_repair_ok),
@@ -316,6 +319,7 @@ module esn_acl
     .update_scrub_err         (units_scrub_err[ErrSrcUpdate]),
     .scrub_update_logged      (scrub_update_logged),
     .update_repair_target     (update_repair_target),
+    .update_written           (update_written),
     .update_repair_clear      (update_repair_clear),
     .bvmem_update_repair_ok   (bvmem_update_repair_ok),
     .range_update_repair_ok   (range_update_repair_ok)

@@ -17,6 +17,7 @@ module esn_bvmem
     input logic [NumLabels-1:0] pfxmgr_bvmem_sip_cover,
     input logic [NumLabels-1:0] pfxmgr_bvmem_dip_cover,
     input logic [NumCols-1:0] resolve_valid,
+    input logic [NumCols-1:0] update_written,
     input esn_target_t update_repair_target,
     input logic update_repair_clear,
     output logic bvmem_update_repair_ok,
@@ -259,6 +260,7 @@ module esn_bvmem
   logic [NumTables-1:0][    NumCols-1:0] rdata_s6;
   logic [NumTables-1:0][   PartBits-1:0] part_data_s6;
   logic [NumTables-1:0]                  part_parity_s6;
+  logic [   PartBits-1:0]                  repair_acc_q;
 
   assign value_s6[TableCode] =
       (update_pass.eth_any || (row_s6[TableCode][StrideAddrW-1-:EthCodeW] == update_pass.eth_code)) &&
@@ -293,6 +295,7 @@ module esn_bvmem
         .pass_value_s6   (value_s6[index]),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .pass_written_s6 (update_written),
         .repair_part     (update_repair_target.part),
         .repair_acc      (repair_acc_q),
         .rdata_s6        (rdata_s6[index]),
@@ -346,6 +349,7 @@ module esn_bvmem
         .pass_value_s6   (value_s6[TableMac+stride]),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .pass_written_s6 (update_written[NumMacCols-1:0]),
         .repair_part     (update_repair_target.part),
         .repair_acc      (repair_acc_q),
         .rdata_s6        (rdata_s6[TableMac+stride][NumMacCols-1:0]),
@@ -367,7 +371,6 @@ module esn_bvmem
   // descriptor logic as a pass step at the logged row.
   logic                repair_acc_s6;
   logic                repair_read_s6;
-  logic [PartBits-1:0] repair_acc_q;
   logic [  PartBits:0] repair_diff_q;
   logic                target_value;
   logic [PartBits-1:0] target_part;

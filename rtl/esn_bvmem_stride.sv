@@ -32,6 +32,7 @@ module esn_bvmem_stride
     input logic [ColumnBits-1:0] pass_value_s6,
     input logic pass_copy_s6,
     input logic [ColW-1:0] pass_source_s6,
+    input logic [NumColumns-1:0] pass_written_s6,  // columns that may hold data
     // REPAIR OPERANDS
     input logic [ErrPartW-1:0] repair_part,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -42,8 +43,8 @@ module esn_bvmem_stride
     output logic [StrideAddrW-1:0] row_s6,
     output logic error_s6,
     output logic [ErrPartW-1:0] error_part_s6,
-    output logic [PartBits-1:0] part_data_s6,  // repair part as read
-    output logic part_parity_s6
+    output logic [PartBits-1:0] part_data_s6,  // repair part as read, freed columns masked
+    output logic part_parity_s6  // its parity bit with the freed columns folded in
 );
 
   localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
@@ -174,6 +175,20 @@ module esn_bvmem_stride
   assign pass_data    = pass_columns;
   assign touched_bits = touched_columns;
 
+  // FREED COLUMNS
+  // A column freed since the last pass may still hold its rule's bits, so a
+  // heal clears it with a parity flip per cleared bit. A free column outside
+  // the written set holds zeros unless a bit flipped, so clearing it takes no
+  // parity flip, which heals that bit.
+  logic [NumColumns-1:0][ColumnBits-1:0] freed_columns;
+  logic [      RowW-1:0]                 freed_bits;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_freed
+    assign freed_columns[column] = {ColumnBits{pass_written_s6[column] && !pass_keep_s6[column]}};
+  end
+
+  assign freed_bits = freed_columns;
+
   // PARTS
   // The parity of a loaded part is kept as a base bit and one partial sum per
   // chunk of changed bits, and summed when the buffer is written. This takes
@@ -192,18 +207,22 @@ module esn_bvmem_stride
 
     logic [PartSize-1:0]  read_bits;
     logic [PartSize-1:0]  changed_bits;
+    logic [PartSize-1:0]  counted_bits;
     logic                 untouched;
     logic                 keep_read;
     logic [PartSize-1:0]  data;
     logic                 base;
     logic                 zero;
     logic [NumChunks-1:0] chunks;
+    logic                 acc_parity;
 
     assign read_bits = rdata_s6[PartLsb+:PartSize];
     assign changed_bits = read_bits ^ pass_data[PartLsb+:PartSize];
+    assign counted_bits = part_s6 ? (changed_bits & freed_bits[PartLsb+:PartSize]) : changed_bits;
     assign syndrome_s6[part] = parity_s6[part] ^ (^read_bits);
     assign part_sel_s6[part] = repair_part == ErrPartW'(part);
     assign untouched = ~|touched_bits[PartLsb+:PartSize];
+    assign acc_parity = ^repair_acc[PartSize-1:0];
 
     // Row copies and the other parts of a heal or rebuild keep the row as read.
     assign keep_read = verbatim_s6 || (part_s6 && !part_sel_s6[part]);
@@ -220,11 +239,11 @@ module esn_bvmem_stride
         zero = 1'b0;
       end else if (part_s6 && rebuild_s6) begin
         data = repair_acc[PartSize-1:0];
-        base = ^repair_acc[PartSize-1:0];
+        base = acc_parity;
         zero = 1'b0;
       end else begin
         for (int index = 0; index < PartSize; index++) begin
-          chunks[index/ChunkBits] ^= changed_bits[index];
+          chunks[index/ChunkBits] ^= counted_bits[index];
         end
       end
     end
@@ -243,10 +262,11 @@ module esn_bvmem_stride
       if (part_sel_s6[part]) begin
         for (int index = 0; index < PartBits; index++) begin
           if (part * PartBits + index < RowW) begin
-            part_data_s6[index] = rdata_s6[part*PartBits+index];
+            part_data_s6[index] = rdata_s6[part*PartBits+index] && !freed_bits[part*PartBits+index];
+            part_parity_s6 ^= rdata_s6[part*PartBits+index] && freed_bits[part*PartBits+index];
           end
         end
-        part_parity_s6 = parity_s6[part];
+        part_parity_s6 ^= parity_s6[part];
       end
     end
   end

@@ -11,6 +11,7 @@ module esn_range
     input esn_pass_t update_pass,  // only mode, columns and bounds are used
     // verilator lint_on UNUSEDSIGNAL
     input logic [NumCols-1:0] resolve_valid,
+    input logic [NumCols-1:0] update_written,
     input esn_target_t update_repair_target,
     input logic update_repair_clear,
     output logic range_update_repair_ok,
@@ -234,6 +235,7 @@ module esn_range
         .pass_value_s6   (high_value),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .pass_written_s6 (update_written),
         .repair_part     (update_repair_target.part),
         .repair_acc      (repair_acc_q),
         .rdata_s6        (high_s6[port]),
@@ -268,6 +270,7 @@ module esn_range
         .pass_value_s6   (low_value),
         .pass_copy_s6    (pass_copy_s6),
         .pass_source_s6  (update_pass.source),
+        .pass_written_s6 (update_written),
         .repair_part     (update_repair_target.part),
         .repair_acc      (repair_acc_q),
         .rdata_s6        (low_s6[port]),
@@ -320,7 +323,7 @@ module esn_range
       (intake_slot[StageStrideCheck].uop == UopRepWrite) && !intake_slot[StageStrideCheck].arg[0];
   assign target_here = (update_repair_target.table_id >= TblSportHigh) &&
       (update_repair_target.table_id <= TblDportLow);
-  assign target_high = !update_repair_target.table_id[0];  // 19 and 21
+  assign target_high = update_repair_target.table_id[0];  // 19 and 21
   assign target_port = update_repair_target.table_id >= TblDportHigh;
 
   always_comb begin

@@ -50,6 +50,7 @@ module esn_update
     // PART REPAIR AND HEAL
     input esn_err_rpt_t scrub_update_logged,
     output esn_target_t update_repair_target,
+    output logic [NumCols-1:0] update_written,
     output logic update_repair_clear,
     input logic bvmem_update_repair_ok,
     input logic range_update_repair_ok
@@ -1103,6 +1104,9 @@ module esn_update
       .heal_done           ((state_q == SeqHealWait) && slot_seen),
       .post_repair         (((state_next == SeqRepAcc) && (state_q != SeqRepAcc)) ||
                             ((state_next == SeqRepRead) && (state_q != SeqRepRead))),
+      .pass_done           ((state_q == SeqPass) && slot_grant && slot_last),
+      .pass_column         (update_pass.column),
+      .update_written      (update_written),
       .post_heal           (heal_go),
       .update_repair_target(update_repair_target)
   );

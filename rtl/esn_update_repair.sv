@@ -23,6 +23,10 @@ module esn_update_repair
     input  esn_err_rpt_t              scrub_update_logged,
     output logic                      heal_valid,
     input  logic                      heal_done,
+    // WRITTEN COLUMNS
+    input  logic                      pass_done,
+    input  logic        [   ColW-1:0] pass_column,
+    output logic        [NumCols-1:0] update_written,
     // POSTED TARGET
     input  logic                      post_repair,
     input  logic                      post_heal,
@@ -210,6 +214,24 @@ module esn_update_repair
       .full      (heal_full),
       .level     (heal_level)
   );
+
+  // WRITTEN COLUMNS
+  // A pass zeroes every column that is neither valid nor its target, so after
+  // it only those can hold data; a column freed later keeps its bits until the
+  // next pass. The tables start as zeros.
+  logic [NumCols-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (pass_done) begin
+      for (int column = 0; column < NumCols; column++) begin
+        written_q[column] <= resolve_valid[column] || (pass_column == ColW'(column));
+      end
+    end
+  end
+
+  assign update_written = written_q;
 
   // POSTED TARGET
   always_ff @(posedge clk or negedge rst_n) begin

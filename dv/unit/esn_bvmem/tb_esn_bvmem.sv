@@ -70,6 +70,11 @@ module tb_esn_bvmem;
   logic         [   NumCols-1:0] range_match_s6;
   logic                          range_error_s6;
   esn_err_rpt_t                  range_report;
+  esn_target_t                   repair_target;
+  logic         [   NumCols-1:0] written_mask;
+  logic                          repair_clear;
+  logic                          bvmem_repair_ok;
+  logic                          range_repair_ok;
 
   // KEYS AS THE TESTBENCH SEES THEM
   typedef struct packed {
@@ -120,6 +125,10 @@ module tb_esn_bvmem;
       .pfxmgr_bvmem_sip_cover  (sip_cover),
       .pfxmgr_bvmem_dip_cover  (dip_cover),
       .resolve_valid           (valid_mask),
+      .update_written          (written_mask),
+      .update_repair_target    (repair_target),
+      .update_repair_clear     (repair_clear),
+      .bvmem_update_repair_ok  (bvmem_repair_ok),
       .bvmem_resolve_match_s6  (bvmem_match_s6),
       .bvmem_resolve_error_s6  (bvmem_error_s6),
       .bvmem_scrub_err         (bvmem_report)
@@ -133,6 +142,10 @@ module tb_esn_bvmem;
       .intake_key_s0         (intake_key_s0),
       .update_pass           (update_pass),
       .resolve_valid         (valid_mask),
+      .update_written        (written_mask),
+      .update_repair_target  (repair_target),
+      .update_repair_clear   (repair_clear),
+      .range_update_repair_ok(range_repair_ok),
       .range_resolve_match_s6(range_match_s6),
       .range_resolve_error_s6(range_error_s6),
       .range_scrub_err       (range_report)
@@ -160,6 +173,13 @@ module tb_esn_bvmem;
 
   tb_rule_t content[NumCols];
   tb_rule_t ghost  [NumCols];  // rule a pass has zeroed, for keys that must now miss
+
+  // columns that may hold data: valid ones and those freed since the last pass
+  always_comb begin
+    for (int column = 0; column < NumCols; column++) begin
+      written_mask[column] = valid_mask[column] || content[column].present;
+    end
+  end
 
   function automatic bit rule_match_bits(input tb_rule_t rule, input tb_key_t key,
                                          input int column);
@@ -270,6 +290,15 @@ module tb_esn_bvmem;
   bit expect_range_error;
   esn_err_rpt_t expect_bvmem_report;
   esn_err_rpt_t expect_range_report;
+
+  // REPAIR WRITE EFFECT
+  // Set before a rebuild or heal write is queued and applied to the parity
+  // model when the write slot reads stage 5.
+  bit pending_valid = 1'b0;
+  int pending_table;
+  int pending_row;
+  int pending_part;
+  bit pending_bad;
 
   // CHECK COUNTS
   int keys_checked = 0;
@@ -511,6 +540,12 @@ module tb_esn_bvmem;
       end
     end
 
+    if ((slot.kind == SlotUpdate) && ((slot.uop == UopRepWrite) || (slot.uop == UopHeal)) &&
+        slot.arg[0] && pending_valid) begin
+      bad_parts[pending_table][pending_row][pending_part] = pending_bad;
+      pending_valid = 1'b0;
+    end
+
     if ((slot.kind == SlotUpdate) && (slot.uop == UopRowRead)) begin
       copy_parts = bad_parts[1+int'(slot.engine)][slot.arg[8:0]];
     end
@@ -681,6 +716,27 @@ module tb_esn_bvmem;
     end
     pass_busy = 1'b0;
   endtask
+
+  function automatic esn_pass_t rule_pass(input int column, input tb_rule_t rule);
+    esn_pass_t pass;
+    pass = '0;
+    pass.mode = PassWrite;
+    pass.column = ColW'(column);
+    pass.source = ColW'(rand32());
+    pass.eth_code = rule.eth_code;
+    pass.eth_any = rule.eth_any;
+    pass.proto_code = rule.proto_code;
+    pass.proto_any = rule.proto_any;
+    pass.small_value = rule.small_value;
+    pass.small_mask = rule.small_mask;
+    pass.mac_value = rule.mac_value;
+    pass.mac_mask = rule.mac_mask;
+    pass.sport_lo = rule.sport_lo;
+    pass.sport_hi = rule.sport_hi;
+    pass.dport_lo = rule.dport_lo;
+    pass.dport_hi = rule.dport_hi;
+    return pass;
+  endfunction
 
   task automatic write_column(input int column, input tb_rule_t rule);
     esn_pass_t pass;
@@ -927,6 +983,318 @@ module tb_esn_bvmem;
     watch_column = -1;
   endtask
 
+  // PART REPAIR AND HEAL
+  // The code bits a column holds in one row, from the rule as the testbench
+  // keeps it and the encodings of the part layout.
+  function automatic logic [2:0] column_code(input int table_index, input int row,
+                                             input tb_rule_t rule);
+    logic [8:0] slice;
+    logic [8:0] value;
+    logic [8:0] mask;
+    logic [L4PortW-1:0] low;
+    logic [L4PortW-1:0] high;
+    int width;
+    case (table_index)
+      0: begin
+        return 3'((rule.eth_any || (row[8:4] == rule.eth_code)) &&
+                  (rule.proto_any || (row[3:0] == rule.proto_code)));
+      end
+      1: return 3'(rule.sip_cover[row]);
+      2: return 3'(rule.dip_cover[row]);
+      19, 20, 21, 22: begin
+        low  = (table_index < 21) ? rule.sport_lo : rule.dport_lo;
+        high = (table_index < 21) ? rule.sport_hi : rule.dport_hi;
+        if ((table_index == 20) || (table_index == 22)) begin
+          return {1'b0, 8'(row) <= high[7:0], 8'(row) >= low[7:0]};
+        end
+        if ((8'(row) > low[15:8]) && (8'(row) < high[15:8])) return 3'b111;
+        if ((8'(row) == high[15:8]) && (high[15:8] > low[15:8])) return 3'b100;
+        if ((8'(row) == low[15:8]) && (low[15:8] < high[15:8])) return 3'b001;
+        if ((8'(row) == low[15:8]) && (low[15:8] == high[15:8])) return 3'b010;
+        return 3'b000;
+      end
+      default: begin
+        width = 8;
+        case (table_index)
+          3: begin
+            value = rule.small_value[41:33];
+            mask  = rule.small_mask[41:33];
+            width = 9;
+          end
+          4: begin
+            value = rule.small_value[32:24];
+            mask  = rule.small_mask[32:24];
+            width = 9;
+          end
+          5: begin
+            value = rule.small_value[23:16];
+            mask  = rule.small_mask[23:16];
+          end
+          6: begin
+            value = rule.small_value[15:8];
+            mask  = rule.small_mask[15:8];
+          end
+          7: begin
+            value = rule.small_value[7:0];
+            mask  = rule.small_mask[7:0];
+          end
+          16: begin
+            value = rule.mac_value[23:16];
+            mask  = rule.mac_mask[23:16];
+          end
+          17: begin
+            value = rule.mac_value[15:8];
+            mask  = rule.mac_mask[15:8];
+          end
+          18: begin
+            value = rule.mac_value[7:0];
+            mask  = rule.mac_mask[7:0];
+          end
+          default: begin
+            value = rule.mac_value[95-9*(table_index-8)-:9];
+            mask  = rule.mac_mask[95-9*(table_index-8)-:9];
+            width = 9;
+          end
+        endcase
+        slice = 9'(row);
+        if (width == 8) begin
+          value[8] = 1'b0;
+          mask[8]  = 1'b0;
+        end
+        return 3'(((slice ^ value) & mask) == '0);
+      end
+    endcase
+  endfunction
+
+  // the part a repair rebuilds from the listed columns
+  function automatic logic [127:0] rebuilt_part(input int table_index, input int row, input int part,
+                                                input bit columns[int]);
+    logic [127:0] bits;
+    logic [2:0] code;
+    int width;
+    int column;
+    width = table_column_bits(table_index);
+    bits = '0;
+    for (int index = 0; index < 128; index++) begin
+      column = (128 * part + index) / width;
+      if (columns.exists(column) && (column < table_columns(table_index))) begin
+        code = column_code(table_index, row, content[column]);
+        bits[index] = code[(128*part+index)%width];
+      end
+    end
+    return bits;
+  endfunction
+
+  task automatic run_update(input esn_uop_e uop, input bit write);
+    esn_slot_t slot;
+    int        target;
+    @(negedge clk);
+    slot = '0;
+    slot.kind = SlotUpdate;
+    slot.uop = uop;
+    slot.arg = SlotArgW'(write);
+    target = update_exits + 1;
+    update_queue.push_back(slot);
+    wait_updates(target);
+    run_cycles(4);
+  endtask
+
+  task automatic open_part(input int table_index, input int part, input int row);
+    @(negedge clk);
+    repair_target = '{table_id: 6'(table_index), part: ErrPartW'(part), row: ErrRowW'(row)};
+    repair_clear = 1'b1;
+    @(negedge clk);
+    repair_clear = 1'b0;
+  endtask
+
+  task automatic supply_column(input int column, input tb_rule_t rule);
+    @(negedge clk);
+    update_pass = rule_pass(column, rule);
+    sip_cover = rule.sip_cover;
+    dip_cover = rule.dip_cover;
+    run_update(UopRepAcc, 1'b0);
+  endtask
+
+  function automatic logic [127:0] accumulator(input int table_index);
+    return (table_index >= NumStrideTables) ? dut_range.repair_acc_q : dut_bvmem.repair_acc_q;
+  endfunction
+
+  function automatic logic repair_ok(input int table_index);
+    return (table_index >= NumStrideTables) ? range_repair_ok : bvmem_repair_ok;
+  endfunction
+
+  // Rebuilds one part from its valid columns, first with one stale column,
+  // which must be refused, then with the right ones, which must write. The
+  // stale round needs the flipped bit in another valid column: a stale bit
+  // next to a flipped parity bit or freed-column bit, or equal to the flipped
+  // bit, is one bit from the stored part and is accepted by design.
+  task automatic repair_part(input int table_index, input int part, input int row,
+                             input int stale_column, input bit try_stale);
+    bit          columns[int];
+    tb_rule_t    stale;
+    logic [127:0] expected;
+    columns.delete();
+    for (int column = 0; column < table_columns(table_index); column++) begin
+      if (valid_mask[column] && part_holds(table_index, part, column)) columns[column] = 1;
+    end
+    if (!columns.exists(stale_column)) $fatal(1, "scenario: column %0d not in the part", stale_column);
+
+    // stale spec: another random rule in one column, differing where this row reads it
+    if (try_stale) begin
+      open_part(table_index, part, row);
+      foreach (columns[column]) begin
+        stale = content[column];
+        if (column == stale_column) begin
+          for (int attempt = 0; attempt < 64; attempt++) begin
+            stale = random_rule(column, rand_range(0, 6));
+            stale.eth_any = 1'b0;
+            stale.eth_code = row[8:4];
+            stale.proto_any = rand_range(0, 1) == 0;
+            if (column_code(table_index, row, stale) != column_code(table_index, row, content[column]))
+              break;
+          end
+          if (column_code(table_index, row, stale) == column_code(table_index, row, content[column]))
+            $fatal(1, "scenario: no stale rule found");
+        end
+        supply_column(column, stale);
+      end
+      run_update(UopRepWrite, 1'b0);
+      if (repair_ok(table_index) !== 1'b0) $fatal(1, "a stale rebuild of table %0d part %0d was accepted",
+                                                   table_index, part);
+      run_update(UopRepWrite, 1'b1);
+      scrub_rows('{row});
+    end
+
+    // right specs, supplied in a random order and one of them twice
+    open_part(table_index, part, row);
+    foreach (columns[column]) supply_column(column, content[column]);
+    supply_column(stale_column, content[stale_column]);
+    expected = rebuilt_part(table_index, row, part, columns);
+    if (accumulator(table_index) !== expected) begin
+      $fatal(1, "table %0d part %0d row %0d accumulated %h, expected %h", table_index, part, row,
+             accumulator(table_index), expected);
+    end
+    run_update(UopRepWrite, 1'b0);
+    if (repair_ok(table_index) !== 1'b1) $fatal(1, "the rebuild of table %0d part %0d was refused",
+                                                 table_index, part);
+    @(negedge clk);
+    pending_valid = 1'b1;
+    pending_table = table_index;
+    pending_row = row;
+    pending_part = part;
+    pending_bad = 1'b0;
+    run_update(UopRepWrite, 1'b1);
+    if (pending_valid) $fatal(1, "testbench: the write slot was not seen");
+    scrub_rows('{row});
+  endtask
+
+  task automatic heal_part(input int table_index, input int part, input int row, input bit heals);
+    open_part(table_index, part, row);
+    run_update(UopHeal, 1'b0);
+    @(negedge clk);
+    pending_valid = heals;
+    pending_table = table_index;
+    pending_row = row;
+    pending_part = part;
+    pending_bad = 1'b0;
+    run_update(UopHeal, 1'b1);
+    scrub_rows('{row});
+  endtask
+
+  // keys that read one row of the code table
+  task automatic keys_on_code_row(input int row);
+    tb_key_t probe;
+    for (int count = 0; count < 24; count++) begin
+      probe = next_key();
+      {probe.eth, probe.proto} = row[EthCodeW+ProtoCodeW-1:0];
+      key_queue.push_back(probe);
+    end
+    wait_queues_empty();
+  endtask
+
+  task automatic repair_scenarios();
+    int row;
+    int keep;
+    int other_row;
+    int free_low;
+    int straddle_other;
+    int freed;
+
+    // free the upper half and let a pass zero it
+    for (int index = NumCols / 2; index < NumCols; index++) valid_mask[index] = 1'b0;
+    if (!valid_mask[42]) begin
+      write_column(42, random_rule(42, 4));
+      valid_mask[42] = 1'b1;
+    end
+    keep = valid_column(0, 41);
+    if (keep < 0) $fatal(1, "scenario: no valid column below 42");
+    free_low = free_column(0, NumCols / 2 - 1);
+    write_column(free_low, random_rule(free_low, 1));
+    valid_mask[free_low] = 1'b1;
+    straddle_other = valid_column(43, 84);
+    if (straddle_other < 0) begin
+      straddle_other = free_column(43, 84);
+      write_column(straddle_other, random_rule(straddle_other, 5));
+      valid_mask[straddle_other] = 1'b1;
+    end
+
+    // small stride 2, part 0 with a flipped rule bit; part 1 of the row stays bad
+    row = rand_range(0, 255);
+    @(negedge clk);
+    flip_data(5, row, keep);
+    flip_data(5, row, rand_range(NumCols / 2, NumCols - 1));
+    scrub_rows('{row});
+    repair_part(5, 0, row, free_low, 1'b1);
+    if (bad_parts[5][row] != 8'b10) $fatal(1, "scenario: small row parts %b", bad_parts[5][row]);
+    heal_part(5, 1, row, 1'b1);
+    if (bad_parts[5][row] != '0) $fatal(1, "scenario: small row not healed");
+
+    // high sport part 1, bit 2 of straddling column 42
+    row = rand_range(0, 255);
+    @(negedge clk);
+    flip_data(19, row, 128);
+    scrub_rows('{row});
+    repair_part(19, 1, row, straddle_other, 1'b1);
+    if (bad_parts[19][row] != '0) $fatal(1, "scenario: high range row parts %b", bad_parts[19][row]);
+
+    // code table: a free bit of a part with rules heals, a rule bit does not
+    row = 256 + rand_range(0, 255);
+    other_row = rand_range(0, 255);
+    @(negedge clk);
+    flip_data(0, row, free_column(0, NumCols / 2 - 1));
+    flip_data(0, other_row, keep);
+    keys_on_code_row(row);
+    heal_part(0, 0, row, 1'b1);
+    keys_on_code_row(row);
+    heal_part(0, 0, other_row, 1'b0);
+    if (bad_parts[0][other_row] == '0) $fatal(1, "scenario: a rule bit was healed");
+    repair_part(0, 0, other_row, free_low, 1'b1);
+
+    // A column freed since the last pass keeps its bits: a flip there is not
+    // healed, and a repair leaves its bits out of the compare. Keys compare
+    // valid columns only until the next pass zeroes the freed column.
+    freed = valid_column(0, 41);
+    if ((freed < 0) || (freed == keep)) freed = free_low;
+    row = rand_range(0, 255);
+    @(negedge clk);
+    pass_busy = 1'b1;
+    valid_mask[freed] = 1'b0;
+    flip_data(5, row, freed);
+    heal_part(5, 0, row, 1'b0);
+    if (bad_parts[5][row] == '0) $fatal(1, "scenario: a freed column's bit was healed");
+    repair_part(5, 0, row, keep, 1'b0);
+    column = free_column(0, NumCols / 2 - 1);
+    write_column(column, random_rule(column, 2));
+    valid_mask[column] = 1'b1;
+
+    // a parity flip in a part with no rule heals to zeros
+    row = rand_range(0, NumLabels - 1);
+    @(negedge clk);
+    flip_parity(1, row, 1);
+    heal_part(1, 1, row, 1'b1);
+    $display("tb_esn_bvmem: part repairs and heals done");
+  endtask
+
   // TEST
   int      seed;
   int      column;
@@ -962,6 +1330,8 @@ module tb_esn_bvmem;
     intake_slot = '0;
     intake_key_s0 = '0;
     update_pass = '0;
+    repair_target = '0;
+    repair_clear = 1'b0;
     sip_cover = '0;
     dip_cover = '0;
     valid_mask = '0;
@@ -1084,6 +1454,7 @@ module tb_esn_bvmem;
 
     copy_from_bad_part(1'b0);
     copy_from_bad_part(1'b1);
+    repair_scenarios();
     run_cycles(2000);
 
     if ((keys_checked == 0) || (hits_checked == 0) || (errors_checked == 0) || (reports_checked == 0)) begin

@@ -58,6 +58,7 @@ module tb_esn_update;
   esn_key_t                             intake_key_s0;
   esn_err_rpt_t                         scrub_update_logged;
   esn_target_t                          update_repair_target;
+  logic                [   NumCols-1:0] update_written;
   logic                                 update_repair_clear;
   logic                                 bvmem_update_repair_ok;
   logic                                 range_update_repair_ok;
@@ -97,6 +98,7 @@ module tb_esn_update;
       .update_scrub_err         (update_scrub_err),
       .scrub_update_logged      (scrub_update_logged),
       .update_repair_target     (update_repair_target),
+      .update_written           (update_written),
       .update_repair_clear      (update_repair_clear),
       .bvmem_update_repair_ok   (bvmem_update_repair_ok),
       .range_update_repair_ok   (range_update_repair_ok)
@@ -1122,6 +1124,7 @@ module tb_esn_update;
   int unsigned load_cycles;
   int unsigned evict_cycles;
   int unsigned scrub_reports;
+  int unsigned freed_column;
 
   always @(posedge clk) begin
     if (update_scrub_err.valid) begin
@@ -1536,7 +1539,9 @@ module tb_esn_update;
     cmd.spec.ethertype_mask = '0;
     expect_code(cmd, StMismatch, "rule rebuild, two fields wrong");
     expect_code(make_cmd(OpRebuildRule, 61, 0, spec), StOk, "rule rebuild of a data bit");
+    freed_column = ref_column[61];
     delete_ok(61);
+    if (!update_written[freed_column]) fail("a deleted column is not in the written set");
 
     // LABEL ENTRY REBUILD, COUNTS
     for (int r = 62; r < 66; r++) begin
@@ -1544,6 +1549,11 @@ module tb_esn_update;
       spec.dip_mask = 128'hFF00_0000;
       spec.dip_value = 128'h0B00_0000;
       insert_ok(r, 400 - r, spec, 1'b0);
+    end
+    for (int c = 0; c < NumCols; c++) begin
+      if (update_written[c] != col_valid[c]) begin
+        fail($sformatf("column %0d written %0b after a pass", c, update_written[c]));
+      end
     end
     begin
       pfx_key_t    key;
