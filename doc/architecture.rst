@@ -163,6 +163,18 @@ Update operations (``esn_uop_e``) and where they act:
      - 12
      - action, bank of the slot parity
      - ``arg`` {clear, rule}
+   * - UopRepAcc
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``update_repair_target``, ``update_pass``, cover vectors
+   * - UopRepWrite
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``arg`` bit 0: 0 read and compare, 1 write
+   * - UopHeal
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``arg`` bit 0: 0 read, 1 write; ``update_written``, valid mask
 
 Posted operands stay stable from the request of the first slot that uses
 them until the last such slot has passed its stage. Responses
@@ -270,6 +282,58 @@ and writes it whole, parity included, to another row.
 
 A rule matches the ports when its high code is 111, or 100 with the first low
 bit, or 001 with the second, or 010 with both (reference paper, section 3.5).
+
+The parity of a loaded part is kept in the pass buffer as a base bit and one
+partial sum per 32 changed bits, and the copy-source check keeps the part
+syndromes; both are folded into the parity bit when the buffer is written.
+This keeps the 128-bit parity trees and the source-column select out of the
+cycle that sees the macro read.
+
+Part repair and heal
+--------------------
+
+The engine keeps ``update_written``, one bit per column that may hold data in
+a stride or range row. At the last slot of every column pass it is set to the
+valid mask plus the pass target, because the pass has zeroed every other
+column; a column freed later stays in the set until the next pass. Columns
+outside the set and outside the valid mask are known zeros.
+
+Each of esn_bvmem and esn_range has one 128-bit part accumulator, cleared by
+``update_repair_clear``. A UopRepAcc slot reads the target row of the target
+table only, and on the advance that moves it out of stage 6 writes the code
+bits of column ``update_pass.column`` into the accumulator, computed by the
+same descriptor logic as a pass step. Bits of a range column that fall outside
+the target part are dropped.
+
+UopRepWrite with ``arg`` bit 0 clear reads the target row. On the advance out
+of stage 6 the stride loads its pass buffer with the row as read, the target
+part replaced by the accumulator with its fresh parity, and the unit registers
+the difference between the accumulator and the part as read (129 bits). The
+freed bits (written but not valid) are masked out of the data difference and
+folded into the parity bit as read. The next cycle registers whether exactly
+one bit differs, and that flag gates the write of the UopRepWrite slot with
+``arg`` bit 0 set. esn_update asks for that slot only after the read slot has
+reached stage 8, so the flag has settled.
+
+UopHeal works the same way with the pass modification: the target part is
+loaded with its free columns cleared and no target column, and the parity
+chunks count only the cleared bits of freed columns. A part without a valid
+column takes zeros and parity 0. The write slot always writes.
+
+Heals are queued (four entries) from ``scrub_update_logged`` for tables 0 to
+22, and run between commands. A heal goes ahead of a waiting command, but not
+twice in a row while a command waits.
+
+The owed columns of an open repair are the valid columns of the part at
+REPAIR_OPEN, kept as a 128-bit window at the part's first column with a
+bit per supplied column. A high range part starts at column floor(128p / 3),
+taken from a constant table. Commands that change the valid mask close the
+repair when they are dequeued, so the window stays true while it is open.
+
+REBUILD_RULE finds the rule's column by reading the column metadata one block
+per cycle, derives the entry and writes it through the normal rule-table
+write. REBUILD_LABEL reads the rule table one entry per cycle, counts the
+valid entries holding the label and starts PmRebuild with the count.
 
 Prefix engines
 --------------

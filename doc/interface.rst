@@ -650,11 +650,17 @@ above. Table numbers:
 
 A row part (see Part layout below) that holds no committed rule is rewritten
 as zeros with fresh parity by the next command that writes that row, which
-clears a bad bit there. Otherwise every write flips the parity bit of a part
-only for the bits it changes and clears every free column, so a bad bit in a
-free column is healed by the next insert, modify or move, and a bad bit in a
-column holding a rule stays flagged until its part is repaired (see Repair of
-a row part) or every rule of the part has been deleted, modified or moved out.
+clears a bad bit there. Otherwise every command write flips the parity bit of
+a part only for the bits it changes, so a bad bit stays flagged until the part
+is healed (Free-column heal), repaired (Repair of a row part) or every rule of
+the part has been deleted, modified or moved out and the part is rewritten.
+
+A column pass (the step of an insert, modify or move that writes a column in
+every row) sets every column that is neither valid nor its own target to
+zeros. A column that has been free since the last column pass therefore holds
+zeros in every row unless a bit flipped there. A column freed after the last
+pass (by a delete, or as the old column of a modify, move or shift) keeps its
+old bits until the next pass.
 
 Free-column heal
 ~~~~~~~~~~~~~~~~
@@ -667,10 +673,13 @@ dequeues the next command. A heal reads the logged row in one update slot and
 writes it back in a later one with that part changed as follows:
 
 * when the part holds a committed rule, every column of the part whose
-  committed-valid bit is clear is set to zeros, and the part's parity bit is
-  flipped once for each bit cleared, so a bad bit that sat in a free column
-  is healed and a bad bit in a column holding a rule stays flagged;
-* when the part holds no committed rule, it is written as zeros with parity 0.
+  committed-valid bit is clear is set to zeros. Clearing a column that has
+  been free since the last column pass does not change the parity bit, so a
+  bad bit there is healed. For a column freed after the last pass the parity
+  bit is flipped once for each bit cleared, so a bad bit there stays flagged,
+  as does a bad bit in a column holding a rule or in the parity bit itself;
+* when the part holds no committed rule, it is written as zeros with parity 0,
+  which heals it whatever bit was bad.
 
 The other parts of the row are written back with their data and parity as
 read. A heal never changes a bit of a column holding a rule, so no lookup
@@ -763,12 +772,20 @@ under good parity.
   the engine reads the row, compares the rebuilt part (the accumulator, in
   which free columns are zeros, with fresh parity) with the part as read, and
   writes the row back with the rebuilt part only if the two differ in exactly
-  one bit, parity bit included. The other parts of the row are written with
+  one bit, parity bit included. Columns freed after the last column pass are
+  left out of the data compare, and their bits as read are counted into the
+  parity bit of the part as read. The other parts of the row are written with
   their data and parity as read. The status is then OK and the repair is
   closed. Otherwise the status is MISMATCH, nothing is written and the repair
   stays open, with nothing owed. A part that already reads good therefore
   always gets MISMATCH. REPAIR_OPEN of a part that holds no committed rule goes
   to the write step at once, with a part of zeros.
+
+The one-bit rule refuses a spec that differs from the stored part in two or
+more bits of the part. Note that a spec that differs in exactly one bit is
+accepted when the fault sat in that same bit, in the parity bit or in a column
+freed after the last pass, because these cases cannot be told apart from a
+single flipped bit.
 
 The write is hitless: a key whose slot is ahead of the write slot sees the
 part as it was (flagged), a key behind it the repaired part, so a key accepted

@@ -12,14 +12,35 @@ Features not built
   of its two buckets, else a stash entry, else the command fails with
   STASH_FULL. When they are built, the path search must treat a slot with bad
   parity as occupied and immovable (design review R2).
-* A row part that holds committed rules and has a bad bit is not rebuilt from
-  specs resupplied by the host. It stays flagged until its rules have been
-  deleted, modified or moved out (design review R1).
-* The clear of a logged row's free columns right after the error is logged is
-  not built. The next command's column pass zeroes free columns instead.
+* The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
+  until it is in, the manager ends the op without rewriting the label-table
+  entry and the command reports its status.
+* No top-level test drives part repair, the free-column heal or the entry
+  rebuilds yet; they are covered by the update-engine and bit-vector unit
+  tests only.
 
 Behaviour to note
 -----------------
+
+* The one-bit rule of part repair and entry rebuild accepts a spec that
+  differs from the stored part or entry in exactly one bit when the fault sat
+  in that same bit, in the parity bit or, for a part, in a column freed after
+  the last column pass. Such a stale spec is then written with good parity.
+  These cases cannot be told apart from a single flipped bit with one parity
+  bit per part.
+* The heal does not heal a bad bit in a column freed after the last column
+  pass, because that column may still hold its rule's bits. A column pass that
+  runs before the heal clears a bad bit in a free column with a parity flip,
+  which leaves the part flagged; it then needs a repair.
+* Four heals wait at most. A stride or range part logged while four wait is
+  not healed automatically.
+* The top-level tests parity_flip and heal_free expect a flipped bit in a free
+  column to stay flagged until the next insert. With the free-column heal the
+  bit is healed within a few dozen cycles of being logged, so both fail when
+  their random column is free; their expectations predate the heal (interface
+  document, Free-column heal).
+* esn_update is above the size the style asks for (about 1,200 lines); the
+  repair bookkeeping is in esn_update_repair, but the sequencer is one module.
 
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result

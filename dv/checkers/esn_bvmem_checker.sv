@@ -2,7 +2,10 @@
 module esn_bvmem_checker
   import esn_pkg::*;
 #(
-    parameter int unsigned NumBanks = 2
+    parameter int unsigned NumBanks = 2,
+    parameter int unsigned RowW = 1024,
+    parameter int unsigned NumParts = 8,
+    parameter int unsigned NumChunks = 4
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -14,7 +17,15 @@ module esn_bvmem_checker
     input logic                   write_init_s5,
     input logic                   write_copy_s5,
     input logic                   load_s6,
-    input logic [StrideAddrW-1:0] row_s6
+    input logic [StrideAddrW-1:0] row_s6,
+    input logic                   part_s6,
+    input logic [NumParts-1:0]    part_sel_s6,
+    input logic [RowW-1:0]        rdata_s6,
+    input logic [NumParts-1:0]    parity_s6,
+    input logic [RowW-1:0]        next_data,
+    input logic [NumParts-1:0]    next_base,
+    input logic [NumParts-1:0]    next_zero,
+    input logic [NumParts-1:0][NumChunks-1:0] next_chunks
 );
 
   // BUFFER STATE
@@ -58,6 +69,26 @@ module esn_bvmem_checker
       intake_adv && buffer_write && write_copy_s5 |-> loaded_q && !load_s6)
   else $fatal(1, "row copy write without a loaded buffer");
 
+  // HEAL AND REBUILD LOADS
+  // Only the repair part changes; every other part goes to the buffer as read,
+  // data and parity.
+  for (genvar part = 0; part < NumParts; part++) begin : gen_part
+    localparam int unsigned PartLsb = part * PartBits;
+    localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
+
+    other_part_as_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        intake_adv && load_s6 && part_s6 && !part_sel_s6[part] |->
+        (next_data[PartLsb+:PartSize] == rdata_s6[PartLsb+:PartSize]) &&
+        (next_base[part] == parity_s6[part]) && !next_zero[part] && (next_chunks[part] == '0))
+    else $fatal(1, "heal or rebuild load of row %0d changes part %0d", row_s6, part);
+  end
+
+  one_repair_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_adv && load_s6 && part_s6 |-> $onehot0(part_sel_s6))
+  else $fatal(1, "heal or rebuild load selects several parts");
+
   // BANK PORTS
   // A read and a write in one slot must use different banks of the single-port macros.
   if (NumBanks > 1) begin : gen_banks
@@ -75,7 +106,10 @@ module esn_bvmem_checker
 endmodule
 
 bind esn_bvmem_stride esn_bvmem_checker #(
-    .NumBanks(NumBanks)
+    .NumBanks (NumBanks),
+    .RowW     (RowW),
+    .NumParts (NumParts),
+    .NumChunks(NumChunks)
 ) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -87,5 +121,13 @@ bind esn_bvmem_stride esn_bvmem_checker #(
     .write_init_s5(write_init_s5),
     .write_copy_s5(write_copy_s5),
     .load_s6      (load_s6),
-    .row_s6       (row_s6)
+    .row_s6       (row_s6),
+    .part_s6      (part_s6),
+    .part_sel_s6  (part_sel_s6),
+    .rdata_s6     (rdata_s6),
+    .parity_s6    (parity_s6),
+    .next_data    (next_data),
+    .next_base    (next_base),
+    .next_zero    (next_zero),
+    .next_chunks  (next_chunks)
 );

@@ -11,7 +11,11 @@ module esn_update_checker
     input logic          update_host_sts_valid,
     input logic          host_update_sts_ready,
     input esn_slot_req_t update_intake_req,
-    input logic          intake_update_grant
+    input logic          intake_update_grant,
+    input logic          intake_adv,
+    input esn_slot_t [NumStages-1:0] intake_slot,
+    input esn_target_t   update_repair_target,
+    input esn_pass_t     update_pass
 );
 
   // COMMAND TRACKING
@@ -66,6 +70,51 @@ module esn_update_checker
       update_host_sts
   )));
 
+  // REPAIR AND HEAL SLOTS
+  // The posted target and pass operand hold while a repair or heal slot is on
+  // its way to the tables, and a rebuild write follows a read whose compare
+  // has settled (the read slot has reached stage 8).
+  logic repair_in_flight;
+  logic compare_ready_q;
+  logic granted_repair_write;
+  logic granted_repair_read;
+
+  always_comb begin
+    repair_in_flight = 1'b0;
+    for (int stage = 0; stage <= StageStrideCheck; stage++) begin
+      if ((intake_slot[stage].kind == SlotUpdate) &&
+          (intake_slot[stage].uop inside {UopRepAcc, UopRepWrite, UopHeal})) begin
+        repair_in_flight = 1'b1;
+      end
+    end
+  end
+
+  assign granted_repair_write = intake_update_grant && update_intake_req.valid &&
+      (update_intake_req.uop == UopRepWrite) && update_intake_req.arg[0];
+  assign granted_repair_read = intake_update_grant && update_intake_req.valid &&
+      (update_intake_req.uop == UopRepWrite) && !update_intake_req.arg[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_ready_q <= 1'b0;
+    end else if (granted_repair_write || granted_repair_read) begin
+      compare_ready_q <= 1'b0;
+    end else if ((intake_slot[StageMetaSelect].kind == SlotUpdate) &&
+                 (intake_slot[StageMetaSelect].uop == UopRepWrite) &&
+                 !intake_slot[StageMetaSelect].arg[0]) begin
+      compare_ready_q <= 1'b1;
+    end
+  end
+
+  a_repair_target_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repair_in_flight |=> $stable(update_repair_target) && $stable(update_pass))
+  else $fatal(1, "repair target or pass operand changed under a repair or heal slot");
+
+  a_repair_write_after_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_repair_write |-> compare_ready_q)
+  else $fatal(1, "rebuild write granted before its compare settled");
+
   // SLOT ORDER
   a_commit_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> !pass_open_q);
@@ -94,5 +143,9 @@ bind esn_update esn_update_checker u_update_checker (
     .update_host_sts_valid(update_host_sts_valid),
     .host_update_sts_ready(host_update_sts_ready),
     .update_intake_req    (update_intake_req),
-    .intake_update_grant  (intake_update_grant)
+    .intake_update_grant  (intake_update_grant),
+    .intake_adv           (intake_adv),
+    .intake_slot          (intake_slot),
+    .update_repair_target (update_repair_target),
+    .update_pass          (update_pass)
 );

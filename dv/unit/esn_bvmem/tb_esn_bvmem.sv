@@ -1186,6 +1186,14 @@ module tb_esn_bvmem;
     run_update(UopRepWrite, 1'b1);
     if (pending_valid) $fatal(1, "testbench: the write slot was not seen");
     scrub_rows('{row});
+
+    // the repaired part now reads good, so the same rebuild differs in no bit
+    open_part(table_index, part, row);
+    foreach (columns[column]) supply_column(column, content[column]);
+    run_update(UopRepWrite, 1'b0);
+    if (repair_ok(table_index) !== 1'b0) begin
+      $fatal(1, "a rebuild equal to table %0d part %0d was accepted", table_index, part);
+    end
   endtask
 
   task automatic heal_part(input int table_index, input int part, input int row, input bit heals);
@@ -1249,8 +1257,24 @@ module tb_esn_bvmem;
     heal_part(5, 1, row, 1'b1);
     if (bad_parts[5][row] != '0) $fatal(1, "scenario: small row not healed");
 
-    // high sport part 1, bit 2 of straddling column 42
-    row = rand_range(0, 255);
+    // high sport part 1, bit 2 of straddling column 42; column 85 straddles
+    // into part 2, and the row is picked so that its bits there differ from
+    // column 42's bit in part 1
+    if (!valid_mask[85]) begin
+      write_column(85, random_rule(85, 3));
+      valid_mask[85] = 1'b1;
+    end
+    row = -1;
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      int candidate;
+      logic [2:0] code_42;
+      logic [2:0] code_85;
+      candidate = rand_range(0, 255);
+      code_42 = column_code(19, candidate, content[42]);
+      code_85 = column_code(19, candidate, content[85]);
+      if ((bad_parts[19][candidate] == '0) && (code_42[2] != code_85[1])) row = candidate;
+    end
+    if (row < 0) $fatal(1, "scenario: no row tells columns 42 and 85 apart");
     @(negedge clk);
     flip_data(19, row, 128);
     scrub_rows('{row});
