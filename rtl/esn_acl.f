@@ -1,4 +1,5 @@
 rtl/esn_pkg.sv
+rtl/esn_update_pkg.sv
 rtl/esn_pfx_pkg.sv
 rtl/mem/esn_reset_sync.sv
 rtl/mem/esn_ram_sp.sv
@@ -25,5 +26,6 @@ rtl/esn_fifo.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
 rtl/esn_update_repair.sv
+rtl/esn_update_rebuild.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv

@@ -1,6 +1,7 @@
 // Command execution, placement, column passes and commits.
 module esn_update
   import esn_pkg::*;
+  import esn_update_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -55,18 +56,6 @@ module esn_update
     input logic bvmem_update_repair_ok,
     input logic range_update_repair_ok
 );
-
-  typedef struct packed {
-    logic                              valid;
-    logic [ColW-1:0]                   column;
-    logic [NumEngines-1:0][LabelW-1:0] label;
-    logic [EthCodeW-1:0]               eth_code;
-    logic                              eth_any;
-    logic [ProtoCodeW-1:0]             proto_code;
-    logic                              proto_any;
-    logic [PrioW-1:0]                  prio;
-    logic                              mac;
-  } rule_entry_t;
 
   typedef enum logic [5:0] {
     SeqIdle,
@@ -165,27 +154,18 @@ module esn_update
   logic                                     repair_ok;
   logic                                     label_engine;
   logic                                     target_bad;
-  logic                                     verify_fail;
+  logic                                     check_fail;  // any verify check failed
   esn_status_e                              verify_code;
-  logic                                     meta_ok;
-  logic                                     spec_differ;
-  logic                                     labels_differ;
   logic                                     repair_close;
-  logic        [NumEngines-1:0][LabelW-1:0] probe_label_q;
-  logic                                     old_error_q;
-  logic                                     found_q;
-  logic        [                  ColW-1:0] found_column_q;
-  logic        [                 PrioW-1:0] found_prio_q;
-  logic                                     block_hit;
-  logic        [             BlockColW-1:0] block_hit_column;
   logic        [              EthCodeW-1:0] derived_eth_code;
   logic        [            ProtoCodeW-1:0] derived_proto_code;
   rule_entry_t                              rebuild_entry;
-  logic        [ $bits(rule_entry_t)-1:0]   rebuild_diff;
   logic                                     rebuild_accept;
-  logic        [                   RuleW:0] scan_index_q;
-  logic                                     scan_pending_q;
-  logic                                     scan_error_q;
+  logic                                     meta_ok;
+  logic                                     spec_differ;
+  logic                                     labels_differ;
+  logic                                     scan_error;
+  logic                                     scan_block_last;
   logic                                     scan_last;
   logic        [             RefCountW-1:0] label_count_q;
 
@@ -245,7 +225,7 @@ module esn_update
   );
 
   // SPEC CHECKS
-  logic                                      check_fail;
+  logic                                      spec_check_fail;
   esn_status_e                               check_code;
   logic                                      check_mac;
   logic                                      check_ipv6;
@@ -260,7 +240,7 @@ module esn_update
       .rtab_valid     (rtab_rdata.valid),
       .rtab_error     (rtab_error),
       .check_index_bad(index_bad),
-      .check_fail     (check_fail),
+      .check_fail     (spec_check_fail),
       .check_code     (check_code),
       .check_mac      (check_mac),
       .check_ipv6     (check_ipv6),
@@ -301,14 +281,14 @@ module esn_update
 
   // Repair checks and the rebuild scan read the metadata of other blocks.
   logic [BlockW-1:0] place_block;
-  logic [BlockW-1:0] scan_block_q;
+  logic [BlockW-1:0] scan_block;
 
   always_comb begin
     update_resolve_block = place_block;
     if (state_q == SeqRepMeta) begin
       update_resolve_block = BlockW'(old_q.column >> BlockColW);
     end else if (state_q == SeqRbScan) begin
-      update_resolve_block = scan_block_q;
+      update_resolve_block = scan_block;
     end
   end
 
@@ -613,7 +593,7 @@ module esn_update
         state_next = SeqVerify;
       end
       SeqVerify: begin
-        if (verify_fail) begin
+        if (check_fail) begin
           state_next = SeqStatus;
         end else if (is_insert || is_modify) begin
           state_next = SeqMap;
@@ -850,7 +830,7 @@ module esn_update
         end
       end
       SeqRbScan: begin
-        if (scan_block_q == BlockW'(NumBlocks - 1)) begin
+        if (scan_block_last) begin
           state_next = SeqMap;
         end
       end
@@ -859,7 +839,7 @@ module esn_update
       end
       SeqRlScan: begin
         if (scan_last) begin
-          state_next = scan_error_q ? SeqStatus : SeqRlRebuild;
+          state_next = scan_error ? SeqStatus : SeqRlRebuild;
         end
       end
       SeqRlRebuild: begin
@@ -980,7 +960,7 @@ module esn_update
           code_q <= rebuild_accept ? StOk : StMismatch;
         end
         SeqRlScan: begin
-          if (scan_error_q) begin
+          if (scan_error) begin
             code_q <= StTableError;
           end
         end
@@ -1032,9 +1012,6 @@ module esn_update
   assign update_host_sts_valid = (state_q == SeqStatus);
 
   // REPAIR CHECKS
-  // verilator lint_off UNUSEDSIGNAL
-  esn_col_info_t                           meta_info;  // the priority is not checked
-  // verilator lint_on UNUSEDSIGNAL
 
   assign repair_label = (repair_table == TblSipLabel) || (repair_table == TblDipLabel);
   assign repair_ok = (repair_table >= TblSportHigh) ? range_update_repair_ok : bvmem_update_repair_ok;
@@ -1044,29 +1021,17 @@ module esn_update
   // The target is checked ahead of the spec; a label rebuild needs a prefix.
   assign target_bad = (is_repair_open && repair_target_bad) ||
       (is_rebuild_label && label_target_bad);
-  assign verify_fail = target_bad || check_fail ||
+  assign check_fail = target_bad || spec_check_fail ||
       (is_rebuild_label && (check_length[label_engine] == '0));
 
   always_comb begin
     verify_code = check_code;
     if (target_bad) begin
       verify_code = StBadIndex;
-    end else if (verify_fail && !check_fail) begin
+    end else if (check_fail && !spec_check_fail) begin
       verify_code = StBadSpec;
     end
   end
-
-  assign meta_info = resolve_update_block_info[old_q.column[BlockColW-1:0]];
-  assign meta_ok = repair_member && meta_info.valid && (meta_info.rule == cmd_q.rule);
-
-  assign spec_differ = (check_pass.eth_any != old_q.eth_any) ||
-      (!check_pass.eth_any &&
-       !(vmap_update_eth_sts.hit && (vmap_update_eth_sts.code == old_q.eth_code))) ||
-      (check_pass.proto_any != old_q.proto_any) ||
-      (!check_pass.proto_any &&
-       !(vmap_update_proto_sts.hit && (vmap_update_proto_sts.code == old_q.proto_code))) ||
-      (check_mac != old_q.mac);
-  assign labels_differ = probe_label_q != old_q.label;
 
   // Every table-changing command closes an open repair when it is dequeued.
   always_comb begin
@@ -1113,111 +1078,44 @@ module esn_update
 
   assign update_repair_clear = (state_q == SeqRepOpen);
 
-  // PROBED LABELS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_label_q <= '0;
-    end else if ((state_q == SeqPmCheck) && pm_done) begin
-      probe_label_q[pm_engine] <= pm_skipped ? '0 : pm_result.label;
-    end
-  end
-
-  // RULE ENTRY REBUILD
-  // The rule's column is found by a scan of the column metadata, one block
-  // per cycle; the lowest committed column naming the rule is taken.
-
-  always_comb begin
-    block_hit = 1'b0;
-    block_hit_column = '0;
-    for (int column = BlockCols - 1; column >= 0; column--) begin
-      if (resolve_update_block_info[column].valid &&
-          (resolve_update_block_info[column].rule == cmd_q.rule)) begin
-        block_hit = 1'b1;
-        block_hit_column = BlockColW'(column);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      old_error_q    <= 1'b0;
-      scan_block_q   <= '0;
-      found_q        <= 1'b0;
-      found_column_q <= '0;
-      found_prio_q   <= '0;
-    end else if (state_q == SeqVerify) begin
-      old_error_q  <= rtab_error;
-      scan_block_q <= '0;
-      found_q      <= 1'b0;
-    end else if (state_q == SeqRbScan) begin
-      scan_block_q <= scan_block_q + 1'b1;
-      if (block_hit && !found_q) begin
-        found_q        <= 1'b1;
-        found_column_q <= ColW'({scan_block_q, block_hit_column});
-        found_prio_q   <= resolve_update_block_info[block_hit_column].prio;
-      end
-    end
-  end
-
-  assign derived_eth_code = (check_pass.eth_any || !vmap_update_eth_sts.hit) ? '0 :
-      vmap_update_eth_sts.code;
-  assign derived_proto_code = (check_pass.proto_any || !vmap_update_proto_sts.hit) ? '0 :
-      vmap_update_proto_sts.code;
-
-  always_comb begin
-    rebuild_entry = '0;
-    if (found_q) begin
-      rebuild_entry.valid      = 1'b1;
-      rebuild_entry.column     = found_column_q;
-      rebuild_entry.label      = probe_label_q;
-      rebuild_entry.eth_code   = new_q.eth_code;
-      rebuild_entry.eth_any    = new_q.eth_any;
-      rebuild_entry.proto_code = new_q.proto_code;
-      rebuild_entry.proto_any  = new_q.proto_any;
-      rebuild_entry.prio       = found_prio_q;
-      rebuild_entry.mac        = check_mac;
-    end
-  end
-
-  // The stored parity bit differs from fresh parity exactly when the entry
-  // reads bad, so one differing bit in all means a bad read and at most one
-  // differing data bit.
-  assign rebuild_diff = rebuild_entry ^ old_q;
-  assign rebuild_accept = old_error_q && ((rebuild_diff & (rebuild_diff - 1'b1)) == '0);
-
-  // LABEL ENTRY COUNT
-  // The rule table is read one entry per cycle; each entry is checked in the
-  // cycle after its read.
-
-  assign scan_read = (state_q == SeqRlScan) && (scan_index_q < (RuleW + 1)'(NumRules));
-  assign scan_rule = scan_index_q[RuleW-1:0];
-  assign scan_last = (scan_index_q == (RuleW + 1)'(NumRules)) && !scan_pending_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_index_q   <= '0;
-      scan_pending_q <= 1'b0;
-      scan_error_q   <= 1'b0;
-      label_count_q  <= '0;
-    end else if (state_q == SeqVerify) begin
-      scan_index_q   <= '0;
-      scan_pending_q <= 1'b0;
-      scan_error_q   <= 1'b0;
-      label_count_q  <= '0;
-    end else if (state_q == SeqRlScan) begin
-      scan_pending_q <= scan_read;
-      if (scan_read) begin
-        scan_index_q <= scan_index_q + 1'b1;
-      end
-      if (scan_pending_q) begin
-        if (rtab_error) begin
-          scan_error_q <= 1'b1;
-        end else if (rtab_rdata.valid &&
-                     (rtab_rdata.label[label_engine] == cmd_q.target.row[LabelW-1:0])) begin
-          label_count_q <= label_count_q + 1'b1;
-        end
-      end
-    end
-  end
+  // SPEC CHECKS, ENTRY REBUILD AND LABEL COUNT
+  esn_update_rebuild u_rebuild (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .verify                   (state_q == SeqVerify),
+      .cmd_rule                 (cmd_q.rule),
+      .cmd_label                (cmd_q.target.row[LabelW-1:0]),
+      .old_entry                (old_q),
+      .new_entry                (new_q),
+      .check_pass               (check_pass),
+      .check_mac                (check_mac),
+      .vmap_update_eth_sts      (vmap_update_eth_sts),
+      .vmap_update_proto_sts    (vmap_update_proto_sts),
+      .probe_done               ((state_q == SeqPmCheck) && pm_done),
+      .probe_engine             (pm_engine),
+      .probe_skipped            (pm_skipped),
+      .probe_label              (pm_result.label),
+      .repair_member            (repair_member),
+      .meta_ok                  (meta_ok),
+      .spec_differ              (spec_differ),
+      .labels_differ            (labels_differ),
+      .derived_eth_code         (derived_eth_code),
+      .derived_proto_code       (derived_proto_code),
+      .block_scan               (state_q == SeqRbScan),
+      .scan_block               (scan_block),
+      .scan_block_last          (scan_block_last),
+      .resolve_update_block_info(resolve_update_block_info),
+      .rebuild_entry            (rebuild_entry),
+      .rebuild_accept           (rebuild_accept),
+      .label_scan               (state_q == SeqRlScan),
+      .label_engine             (label_engine),
+      .rtab_rdata               (rtab_rdata),
+      .rtab_error               (rtab_error),
+      .scan_read                (scan_read),
+      .scan_rule                (scan_rule),
+      .scan_last                (scan_last),
+      .scan_error               (scan_error),
+      .label_count              (label_count_q)
+  );
 
 endmodule

@@ -1,5 +1,6 @@
 +define+ESN_BUILD_SMALL
 rtl/esn_pkg.sv
+rtl/esn_update_pkg.sv
 rtl/mem/esn_ram_flops.sv
 rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_tile.sv
@@ -13,6 +14,7 @@ rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
 rtl/esn_fifo.sv
 rtl/esn_update_repair.sv
+rtl/esn_update_rebuild.sv
 rtl/esn_update.sv
 dv/checkers/esn_update_checker.sv
 dv/unit/esn_update/tb_esn_update.sv
