@@ -34,11 +34,13 @@ Behaviour to note
   which leaves the part flagged; it then needs a repair.
 * Four heals wait at most. A stride or range part logged while four wait is
   not healed automatically.
-* The top-level tests parity_flip and heal_free expect a flipped bit in a free
-  column to stay flagged until the next insert. With the free-column heal the
-  bit is healed within a few dozen cycles of being logged, so both fail when
-  their random column is free; their expectations predate the heal (interface
-  document, Free-column heal).
+* The top-level tests parity_flip, heal_free and log_stall expect a flipped
+  stride bit in a free column to stay flagged until the next insert. With the
+  free-column heal the bit is healed within a few dozen cycles of being
+  logged, so they fail when their flipped column is free; their expectations
+  predate the heal (interface document, Free-column heal).
+* The top-level test rejects expects BAD_OPCODE for opcode 6, which is now
+  REPAIR_OPEN; its expectation predates the repair commands.
 * esn_update is above the size the style asks for (about 1,200 lines); the
   repair bookkeeping is in esn_update_repair, but the sequencer is one module.
 
