@@ -793,9 +793,9 @@ after the OK status is posted sees the repaired part. Nothing else changes
 for any key.
 
 While a repair is open, STS_COLUMN of every REPAIR_OPEN and REPAIR_RULE status
-gives the lowest owed column of the part (bit 31 set, 9:0 the column); bit 31
-is clear when no column is owed or no repair is open. Other statuses read
-STS_COLUMN as 0.
+gives the lowest owed column of the part (bit 31 set, 9:0 the column). When no
+column is owed or no repair is open, STS_COLUMN reads 0, and so it does for
+every other status.
 
 Only one repair is open at a time. Insert, modify, delete, move, REBUILD_RULE
 and REBUILD_LABEL close an open repair when they are dequeued, whatever their

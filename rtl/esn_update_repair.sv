@@ -184,7 +184,7 @@ module esn_update_repair
   end
 
   assign owed_valid  = active_q && (|owed_bits);
-  assign owed_column = first_q + ColW'(owed_index);
+  assign owed_column = owed_valid ? first_q + ColW'(owed_index) : '0;
 
   // HEAL QUEUE
   // One heal per log entry of a stride or range part. A heal that finds the

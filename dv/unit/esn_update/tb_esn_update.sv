@@ -1026,7 +1026,7 @@ module tb_esn_update;
     if (last_sts.code != code) begin
       fail($sformatf("%s: status %s, expected %s", what, last_sts.code.name(), code.name()));
     end
-    if ((owed < 0) ? last_sts.owed_valid :
+    if ((owed < 0) ? (last_sts.owed_valid || (last_sts.owed_column != '0)) :
         (!last_sts.owed_valid || (last_sts.owed_column != ColW'(owed)))) begin
       fail($sformatf("%s: owed %0b column %0d, expected %0d", what, last_sts.owed_valid,
                      last_sts.owed_column, owed));
