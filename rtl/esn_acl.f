@@ -27,5 +27,6 @@ rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
 rtl/esn_update_repair.sv
 rtl/esn_update_rebuild.sv
+rtl/esn_update_seq.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv

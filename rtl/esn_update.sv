@@ -57,56 +57,6 @@ module esn_update
     input logic range_update_repair_ok
 );
 
-  typedef enum logic [5:0] {
-    SeqIdle,
-    SeqRead,
-    SeqVerify,
-    SeqMap,
-    SeqPmCheck,
-    SeqPlace,
-    SeqEvictPlace,
-    SeqTake,
-    SeqPmAcquire,
-    SeqPmCover,
-    SeqUndoMap,
-    SeqPmUndo,
-    SeqPass,
-    SeqActRead,
-    SeqActWait,
-    SeqMeta,
-    SeqActWrite,
-    SeqCountClear,
-    SeqCommit,
-    SeqDrain,
-    SeqDropMap,
-    SeqPmRelease,
-    SeqWrite,
-    SeqCount,
-    SeqCountWait,
-    SeqShiftStart,
-    SeqShiftRead,
-    SeqShiftWrite,
-    SeqShiftDone,
-    SeqStatus,
-    SeqRepOpen,
-    SeqRepWindow,
-    SeqRepNext,
-    SeqRepMeta,
-    SeqRepLabels,
-    SeqRepAcc,
-    SeqRepAccWait,
-    SeqRepRead,
-    SeqRepReadWait,
-    SeqRepWrite,
-    SeqRepWriteWait,
-    SeqHealRead,
-    SeqHealWrite,
-    SeqHealWait,
-    SeqRbScan,
-    SeqRbCompare,
-    SeqRlScan,
-    SeqRlRebuild
-  } seq_state_e;
 
   localparam int unsigned StepW = $clog2(PassSteps);
 
@@ -578,280 +528,52 @@ module esn_update
   );
 
   // SEQUENCER
-
-  always_comb begin
-    state_next = state_q;
-    unique case (state_q)
-      SeqIdle: begin
-        if (heal_go) begin
-          state_next = SeqHealRead;
-        end else if (cmd_pop) begin
-          state_next = SeqRead;
-        end
-      end
-      SeqRead: begin
-        state_next = SeqVerify;
-      end
-      SeqVerify: begin
-        if (check_fail) begin
-          state_next = SeqStatus;
-        end else if (is_insert || is_modify) begin
-          state_next = SeqMap;
-        end else if (is_move) begin
-          state_next = SeqPlace;
-        end else if (is_delete) begin
-          state_next = SeqCommit;
-        end else if (is_repair_open) begin
-          state_next = SeqRepOpen;
-        end else if (is_repair_rule) begin
-          state_next = SeqRepMeta;
-        end else if (is_rebuild_rule) begin
-          state_next = SeqRbScan;
-        end else if (is_rebuild_label) begin
-          state_next = SeqRlScan;
-        end else begin
-          state_next = SeqCount;
-        end
-      end
-      SeqMap: begin
-        if (is_repair_rule) begin
-          state_next = spec_differ ? SeqStatus : SeqPmCheck;
-        end else if (is_rebuild_rule) begin
-          state_next = SeqPmCheck;
-        end else begin
-          state_next = map_full ? SeqStatus : SeqPmCheck;
-        end
-      end
-      SeqPmCheck: begin
-        if (!repair_flow && pm_done && !pm_skipped && (pm_result.status != StOk)) begin
-          state_next = SeqStatus;
-        end else if (pm_done && pm_engine) begin
-          if (is_repair_rule) begin
-            state_next = SeqRepLabels;
-          end else if (is_rebuild_rule) begin
-            state_next = SeqRbCompare;
-          end else begin
-            state_next = SeqPlace;
-          end
-        end
-      end
-      SeqPlace: begin
-        if (place_done && place_evict_ready) begin
-          state_next = SeqEvictPlace;
-        end else if (place_done && (place_status != StOk)) begin
-          state_next = SeqStatus;
-        end else if (place_done) begin
-          if (place_shift) begin
-            state_next = SeqShiftStart;
-          end else begin
-            state_next = is_move ? SeqPass : SeqTake;
-          end
-        end
-      end
-      SeqEvictPlace: begin
-        if (place_done) begin
-          state_next = (place_status == StOk) ? SeqShiftStart : SeqStatus;
-        end
-      end
-      SeqTake: begin
-        state_next = SeqPmAcquire;
-      end
-      SeqPmAcquire, SeqPmCover: begin
-        if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
-          state_next = is_repair_rule ? SeqStatus : SeqUndoMap;
-        end else if (pm_done && pm_engine) begin
-          if (is_repair_rule) begin
-            state_next = SeqRepAcc;
-          end else begin
-            state_next = (state_q == SeqPmAcquire) ? SeqPmCover : SeqPass;
-          end
-        end
-      end
-      SeqUndoMap: begin
-        state_next = SeqPmUndo;
-      end
-      SeqPmUndo: begin
-        if (pm_done && pm_engine) begin
-          state_next = SeqStatus;
-        end
-      end
-      SeqPass: begin
-        if (slot_grant && slot_last) begin
-          state_next = copy_flow ? SeqActRead : SeqMeta;
-        end
-      end
-      SeqActRead: begin
-        if (slot_grant) begin
-          state_next = SeqActWait;
-        end
-      end
-      SeqActWait: begin
-        if (action_update_act_rsp.valid) begin
-          state_next = SeqActWrite;
-        end
-      end
-      SeqMeta: begin
-        if (slot_grant) begin
-          state_next = copy_flow ? SeqCommit : SeqActWrite;
-        end
-      end
-      SeqActWrite: begin
-        if (slot_grant) begin
-          if (copy_flow) begin
-            state_next = SeqMeta;
-          end else begin
-            state_next = is_insert ? SeqCountClear : SeqCommit;
-          end
-        end
-      end
-      SeqCountClear: begin
-        if (slot_grant && slot_last) begin
-          state_next = SeqCommit;
-        end
-      end
-      SeqCommit: begin
-        if (slot_grant) begin
-          state_next = SeqDrain;
-        end
-      end
-      SeqDrain: begin
-        if (valid_done) begin
-          if (shift_q) begin
-            state_next = SeqShiftRead;
-          end else begin
-            state_next = (is_insert || is_move) ? SeqWrite : SeqDropMap;
-          end
-        end
-      end
-      SeqDropMap: begin
-        state_next = SeqPmRelease;
-      end
-      SeqPmRelease: begin
-        if (pm_done && pm_engine) begin
-          state_next = SeqWrite;
-        end
-      end
-      SeqWrite: begin
-        state_next = SeqStatus;
-      end
-      SeqShiftStart: begin
-        state_next = SeqPass;
-      end
-      SeqShiftRead: begin
-        state_next = SeqShiftWrite;
-      end
-      SeqShiftWrite: begin
-        state_next = shift_last ? SeqShiftDone : SeqShiftStart;
-      end
-      SeqShiftDone: begin
-        if (evict_q) begin
-          state_next = SeqPlace;
-        end else begin
-          state_next = is_move ? SeqPass : SeqTake;
-        end
-      end
-      SeqCount: begin
-        if (slot_grant && slot_last) begin
-          state_next = SeqCountWait;
-        end
-      end
-      SeqCountWait: begin
-        if (count_seen == 2'd2) begin
-          state_next = SeqStatus;
-        end
-      end
-      SeqStatus: begin
-        if (host_update_sts_ready) begin
-          state_next = SeqIdle;
-        end
-      end
-      SeqRepOpen: begin
-        state_next = SeqRepWindow;
-      end
-      SeqRepWindow: begin
-        state_next = SeqRepNext;
-      end
-      SeqRepNext: begin
-        state_next = owed_valid ? SeqStatus : SeqRepRead;
-      end
-      SeqRepMeta: begin
-        state_next = meta_ok ? SeqMap : SeqStatus;
-      end
-      SeqRepLabels: begin
-        if (labels_differ) begin
-          state_next = SeqStatus;
-        end else begin
-          state_next = repair_label ? SeqPmCover : SeqRepAcc;
-        end
-      end
-      SeqRepAcc: begin
-        if (slot_grant) begin
-          state_next = SeqRepAccWait;
-        end
-      end
-      SeqRepAccWait: begin
-        if (slot_seen) begin
-          state_next = SeqRepNext;
-        end
-      end
-      SeqRepRead: begin
-        if (slot_grant) begin
-          state_next = SeqRepReadWait;
-        end
-      end
-      SeqRepReadWait: begin
-        if (slot_seen) begin
-          state_next = repair_ok ? SeqRepWrite : SeqStatus;
-        end
-      end
-      SeqRepWrite: begin
-        if (slot_grant) begin
-          state_next = SeqRepWriteWait;
-        end
-      end
-      SeqRepWriteWait: begin
-        if (slot_seen) begin
-          state_next = SeqStatus;
-        end
-      end
-      SeqHealRead: begin
-        if (slot_grant) begin
-          state_next = SeqHealWrite;
-        end
-      end
-      SeqHealWrite: begin
-        if (slot_grant) begin
-          state_next = SeqHealWait;
-        end
-      end
-      SeqHealWait: begin
-        if (slot_seen) begin
-          state_next = SeqIdle;
-        end
-      end
-      SeqRbScan: begin
-        if (scan_block_last) begin
-          state_next = SeqMap;
-        end
-      end
-      SeqRbCompare: begin
-        state_next = rebuild_accept ? SeqWrite : SeqStatus;
-      end
-      SeqRlScan: begin
-        if (scan_last) begin
-          state_next = scan_error ? SeqStatus : SeqRlRebuild;
-        end
-      end
-      SeqRlRebuild: begin
-        if (pm_done && pm_engine) begin
-          state_next = SeqStatus;
-        end
-      end
-      default: begin
-        state_next = SeqIdle;
-      end
-    endcase
-  end
+  esn_update_seq u_seq (
+      .state_q          (state_q),
+      .state_next       (state_next),
+      .cmd_pop          (cmd_pop),
+      .heal_go          (heal_go),
+      .check_fail       (check_fail),
+      .is_insert        (is_insert),
+      .is_modify        (is_modify),
+      .is_delete        (is_delete),
+      .is_move          (is_move),
+      .is_repair_open   (is_repair_open),
+      .is_repair_rule   (is_repair_rule),
+      .is_rebuild_rule  (is_rebuild_rule),
+      .is_rebuild_label (is_rebuild_label),
+      .repair_flow      (repair_flow),
+      .map_full         (map_full),
+      .spec_differ      (spec_differ),
+      .labels_differ    (labels_differ),
+      .meta_ok          (meta_ok),
+      .repair_label     (repair_label),
+      .pm_done          (pm_done),
+      .pm_skipped       (pm_skipped),
+      .pm_engine        (pm_engine),
+      .pm_status        (pm_result.status),
+      .place_done       (place_done),
+      .place_evict_ready(place_evict_ready),
+      .place_status     (place_status),
+      .place_shift      (place_shift),
+      .slot_grant       (slot_grant),
+      .slot_last        (slot_last),
+      .slot_seen        (slot_seen),
+      .copy_flow        (copy_flow),
+      .act_rsp_valid    (action_update_act_rsp.valid),
+      .valid_done       (valid_done),
+      .shift_q          (shift_q),
+      .evict_q          (evict_q),
+      .shift_last       (shift_last),
+      .count_seen       (count_seen),
+      .sts_ready        (host_update_sts_ready),
+      .owed_valid       (owed_valid),
+      .repair_ok        (repair_ok),
+      .scan_block_last  (scan_block_last),
+      .scan_last        (scan_last),
+      .scan_error       (scan_error),
+      .rebuild_accept   (rebuild_accept)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,330 @@
+// Next-state logic of the update engine's command sequencer.
+module esn_update_seq
+  import esn_pkg::*;
+  import esn_update_pkg::*;
+(
+    input  seq_state_e  state_q,
+    output seq_state_e  state_next,
+    // COMMAND
+    input  logic        cmd_pop,
+    input  logic        heal_go,
+    input  logic        check_fail,
+    input  logic        is_insert,
+    input  logic        is_modify,
+    input  logic        is_delete,
+    input  logic        is_move,
+    input  logic        is_repair_open,
+    input  logic        is_repair_rule,
+    input  logic        is_rebuild_rule,
+    input  logic        is_rebuild_label,
+    input  logic        repair_flow,
+    input  logic        map_full,
+    input  logic        spec_differ,
+    input  logic        labels_differ,
+    input  logic        meta_ok,
+    input  logic        repair_label,
+    // PREFIX MANAGERS AND PLACEMENT
+    input  logic        pm_done,
+    input  logic        pm_skipped,
+    input  logic        pm_engine,
+    input  esn_status_e pm_status,
+    input  logic        place_done,
+    input  logic        place_evict_ready,
+    input  esn_status_e place_status,
+    input  logic        place_shift,
+    // SLOTS AND RESPONSES
+    input  logic        slot_grant,
+    input  logic        slot_last,
+    input  logic        slot_seen,
+    input  logic        copy_flow,
+    input  logic        act_rsp_valid,
+    input  logic        valid_done,
+    input  logic        shift_q,
+    input  logic        evict_q,
+    input  logic        shift_last,
+    input  logic [1:0]  count_seen,
+    input  logic        sts_ready,
+    // REPAIR AND REBUILD
+    input  logic        owed_valid,
+    input  logic        repair_ok,
+    input  logic        scan_block_last,
+    input  logic        scan_last,
+    input  logic        scan_error,
+    input  logic        rebuild_accept
+);
+
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      SeqIdle: begin
+        if (heal_go) begin
+          state_next = SeqHealRead;
+        end else if (cmd_pop) begin
+          state_next = SeqRead;
+        end
+      end
+      SeqRead: begin
+        state_next = SeqVerify;
+      end
+      SeqVerify: begin
+        if (check_fail) begin
+          state_next = SeqStatus;
+        end else if (is_insert || is_modify) begin
+          state_next = SeqMap;
+        end else if (is_move) begin
+          state_next = SeqPlace;
+        end else if (is_delete) begin
+          state_next = SeqCommit;
+        end else if (is_repair_open) begin
+          state_next = SeqRepOpen;
+        end else if (is_repair_rule) begin
+          state_next = SeqRepMeta;
+        end else if (is_rebuild_rule) begin
+          state_next = SeqRbScan;
+        end else if (is_rebuild_label) begin
+          state_next = SeqRlScan;
+        end else begin
+          state_next = SeqCount;
+        end
+      end
+      SeqMap: begin
+        if (is_repair_rule) begin
+          state_next = spec_differ ? SeqStatus : SeqPmCheck;
+        end else if (is_rebuild_rule) begin
+          state_next = SeqPmCheck;
+        end else begin
+          state_next = map_full ? SeqStatus : SeqPmCheck;
+        end
+      end
+      SeqPmCheck: begin
+        if (!repair_flow && pm_done && !pm_skipped && (pm_status != StOk)) begin
+          state_next = SeqStatus;
+        end else if (pm_done && pm_engine) begin
+          if (is_repair_rule) begin
+            state_next = SeqRepLabels;
+          end else if (is_rebuild_rule) begin
+            state_next = SeqRbCompare;
+          end else begin
+            state_next = SeqPlace;
+          end
+        end
+      end
+      SeqPlace: begin
+        if (place_done && place_evict_ready) begin
+          state_next = SeqEvictPlace;
+        end else if (place_done && (place_status != StOk)) begin
+          state_next = SeqStatus;
+        end else if (place_done) begin
+          if (place_shift) begin
+            state_next = SeqShiftStart;
+          end else begin
+            state_next = is_move ? SeqPass : SeqTake;
+          end
+        end
+      end
+      SeqEvictPlace: begin
+        if (place_done) begin
+          state_next = (place_status == StOk) ? SeqShiftStart : SeqStatus;
+        end
+      end
+      SeqTake: begin
+        state_next = SeqPmAcquire;
+      end
+      SeqPmAcquire, SeqPmCover: begin
+        if (pm_done && !pm_skipped && (pm_status != StOk)) begin
+          state_next = is_repair_rule ? SeqStatus : SeqUndoMap;
+        end else if (pm_done && pm_engine) begin
+          if (is_repair_rule) begin
+            state_next = SeqRepAcc;
+          end else begin
+            state_next = (state_q == SeqPmAcquire) ? SeqPmCover : SeqPass;
+          end
+        end
+      end
+      SeqUndoMap: begin
+        state_next = SeqPmUndo;
+      end
+      SeqPmUndo: begin
+        if (pm_done && pm_engine) begin
+          state_next = SeqStatus;
+        end
+      end
+      SeqPass: begin
+        if (slot_grant && slot_last) begin
+          state_next = copy_flow ? SeqActRead : SeqMeta;
+        end
+      end
+      SeqActRead: begin
+        if (slot_grant) begin
+          state_next = SeqActWait;
+        end
+      end
+      SeqActWait: begin
+        if (act_rsp_valid) begin
+          state_next = SeqActWrite;
+        end
+      end
+      SeqMeta: begin
+        if (slot_grant) begin
+          state_next = copy_flow ? SeqCommit : SeqActWrite;
+        end
+      end
+      SeqActWrite: begin
+        if (slot_grant) begin
+          if (copy_flow) begin
+            state_next = SeqMeta;
+          end else begin
+            state_next = is_insert ? SeqCountClear : SeqCommit;
+          end
+        end
+      end
+      SeqCountClear: begin
+        if (slot_grant && slot_last) begin
+          state_next = SeqCommit;
+        end
+      end
+      SeqCommit: begin
+        if (slot_grant) begin
+          state_next = SeqDrain;
+        end
+      end
+      SeqDrain: begin
+        if (valid_done) begin
+          if (shift_q) begin
+            state_next = SeqShiftRead;
+          end else begin
+            state_next = (is_insert || is_move) ? SeqWrite : SeqDropMap;
+          end
+        end
+      end
+      SeqDropMap: begin
+        state_next = SeqPmRelease;
+      end
+      SeqPmRelease: begin
+        if (pm_done && pm_engine) begin
+          state_next = SeqWrite;
+        end
+      end
+      SeqWrite: begin
+        state_next = SeqStatus;
+      end
+      SeqShiftStart: begin
+        state_next = SeqPass;
+      end
+      SeqShiftRead: begin
+        state_next = SeqShiftWrite;
+      end
+      SeqShiftWrite: begin
+        state_next = shift_last ? SeqShiftDone : SeqShiftStart;
+      end
+      SeqShiftDone: begin
+        if (evict_q) begin
+          state_next = SeqPlace;
+        end else begin
+          state_next = is_move ? SeqPass : SeqTake;
+        end
+      end
+      SeqCount: begin
+        if (slot_grant && slot_last) begin
+          state_next = SeqCountWait;
+        end
+      end
+      SeqCountWait: begin
+        if (count_seen == 2'd2) begin
+          state_next = SeqStatus;
+        end
+      end
+      SeqStatus: begin
+        if (sts_ready) begin
+          state_next = SeqIdle;
+        end
+      end
+      SeqRepOpen: begin
+        state_next = SeqRepWindow;
+      end
+      SeqRepWindow: begin
+        state_next = SeqRepNext;
+      end
+      SeqRepNext: begin
+        state_next = owed_valid ? SeqStatus : SeqRepRead;
+      end
+      SeqRepMeta: begin
+        state_next = meta_ok ? SeqMap : SeqStatus;
+      end
+      SeqRepLabels: begin
+        if (labels_differ) begin
+          state_next = SeqStatus;
+        end else begin
+          state_next = repair_label ? SeqPmCover : SeqRepAcc;
+        end
+      end
+      SeqRepAcc: begin
+        if (slot_grant) begin
+          state_next = SeqRepAccWait;
+        end
+      end
+      SeqRepAccWait: begin
+        if (slot_seen) begin
+          state_next = SeqRepNext;
+        end
+      end
+      SeqRepRead: begin
+        if (slot_grant) begin
+          state_next = SeqRepReadWait;
+        end
+      end
+      SeqRepReadWait: begin
+        if (slot_seen) begin
+          state_next = repair_ok ? SeqRepWrite : SeqStatus;
+        end
+      end
+      SeqRepWrite: begin
+        if (slot_grant) begin
+          state_next = SeqRepWriteWait;
+        end
+      end
+      SeqRepWriteWait: begin
+        if (slot_seen) begin
+          state_next = SeqStatus;
+        end
+      end
+      SeqHealRead: begin
+        if (slot_grant) begin
+          state_next = SeqHealWrite;
+        end
+      end
+      SeqHealWrite: begin
+        if (slot_grant) begin
+          state_next = SeqHealWait;
+        end
+      end
+      SeqHealWait: begin
+        if (slot_seen) begin
+          state_next = SeqIdle;
+        end
+      end
+      SeqRbScan: begin
+        if (scan_block_last) begin
+          state_next = SeqMap;
+        end
+      end
+      SeqRbCompare: begin
+        state_next = rebuild_accept ? SeqWrite : SeqStatus;
+      end
+      SeqRlScan: begin
+        if (scan_last) begin
+          state_next = scan_error ? SeqStatus : SeqRlRebuild;
+        end
+      end
+      SeqRlRebuild: begin
+        if (pm_done && pm_engine) begin
+          state_next = SeqStatus;
+        end
+      end
+      default: begin
+        state_next = SeqIdle;
+      end
+    endcase
+  end
+
+endmodule
