@@ -528,20 +528,48 @@ module esn_update
   );
 
   // SEQUENCER
+  // The branch a command takes once its rule-table entry has been read.
+  seq_state_e verify_next;
+
+  always_comb begin
+    verify_next = SeqCount;
+    unique case (state_q)
+      SeqVerify: begin
+        if (check_fail) begin
+          verify_next = SeqStatus;
+        end else if (is_insert || is_modify) begin
+          verify_next = SeqMap;
+        end else if (is_move) begin
+          verify_next = SeqPlace;
+        end else if (is_delete) begin
+          verify_next = SeqCommit;
+        end else if (is_repair_open) begin
+          verify_next = SeqRepOpen;
+        end else if (is_repair_rule) begin
+          verify_next = SeqRepMeta;
+        end else if (is_rebuild_rule) begin
+          verify_next = SeqRbScan;
+        end else if (is_rebuild_label) begin
+          verify_next = SeqRlScan;
+        end else begin
+          verify_next = SeqCount;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
   esn_update_seq u_seq (
       .state_q          (state_q),
       .state_next       (state_next),
       .cmd_pop          (cmd_pop),
       .heal_go          (heal_go),
-      .check_fail       (check_fail),
+      .verify_next      (verify_next),
       .is_insert        (is_insert),
-      .is_modify        (is_modify),
-      .is_delete        (is_delete),
       .is_move          (is_move),
-      .is_repair_open   (is_repair_open),
       .is_repair_rule   (is_repair_rule),
       .is_rebuild_rule  (is_rebuild_rule),
-      .is_rebuild_label (is_rebuild_label),
       .repair_flow      (repair_flow),
       .map_full         (map_full),
       .spec_differ      (spec_differ),

@@ -8,15 +8,11 @@ module esn_update_seq
     // COMMAND
     input  logic        cmd_pop,
     input  logic        heal_go,
-    input  logic        check_fail,
+    input  seq_state_e  verify_next,
     input  logic        is_insert,
-    input  logic        is_modify,
-    input  logic        is_delete,
     input  logic        is_move,
-    input  logic        is_repair_open,
     input  logic        is_repair_rule,
     input  logic        is_rebuild_rule,
-    input  logic        is_rebuild_label,
     input  logic        repair_flow,
     input  logic        map_full,
     input  logic        spec_differ,
@@ -67,25 +63,7 @@ module esn_update_seq
         state_next = SeqVerify;
       end
       SeqVerify: begin
-        if (check_fail) begin
-          state_next = SeqStatus;
-        end else if (is_insert || is_modify) begin
-          state_next = SeqMap;
-        end else if (is_move) begin
-          state_next = SeqPlace;
-        end else if (is_delete) begin
-          state_next = SeqCommit;
-        end else if (is_repair_open) begin
-          state_next = SeqRepOpen;
-        end else if (is_repair_rule) begin
-          state_next = SeqRepMeta;
-        end else if (is_rebuild_rule) begin
-          state_next = SeqRbScan;
-        end else if (is_rebuild_label) begin
-          state_next = SeqRlScan;
-        end else begin
-          state_next = SeqCount;
-        end
+        state_next = verify_next;
       end
       SeqMap: begin
         if (is_repair_rule) begin
