@@ -667,10 +667,11 @@ Free-column heal
 
 Each entry added to the error log for a stride or range part (tables 0 to 22)
 queues a heal of that part. Up to four heals wait; a heal queued while four
-wait is dropped (the next column pass over that row clears the free columns
-anyway). When no command executes, the engine takes the oldest heal before it
-dequeues the next command. A heal reads the logged row in one update slot and
-writes it back in a later one with that part changed as follows:
+wait is dropped, and its part is healed only when it is logged again. When no
+command executes, the engine takes the oldest heal before it dequeues the next
+command, but while a command waits at most one heal runs between two commands.
+A heal reads the logged row in one update slot and writes it back in a later
+one with that part changed as follows:
 
 * when the part holds a committed rule, every column of the part whose
   committed-valid bit is clear is set to zeros. Clearing a column that has
@@ -749,8 +750,8 @@ A part whose bad bit sits in a column holding a rule keeps its error, because
 column passes only flip parity for the bits they change. The host holds every
 rule's spec, so it can have the engine rebuild such a part. The engine
 accepts the rebuilt part only if it differs from the part as stored in exactly
-one bit, parity bit included, so a stale or wrong spec can never be sealed
-under good parity.
+one bit, parity bit included, so a spec that differs from the stored part in
+more than one bit is never sealed under good parity.
 
 * REPAIR_OPEN (opcode 6) names the part in CMD_TARGET, in the layout of
   ERR_INFO (table 29:24, part 20:16, row 11:0), so a log entry can be copied

@@ -62,9 +62,12 @@ Not measured or not run
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
 * Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 62 ps. The tightest paths are the pass-buffer parity
-  of the strides and range tables and the 48-bit add of the counter loop; a
-  host-to-scrub path shows -8.6 ps in a netlist report without layout buffers.
+  which met 2,083 ps by 62 ps before the part repair was added. Its tightest
+  paths were the pass-buffer parity of the strides and range tables and the
+  48-bit add of the counter loop; a host-to-scrub path showed -8.6 ps in a
+  netlist report without layout buffers. The pass-buffer parity now keeps
+  partial sums in registers and the repair compare is registered, but
+  ``make synth`` has not been run since.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
