@@ -13,6 +13,16 @@ Features not built
   deleted, modified or moved out (design review R1).
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
+* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
+  of its two buckets, else a stash entry, else the command fails with
+  STASH_FULL. When they are built, the path search must treat a slot with bad
+  parity as occupied and immovable (design review R2).
+* The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
+  until it is in, the manager ends the op without rewriting the label-table
+  entry and the command reports its status.
+* No top-level test drives part repair, the free-column heal or the entry
+  rebuilds yet; they are covered by the update-engine and bit-vector unit
+  tests only.
 
 Protection gaps
 ---------------
@@ -43,6 +53,27 @@ Behaviour to note
   time IRQ_STATUS bit 1 is set, until the entry is repaired. A host that
   pops the log in its interrupt handler sees the entry come back at most
   once per pop.
+* The one-bit rule of part repair and entry rebuild accepts a spec that
+  differs from the stored part or entry in exactly one bit when the fault sat
+  in that same bit, in the parity bit or, for a part, in a column freed after
+  the last column pass. Such a stale spec is then written with good parity.
+  These cases cannot be told apart from a single flipped bit with one parity
+  bit per part.
+* The heal does not heal a bad bit in a column freed after the last column
+  pass, because that column may still hold its rule's bits. A column pass that
+  runs before the heal clears a bad bit in a free column with a parity flip,
+  which leaves the part flagged; it then needs a repair.
+* Four heals wait at most. A stride or range part logged while four wait is
+  not healed automatically.
+* The top-level tests parity_flip, heal_free and log_stall expect a flipped
+  stride bit in a free column to stay flagged until the next insert. With the
+  free-column heal the bit is healed within a few dozen cycles of being
+  logged, so they fail when their flipped column is free; their expectations
+  predate the heal (interface document, Free-column heal).
+* The top-level test rejects expects BAD_OPCODE for opcode 6, which is now
+  REPAIR_OPEN; its expectation predates the repair commands.
+* esn_update is above the size the style asks for (about 1,200 lines); the
+  repair bookkeeping is in esn_update_repair, but the sequencer is one module.
 
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result
@@ -93,6 +124,12 @@ Not measured or not run
   incremented after the entry select). The forward select of the counter
   pipe was registered, and the error-log repeat filter widened to every
   holding register, after that run; neither has been synthesized since.
+  which met 2,083 ps by 62 ps before the part repair was added. Its tightest
+  paths were the pass-buffer parity of the strides and range tables and the
+  48-bit add of the counter loop; a host-to-scrub path showed -8.6 ps in a
+  netlist report without layout buffers. The pass-buffer parity now keeps
+  partial sums in registers and the repair compare is registered, but
+  ``make synth`` has not been run since.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
