@@ -7,7 +7,8 @@ from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from run_tests import ListError, build_key, check_pass, missing_inputs, parse_tests, read_lines, run_command
+from run_tests import (ListError, build_key, check_pass, missing_inputs, parse_tests, read_lines, run_command,
+                       verilator_build)
 
 KINDS = ("line", "branch")
 
@@ -80,15 +81,9 @@ def percent(hit, total):
 
 
 def build(key, test, out, root, timeout, jobs):
-    model_dir = out / "verilator" / key
-    model_dir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "--coverage-line", "--coverage-user",
-               "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
-               "-f", test["file_list"], "--top-module", test["top"], "-Mdir", str(model_dir)]
-    outcome, _ = run_command(command, out / f"build_{key}.log", root, timeout)
-    return (f"build {outcome}" if outcome else None), model_dir / f"V{test['top']}"
+    problem, binary, _ = verilator_build(key, test, out, root, timeout, jobs,
+                                         options=["--coverage-line", "--coverage-user"])
+    return problem, binary
 
 
 def run(test, binary, out, root, timeout):
@@ -135,7 +130,10 @@ def main():
     # BUILD AND RUN
     problems = {}
     runnable = {}
+    not_run = sorted(name for name, test in tests.items() if "verilator" not in test["simulators"])
     for name, test in tests.items():
+        if name in not_run:
+            continue
         problem = missing_inputs(test, root)
         if problem:
             problems[name] = problem
@@ -216,7 +214,9 @@ def main():
     lines.append(f"points excluded: {dropped}")
     lines.append(f"testbench cover points hit: {user[0]} of {user[1]}")
     lines += [f"  not hit: {name}" for name in sorted(user_missed)]
-    lines.append(f"runs passed: {len(data_files)} of {len(tests)}")
+    lines.append(f"runs passed: {len(data_files)} of {len(tests) - len(not_run)}")
+    if not_run:
+        lines.append(f"not run, the test list keeps them out of Verilator: {' '.join(not_run)}")
 
     failures = [f"run {name}: {problem}" for name, problem in sorted(problems.items())]
     failures += [f"{file} has no coverage data" for file in unmeasured]

@@ -11,6 +11,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 PASS_MARK = "TEST PASSED"
+SIMULATORS = ("simulator", "verilator")
+RUNS_FIELD = "runs="
 
 
 class ListError(Exception):
@@ -24,20 +26,34 @@ def read_lines(path):
             yield number, line
 
 
+def parse_runs(path, number, word):
+    names = word[len(RUNS_FIELD):].split(",")
+    unknown = [name for name in names if name not in SIMULATORS]
+    if unknown or len(set(names)) != len(names):
+        raise ListError(f"{path}:{number}: '{word}' must name {' or '.join(SIMULATORS)}, each once")
+    return tuple(name for name in SIMULATORS if name in names)
+
+
 def parse_tests(path):
+    """Give the tests of a list: name, file list, top, an optional runs= field, plusargs, seed."""
     tests = {}
     for number, line in read_lines(path):
         fields = line.split()
         if len(fields) < 4:
             raise ListError(f"{path}:{number}: expected name, file list, top, plusargs, seed")
-        name, file_list, top, *plusargs, seed = fields
+        name, file_list, top, *middle, seed = fields
+        simulators = SIMULATORS
+        if middle and middle[0].startswith(RUNS_FIELD):
+            simulators = parse_runs(path, number, middle.pop(0))
+        plusargs = middle
         if not seed.isdigit():
             raise ListError(f"{path}:{number}: seed '{seed}' is not a number")
         if any(not arg.startswith("+") for arg in plusargs):
             raise ListError(f"{path}:{number}: plusargs must start with '+'")
         if name in tests:
             raise ListError(f"{path}:{number}: test {name} listed twice")
-        tests[name] = dict(name=name, file_list=file_list, top=top, plusargs=plusargs, seed=int(seed))
+        tests[name] = dict(name=name, file_list=file_list, top=top, plusargs=plusargs, seed=int(seed),
+                           simulators=simulators)
     return tests
 
 
@@ -59,10 +75,10 @@ def fill(template, test):
     return shlex.split(template.format(**values))
 
 
-def run_command(command, log_path, cwd, timeout):
+def run_command(command, log_path, cwd, timeout, append=False):
     """Run one command into a log; give (outcome, seconds), outcome None on a clean exit."""
     start = time.monotonic()
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
@@ -105,20 +121,73 @@ def build_key(test):
     return f"{test['top']}_{digest}"
 
 
+# MODEL BUILD
 # Every model build gets all cores, because the builds only overlap at the
-# start and the largest one would otherwise compile alone on one core. The C++
-# is compiled at -O0: the top-level testbench puts most of its code in one
-# file, which took over fifteen minutes at -O1 and one minute at -O0, while
-# the tests run only about twice as long.
-def verilator_build(key, test, out, root, timeout, jobs):
+# start and the largest one would otherwise compile alone on one core. The
+# generated C++ is split into many files, which the model's makefile compiles
+# in parallel at OPT_FAST and OPT_SLOW. A file that holds a function longer
+# than HUGE_FUNCTION_LINES is compiled at -O0 instead: the top-level testbench
+# puts all its tests into one coroutine of over 100,000 lines, which takes
+# over fifteen minutes at -O1 and about one and a half at -O0.
+VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+                     "--x-assign", "unique", "--x-initial", "unique",
+                     "--output-split", "5000", "--output-split-cfuncs", "5000"]
+OPT_FAST = "-O2"
+OPT_SLOW = "-O0"
+HUGE_FUNCTION_LINES = 20000
+
+
+def longest_function(path):
+    """Lines of the longest function body in a generated C++ file."""
+    longest = start = 0
+    for number, line in enumerate(path.read_text(errors="replace").splitlines()):
+        if line.endswith("{") and line[:1] not in ("", " ", "\t", "}", "#", "/"):
+            start = number
+        elif line == "}":
+            longest = max(longest, number - start)
+    return longest
+
+
+def write_opt_makefile(model_dir):
+    """Write the optimisation settings read after the model's own makefile; give the -O0 files."""
+    lines = [f"OPT_FAST = {OPT_FAST}", f"OPT_SLOW = {OPT_SLOW}"]
+    plain = []
+    for source in sorted(model_dir.glob("*.cpp")):
+        if longest_function(source) <= HUGE_FUNCTION_LINES:
+            continue
+        plain.append(source.name)
+        # Private, so that the precompiled headers, which are prerequisites,
+        # keep the common flags. The plain header replaces them here because a
+        # header compiled at other flags is refused.
+        for kind in ("FAST", "SLOW"):
+            lines.append(f"{source.stem}.o: private OPT_{kind} = -O0")
+            lines.append(f"{source.stem}.o: private VK_PCH_I_{kind} = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)")
+    (model_dir / "opt.mk").write_text("\n".join(lines) + "\n")
+    return plain
+
+
+def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=None):
+    """Verilate and compile one model; give (problem, binary, seconds)."""
     model_dir = out / "verilator" / key
     model_dir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0",
-               "-f", test["file_list"], "--top-module", test["top"], "-Mdir", str(model_dir)]
-    outcome, _ = run_command(command, out / f"build_{key}.log", root, timeout)
-    return (f"build {outcome}" if outcome else None), model_dir / f"V{test['top']}"
+    log_path = out / (log_name or f"build_{key}.log")
+    command = (["verilator"] + VERILATOR_OPTIONS + list(options)
+               + ["-f", test["file_list"], "--top-module", test["top"], "-Mdir", str(model_dir)])
+    outcome, seconds = run_command(command, log_path, root, timeout)
+    binary = model_dir / f"V{test['top']}"
+    if outcome:
+        return f"build {outcome}", binary, seconds
+    plain = write_opt_makefile(model_dir)
+    with open(log_path, "a") as log:
+        log.write(f"compiled at -O0: {' '.join(plain) or 'none'}\n")
+    command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs)]
+    outcome, make_seconds = run_command(command, log_path, root, max(1, timeout - int(seconds)), append=True)
+    seconds += make_seconds
+    if outcome:
+        return f"build {outcome}", binary, seconds
+    if not binary.is_file():
+        return "build wrote no model", binary, seconds
+    return None, binary, seconds
 
 
 def run_simulator(test, out, root, timeout):
@@ -167,21 +236,25 @@ def main():
     for name, test in tests.items():
         problem = missing_inputs(test, root)
         if problem:
-            results[(name, "simulator")] = (problem, 0.0)
-            results[(name, "verilator")] = (problem, 0.0)
+            for simulator in test["simulators"]:
+                results[(name, simulator)] = (problem, 0.0)
         else:
             runnable[name] = test
-    builds = {build_key(test): test for test in runnable.values()}
+    in_simulator = {name: test for name, test in runnable.items() if "simulator" in test["simulators"]}
+    in_verilator = {name: test for name, test in runnable.items() if "verilator" in test["simulators"]}
+    builds = {build_key(test): test for test in in_verilator.values()}
 
+    build_times = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         build_runs = {key: pool.submit(verilator_build, key, test, out, root, args.build_timeout,
                                        args.jobs)
                       for key, test in builds.items()}
         simulator_runs = {name: pool.submit(run_simulator, test, out, root, args.timeout)
-                          for name, test in runnable.items()}
+                          for name, test in in_simulator.items()}
         verilator_runs = {}
-        for name, test in runnable.items():
-            problem, binary = build_runs[build_key(test)].result()
+        for name, test in in_verilator.items():
+            problem, binary, seconds = build_runs[build_key(test)].result()
+            build_times[build_key(test)] = (test["file_list"], problem, seconds)
             if problem:
                 results[(name, "verilator")] = (problem, 0.0)
             else:
@@ -192,22 +265,37 @@ def main():
             results[(name, "verilator")] = future.result()
 
     # REPORT
+    # A test that the list runs in one simulator only is reported as not run
+    # in the other, so that no skip goes unseen.
     passed = failed = unexpected = 0
-    for (name, simulator), (problem, seconds) in sorted(results.items()):
-        if problem is None:
-            passed += 1
-            status = "XPASS" if name in known else "PASS"
-        else:
-            failed += 1
-            status = "XFAIL" if name in known else "FAIL"
-            unexpected += name not in known
-        detail = problem or ""
-        if status == "XPASS":
-            detail = "listed as known failing, remove it from the list"
-        elif status == "XFAIL":
-            detail = f"{problem} (known: {known[name]})"
-        print(f"{status:5} {name:32} {simulator:9} {seconds:7.1f} s  {detail}".rstrip())
+    where = {"simulator": "the simulator", "verilator": "Verilator"}
+    for name, test in sorted(tests.items()):
+        for simulator in SIMULATORS:
+            if simulator not in test["simulators"]:
+                only = " and ".join(where[other] for other in test["simulators"])
+                print(f"{'-':5} {name:32} {simulator:9} {'':9}  not run: the test list runs it in {only} only")
+                continue
+            problem, seconds = results[(name, simulator)]
+            if problem is None:
+                passed += 1
+                status = "XPASS" if name in known else "PASS"
+            else:
+                failed += 1
+                status = "XFAIL" if name in known else "FAIL"
+                unexpected += name not in known
+            detail = problem or ""
+            if status == "XPASS":
+                detail = "listed as known failing, remove it from the list"
+            elif status == "XFAIL":
+                detail = f"{problem} (known: {known[name]})"
+            print(f"{status:5} {name:32} {simulator:9} {seconds:7.1f} s  {detail}".rstrip())
+    for key, (file_list, problem, seconds) in sorted(build_times.items()):
+        print(f"Verilator model {key} ({file_list}) built in {seconds:.0f} s{', ' + problem if problem else ''}")
     print(f"logs in {out}")
+    for simulator in SIMULATORS:
+        only = [name for name, test in tests.items() if test["simulators"] == (simulator,)]
+        if only:
+            print(f"{len(only)} tests run in {where[simulator]} only: {' '.join(sorted(only))}")
     known_failures = failed - unexpected
     if known_failures:
         print(f"{known_failures} known failures, listed in the known-failing list")
