@@ -1597,6 +1597,7 @@ module tb_esn_update;
     model_bvmem_ok = 1'b1;
     model_range_ok = 1'b1;
     check_target = 1'b1;
+    stall_pct = 15;
     repair_cmd(make_cmd(OpRepairRule, 62, 0, ref_cmd[62].spec), StNoRepair, -1, "",
                "repair rule with no repair open");
     repair_cmd(open_cmd(23, 0, 0), StBadIndex, -1, "", "open table 23");
@@ -1701,6 +1702,7 @@ module tb_esn_update;
     clear_block(1);
 
     // FREE-COLUMN HEAL
+    stall_pct = 0;
     settle();
     exp_target = '{table_id: 6'd5, part: 5'd1, row: 12'd7};
     slot_log.delete();
