@@ -305,17 +305,17 @@ module esn_range
   // supplied to each part's repair.
   localparam int unsigned OffsetW = ColW + 4;
 
-  logic                       repair_acc_s6;
-  logic                       repair_read_s6;
-  logic [       PartBits:0]   repair_diff_q;
-  logic                       target_here;
-  logic                       target_high;
-  logic                       target_port;
-  logic [  HighCodeW-1:0]     target_value;
-  logic [   PartBits-1:0]     target_part;
-  logic                       target_parity;
-  logic [    OffsetW-1:0]     target_base;
-  logic [  HighCodeW-1:0][OffsetW-1:0] target_offset;
+  logic                                repair_acc_s6;
+  logic                                repair_read_s6;
+  logic [     PartBits:0]              repair_diff_q;
+  logic                                target_here;
+  logic                                target_high;
+  logic                                target_port;
+  logic [  HighCodeW-1:0]              target_value;
+  logic [   PartBits-1:0]              target_part;
+  logic                                target_parity;
+  logic [    OffsetW-1:0]              target_base;
+  logic [  HighCodeW-1:0][OffsetW-1:0] target_offset;  // from the first bit of the part
 
   assign repair_acc_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
       (intake_slot[StageStrideCheck].uop == UopRepAcc);
@@ -343,7 +343,7 @@ module esn_range
     end
   end
 
-  // row bit of code bit 0, relative to the first bit of the part
+  // row bit of code bit 0
   assign target_base = target_high ?
       (OffsetW'(update_pass.column) * OffsetW'(HighCodeW)) :
       (OffsetW'(update_pass.column) * OffsetW'(LowCodeW));
