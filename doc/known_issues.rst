@@ -67,7 +67,9 @@ Not measured or not run
   48-bit add of the counter loop; a host-to-scrub path showed -8.6 ps in a
   netlist report without layout buffers. The pass-buffer parity now keeps
   partial sums in registers and the repair compare is registered, but
-  ``make synth`` has not been run since.
+  ``make synth`` has not been run since. The repair also adds a part select,
+  freed-column masks and a rebuild input to every stride, whose cell area has
+  not been measured either.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
