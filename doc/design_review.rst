@@ -88,20 +88,20 @@ rows marked R.
        label-0 row that flags most traffic until reset.
      - high
      - A part that holds no committed rule is rewritten as zeros with fresh
-       parity. A part that holds rules stays flagged until they have left it.
-       A rebuild of such a part from specs resupplied by the host is not
-       built.
-     - bit-vector unit test and top-level ``heal_free``; the rebuild is a
-       known issue
+       parity. A logged part's free columns are cleared by the free-column
+       heal, and a part with a bad bit in a committed column is rebuilt from
+       the specs the host supplies (REPAIR_OPEN, REPAIR_RULE).
+     - bit-vector and update-engine unit tests; top-level ``heal_free``,
+       ``heal_free_column``, ``repair_model``, ``repair_open_close``
    * - R2
      - A cuckoo move of an entry with a flipped prefix bit rehashes it to a
        bucket its own keys never read, turning a flagged error into a silent
        miss.
      - high
-     - The path search must treat a slot with bad parity as occupied and
-       immovable. Cuckoo moves are not built yet; a new prefix goes to a
-       free slot or the stash.
-     - test plan entry; not built
+     - The path search treats a slot with bad parity as occupied and
+       immovable, so a damaged entry stays where its own keys read it.
+     - prefix unit test (paths, parity rule); top-level
+       ``cuckoo_path_parity``
    * - R3
      - A label-table error makes the column pass decide coverage from the
        wrong bucket entry and write a wrong label-row bit with good parity.
@@ -136,3 +136,75 @@ rows marked R.
        part holding the target column is written with inverted parity, unless
        it already reads bad.
      - bit-vector unit test (copy from a bad part)
+
+Second phase
+------------
+
+The plan for cuckoo moves, part repair, the error log and the full-size runs
+was read in the same way against the requirements and the design as built.
+Its findings are the rows marked SP. The second-phase budgets were recomputed
+with them: a search adds at most 16 read slots and two slots per move to an
+insert, and the area figure counts the flop-built tables as well as the
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SP1
+     - A bucket slot whose label bit flips to read 0 counts as free, so the
+       next insert overwrites it with good parity or a row clean zeroes it,
+       and keys of the damaged prefix fall back to a shorter label with no
+       error. A stash entry moved back into a bucket with fresh parity turns
+       a flipped label into a clean wrong one.
+     - high
+     - A slot is free only if its label is 0 and its parity is good. A bad
+       entry is never chosen, moved, cleaned or overwritten, and is carried
+       verbatim. Moved entries keep their stored parity. A bad slot is zeroed
+       only when no label-table location points at it.
+     - prefix unit test (parity rule); top-level ``cuckoo_label_zero``,
+       ``cuckoo_stash_skip``, ``way_back_bucket``, ``way_back_stash``
+   * - SP2
+     - A bad bit in the code row that most keys read fills the error log with
+       copies, so a second bad row that few keys read is only counted as an
+       overflow and never logged or repaired.
+     - high
+     - A report equal to any entry in the log or in a holding register is a
+       repeat and is dropped. Other reports are dropped only when the log is
+       full or on lost arbitration, and every drop is counted. The heal runs
+       once per distinct logged part.
+     - host unit test (repeat filter); top-level ``log_hot_cold``
+   * - SP3
+     - The host resupplies a rule with a stale port range. Labels, codes and
+       the MAC flag agree, so the rebuilt part is sealed with good parity and
+       the rule silently matches neither spec.
+     - high
+     - The rebuilt part with fresh parity is written only if it differs from
+       the part as read in exactly one bit.
+     - bit-vector unit test; top-level ``repair_stale_spec``
+   * - SP4
+     - A rule whose rule-table entry reads bad can only be deleted, but its
+       release needs the labels and codes the bad entry holds. A bad
+       label-table entry blocks every take or release of that label until
+       reset.
+     - high
+     - REBUILD_RULE rebuilds the rule-table entry from the host's spec
+       (labels by probe, codes by map compare) under the one-bit rule, and
+       REBUILD_LABEL rebuilds a label-table entry from its count in the rule
+       table and a probe.
+     - update-engine and prefix unit tests; top-level ``rebuild_rule``,
+       ``rebuild_label``
+   * - SP5
+     - The range tables hold several bits per column, so a part covers fewer
+       than 128 columns and a column can straddle two parts. A host that
+       supplies the 128 columns of the part number never completes a repair.
+     - medium
+     - The specification gives each table's part layout, and each repair
+       status names the next column still owed.
+     - bit-vector unit test (straddling part); top-level
+       ``repair_straddle``
