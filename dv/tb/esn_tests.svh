@@ -859,7 +859,7 @@ task automatic test_rejects();
 
   // opcode, index and rule state
   reject(make_cmd(4'd0, 0, 0, 0, base), StBadOpcode);
-  reject(make_cmd(4'd6, 0, 0, 0, base), StBadOpcode);
+  for (int op = 10; op < 15; op++) reject(make_cmd(4'(op), pick(1024), 0, 0, base), StBadOpcode);
   reject(make_cmd(4'd15, 1023, 0, 0, base), StBadOpcode);
   if (NumRules < 1024) begin
     reject(make_cmd(OpInsert, NumRules, 0, 0, base), StBadIndex);
@@ -1246,14 +1246,23 @@ task automatic test_insert_time();
 endtask
 
 // PARITY ERROR UNDER TRAFFIC
+// A bit flipped in a free column of small stride 0 row 0 is healed once it
+// is logged. A bit flipped in a column holding a rule stays: every later
+// key that reads the row is flagged, and the entry comes back after a pop.
 task automatic test_parity_flip();
 `ifdef ESN_FAULT_INJECT
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
+  int unsigned      held[$];
+  int unsigned      free[$];
   logic [31:0]      value;
+  logic [31:0]      wanted;
+  longint unsigned  logged_at;
   int unsigned      row;
   int unsigned      column;
+  int unsigned      errors_before;
+  esn_key_t         k;
 
   start_up();
   set_default_action(32'hDEF0_0000 | seed[15:0]);
@@ -1267,32 +1276,57 @@ task automatic test_parity_flip();
   wait_commands();
   host.write(RegIrqStatus, 32'hF);
   host.write(RegIrqEnable, 32'h2);
+  committed_columns(held);
+  require(held.size() == indices.size(), $sformatf("%0d committed columns for %0d rules",
+                                                   held.size(), indices.size()));
+  for (int c = 0; c < NumCols; c++) if (!column_held(held, c)) free.push_back(c);
+
+  // a quarter of the keys read small stride 0 row 0, {policy 0, IPv4, in_port 0 to 4095}
+  row = 0;
+  for (int i = 0; i < 2000; i++) begin
+    k = live_or_random_key();
+    if (chance(25)) k = with_small0(k, row);
+    key_list.push_back(k);
+  end
+  prot_start();
   sink.ready_percent = 90;
   errors_allowed = 1;
-  start_traffic(KeysMixed);
+  start_traffic(KeysList);
   run_cycles(300);
   require(error_results == 0, "res_error before any flip");
 
-  // small stride 0 row of {policy 0, IPv4, in_port 0 to 4095}
-  row = 0;
-  column = $urandom_range(NumCols - 1, 0);
+  // free column, healed
+  free_heal_phase(3, row, free[pick(free.size())], "parity_flip free column");
+
+  // committed column, kept flagged
+  column = held[pick(held.size())];
+  wanted = err_word(3, row, column / PartBits);
+  errors_before = error_results;
   error_first_key = keys_accepted;
   error_slice = row;
   model.table_error_allowed = 1;
+  clear_logged_irq();
   fault.inject_flip(3, row, column);
-  run_cycles(1000);
-  require(error_results > 0, "no res_error after the flip");
+  wait_logged(2000, "committed column flipped", logged_at);
   require(irq, "irq low after a parity error with bit 1 enabled");
   host.read(RegIrqStatus, value);
   require(value[1], "IRQ_STATUS bit 1 not set");
   host.read(RegErrInfo, value);
-  require(value[31] && value[29:24] == 6'd3 && value[11:0] == 12'(row) &&
-          value[20:16] == 5'(column / PartBits),
-          $sformatf("ERR_INFO 0x%08h, expected table 3 row %0d part %0d", value, row,
-                    column / PartBits));
+  require(value == wanted, $sformatf("ERR_INFO 0x%08h, expected 0x%08h (table 3 row %0d part %0d)",
+                                     value, wanted, row, column / PartBits));
+  run_cycles(2000);
+  require(error_results > errors_before, "no res_error after the flip");
+
+  // popped, the entry is logged again at its next report
+  clear_logged_irq();
   host.write(RegErrPop, 32'h1);
+  wait_logged(2000, "committed column popped", logged_at);
+  host.read(RegErrInfo, value);
+  require(value == wanted, $sformatf("ERR_INFO 0x%08h after the pop, expected 0x%08h", value,
+                                     wanted));
+  expect_no_overflow("parity_flip");
   drain();
-  $display("parity_flip: %0d flagged results", error_results);
+  $display("parity_flip: column %0d, %0d flagged results", column, error_results);
   pass();
 `else
   $display("parity_flip: not run, the fault injection task is not in this build (ESN_FAULT_INJECT)");

@@ -3,23 +3,29 @@ localparam logic [11:0] RegErrOverflow = 12'h128;
 localparam logic [11:0] RegColumnSelect = 12'h130;
 localparam logic [11:0] RegColumnInfo = 12'h134;
 
+localparam int unsigned HealCycles = 64;  // heal queued, run and written, after its entry is logged
+
 // Keys and results as seen at the ports, for the checks below. A key
 // "reads" a bad entry when it reads small stride 0 row prot_small_row, low
 // sport row prot_sport_row, or any entry at all while prot_every_key is set.
+// Results are kept with the cycle their key was accepted in, so a window is
+// checked once its bounds are known.
+typedef struct {
+  esn_key_t        key;
+  longint unsigned accepted;
+  logic            error;
+} prot_seen_t;
+
 esn_key_t        prot_key[$];
 longint unsigned prot_key_cycle[$];
+prot_seen_t      prot_seen[$];
 int              prot_small_row = -1;
 int              prot_sport_row = -1;
 bit              prot_every_key;
-int unsigned     prot_expect;  // 0 no check, 1 readers flagged and only they, 2 nobody flagged
-longint unsigned prot_since;  // keys accepted up to here are not checked
-int unsigned     prot_flagged;
-int unsigned     prot_clean_readers;
 bit              prot_watch_on;
 
-localparam int unsigned ExpectNone = 0;
-localparam int unsigned ExpectReaders = 1;
-localparam int unsigned ExpectClean = 2;
+localparam int unsigned ExpectReaders = 1;  // readers flagged and only they
+localparam int unsigned ExpectClean = 2;  // nobody flagged
 
 function automatic logic [8:0] small0_slice(input esn_key_t k);
   return {k.policy, k.key_type, k.in_port[15:12]};
@@ -32,39 +38,22 @@ function automatic bit prot_reads(input esn_key_t k);
   return 0;
 endfunction
 
-task automatic prot_expect_from_now(input int unsigned expect_kind);
-  prot_expect = expect_kind;
-  prot_since = cycle;
-  prot_flagged = 0;
-  prot_clean_readers = 0;
-endtask
-
 task automatic prot_watch();
-  esn_key_t        k;
-  longint unsigned accepted;
-  bit              reads;
+  prot_seen_t seen;
   forever begin
     @(posedge clk);
     if (!rst_n || !prot_watch_on) begin
       prot_key.delete();
       prot_key_cycle.delete();
+      prot_seen.delete();
       continue;
     end
     if (res_valid && res_ready) begin
       if (prot_key.size() == 0) fail("protection check: result with no key");
-      k = prot_key.pop_front();
-      accepted = prot_key_cycle.pop_front();
-      reads = prot_reads(k);
-      if (accepted > prot_since && prot_expect != ExpectNone) begin
-        if (res_error) prot_flagged++;
-        else if (reads) prot_clean_readers++;
-        if (prot_expect == ExpectReaders && res_error != reads)
-          fail($sformatf("key accepted at cycle %0d %s the bad entry but res_error is %0b\n  key %s",
-                         accepted, reads ? "reads" : "does not read", res_error, key_text(k)));
-        if (prot_expect == ExpectClean && res_error)
-          fail($sformatf("key accepted at cycle %0d flagged after the entry was rewritten\n  key %s",
-                         accepted, key_text(k)));
-      end
+      seen.key = prot_key.pop_front();
+      seen.accepted = prot_key_cycle.pop_front();
+      seen.error = res_error;
+      prot_seen.push_back(seen);
     end
     if (key_valid && key_ready) begin
       prot_key.push_back(key);
@@ -75,10 +64,56 @@ endtask
 
 task automatic prot_start();
   prot_watch_on = 1;
-  prot_expect = ExpectNone;
   fork
     prot_watch();
   join_none
+endtask
+
+task automatic prot_rows(input int small_row, input int sport_row, input bit every_key);
+  prot_small_row = small_row;
+  prot_sport_row = sport_row;
+  prot_every_key = every_key;
+endtask
+
+// Checks the results of the keys accepted in cycles from to upto - 1, once
+// all of them are out, and forgets older results.
+task automatic prot_check(input longint unsigned from, input longint unsigned upto,
+                          input int unsigned expect_kind, input string what);
+  int unsigned flagged;
+  int unsigned clean_readers;
+  bit          reads;
+  prot_seen_t  kept[$];
+  while (prot_key_cycle.size() > 0 && prot_key_cycle[0] < upto) @(posedge clk);
+  flagged = 0;
+  clean_readers = 0;
+  foreach (prot_seen[i]) begin
+    if (prot_seen[i].accepted >= upto) kept.push_back(prot_seen[i]);
+    if (prot_seen[i].accepted < from || prot_seen[i].accepted >= upto) continue;
+    reads = prot_reads(prot_seen[i].key);
+    if (prot_seen[i].error) flagged++;
+    else if (reads) clean_readers++;
+    if (expect_kind == ExpectReaders && prot_seen[i].error != reads)
+      fail($sformatf("%s: key accepted at cycle %0d %s the bad entry but res_error is %0b\n  key %s",
+                     what, prot_seen[i].accepted, reads ? "reads" : "does not read",
+                     prot_seen[i].error, key_text(prot_seen[i].key)));
+    if (expect_kind == ExpectClean && prot_seen[i].error)
+      fail($sformatf("%s: key accepted at cycle %0d flagged after the entry was rewritten\n  key %s",
+                     what, prot_seen[i].accepted, key_text(prot_seen[i].key)));
+  end
+  prot_seen = kept;
+  if (expect_kind == ExpectReaders)
+    require(flagged > 0, $sformatf("%s: no key was flagged", what));
+  if (expect_kind == ExpectClean)
+    require(clean_readers > 0, $sformatf("%s: no key read the rewritten entry", what));
+endtask
+
+// Runs for some cycles and checks the keys accepted meanwhile.
+task automatic run_and_check(input int unsigned cycles, input int unsigned expect_kind,
+                             input string what);
+  longint unsigned from;
+  from = cycle;
+  run_cycles(cycles);
+  prot_check(from, cycle, expect_kind, what);
 endtask
 
 // ERROR LOG
@@ -87,32 +122,91 @@ function automatic logic [31:0] err_word(input int unsigned table_id, input int 
   return {1'b1, 1'b0, 6'(table_id), 3'b0, 5'(part), 4'b0, 12'(row)};
 endfunction
 
-// Pops the log until it reads empty.
+// Pops the log until it reads empty. A popped entry is logged again at its
+// next report, so a persistent error comes back after each pop. An entry
+// met a third time is left in the log.
 task automatic read_log(output logic [31:0] entries[$]);
   logic [31:0] value;
+  int unsigned times;
   entries.delete();
   forever begin
     host.read(RegErrInfo, value);
     if (!value[31]) break;
+    times = 0;
+    foreach (entries[i]) if (entries[i] == value) times++;
+    if (times >= 2) break;
     entries.push_back(value);
     host.write(RegErrPop, 32'h1);
     if (entries.size() > 64) fail("error log never empties");
   end
 endtask
 
-task automatic expect_log(input logic [31:0] wanted[$], input string what);
-  logic [31:0] entries[$];
-  string       text;
-  read_log(entries);
+function automatic string log_text(input logic [31:0] entries[$]);
+  string text;
   text = "";
   foreach (entries[i]) text = {text, $sformatf(" 0x%08h", entries[i])};
+  return text;
+endfunction
+
+function automatic void log_distinct(input logic [31:0] entries[$], output logic [31:0] distinct[$]);
+  bit seen;
+  distinct.delete();
+  foreach (entries[i]) begin
+    seen = 0;
+    foreach (distinct[d]) if (distinct[d] == entries[i]) seen = 1;
+    if (!seen) distinct.push_back(entries[i]);
+  end
+endfunction
+
+function automatic void compare_log(input logic [31:0] entries[$], input logic [31:0] wanted[$],
+                                    input string what);
   if (entries.size() != wanted.size())
-    fail($sformatf("%s: %0d log entries (%s ), expected %0d", what, entries.size(), text,
-                   wanted.size()));
+    fail($sformatf("%s: %0d log entries (%s ), expected %0d (%s )", what, entries.size(),
+                   log_text(entries), wanted.size(), log_text(wanted)));
   foreach (wanted[i])
     if (entries[i] != wanted[i])
       fail($sformatf("%s: log entry %0d is 0x%08h, expected 0x%08h", what, i, entries[i],
                      wanted[i]));
+endfunction
+
+// The log holds exactly these entries and none comes back after its pop.
+task automatic expect_log(input logic [31:0] wanted[$], input string what);
+  logic [31:0] entries[$];
+  read_log(entries);
+  compare_log(entries, wanted, what);
+endtask
+
+// For errors that stay: the entries in order of first appearance, each of
+// which may come back after its pop.
+task automatic expect_log_persistent(input logic [31:0] wanted[$], input string what);
+  logic [31:0] entries[$];
+  logic [31:0] distinct[$];
+  read_log(entries);
+  log_distinct(entries, distinct);
+  compare_log(distinct, wanted, what);
+endtask
+
+// The log holds some of these entries, each at most once.
+task automatic expect_log_within(input logic [31:0] allowed[$], input string what,
+                                 output logic [31:0] entries[$]);
+  bit known;
+  logic [31:0] distinct[$];
+  read_log(entries);
+  log_distinct(entries, distinct);
+  if (distinct.size() != entries.size())
+    fail($sformatf("%s: an entry came back after its pop:%s", what, log_text(entries)));
+  foreach (entries[i]) begin
+    known = 0;
+    foreach (allowed[a]) if (allowed[a] == entries[i]) known = 1;
+    if (!known) fail($sformatf("%s: log holds%s, allowed only%s", what, log_text(entries),
+                               log_text(allowed)));
+  end
+endtask
+
+task automatic expect_no_overflow(input string what);
+  logic [31:0] value;
+  host.read(RegErrOverflow, value);
+  require(value[15:0] == 0, $sformatf("%s: ERR_OVERFLOW %0d", what, value[15:0]));
 endtask
 
 task automatic expect_irq_logged();
@@ -120,6 +214,74 @@ task automatic expect_irq_logged();
   host.read(RegIrqStatus, value);
   require(value[1], "IRQ_STATUS bit 1 not set after a logged parity error");
   require(irq, "irq low after a parity error with bit 1 enabled");
+endtask
+
+// IRQ_STATUS bit 1 alone is enabled, so irq rises when an entry is logged.
+// It is sampled a cycle late and lags the log by one more cycle at most.
+task automatic clear_logged_irq();
+  host.write(RegIrqStatus, 32'h2);
+  run_cycles(2);
+  require(!irq, "irq still high after IRQ_STATUS bit 1 was cleared");
+endtask
+
+task automatic wait_logged(input int unsigned limit, input string what,
+                           output longint unsigned logged_at);
+  longint unsigned start;
+  start = cycle;
+  while (!irq) begin
+    if (cycle - start > limit) fail($sformatf("%s: nothing logged within %0d cycles", what, limit));
+    @(posedge clk);
+  end
+  logged_at = cycle - 2;
+endtask
+
+// COLUMNS
+task automatic committed_columns(output int unsigned columns[$]);
+  logic [31:0] value;
+  columns.delete();
+  for (int c = 0; c < NumCols; c++) begin
+    host.write(RegColumnSelect, 32'(c));
+    host.read(RegColumnInfo, value);
+    if (value[31]) columns.push_back(c);
+  end
+endtask
+
+function automatic bit column_held(input int unsigned held[$], input int unsigned column);
+  foreach (held[i]) if (held[i] == column) return 1;
+  return 0;
+endfunction
+
+// FREE-COLUMN HEAL
+// Flips a bit in a column that has been free since the last column pass.
+// A key accepted before the entry is logged is ahead of the heal's write
+// slot and must be flagged; a key accepted HealCycles after it must not.
+task automatic free_heal_phase(input int unsigned table_id, input int unsigned row,
+                               input int unsigned bit_index, input string what);
+  longint unsigned flipped_at;
+  longint unsigned logged_at;
+  logic [31:0]     wanted[$];
+  logic [31:0]     none[$];
+  int unsigned     part;
+
+  part = bit_index / PartBits;
+  if (table_id == 3) prot_rows(row, -1, 0);
+  else prot_rows(-1, row, 0);
+  clear_logged_irq();
+  flipped_at = cycle;
+  if (table_id == 3) fault.inject_flip(3, row, bit_index);
+  else fault.inject_range_low(table_id, row, bit_index);
+  wait_logged(2000, what, logged_at);
+  run_cycles(HealCycles + 1500);
+  prot_check(flipped_at, logged_at, ExpectReaders, {what, ", before the log"});
+  prot_check(logged_at + HealCycles, cycle, ExpectClean, {what, ", after the heal"});
+  wanted = '{err_word(table_id, row, part)};
+  expect_log(wanted, what);
+  run_cycles(500);
+  expect_log(none, {what, ", after the pop"});
+  expect_no_overflow(what);
+  $display("heal: %s, table %0d row %0d bit %0d, logged %0d cycles after the flip", what, table_id,
+           row, bit_index, logged_at - flipped_at);
+  prot_rows(-1, -1, 0);
 endtask
 
 // RULES AND KEYS
@@ -172,14 +334,6 @@ function automatic esn_key_t with_sport_low(input esn_key_t k, input int unsigne
   return k;
 endfunction
 
-task automatic run_and_count(input int unsigned cycles, input string what);
-  run_cycles(cycles);
-  if (prot_expect == ExpectReaders)
-    require(prot_flagged > 0, $sformatf("%s: no key was flagged", what));
-  if (prot_expect == ExpectClean)
-    require(prot_clean_readers > 0, $sformatf("%s: no key read the rewritten entry", what));
-endtask
-
 task automatic prot_setup();
   start_up();
   set_default_action({16'hDEF0, seed[15:0]});
@@ -189,26 +343,39 @@ task automatic prot_setup();
   errors_allowed = 1;
 endtask
 
-// FREE PART HEALED BY A PASS
-// Plain rules go to block 1, so small stride part 1 (blocks 2 and 3) holds
-// none. Later plain inserts take priority 1, below every loaded rule, so
-// they are appended in block 1 and never open block 2. Low range parts are
-// one block each, so the second flip lands in a part that holds rules and
-// is freed by deleting them and inserting a MAC rule, which goes to block 0.
+// FREE-COLUMN HEAL AND HELD COLUMNS
+// Only inserts have run before the flips, so every free column has been
+// free since the last column pass and holds zeros. A flipped bit there is
+// healed once it is logged. A flipped bit in a column holding a rule stays
+// flagged through the heal and an insert, and is healed only when the part
+// holds no rule and the entry is logged again after a pop.
 task automatic test_heal_free();
 `ifdef ESN_FAULT_INJECT
-  int unsigned indices[$];
-  int unsigned row;
-  int unsigned column;
-  int unsigned bit_index;
-  int unsigned sport_row;
-  logic [31:0] value;
-  logic [31:0] wanted[$];
-  esn_key_t    k;
-  esn_spec_t   s;
+  int unsigned     indices[$];
+  int unsigned     held[$];
+  int unsigned     free[$];
+  int unsigned     row;
+  int unsigned     sport_row;
+  int unsigned     column;
+  int unsigned     held_column;
+  int unsigned     bit_index;
+  int unsigned     part;
+  bit              part_empty;
+  longint unsigned flipped_at;
+  longint unsigned logged_at;
+  longint unsigned popped_at;
+  longint unsigned from;
+  logic [31:0]     value;
+  logic [31:0]     wanted[$];
+  logic [31:0]     none[$];
+  logic [31:0]     entries[$];
+  esn_key_t        k;
 
   prot_setup();
   load_plain_rules(8, indices);
+  committed_columns(held);
+  require(held.size() == indices.size(), $sformatf("%0d committed columns for %0d rules",
+                                                   held.size(), indices.size()));
   row = $urandom_range(511, 0);
   sport_row = $urandom_range(255, 0);
   for (int i = 0; i < 600; i++) begin
@@ -223,63 +390,71 @@ task automatic test_heal_free();
   run_cycles(300);
   require(error_results == 0, "res_error before any flip");
 
-  // free part of small stride 0
-  column = $urandom_range(NumCols - 1, NumCols / 2);
-  prot_small_row = row;
-  prot_expect_from_now(ExpectReaders);
-  fault.inject_flip(3, row, column);
-  run_and_count(1000, "free part flipped");
-  expect_irq_logged();
-  wanted = '{err_word(3, row, column / PartBits)};
-  expect_log(wanted, "free part flipped");
+  // small stride 0, a free column, in a part without rules where there is one
+  for (int p = 0; p < NumCols / PartBits; p++) begin
+    part_empty = 1;
+    foreach (held[i]) if (held[i] / PartBits == p) part_empty = 0;
+    if (part_empty) for (int c = p * PartBits; c < (p + 1) * PartBits; c++) free.push_back(c);
+  end
+  if (free.size() == 0)
+    for (int c = 0; c < NumCols; c++) if (!column_held(held, c)) free.push_back(c);
+  column = free[pick(free.size())];
+  free_heal_phase(3, row, column, "small stride free column");
 
-  prot_expect_from_now(ExpectNone);
-  s = plain_spec();
-  insert_rule(unused_index(), 16'd1, 32'hA0A0_0001, s);
-  wait_commands();
-  require(last_code == StOk, $sformatf("insert after the flip returned %0d", last_code));
-  prot_expect_from_now(ExpectClean);
-  run_and_count(1000, "free part after a pass");
-  wanted.delete();
-  expect_log(wanted, "free part after a pass");
-  prot_small_row = -1;
+  // low sport, a free column of a part that holds a rule
+  held_column = held[pick(held.size())];
+  part = held_column * LowCodeW / PartBits;
+  free.delete();
+  for (int c = part * PartBits / LowCodeW; c < (part + 1) * PartBits / LowCodeW; c++)
+    if (!column_held(held, c)) free.push_back(c);
+  require(free.size() > 0, $sformatf("low sport part %0d has no free column", part));
+  column = free[pick(free.size())];
+  bit_index = column * LowCodeW + $urandom_range(LowCodeW - 1, 0);
+  free_heal_phase(20, sport_row, bit_index, "low sport free column of a held part");
 
-  // part of low sport holding rules, column 127 is free in block 1
-  host.write(RegColumnSelect, 32'd127);
-  host.read(RegColumnInfo, value);
-  require(!value[31], "column 127 holds a rule");
-  bit_index = 127 * LowCodeW + $urandom_range(LowCodeW - 1, 0);
-  prot_sport_row = sport_row;
-  prot_expect_from_now(ExpectReaders);
+  // low sport, a column holding a rule
+  bit_index = held_column * LowCodeW + $urandom_range(LowCodeW - 1, 0);
+  wanted = '{err_word(20, sport_row, part)};
+  prot_rows(-1, sport_row, 0);
+  clear_logged_irq();
+  flipped_at = cycle;
   fault.inject_range_low(20, sport_row, bit_index);
-  run_and_count(1000, "held part flipped");
-  wanted = '{err_word(20, sport_row, bit_index / PartBits)};
-  expect_log(wanted, "held part flipped");
+  wait_logged(2000, "held column flipped", logged_at);
+  run_cycles(1500);
+  prot_check(flipped_at, cycle, ExpectReaders, "held column, through its heal");
+  expect_log_persistent(wanted, "held column");
+  expect_no_overflow("held column");
 
-  // an insert into the same block leaves it flagged
+  // an insert into the same part leaves it flagged
   insert_rule(unused_index(), 16'd1, 32'hA0A0_0002, plain_spec());
   wait_commands();
-  require(last_code == StOk, $sformatf("second insert returned %0d", last_code));
-  prot_expect_from_now(ExpectReaders);
-  run_and_count(1000, "held part after a pass");
+  require(last_code == StOk, $sformatf("insert into the held part returned %0d", last_code));
+  committed_columns(held);
+  require(column_held(held, held_column), "the flipped column no longer holds its rule");
+  run_and_check(1000, ExpectReaders, "held column after an insert");
 
-  // empty block 1, then a MAC rule rewrites the part as free
+  // with every rule deleted the entry stays in the log, so no heal is queued
   foreach (model.rules[i])
     if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
   wait_commands();
-  prot_expect_from_now(ExpectReaders);
-  run_and_count(500, "held part after the deletes");
-  prot_expect_from_now(ExpectNone);
-  s = any_spec();
-  s.dmac_mask = '1;
-  s.dmac_value = random_mac();
-  insert_rule(unused_index(), random_prio(), 32'hA0A0_0003, s);
-  wait_commands();
-  require(last_code == StOk, $sformatf("MAC insert returned %0d", last_code));
-  prot_expect_from_now(ExpectClean);
-  run_and_count(1000, "freed part after a pass");
-  wanted.delete();
-  expect_log(wanted, "freed part after a pass");
+  run_and_check(500, ExpectReaders, "held part after the deletes");
+  host.read(RegErrInfo, value);
+  require(value == wanted[0], $sformatf("ERR_INFO 0x%08h after the deletes, expected 0x%08h",
+                                        value, wanted[0]));
+
+  // popped, the entry is logged again and its heal zeroes the part
+  clear_logged_irq();
+  host.write(RegErrPop, 32'h1);
+  popped_at = cycle;
+  wait_logged(2000, "emptied part popped", logged_at);
+  run_cycles(HealCycles + 1500);
+  prot_check(popped_at, logged_at, ExpectReaders, "emptied part, before it is logged again");
+  prot_check(logged_at + HealCycles, cycle, ExpectClean, "emptied part, after its heal");
+  expect_log(wanted, "emptied part logged again");
+  run_cycles(500);
+  expect_log(none, "emptied part after its heal");
+  expect_no_overflow("emptied part");
+  prot_rows(-1, -1, 0);
   pass();
 `else
   $display("TEST SKIPPED");
@@ -289,17 +464,26 @@ endtask
 
 // VALUE-MAP PARITY
 // Every key compares against every value-map entry, so one bad entry flags
-// every key until reset.
+// every key. The entry is referenced by rules, so its way back is a modify
+// of every rule with an exact match on that field: each takes a good entry
+// and the last release zeroes the bad one.
 task automatic vmap_phase(input int unsigned table_id);
-  int unsigned indices[$];
-  esn_spec_t   specs[$];
+  int unsigned      indices[$];
+  esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
-  int unsigned in_use[$];
-  int unsigned entry;
-  int unsigned bit_index;
-  logic [31:0] wanted[$];
-  esn_spec_t   s;
-  int unsigned errors_before;
+  int unsigned      in_use[$];
+  int unsigned      entry;
+  int unsigned      bit_index;
+  int unsigned      modified;
+  longint unsigned  flipped_at;
+  longint unsigned  logged_at;
+  longint unsigned  done_at;
+  logic [31:0]      wanted[$];
+  logic [31:0]      none[$];
+  logic [31:0]      entries[$];
+  esn_spec_t        s;
+  int unsigned      errors_before;
+  string            what;
 
   prot_setup();
   errors_before = error_results;
@@ -332,17 +516,41 @@ task automatic vmap_phase(input int unsigned table_id);
   require(in_use.size() > 0, $sformatf("no entry in use in table %0d", table_id));
   entry = in_use[pick(in_use.size())];
   bit_index = $urandom_range(table_id == 27 ? EthTypeW - 1 : ProtoW - 1, 0);
-  prot_every_key = 1;
-  prot_expect_from_now(ExpectReaders);
+  what = $sformatf("table %0d entry %0d flipped", table_id, entry);
+  prot_rows(-1, -1, 1);
+  clear_logged_irq();
+  flipped_at = cycle;
   fault.inject_vmap(table_id, entry, bit_index);
-  run_and_count(1000, $sformatf("table %0d entry %0d flipped", table_id, entry));
+  wait_logged(1000, what, logged_at);
+  run_cycles(1000);
+  prot_check(flipped_at + 1, cycle, ExpectReaders, what);
   expect_irq_logged();
   wanted = '{err_word(table_id, entry, 0)};
-  expect_log(wanted, $sformatf("table %0d entry %0d flipped", table_id, entry));
-  $display("vmap_parity: table %0d entry %0d bit %0d, %0d flagged", table_id, entry, bit_index,
-           prot_flagged);
-  prot_expect_from_now(ExpectNone);
-  prot_every_key = 0;
+  expect_log_persistent(wanted, what);
+  expect_no_overflow(what);
+
+  // way back
+  modified = 0;
+  foreach (model.rules[i])
+    if (model.rules[i].valid && (table_id == 27 ? model.rules[i].spec.ethertype_mask != 0 :
+                                                  model.rules[i].spec.proto_mask != 0)) begin
+      push_when_room(make_cmd(OpModify, i, model.rules[i].prio, 32'hB0B0_0000 | 32'(i),
+                              model.rules[i].spec));
+      modified++;
+    end
+  wait_commands();
+  done_at = cycle;
+  require(code_count.sum() == code_count[StOk],
+          $sformatf("%s: a command of the way back did not return OK", what));
+  run_cycles(300);
+  expect_log_within(wanted, {what, ", after the modifies"}, entries);
+  run_cycles(1000);
+  prot_check(done_at, cycle, ExpectClean, {what, ", after the modifies"});
+  expect_log(none, {what, ", after the modifies and a pop"});
+  expect_no_overflow({what, ", after the modifies"});
+  $display("vmap_parity: table %0d entry %0d bit %0d, %0d rules modified", table_id, entry,
+           bit_index, modified);
+  prot_rows(-1, -1, 0);
   drain();
 endtask
 
@@ -377,6 +585,7 @@ task automatic stash_phase(input int unsigned engine);
   int unsigned      in_use[$];
   logic [31:0]      wanted[$];
   int unsigned      errors_before;
+  longint unsigned  flipped_at;
 
   prot_setup();
   errors_before = error_results;
@@ -413,16 +622,17 @@ task automatic stash_phase(input int unsigned engine);
   start_traffic(KeysMixed);
   run_cycles(300);
   require(error_results == errors_before, "res_error before any flip");
-  prot_every_key = 1;
-  prot_expect_from_now(ExpectReaders);
+  prot_rows(-1, -1, 1);
+  flipped_at = cycle;
   fault.inject_stash(engine, entry, $urandom_range(31, 8));
-  run_and_count(1000, $sformatf("engine %0d stash entry %0d flipped", engine, entry));
+  run_cycles(1000);
+  prot_check(flipped_at + 1, cycle, ExpectReaders,
+             $sformatf("engine %0d stash entry %0d flipped", engine, entry));
   expect_irq_logged();
   wanted = '{err_word(25 + engine, entry, 0)};
-  expect_log(wanted, $sformatf("engine %0d stash entry %0d flipped", engine, entry));
-  $display("stash_parity: engine %0d entry %0d, %0d flagged", engine, entry, prot_flagged);
-  prot_expect_from_now(ExpectNone);
-  prot_every_key = 0;
+  expect_log_persistent(wanted, $sformatf("engine %0d stash entry %0d flipped", engine, entry));
+  $display("stash_parity: engine %0d entry %0d", engine, entry);
+  prot_rows(-1, -1, 0);
   drain();
 endtask
 
@@ -439,106 +649,58 @@ task automatic test_stash_parity();
 endtask
 
 // LOG UNDER A STALL
-// We read the log rules of the interface document as follows. A key gives
-// one report for each bad entry it reads, and a report is logged unless it
-// equals the entry logged last. The order of two reports of one key is not
-// given, so both orders are allowed. The scrub reads only in slots with no
-// key and no command, and keys are offered in every cycle from before the
-// flips until the log has been read, so the scrub adds no report in
-// between. Row A is in small stride 0 and row B in the low sport table, so
-// a key that reads both is seen by two units. Such keys sit between runs of
-// B keys, where both orders give the same log, and a key that repeated its
-// two reports while stalled would add entries the log must not hold. Each
-// round starts its stall one key later, so that one of the rounds holds
-// such a key in its check stage.
-function automatic void log_outcomes(input int unsigned kinds[$], input logic [31:0] entry_a,
-                                     input logic [31:0] entry_b, input logic [31:0] last_in,
-                                     output string outcomes[$]);
-  string           logs[$];
-  logic [31:0]     lasts[$];
-  string           next_logs[$];
-  logic [31:0]     next_lasts[$];
-  logic [31:0]     order[2][$];
-  string           text;
-  logic [31:0]     last;
-  bit              seen;
-  logs.push_back("");
-  lasts.push_back(last_in);
-  foreach (kinds[k]) begin
-    order[0].delete();
-    order[1].delete();
-    case (kinds[k])
-      1: begin
-        order[0] = '{entry_a};
-        order[1] = '{entry_a};
-      end
-      2: begin
-        order[0] = '{entry_b};
-        order[1] = '{entry_b};
-      end
-      3: begin
-        order[0] = '{entry_a, entry_b};
-        order[1] = '{entry_b, entry_a};
-      end
-      default: continue;
-    endcase
-    next_logs.delete();
-    next_lasts.delete();
-    foreach (logs[l])
-      for (int o = 0; o < 2; o++) begin
-        text = logs[l];
-        last = lasts[l];
-        foreach (order[o][r])
-          if (order[o][r] != last) begin
-            text = {text, $sformatf(" %08h", order[o][r])};
-            last = order[o][r];
-          end
-        seen = 0;
-        foreach (next_logs[n]) if (next_logs[n] == text && next_lasts[n] == last) seen = 1;
-        if (!seen) begin
-          next_logs.push_back(text);
-          next_lasts.push_back(last);
-        end
-      end
-    logs = next_logs;
-    lasts = next_lasts;
-  end
-  outcomes = logs;
-endfunction
-
+// Rows A (small stride 0) and B (low sport) each get a flipped bit in a
+// column holding a rule, so the heals their entries queue leave both
+// flagged. Keys are offered in every cycle from before the flips until the
+// last round is read, so the scrub, which reads only in slots with no key
+// and no command, adds no report. Each round sends B keys and keys that
+// read both rows, and stalls the results in the middle of the burst, one
+// key later each round, so that one round holds a reading key in its check
+// stage. While the stall holds, the log is popped and must then stay empty,
+// because a stalled key has made its report already. After the burst the
+// log holds what the rest of the burst reported, each entry once.
 task automatic test_log_stall();
 `ifdef ESN_FAULT_INJECT
   localparam int unsigned Rounds = 4;
   localparam int unsigned Gap = 1500;
-  int unsigned indices[$];
-  int unsigned row_a;
-  int unsigned row_b;
-  int unsigned column_a;
-  int unsigned bit_b;
-  int unsigned lead;
-  int unsigned start[Rounds];
-  int unsigned kinds[Rounds][$];
-  logic [31:0] entry_a;
-  logic [31:0] entry_b;
-  logic [31:0] last;
-  logic [31:0] entries[$];
-  logic [31:0] none[$];
-  logic [31:0] value;
-  string       outcomes[$];
-  string       text;
-  bit          allowed;
-  esn_key_t    k;
+  localparam int unsigned StallCycles = 600;
+  int unsigned     indices[$];
+  int unsigned     held[$];
+  int unsigned     row_a;
+  int unsigned     row_b;
+  int unsigned     column_a;
+  int unsigned     bit_b;
+  int unsigned     lead;
+  int unsigned     start[Rounds];
+  int unsigned     kinds[Rounds][$];
+  logic [31:0]     entry_a;
+  logic [31:0]     entry_b;
+  logic [31:0]     both[$];
+  logic [31:0]     stalled[$];
+  logic [31:0]     after[$];
+  logic [31:0]     none[$];
+  logic [31:0]     value;
+  longint unsigned flipped_at;
+  longint unsigned popped_at;
+  bit              read_a;
+  bit              read_b;
+  bit              seen_a;
+  bit              seen_b;
+  esn_key_t        k;
 
   prot_setup();
   load_plain_rules(6, indices);
+  committed_columns(held);
+  require(held.size() == indices.size(), $sformatf("%0d committed columns for %0d rules",
+                                                   held.size(), indices.size()));
   row_a = $urandom_range(511, 0);
   row_b = $urandom_range(255, 0);
-  column_a = $urandom_range(NumCols - 1, 0);
-  bit_b = $urandom_range(NumCols * LowCodeW - 1, 0);
+  column_a = held[pick(held.size())];
+  bit_b = held[pick(held.size())] * LowCodeW + $urandom_range(LowCodeW - 1, 0);
   entry_a = err_word(3, row_a, column_a / PartBits);
   entry_b = err_word(20, row_b, bit_b / PartBits);
-  prot_small_row = row_a;
-  prot_sport_row = row_b;
+  both = '{entry_a, entry_b};
+  prot_rows(row_a, row_b, 0);
 
   // clean keys, then per round a burst of B, clean, A and B, clean
   lead = 400;
@@ -571,37 +733,61 @@ task automatic test_log_stall();
   sink.ready_percent = 85;
   start_traffic(KeysList, key_list.size());
   while (keys_accepted < lead / 2) @(posedge clk);
-  prot_expect_from_now(ExpectReaders);
+  flipped_at = cycle;
   fault.inject_flip(3, row_a, column_a);
   fault.inject_range_low(20, row_b, bit_b);
   require(keys_accepted < lead - 20, "lead keys ran out before the flips");
+  run_cycles(100);
+  expect_log(none, "flipped rows not yet read");
 
-  last = '0;
+  seen_a = 0;
+  seen_b = 0;
   for (int r = 0; r < Rounds; r++) begin
     while (keys_accepted < start[r] + 8 + r) @(posedge clk);
-    sink.stall(600);
+    sink.stall_cycles = StallCycles;
+    run_cycles(150);
+    expect_log_within(both, $sformatf("round %0d, in the stall", r), stalled);
+    popped_at = cycle;
+    for (int i = 0; i < 8; i++) begin
+      run_cycles(40);
+      host.read(RegErrInfo, value);
+      require(!value[31], $sformatf("round %0d: ERR_INFO 0x%08h logged while results stall", r,
+                                    value));
+    end
+    require(sink.stall_cycles > 0, $sformatf("round %0d: the stall ended before the log was checked",
+                                             r));
     while (results_taken < start[r] + 56) @(posedge clk);
-    read_log(entries);
+    expect_log_within(both, $sformatf("round %0d, after the burst", r), after);
     require(keys_accepted + 200 < start[r] + 16 + Gap,
             $sformatf("round %0d: the log was read after the next burst", r));
-    log_outcomes(kinds[r], entry_a, entry_b, last, outcomes);
-    text = "";
-    foreach (entries[i]) text = {text, $sformatf(" %08h", entries[i])};
-    allowed = 0;
-    foreach (outcomes[o]) if (outcomes[o] == text) allowed = 1;
-    if (!allowed) begin
-      foreach (outcomes[o]) $display("  allowed:%s", outcomes[o]);
-      fail($sformatf("round %0d: log holds%s", r, text));
+    // a key accepted after the pops reports after them
+    read_a = 0;
+    read_b = 0;
+    foreach (prot_seen[i])
+      if (prot_seen[i].accepted > popped_at) begin
+        read_a |= int'(small0_slice(prot_seen[i].key)) == row_a;
+        read_b |= int'(prot_seen[i].key.sport[7:0]) == row_b;
+      end
+    require(!read_a || entry_a inside {after}, $sformatf("round %0d: row A read after the pops but not logged", r));
+    require(!read_b || entry_b inside {after}, $sformatf("round %0d: row B read after the pops but not logged", r));
+    foreach (stalled[i]) begin
+      seen_a |= stalled[i] == entry_a;
+      seen_b |= stalled[i] == entry_b;
     end
-    if (entries.size() > 0) last = entries[entries.size()-1];
-    host.read(RegErrOverflow, value);
-    require(value[15:0] == 0, $sformatf("round %0d: ERR_OVERFLOW %0d", r, value[15:0]));
-    $display("log_stall: round %0d, %0d log entries", r, entries.size());
+    foreach (after[i]) begin
+      seen_a |= after[i] == entry_a;
+      seen_b |= after[i] == entry_b;
+    end
+    require(stalled.size() + after.size() > 0, $sformatf("round %0d: nothing logged", r));
+    expect_no_overflow($sformatf("round %0d", r));
+    $display("log_stall: round %0d, %0d entries in the stall (%s ), %0d after (%s ), rows read after the pops: A %0b, B %0b",
+             r, stalled.size(), log_text(stalled), after.size(), log_text(after), read_a, read_b);
   end
-  expect_irq_logged();
+  require(seen_a && seen_b, "the rounds did not log both rows");
   $display("log_stall: rows A %0d and B %0d, %0d flagged results", row_a, row_b, error_results);
-  prot_expect_from_now(ExpectNone);
+  prot_check(flipped_at, cycle - 100, ExpectReaders, "rows A and B");
   wait_keys_sent();
+  prot_rows(-1, -1, 0);
   pass();
 `else
   $display("TEST SKIPPED");
