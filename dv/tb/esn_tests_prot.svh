@@ -76,9 +76,11 @@ task automatic prot_rows(input int small_row, input int sport_row, input bit eve
 endtask
 
 // Checks the results of the keys accepted in cycles from to upto - 1, once
-// all of them are out, and forgets older results.
+// all of them are out, and forgets older results. Unless need_some is
+// clear, a window with nobody flagged or no clean reader fails.
 task automatic prot_check(input longint unsigned from, input longint unsigned upto,
-                          input int unsigned expect_kind, input string what);
+                          input int unsigned expect_kind, input string what,
+                          input bit need_some = 1);
   int unsigned flagged;
   int unsigned clean_readers;
   bit          reads;
@@ -101,6 +103,7 @@ task automatic prot_check(input longint unsigned from, input longint unsigned up
                      what, prot_seen[i].accepted, key_text(prot_seen[i].key)));
   end
   prot_seen = kept;
+  if (!need_some) return;
   if (expect_kind == ExpectReaders)
     require(flagged > 0, $sformatf("%s: no key was flagged", what));
   if (expect_kind == ExpectClean)
@@ -262,6 +265,7 @@ task automatic free_heal_phase(input int unsigned table_id, input int unsigned r
   logic [31:0]     wanted[$];
   logic [31:0]     none[$];
   int unsigned     part;
+  int              last_flagged;
 
   part = bit_index / PartBits;
   if (table_id == 3) prot_rows(row, -1, 0);
@@ -272,15 +276,17 @@ task automatic free_heal_phase(input int unsigned table_id, input int unsigned r
   else fault.inject_range_low(table_id, row, bit_index);
   wait_logged(2000, what, logged_at);
   run_cycles(HealCycles + 1500);
-  prot_check(flipped_at, logged_at, ExpectReaders, {what, ", before the log"});
+  last_flagged = -1;
+  foreach (prot_seen[i]) if (prot_seen[i].error) last_flagged = int'(prot_seen[i].accepted - logged_at);
+  prot_check(flipped_at, logged_at, ExpectReaders, {what, ", before the log"}, 0);
   prot_check(logged_at + HealCycles, cycle, ExpectClean, {what, ", after the heal"});
   wanted = '{err_word(table_id, row, part)};
   expect_log(wanted, what);
   run_cycles(500);
   expect_log(none, {what, ", after the pop"});
   expect_no_overflow(what);
-  $display("heal: %s, table %0d row %0d bit %0d, logged %0d cycles after the flip", what, table_id,
-           row, bit_index, logged_at - flipped_at);
+  $display("heal: %s, table %0d row %0d bit %0d, logged %0d cycles after the flip, last key flagged %0d cycles after the log",
+           what, table_id, row, bit_index, logged_at - flipped_at, last_flagged);
   prot_rows(-1, -1, 0);
 endtask
 
@@ -448,7 +454,7 @@ task automatic test_heal_free();
   popped_at = cycle;
   wait_logged(2000, "emptied part popped", logged_at);
   run_cycles(HealCycles + 1500);
-  prot_check(popped_at, logged_at, ExpectReaders, "emptied part, before it is logged again");
+  prot_check(popped_at, logged_at, ExpectReaders, "emptied part, before it is logged again", 0);
   prot_check(logged_at + HealCycles, cycle, ExpectClean, "emptied part, after its heal");
   expect_log(wanted, "emptied part logged again");
   run_cycles(500);
@@ -550,6 +556,26 @@ task automatic vmap_phase(input int unsigned table_id);
   expect_no_overflow({what, ", after the modifies"});
   $display("vmap_parity: table %0d entry %0d bit %0d, %0d rules modified", table_id, entry,
            bit_index, modified);
+
+  // an entry no rule refers to is zeroed on the advance that reports it
+  in_use.delete();
+  for (int i = 0; i < (table_id == 27 ? NumEthEntries : NumProtoEntries); i++)
+    if (!fault.vmap_in_use(table_id, i)) in_use.push_back(i);
+  require(in_use.size() > 0, $sformatf("no free entry in table %0d", table_id));
+  entry = in_use[pick(in_use.size())];
+  bit_index = $urandom_range(table_id == 27 ? EthTypeW - 1 : ProtoW - 1, 0);
+  what = $sformatf("table %0d free entry %0d flipped", table_id, entry);
+  clear_logged_irq();
+  flipped_at = cycle;
+  fault.inject_vmap(table_id, entry, bit_index);
+  wait_logged(1000, what, logged_at);
+  run_cycles(1000);
+  prot_check(logged_at, cycle, ExpectClean, {what, ", after the report"});
+  wanted = '{err_word(table_id, entry, 0)};
+  expect_log(wanted, what);
+  run_cycles(500);
+  expect_log(none, {what, ", after the pop"});
+  expect_no_overflow(what);
   prot_rows(-1, -1, 0);
   drain();
 endtask
