@@ -20,9 +20,8 @@ Features not built
 * The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
   until it is in, the manager ends the op without rewriting the label-table
   entry and the command reports its status.
-* No top-level test drives part repair, the free-column heal or the entry
-  rebuilds yet; they are covered by the update-engine and bit-vector unit
-  tests only.
+* No top-level test drives part repair or the entry rebuilds yet; they are
+  covered by the update-engine and bit-vector unit tests only.
 
 Protection gaps
 ---------------
@@ -34,17 +33,6 @@ Protection gaps
 * The reference counts of the value maps are not covered by parity. A
   flipped count bit frees an entry while rules still use it, or never frees
   it.
-
-Tests not yet matching the specification
-----------------------------------------
-
-* ``top_log_stall``, ``top_heal_free``, ``top_vmap_parity`` and
-  ``top_vmap_parity_s2`` fail. They were written for the earlier error-log
-  rule, which dropped a repeat of the last logged entry even after the host
-  had popped it. The log now drops a report only while an equal entry is in
-  the log or waiting for it, so a persistent error comes back after each pop
-  and an alternating pair is logged once each. The tests' expectations have
-  to follow the interface document, section Interrupt and error log.
 
 Behaviour to note
 -----------------
@@ -65,13 +53,6 @@ Behaviour to note
   which leaves the part flagged; it then needs a repair.
 * Four heals wait at most. A stride or range part logged while four wait is
   not healed automatically.
-* The top-level tests parity_flip, heal_free and log_stall expect a flipped
-  stride bit in a free column to stay flagged until the next insert. With the
-  free-column heal the bit is healed within a few dozen cycles of being
-  logged, so they fail when their flipped column is free; their expectations
-  predate the heal (interface document, Free-column heal).
-* The top-level test rejects expects BAD_OPCODE for opcode 6, which is now
-  REPAIR_OPEN; its expectation predates the repair commands.
 * esn_update is above the size the style asks for (about 1,200 lines); the
   repair bookkeeping is in esn_update_repair, but the sequencer is one module.
 

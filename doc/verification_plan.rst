@@ -89,9 +89,22 @@ happened in the cycle ending at *c*.
   together, so a mix of versions fails).
 * ``res_error`` must come with ``res_hit`` 0, ``res_rule`` 0 and the default
   action, and only in tests that inject errors. There, every key that reads
-  the flipped row after the flip must be flagged. The protection tests also
-  check that no other key is flagged, and that no key accepted after the
-  healing command's status is flagged.
+  the flipped row after the flip must be flagged while the entry is bad.
+* The protection tests keep every result with the cycle its key was
+  accepted in and check windows of acceptance cycles once their bounds are
+  known: the readers of the bad entry flagged and no other key, or no key
+  flagged. With IRQ_STATUS bit 1 alone enabled, the rise of ``irq`` gives
+  the cycle an entry was logged. A key accepted before that cycle is ahead
+  of the heal the entry queues and must be flagged. A key accepted 64 cycles
+  after it must not be, which allows the 40 cycles of a heal at full key
+  load and the log-to-engine delay. After a way back through commands, no
+  key accepted after the last status may be flagged.
+* The error log is read by popping it until it reads empty. A persistent
+  error is logged again after its pop, so an entry may come back there; an
+  entry met a third time is left in the log. Tests whose bad entry has been
+  rewritten require each entry exactly once and, after a pop and a wait, an
+  empty log. ERR_OVERFLOW must stay 0 wherever each unit has one bad entry,
+  because repeats are not counted.
 * While DEFAULT_ACTION changes under traffic, a miss may carry any value
   written between the last write whose B response came before the key was
   accepted and the last write whose W handshake came before the result was
@@ -156,7 +169,8 @@ Tests
      - read-and-clear while every key hits one rule, where the reads and a
        final read must add up to the hits
    * - rejects
-     - every rejectable code under traffic, each leaving lookups unchanged
+     - every rejectable code under traffic, each leaving lookups unchanged;
+       BAD_OPCODE for opcodes 0 and 10 to 15
    * - queue_full
      - a push to a full command queue is dropped, flagged and takes no
        sequence number
@@ -170,7 +184,11 @@ Tests
        worst and mean printed, failing above 8,192 cycles for an insert or
        modify with a free column in place
    * - parity_flip
-     - one flipped bit in a small-stride row under traffic
+     - a flipped bit in a free column of small stride 0 row 0 under traffic,
+       logged and then healed without a command; then a flipped bit in a
+       column holding a rule of the same row, which stays flagged for every
+       later reader, is logged with an interrupt and is logged again after
+       its pop
    * - mac_evict
      - rules without MAC match fill every column, a few are deleted outside
        the MAC block, and DMAC inserts and a modify to a DMAC spec must then
@@ -178,25 +196,33 @@ Tests
        result backpressure; one MAC_FULL on a full table, push-to-status
        times printed
    * - heal_free
-     - a flipped free-column bit in a part of small stride 0 with no rule,
-       flagged and logged, then healed by the next insert; a flipped bit in
-       a part of the low sport table that holds rules, still flagged after an
-       insert, healed once its rules are deleted and a MAC rule is inserted
+     - with no command running: a flipped free-column bit in a part of small
+       stride 0 with no rule and one in a part of the low sport table that
+       holds rules, each flagged until logged, healed within 64 cycles and
+       logged once; then a flipped bit in a column of that part holding a
+       rule, still flagged through its heal and an insert, and after every
+       rule is deleted still flagged while its entry stays in the log, healed
+       once it is popped and logged again
    * - vmap_parity
      - a flipped value bit of an EtherType entry in use, then after a reset
        of a protocol entry: every key flagged, one log entry (table 27 or 28,
-       the entry), interrupt
+       the entry), interrupt; then a modify of every rule with an exact match
+       on that field, after which no key is flagged and the entry is not
+       logged again; then a flipped bit of an entry no rule refers to, which
+       is logged once and flags no key accepted after it was logged
    * - stash_parity
      - nine /24 prefixes on one bucket pair push one into the stash, whose
        prefix bit is flipped: every key flagged, one log entry (table 25 or
-       26, the entry), interrupt; source engine, then after a reset the
-       destination engine
+       26, the entry) that may come back after its pop, interrupt; source
+       engine, then after a reset the destination engine
    * - log_stall
-     - a bad small stride row and a bad low sport row, read by bursts of
-       keys that read one or both, each burst held in a 600-cycle result
-       stall that starts one key later per round; the log must equal the key
-       reports with repeats of the latest entry removed, for either order of
-       the two reports of one key, and ERR_OVERFLOW stays 0
+     - a bad small stride row and a bad low sport row, each in a column
+       holding a rule so that their heals leave them flagged, read by bursts
+       of keys that read one or both, each burst held in a 600-cycle result
+       stall that starts one key later per round; the log is popped in the
+       stall and must then stay empty until the stall ends, after the burst
+       it holds each entry at most once and every entry whose row was read
+       after the pops, and ERR_OVERFLOW stays 0
    * - cover_parity
      - a flipped bit in the bucket slot of a labelled /16, then an insert of
        a /8 over it must return TABLE_ERROR while the keys keep the old rule
@@ -270,12 +296,15 @@ Acceptance corner cases
      - modify_hot
    * - A flipped bit in a row under traffic
      - parity_flip, heal_free
-   * - A free part healed by the next pass, a part with rules kept flagged
-     - heal_free
-   * - Parity of value-map, stash and bucket entries
+   * - A free-column bit healed once logged, a bit in a column with a rule
+       kept flagged
+     - parity_flip, heal_free
+   * - Parity of value-map, stash and bucket entries, and the value-map way
+       back
      - vmap_parity, stash_parity, cover_parity
-   * - One log entry per report under a long result stall
-     - log_stall
+   * - One report per key under a long result stall, a popped entry logged
+       again, repeats not counted in ERR_OVERFLOW
+     - log_stall, parity_flip, heal_free
    * - DEFAULT_ACTION changed under traffic
      - default_action_traffic
    * - Reset in mid-traffic, access in the first cycle after reset
@@ -297,6 +326,12 @@ Limits of this plan
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
   running are only checked for the flipped entry.
+* The heal checks allow 64 cycles from the interrupt to the first key that
+  must read the healed part. A heal slower than the specification's 40
+  cycles but within that margin passes.
+* The stash and bucket entries are only checked for their flag and log
+  entry; their way back (deleting the rules of the prefix) is not driven by
+  a top-level test.
 * The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
