@@ -370,11 +370,9 @@ task automatic test_heal_free();
   longint unsigned flipped_at;
   longint unsigned logged_at;
   longint unsigned popped_at;
-  longint unsigned from;
   logic [31:0]     value;
   logic [31:0]     wanted[$];
   logic [31:0]     none[$];
-  logic [31:0]     entries[$];
   esn_key_t        k;
 
   prot_setup();
@@ -737,7 +735,7 @@ task automatic test_log_stall();
   for (int r = 0; r < Rounds; r++) begin
     start[r] = key_list.size();
     for (int i = 0; i < 16; i++) kinds[r].push_back((i % 4 == 0) ? 2 : (i % 4 == 2) ? 3 : 0);
-    foreach (kinds[r][i]) begin
+    for (int i = 0; i < kinds[r].size(); i++) begin
       do k = live_or_random_key(); while (prot_reads(k));
       if (kinds[r][i] == 3) k = with_small0(k, row_a);
       if (kinds[r][i] >= 2) begin
