@@ -258,6 +258,7 @@ module esn_acl
     .update_resolve_commit    (update_resolve_commit),
     .update_resolve_meta      (update_resolve_meta),
     .resolve_valid            (resolve_valid),
+    .resolve_scrub_err        (units_scrub_err[ErrSrcResolve]),
     .update_resolve_block     (update_resolve_block),
     .resolve_update_block_info(resolve_update_block_info),
     .host_resolve_column      (host_resolve_column),

@@ -250,7 +250,8 @@ package esn_pkg;
     TblAction      = 6'd29,
     TblRule        = 6'd30,
     TblSipLabelTab = 6'd31,
-    TblDipLabelTab = 6'd32
+    TblDipLabelTab = 6'd32,
+    TblMeta        = 6'd33   // column metadata, row = column
   } esn_table_e;
 
   typedef struct packed {
@@ -443,7 +444,8 @@ package esn_pkg;
   localparam int unsigned ErrSrcRange = 6;
   localparam int unsigned ErrSrcAction = 7;
   localparam int unsigned ErrSrcUpdate = 8;
-  localparam int unsigned NumErrSources = 9;
+  localparam int unsigned ErrSrcResolve = 9;
+  localparam int unsigned NumErrSources = 10;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogOverflowW = 16;
 

@@ -15,6 +15,7 @@ module esn_resolve
     input  esn_commit_t                    update_resolve_commit,
     input  esn_meta_t                      update_resolve_meta,
     output logic          [   NumCols-1:0] resolve_valid,
+    output esn_err_rpt_t                   resolve_scrub_err,
     input  logic          [    BlockW-1:0] update_resolve_block,
     output esn_col_info_t [ BlockCols-1:0] resolve_update_block_info,
     input  logic          [      ColW-1:0] host_resolve_column,
@@ -43,6 +44,12 @@ module esn_resolve
     logic                 hit;
     logic [BlockColW-1:0] index;
   } esn_first_t;
+
+  typedef struct packed {
+    logic [PrioW-1:0] prio;
+    logic [RuleW-1:0] rule;
+    logic             parity;  // even, over priority and rule
+  } esn_meta_entry_t;
 
   // CANDIDATE ORDER
   // a is better than b: a hit, then higher priority, then lower rule index.
@@ -95,11 +102,24 @@ module esn_resolve
   // SLOT DECODE
   logic commit_s6;
   logic meta_s8;
+  logic commit_s8;
+  logic init_s8;
+  logic key_s7;
+  logic idle_s7;
+  logic key_s9;
+  logic idle_s9;
 
   assign commit_s6 = intake_adv && (intake_slot[StageStrideCheck].kind == SlotUpdate)
       && (intake_slot[StageStrideCheck].uop == UopValid);
   assign meta_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotUpdate)
       && (intake_slot[StageMetaSelect].uop == UopMeta);
+  assign commit_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotUpdate)
+      && (intake_slot[StageMetaSelect].uop == UopValid);
+  assign init_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotInit);
+  assign key_s7 = (intake_slot[StageFirstHit].kind == SlotKey);
+  assign idle_s7 = (intake_slot[StageFirstHit].kind == SlotIdle);
+  assign key_s9 = (intake_slot[StageTreeLow].kind == SlotKey);
+  assign idle_s9 = (intake_slot[StageTreeLow].kind == SlotIdle);
 
   // COMMITTED-VALID MASK
   // A commit that sets and clears the same column leaves it set.
@@ -122,22 +142,36 @@ module esn_resolve
   end
 
   // COLUMN METADATA
-  // Metadata is data and is not reset. It is only read through a hit or
-  // masked by the valid bit, and a column gets it before its commit.
-  logic [NumCols-1:0][PrioW-1:0] meta_prio_q;
-  logic [NumCols-1:0][RuleW-1:0] meta_rule_q;
+  // Metadata is data and is not reset. Init slots zero index arg of every
+  // block, so every entry has good parity before the first key.
+  esn_meta_entry_t [NumCols-1:0] meta_q;
+  esn_meta_entry_t               meta_write;
+  logic                          heal_now;
+  logic          [ColIndexW-1:0] heal_column_q;
+  logic          [BlockColW-1:0] init_index;
+
+  assign init_index = intake_slot[StageMetaSelect].arg[BlockColW-1:0];
+
+  always_comb begin
+    meta_write.prio = update_resolve_meta.prio;
+    meta_write.rule = update_resolve_meta.rule;
+    meta_write.parity = ^{update_resolve_meta.prio, update_resolve_meta.rule};
+  end
 
   always_ff @(posedge clk) begin
     for (int column = 0; column < NumCols; column++) begin
       if (meta_s8 && (update_resolve_meta.column == ColW'(column))) begin
-        meta_prio_q[column] <= update_resolve_meta.prio;
-        meta_rule_q[column] <= update_resolve_meta.rule;
+        meta_q[column] <= meta_write;
+      end else if ((init_s8 && (init_index == BlockColW'(column)))
+          || (heal_now && (heal_column_q == ColIndexW'(column)))) begin
+        meta_q[column] <= '0;
       end
     end
   end
 
   // ERROR BITS
   // error_q[k] belongs to the slot in stage k.
+  logic meta_error_s9;
   logic [StageTreeHigh:StageBucketCheck] error_q;
   logic [StageTreeHigh:StageBucketCheck] error_next;
 
@@ -150,6 +184,8 @@ module esn_resolve
         error_next[stage] = error_q[stage-1] || (|pfx_resolve_error_s4);
       end else if (stage == StageStrideCheck + 1) begin
         error_next[stage] = error_q[stage-1] || bvmem_resolve_error_s6 || range_resolve_error_s6;
+      end else if (stage == StageTreeLow + 1) begin
+        error_next[stage] = error_q[stage-1] || meta_error_s9;
       end else begin
         error_next[stage] = error_q[stage-1];
       end
@@ -174,30 +210,55 @@ module esn_resolve
   end
 
   // STAGE 7 FIRST HIT PER BLOCK
+  // An idle slot reads index arg of every block for the scrub instead of a
+  // first hit, so the metadata check costs no extra read port.
   esn_first_t [NumBlocks-1:0] first_s8_q;
+  logic       [NumBlocks-1:0] check_s8_q;
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
       for (int block = 0; block < NumBlocks; block++) begin
-        first_s8_q[block] <= first_hit(hit_s7_q[block*BlockCols+:BlockCols]);
+        if (idle_s7) begin
+          first_s8_q[block].hit <= 1'b0;
+          first_s8_q[block].index <= intake_slot[StageFirstHit].arg[BlockColW-1:0];
+        end else begin
+          first_s8_q[block] <= first_hit(hit_s7_q[block*BlockCols+:BlockCols]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_s8_q <= '0;
+    end else if (intake_adv) begin
+      for (int block = 0; block < NumBlocks; block++) begin
+        check_s8_q[block] <= idle_s7 || (key_s7 && (|hit_s7_q[block*BlockCols+:BlockCols]));
       end
     end
   end
 
   // STAGE 8 METADATA SELECT
+  // The parity bit is selected with the entry and checked in stage 9, beside
+  // the first tree level, to keep the parity tree off the select path.
   esn_cand_t [NumBlocks-1:0] cand_s8;
+  logic      [NumBlocks-1:0] parity_s8;
   esn_cand_t [NumBlocks-1:0] cand_s9_q;
+  logic      [NumBlocks-1:0] parity_s9_q;
+  logic      [NumBlocks-1:0] check_s9_q;
 
   always_comb begin
     for (int block = 0; block < NumBlocks; block++) begin
       logic [ColIndexW-1:0] column;
       column = ColIndexW'(block * BlockCols) + ColIndexW'(first_s8_q[block].index);
       cand_s8[block] = '0;
-      if (first_s8_q[block].hit) begin
-        cand_s8[block].hit    = 1'b1;
-        cand_s8[block].prio   = meta_prio_q[column];
-        cand_s8[block].rule   = meta_rule_q[column];
+      parity_s8[block] = 1'b0;
+      cand_s8[block].hit = first_s8_q[block].hit;
+      if (first_s8_q[block].hit || check_s8_q[block]) begin
+        cand_s8[block].prio   = meta_q[column].prio;
+        cand_s8[block].rule   = meta_q[column].rule;
         cand_s8[block].column[ColIndexW-1:0] = column;
+        parity_s8[block] = meta_q[column].parity;
       end
     end
   end
@@ -205,6 +266,78 @@ module esn_resolve
   always_ff @(posedge clk) begin
     if (intake_adv) begin
       cand_s9_q <= cand_s8;
+      parity_s9_q <= parity_s8;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_s9_q <= '0;
+    end else if (intake_adv) begin
+      check_s9_q <= check_s8_q;
+    end
+  end
+
+  // STAGE 9 METADATA CHECK
+  logic [NumBlocks-1:0] meta_bad_s9;
+  logic                 meta_report_s9;
+  logic [ColIndexW-1:0] meta_bad_column_s9;
+
+  always_comb begin
+    for (int block = 0; block < NumBlocks; block++) begin
+      meta_bad_s9[block] = check_s9_q[block]
+          && (^{cand_s9_q[block].prio, cand_s9_q[block].rule, parity_s9_q[block]});
+    end
+  end
+
+  // lowest bad block
+  always_comb begin
+    meta_bad_column_s9 = '0;
+    for (int block = NumBlocks - 1; block >= 0; block--) begin
+      if (meta_bad_s9[block]) begin
+        meta_bad_column_s9 = cand_s9_q[block].column[ColIndexW-1:0];
+      end
+    end
+  end
+
+  assign meta_error_s9 = key_s9 && (|meta_bad_s9);
+  assign meta_report_s9 = (key_s9 || idle_s9) && (|meta_bad_s9);
+
+  always_comb begin
+    resolve_scrub_err = '0;
+    if (intake_adv && meta_report_s9) begin
+      resolve_scrub_err.valid = 1'b1;
+      resolve_scrub_err.table_id = TblMeta;
+      resolve_scrub_err.row = ErrRowW'(meta_bad_column_s9);
+    end
+  end
+
+  // FREE ENTRY HEAL
+  // The entry of the last report is zeroed on the next advance when its
+  // column is not valid. Keys read metadata two advances after the valid
+  // mask, and a column leaves the mask only on an advance, so no key that
+  // still selects the column reads it after the heal. The heal waits from a
+  // metadata write until a commit has passed stage 8, because the written
+  // column is not valid yet and zeroing it would seal a wrong rule.
+  logic heal_valid_q;
+  logic meta_open_q;
+
+  assign heal_now = intake_adv && heal_valid_q && !valid_q[heal_column_q] && !meta_open_q
+      && !(meta_s8 && (update_resolve_meta.column == ColW'(heal_column_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_valid_q <= 1'b0;
+      heal_column_q <= '0;
+      meta_open_q <= 1'b0;
+    end else if (intake_adv) begin
+      heal_valid_q <= meta_report_s9;
+      heal_column_q <= meta_bad_column_s9;
+      if (commit_s8) begin
+        meta_open_q <= 1'b0;
+      end else if (meta_s8) begin
+        meta_open_q <= 1'b1;
+      end
     end
   end
 
@@ -262,8 +395,8 @@ module esn_resolve
       resolve_update_block_info[column] = '0;
       if (valid_q[index]) begin
         resolve_update_block_info[column].valid = 1'b1;
-        resolve_update_block_info[column].prio  = meta_prio_q[index];
-        resolve_update_block_info[column].rule  = meta_rule_q[index];
+        resolve_update_block_info[column].prio  = meta_q[index].prio;
+        resolve_update_block_info[column].rule  = meta_q[index].rule;
       end
     end
   end
@@ -283,8 +416,8 @@ module esn_resolve
     resolve_host_column_info = '0;
     if (host_in_range && valid_q[host_index]) begin
       resolve_host_column_info.valid = 1'b1;
-      resolve_host_column_info.prio  = meta_prio_q[host_index];
-      resolve_host_column_info.rule  = meta_rule_q[host_index];
+      resolve_host_column_info.prio  = meta_q[host_index].prio;
+      resolve_host_column_info.rule  = meta_q[host_index].rule;
     end
   end
 

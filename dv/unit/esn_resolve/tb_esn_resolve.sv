@@ -21,6 +21,7 @@ module tb_esn_resolve;
   esn_commit_t update_resolve_commit;
   esn_meta_t update_resolve_meta;
   logic [NumCols-1:0] resolve_valid;
+  esn_err_rpt_t resolve_scrub_err;
   logic [BlockW-1:0] update_resolve_block;
   esn_col_info_t [BlockCols-1:0] resolve_update_block_info;
   logic [ColW-1:0] host_resolve_column;
@@ -42,6 +43,7 @@ module tb_esn_resolve;
       .update_resolve_commit    (update_resolve_commit),
       .update_resolve_meta      (update_resolve_meta),
       .resolve_valid            (resolve_valid),
+      .resolve_scrub_err        (resolve_scrub_err),
       .update_resolve_block     (update_resolve_block),
       .resolve_update_block_info(resolve_update_block_info),
       .host_resolve_column      (host_resolve_column),
@@ -68,9 +70,26 @@ module tb_esn_resolve;
   logic [NumCols-1:0] hits_at_s6[MaxIds];
 
   // REFERENCE STATE
+  // The model keeps the metadata as stored, flipped bits included, and marks
+  // each entry whose parity no longer matches.
   logic [NumCols-1:0] model_valid;
   logic [PrioW-1:0] model_prio[NumCols];
   logic [RuleW-1:0] model_rule[NumCols];
+  logic [NumCols-1:0] model_bad;
+  logic [PrioW-1:0] true_prio[NumCols];  // as last written, for the best-rule search
+  logic [RuleW-1:0] true_rule[NumCols];
+  logic meta_flagged[MaxIds];  // the key selected a bad entry; its rule is then undefined
+  logic model_open;  // a metadata write has not been followed by a commit yet
+  logic model_heal_valid;
+  int unsigned model_heal_column;
+
+  // what the slot in stage 9 found bad when it left stage 8
+  typedef struct {
+    logic        bad;
+    int unsigned column;
+  } check_t;
+
+  check_t model_check_s9;
 
   // Rules are a fixed permutation of columns. Priorities stay in a band that
   // falls with the column inside a block, so valid columns are always sorted.
@@ -98,12 +117,12 @@ module tb_esn_resolve;
     best = '0;
     for (int column = 0; column < NumCols; column++) begin
       if (hits[column]) begin
-        if (best.hit && model_prio[column] == model_prio[best.column]) ties_seen++;
-        if (!best.hit || model_prio[column] > model_prio[best.column]
-            || (model_prio[column] == model_prio[best.column]
-                && model_rule[column] < best.rule)) begin
+        if (best.hit && true_prio[column] == true_prio[best.column]) ties_seen++;
+        if (!best.hit || true_prio[column] > true_prio[best.column]
+            || (true_prio[column] == true_prio[best.column]
+                && true_rule[column] < best.rule)) begin
           best.hit = 1'b1;
-          best.rule = model_rule[column];
+          best.rule = true_rule[column];
           best.column = ColW'(column);
         end
       end
@@ -142,6 +161,7 @@ module tb_esn_resolve;
   // SLOT SOURCE
   // Slots are taken from a list filled by the test sequence below.
   esn_slot_t slot_list[$];
+  int unsigned scrub_row;
   int unsigned adv_percent;
   int unsigned lookups_checked;
   int unsigned hits_checked;
@@ -154,13 +174,85 @@ module tb_esn_resolve;
     host_resolve_column <= ColW'($urandom_range(0, NumCols + 15));
   end
 
+  // stage 8 check of one slot, against the model before this edge's writes
+  function automatic check_t stage8_check(input esn_slot_t slot);
+    check_t found;
+    found.bad = 1'b0;
+    found.column = 0;
+    for (int block = NumBlocks - 1; block >= 0; block--) begin
+      int column;
+      column = -1;
+      if (slot.kind == SlotIdle) begin
+        column = block * BlockCols + int'(slot.arg[BlockColW-1:0]);
+      end else if (is_key(slot)) begin
+        for (int index = BlockCols - 1; index >= 0; index--) begin
+          if (hits_at_s6[slot.arg][block*BlockCols+index]) column = block * BlockCols + index;
+        end
+      end
+      if (column >= 0 && model_bad[column]) begin
+        found.bad = 1'b1;
+        found.column = column;
+      end
+    end
+    return found;
+  endfunction
+
+  int unsigned meta_reports;
+  int unsigned meta_key_errors;
+  int unsigned heals;
+  int unsigned report_count[NumCols];
+
   always @(posedge clk) begin
+    if (rst_n) begin
+      esn_slot_t slot9;
+      logic report_expected;
+      slot9 = intake_slot[9];
+      report_expected = intake_adv && (is_key(slot9) || slot9.kind == SlotIdle)
+          && model_check_s9.bad;
+      if (resolve_scrub_err.valid !== report_expected) begin
+        $display("check_s9 %b bad %b cand6 %p parity6 %b meta %p", u_dut.check_s9_q,
+                 u_dut.meta_bad_s9, u_dut.cand_s9_q[model_check_s9.column/64],
+                 u_dut.parity_s9_q[model_check_s9.column/64], u_dut.meta_q[model_check_s9.column]);
+        $fatal(1, "metadata report valid %0b, expected %0b (slot kind %0d arg %0d, column %0d)",
+               resolve_scrub_err.valid, report_expected, slot9.kind, slot9.arg,
+               model_check_s9.column);
+      end
+      if (report_expected && (resolve_scrub_err.table_id !== 6'd33
+          || resolve_scrub_err.part !== '0
+          || resolve_scrub_err.row !== ErrRowW'(model_check_s9.column))) begin
+        $fatal(1, "metadata report table %0d part %0d row %0d, expected column %0d",
+               resolve_scrub_err.table_id, resolve_scrub_err.part, resolve_scrub_err.row,
+               model_check_s9.column);
+      end
+      if (report_expected) begin
+        meta_reports++;
+        report_count[model_check_s9.column]++;
+      end
+    end
     if (rst_n && intake_adv) begin
       esn_slot_t next_slot;
       esn_slot_t slot6;
       esn_slot_t slot8;
+      esn_slot_t slot9;
+      logic heal_apply;
+      int unsigned heal_column;
+      logic meta_write;
+      int unsigned meta_column;
       slot6 = intake_slot[6];
       slot8 = intake_slot[8];
+      slot9 = intake_slot[9];
+      meta_write = slot8.kind == SlotUpdate && slot8.uop == UopMeta;
+      meta_column = meta_op[slot8.arg].column;
+
+      // heal of the last report, decided on the state before this edge
+      heal_apply = model_heal_valid && !model_valid[model_heal_column] && !model_open
+          && !(meta_write && meta_column == model_heal_column);
+      heal_column = model_heal_column;
+      model_heal_valid = (is_key(slot9) || slot9.kind == SlotIdle) && model_check_s9.bad;
+      model_heal_column = model_check_s9.column;
+
+      // stage 8 parity check, then the key's flag
+      model_check_s9 = stage8_check(slot8);
 
       // reference at stage 6: match, valid mask, then the commit
       if (is_key(slot6)) begin
@@ -177,17 +269,85 @@ module tb_esn_resolve;
         stim = key_stim[slot8.arg];
         expected[slot8.arg] = best_rule(hits_at_s6[slot8.arg]);
         expected[slot8.arg].error = stim.vmap_error || (|stim.pfx_error) || stim.bvmem_error
-            || stim.range_error;
+            || stim.range_error || model_check_s9.bad;
+        meta_flagged[slot8.arg] = model_check_s9.bad;
+        if (model_check_s9.bad) meta_key_errors++;
       end
-      if (slot8.kind == SlotUpdate && slot8.uop == UopMeta) begin
-        model_prio[meta_op[slot8.arg].column] = meta_op[slot8.arg].prio;
-        model_rule[meta_op[slot8.arg].column] = meta_op[slot8.arg].rule;
+      if (meta_write) begin
+        model_prio[meta_column] = meta_op[slot8.arg].prio;
+        model_rule[meta_column] = meta_op[slot8.arg].rule;
+        true_prio[meta_column] = meta_op[slot8.arg].prio;
+        true_rule[meta_column] = meta_op[slot8.arg].rule;
+        model_bad[meta_column] = 1'b0;
+      end
+      if (slot8.kind == SlotInit) begin
+        for (int block = 0; block < NumBlocks; block++) begin
+          int unsigned column;
+          column = block * BlockCols + int'(slot8.arg[BlockColW-1:0]);
+          model_prio[column] = '0;
+          model_rule[column] = '0;
+          true_prio[column] = '0;
+          true_rule[column] = '0;
+          model_bad[column] = 1'b0;
+        end
+      end
+      if (heal_apply) begin
+        model_prio[heal_column] = '0;
+        model_rule[heal_column] = '0;
+        true_prio[heal_column] = '0;
+        true_rule[heal_column] = '0;
+        model_bad[heal_column] = 1'b0;
+        heals++;
+      end
+      if (slot8.kind == SlotUpdate && slot8.uop == UopValid) begin
+        model_open = 1'b0;
+      end else if (meta_write) begin
+        model_open = 1'b1;
       end
 
       next_slot = '0;
       next_slot.kind = SlotIdle;
-      if (slot_list.size() != 0) next_slot = slot_list.pop_front();
+      next_slot.arg = SlotArgW'(scrub_row);
+      if (slot_list.size() != 0) begin
+        next_slot = slot_list.pop_front();
+      end else begin
+        scrub_row = (scrub_row + 1) % (1 << StrideAddrW);
+      end
       intake_slot <= {intake_slot[NumStages-2:0], next_slot};
+    end
+  end
+
+  // FAULT INJECTION
+  // One stored bit of a column's entry is flipped just after a rising edge,
+  // in the design and in the model alike, so both have settled by the checks
+  // at the falling edge.
+  function automatic void flip_bit(input int unsigned column, input int unsigned bit_index);
+    if (bit_index < PrioW) begin
+      u_dut.meta_q[column].prio[bit_index] = ~u_dut.meta_q[column].prio[bit_index];
+      model_prio[column][bit_index] = ~model_prio[column][bit_index];
+    end else if (bit_index < PrioW + RuleW) begin
+      u_dut.meta_q[column].rule[bit_index-PrioW] = ~u_dut.meta_q[column].rule[bit_index-PrioW];
+      model_rule[column][bit_index-PrioW] = ~model_rule[column][bit_index-PrioW];
+    end else begin
+      u_dut.meta_q[column].parity = ~u_dut.meta_q[column].parity;
+    end
+    model_bad[column] = ~model_bad[column];
+  endfunction
+
+  int unsigned flip_period;  // cycles between random flips, 0 for none
+  int unsigned flips;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && flip_period != 0 && $urandom_range(1, flip_period) == 1) begin
+      int unsigned column;
+      column = $urandom_range(0, NumCols - 1);
+      // flips go mostly to valid columns, where keys can select them
+      for (int tries = 0; tries < 8 && !model_valid[column]; tries++) begin
+        column = $urandom_range(0, NumCols - 1);
+      end
+      flips++;
+      flip_bit(column, $urandom_range(0, PrioW + RuleW));
     end
   end
 
@@ -196,7 +356,8 @@ module tb_esn_resolve;
     if (rst_n) begin
       if (resolve_valid !== model_valid) $fatal(1, "valid mask differs from the model");
       if (is_key(intake_slot[11])) begin
-        if (resolve_lookup_s11 !== expected[intake_slot[11].arg]) begin
+        if (meta_flagged[intake_slot[11].arg] ? resolve_lookup_s11.error !== 1'b1
+            : resolve_lookup_s11 !== expected[intake_slot[11].arg]) begin
           $fatal(1, "key %0d stage 11: got hit %0b rule %0d column %0d error %0b, expected %p",
                  intake_slot[11].arg, resolve_lookup_s11.hit, resolve_lookup_s11.rule,
                  resolve_lookup_s11.column, resolve_lookup_s11.error,
@@ -204,7 +365,8 @@ module tb_esn_resolve;
         end
       end
       if (is_key(intake_slot[12])) begin
-        if (resolve_lookup_s12 !== expected[intake_slot[12].arg]) begin
+        if (meta_flagged[intake_slot[12].arg] ? resolve_lookup_s12.error !== 1'b1
+            : resolve_lookup_s12 !== expected[intake_slot[12].arg]) begin
           $fatal(1, "key %0d stage 12 result differs", intake_slot[12].arg);
         end
         if (intake_adv) begin
@@ -219,7 +381,9 @@ module tb_esn_resolve;
         if (resolve_update_block_info[column].valid !== model_valid[index]
             || (model_valid[index] && (resolve_update_block_info[column].prio !== model_prio[index]
                 || resolve_update_block_info[column].rule !== model_rule[index]))) begin
-          $fatal(1, "block info of column %0d differs", index);
+          $fatal(1, "block info of column %0d differs: got %p, model valid %0b prio %0d rule %0d",
+                 index, resolve_update_block_info[column], model_valid[index], model_prio[index],
+                 model_rule[index]);
         end
       end
       if (host_resolve_column < NumCols) begin
@@ -286,6 +450,119 @@ module tb_esn_resolve;
     next_id = (next_id + 1) % MaxIds;
   endtask
 
+  // a key that matches exactly one column
+  task automatic add_key_on(input int unsigned column);
+    esn_slot_t slot;
+    slot = '0;
+    slot.kind = SlotKey;
+    slot.tag = TagW'(next_id);
+    slot.arg = SlotArgW'(next_id);
+    key_stim[next_id] = '0;
+    key_stim[next_id].bvmem[column] = 1'b1;
+    key_stim[next_id].range[column] = 1'b1;
+    slot_list.push_back(slot);
+    next_id = (next_id + 1) % MaxIds;
+  endtask
+
+  task automatic add_slot(input esn_slot_kind_e kind, input int unsigned arg);
+    esn_slot_t slot;
+    slot = '0;
+    slot.kind = kind;
+    slot.arg = SlotArgW'(arg);
+    slot_list.push_back(slot);
+  endtask
+
+  // a commit that changes no column, which ends an open metadata write
+  task automatic add_empty_commit();
+    esn_slot_t slot;
+    slot = '0;
+    slot.kind = SlotUpdate;
+    slot.uop = UopValid;
+    slot.arg = SlotArgW'(next_id);
+    commit_op[next_id] = '0;
+    slot_list.push_back(slot);
+    next_id = (next_id + 1) % MaxIds;
+  endtask
+
+  task automatic drain();
+    while (slot_list.size() != 0) @(posedge clk);
+    repeat (16) @(posedge clk);
+  endtask
+
+  function automatic int unsigned pick_column(input logic valid);
+    int unsigned column;
+    for (int tries = 0; tries < 10000; tries++) begin
+      column = $urandom_range(0, NumCols - 1);
+      if (model_valid[column] == valid && !model_bad[column]) return column;
+    end
+    $fatal(1, "no %s column to pick", valid ? "valid" : "free");
+    return 0;
+  endfunction
+
+  // DIRECTED PARITY CASES
+  // A flipped bit in a valid column flags exactly the keys that select it,
+  // is reported by keys and scrub, and clears on a metadata write.
+  task automatic valid_column_case(input int unsigned bit_index);
+    int unsigned column;
+    int unsigned reports_before;
+    int unsigned errors_before;
+    column = pick_column(1'b1);
+    reports_before = report_count[column];
+    errors_before = meta_key_errors;
+    @(posedge clk);
+    #1;
+    flip_bit(column, bit_index);
+    for (int index = 0; index < 40; index++) begin
+      add_key_on(column);
+      add_key_on(pick_column(1'b1));
+      add_key(3, 0);
+    end
+    repeat (2 * BlockCols) add_slot(SlotIdle, $urandom_range(0, BlockCols - 1));
+    drain();
+    if (meta_key_errors < errors_before + 40) $fatal(1, "keys on column %0d not flagged", column);
+    if (report_count[column] <= reports_before) $fatal(1, "column %0d not reported", column);
+    if (!model_bad[column] || !model_valid[column]) $fatal(1, "column %0d state changed", column);
+
+    // rewrite heals it: no later report
+    add_meta(column);
+    drain();
+    reports_before = report_count[column];
+    for (int index = 0; index < 20; index++) add_key_on(column);
+    repeat (2 * BlockCols) add_slot(SlotIdle, column % BlockCols);
+    drain();
+    if (report_count[column] != reports_before) $fatal(1, "column %0d reported after rewrite", column);
+  endtask
+
+  // A flipped bit in a free column is reported by the scrub and zeroed, but
+  // not while a metadata write waits for its commit.
+  task automatic free_column_case(input int unsigned bit_index);
+    int unsigned column;
+    int unsigned reports_before;
+    int unsigned heals_before;
+    column = pick_column(1'b0);
+    add_empty_commit();
+    add_meta(column);
+    drain();
+    heals_before = heals;
+    @(posedge clk);
+    #1;
+    flip_bit(column, bit_index);
+    reports_before = report_count[column];
+    repeat (4) add_slot(SlotIdle, column % BlockCols);
+    drain();
+    if (report_count[column] <= reports_before) $fatal(1, "free column %0d not reported", column);
+    if (!model_bad[column] || heals != heals_before) $fatal(1, "column %0d healed while open", column);
+    add_empty_commit();
+    repeat (4) add_slot(SlotIdle, column % BlockCols);
+    drain();
+    if (model_bad[column] || heals == heals_before) $fatal(1, "free column %0d not healed", column);
+    if (u_dut.meta_q[column] !== '0) $fatal(1, "healed column %0d holds %h", column, u_dut.meta_q[column]);
+    reports_before = report_count[column];
+    repeat (4) add_slot(SlotIdle, column % BlockCols);
+    drain();
+    if (report_count[column] != reports_before) $fatal(1, "column %0d reported after heal", column);
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -297,44 +574,95 @@ module tb_esn_resolve;
     errors_checked = 0;
     info_checks = 0;
     ties_seen = 0;
+    meta_reports = 0;
+    meta_key_errors = 0;
+    heals = 0;
+    flips = 0;
+    flip_period = 0;
+    scrub_row = 0;
     model_valid = '0;
+    model_bad = '0;
+    model_open = 1'b0;
+    model_heal_valid = 1'b0;
+    model_heal_column = 0;
+    model_check_s9.bad = 1'b0;
+    model_check_s9.column = 0;
+    for (int column = 0; column < NumCols; column++) begin
+      model_prio[column] = '0;
+      model_rule[column] = '0;
+      true_prio[column] = '0;
+      true_rule[column] = '0;
+      report_count[column] = 0;
+    end
     next_id = 1;
 
     // id 0 is the idle slot: no match, no error, no operation
     key_stim[0] = '0;
+    meta_flagged[0] = 1'b0;
     commit_op[0] = '0;
     meta_op[0] = '0;
     for (int id = 1; id < MaxIds; id++) begin
       commit_op[id] = esn_commit_t'({$urandom(), $urandom()});
       meta_op[id]   = esn_meta_t'({$urandom(), $urandom()});
       key_stim[id]  = '0;
+      meta_flagged[id] = 1'b0;
     end
-    intake_slot = '0;
+    // the pipeline leaves reset holding init slots, as the intake's does
+    for (int stage = 0; stage < NumStages; stage++) begin
+      intake_slot[stage] = '0;
+      intake_slot[stage].kind = SlotInit;
+    end
     adv_percent = 100;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
-    // metadata of every column, then a mix of commits, rewrites and keys
+    // init slots, metadata of every column, then a mix of commits,
+    // rewrites, keys and scrub slots
+    for (int row = 0; row < InitSteps; row++) add_slot(SlotInit, row);
     for (int column = 0; column < NumCols; column++) add_meta(column);
+    drain();
+    flip_period = 400;
     for (int slot = 0; slot < NumSlots; slot++) begin
       case ($urandom_range(
-          0, 9
+          0, 11
       ))
         0: add_commit(90, 30);
         1: add_meta($urandom_range(0, NumCols - 1));
         2: add_key(1, 0);
         3: add_key(5, 2);
+        4, 5: add_slot(SlotIdle, $urandom_range(0, (1 << StrideAddrW) - 1));
         default: add_key($urandom_range(0, 2), 1);
       endcase
       if (slot == NumSlots / 2) adv_percent = 60;
     end
-    while (slot_list.size() != 0) @(posedge clk);
-    repeat (40) @(posedge clk);
+    drain();
+    flip_period = 0;
+    $display("random phase: flips %0d, metadata reports %0d, flagged keys %0d, heals %0d",
+             flips, meta_reports, meta_key_errors, heals);
+    if (meta_reports == 0 || meta_key_errors == 0 || heals == 0) begin
+      $fatal(1, "random flips were neither reported, flagged nor healed");
+    end
+
+    // directed cases: a priority bit, a rule bit and the parity bit
+    adv_percent = 80;
+    for (int column = 0; column < NumCols; column++) begin
+      if (model_bad[column]) add_meta(column);
+    end
+    add_empty_commit();
+    drain();
+    valid_column_case($urandom_range(0, PrioW - 1));
+    valid_column_case(PrioW + $urandom_range(0, RuleW - 1));
+    valid_column_case(PrioW + RuleW);
+    free_column_case($urandom_range(0, PrioW - 1));
+    free_column_case(PrioW + RuleW);
+
     $display("lookups %0d, hits %0d, errors %0d, ties %0d, info checks %0d, valid columns %0d",
              lookups_checked, hits_checked, errors_checked, ties_seen, info_checks,
              $countones(model_valid));
+    $display("metadata reports %0d, flagged keys %0d, heals %0d", meta_reports, meta_key_errors,
+             heals);
     if (lookups_checked < NumSlots / 2 || hits_checked < NumSlots / 8 || errors_checked == 0
         || ties_seen == 0) begin
       $fatal(1, "too few checks");
