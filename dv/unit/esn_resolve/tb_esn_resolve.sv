@@ -342,12 +342,15 @@ module tb_esn_resolve;
     if (rst_n && flip_period != 0 && $urandom_range(1, flip_period) == 1) begin
       int unsigned column;
       column = $urandom_range(0, NumCols - 1);
-      // flips go mostly to valid columns, where keys can select them
-      for (int tries = 0; tries < 8 && !model_valid[column]; tries++) begin
+      // flips go mostly to valid columns, where keys can select them, and
+      // never to a bad entry, whose second flip parity could not see
+      for (int tries = 0; tries < 8 && (!model_valid[column] || model_bad[column]); tries++) begin
         column = $urandom_range(0, NumCols - 1);
       end
-      flips++;
-      flip_bit(column, $urandom_range(0, PrioW + RuleW));
+      if (!model_bad[column]) begin
+        flips++;
+        flip_bit(column, $urandom_range(0, PrioW + RuleW));
+      end
     end
   end
 
@@ -416,14 +419,21 @@ module tb_esn_resolve;
     next_id = (next_id + 1) % MaxIds;
   endtask
 
+  // As in the update engine, a column gets its metadata before the commit
+  // that sets it, so a column zeroed by a heal is never committed as it is.
   task automatic add_commit(input int unsigned set_percent, input int unsigned clear_percent);
     esn_slot_t slot;
+    int unsigned set_column;
+    logic set_en;
+    set_en = $urandom_range(0, 99) < set_percent;
+    set_column = $urandom_range(0, NumCols - 1);
+    if (set_en) add_meta(set_column);
     slot = '0;
     slot.kind = SlotUpdate;
     slot.uop = UopValid;
     slot.arg = SlotArgW'(next_id);
-    commit_op[next_id].set_en = $urandom_range(0, 99) < set_percent;
-    commit_op[next_id].set_column = ColW'($urandom_range(0, NumCols - 1));
+    commit_op[next_id].set_en = set_en;
+    commit_op[next_id].set_column = ColW'(set_column);
     commit_op[next_id].clear_en = $urandom_range(0, 99) < clear_percent;
     commit_op[next_id].clear_column = ColW'($urandom_range(0, NumCols - 1));
     if ($urandom_range(0, 9) == 0) commit_op[next_id].clear_column = commit_op[next_id].set_column;
@@ -486,7 +496,7 @@ module tb_esn_resolve;
 
   task automatic drain();
     while (slot_list.size() != 0) @(posedge clk);
-    repeat (16) @(posedge clk);
+    repeat (4 * NumStages) @(posedge clk);
   endtask
 
   function automatic int unsigned pick_column(input logic valid);
