@@ -20,11 +20,19 @@ module esn_vmap
     output esn_vmap_proto_sts_t                  vmap_update_proto_sts
 );
 
+  // ENTRIES
+  // The reference count is kept twice, each copy with its own parity bit, so
+  // a flipped count bit is corrected from the other copy. A count that parity
+  // could only detect would leave no safe release: a low count frees an entry
+  // that rules still use, and a high one never frees it.
   typedef struct packed {
     logic                 valid;
     logic [EthTypeW-1:0]  value;
     logic [RefCountW-1:0] count;
     logic                 parity;  // even, over value and valid
+    logic                 count_parity;  // even, over count
+    logic [RefCountW-1:0] count_copy;
+    logic                 copy_parity;  // even, over count_copy
   } eth_entry_t;
 
   typedef struct packed {
@@ -32,29 +40,86 @@ module esn_vmap
     logic [ProtoW-1:0]    value;
     logic [RefCountW-1:0] count;
     logic                 parity;
+    logic                 count_parity;
+    logic [RefCountW-1:0] count_copy;
+    logic                 copy_parity;
   } proto_entry_t;
+
+  // both count copies with their parity bits, as written by a take or a drop
+  typedef struct packed {
+    logic [RefCountW-1:0] count;
+    logic                 count_parity;
+    logic [RefCountW-1:0] count_copy;
+    logic                 copy_parity;
+  } count_pair_t;
+
+  function automatic count_pair_t count_pair(input logic [RefCountW-1:0] count);
+    count_pair_t pair;
+    pair.count = count;
+    pair.count_parity = ^count;
+    pair.count_copy = count;
+    pair.copy_parity = ^count;
+    return pair;
+  endfunction
 
   eth_entry_t [NumEthEntries-1:0] eth_entry_q;
   proto_entry_t [NumProtoEntries-1:0] proto_entry_q;
 
   // ENTRY PARITY
+  // An entry is bad when its valid bit or value fails parity. A count copy
+  // that fails parity is only reported and corrected; a count with both
+  // copies bad is lost.
   logic [NumEthEntries-1:0] eth_entry_bad;
+  logic [NumEthEntries-1:0] eth_count_bad;
+  logic [NumEthEntries-1:0] eth_copy_bad;
+  logic [NumEthEntries-1:0] eth_count_lost;
   logic [NumProtoEntries-1:0] proto_entry_bad;
+  logic [NumProtoEntries-1:0] proto_count_bad;
+  logic [NumProtoEntries-1:0] proto_copy_bad;
+  logic [NumProtoEntries-1:0] proto_count_lost;
 
   always_comb begin
     for (int i = 0; i < NumEthEntries; i++) begin
       eth_entry_bad[i] = ^{eth_entry_q[i].valid, eth_entry_q[i].value, eth_entry_q[i].parity};
+      eth_count_bad[i] = ^{eth_entry_q[i].count, eth_entry_q[i].count_parity};
+      eth_copy_bad[i] = ^{eth_entry_q[i].count_copy, eth_entry_q[i].copy_parity};
+      eth_count_lost[i] = eth_count_bad[i] && eth_copy_bad[i];
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_entry_bad[i] = ^{proto_entry_q[i].valid, proto_entry_q[i].value,
                              proto_entry_q[i].parity};
+      proto_count_bad[i] = ^{proto_entry_q[i].count, proto_entry_q[i].count_parity};
+      proto_copy_bad[i] = ^{proto_entry_q[i].count_copy, proto_entry_q[i].copy_parity};
+      proto_count_lost[i] = proto_count_bad[i] && proto_copy_bad[i];
+    end
+  end
+
+  // GOOD COUNT AND ITS NEXT VALUES
+  // Both follow from the registers alone, so they stay off the take path.
+  logic [NumEthEntries-1:0][RefCountW-1:0] eth_count;
+  count_pair_t [NumEthEntries-1:0] eth_count_up;
+  count_pair_t [NumEthEntries-1:0] eth_count_down;
+  logic [NumProtoEntries-1:0][RefCountW-1:0] proto_count;
+  count_pair_t [NumProtoEntries-1:0] proto_count_up;
+  count_pair_t [NumProtoEntries-1:0] proto_count_down;
+
+  always_comb begin
+    for (int i = 0; i < NumEthEntries; i++) begin
+      eth_count[i] = eth_count_bad[i] ? eth_entry_q[i].count_copy : eth_entry_q[i].count;
+      eth_count_up[i] = count_pair(eth_count[i] + 1'b1);
+      eth_count_down[i] = count_pair(eth_count[i] - 1'b1);
+    end
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      proto_count[i] = proto_count_bad[i] ? proto_entry_q[i].count_copy : proto_entry_q[i].count;
+      proto_count_up[i] = count_pair(proto_count[i] + 1'b1);
+      proto_count_down[i] = count_pair(proto_count[i] - 1'b1);
     end
   end
 
   // UPDATE QUERY
   // An entry with bad parity is neither hit nor free, so a take never seals
   // a damaged value under fresh parity and never reuses an entry that rules
-  // may still reference.
+  // may still reference. An entry whose count is lost is not free either.
   logic [NumEthEntries-1:0] eth_query_hit;
   logic [NumEthEntries-1:0] eth_free;
   logic [NumProtoEntries-1:0] proto_query_hit;
@@ -64,12 +129,12 @@ module esn_vmap
     for (int i = 0; i < NumEthEntries; i++) begin
       eth_query_hit[i] = !eth_entry_bad[i] && eth_entry_q[i].valid &&
           (eth_entry_q[i].value == update_vmap_eth_ctl.value);
-      eth_free[i] = !eth_entry_bad[i] && !eth_entry_q[i].valid;
+      eth_free[i] = !eth_entry_bad[i] && !eth_count_lost[i] && !eth_entry_q[i].valid;
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_query_hit[i] = !proto_entry_bad[i] && proto_entry_q[i].valid &&
           (proto_entry_q[i].value == update_vmap_proto_ctl.value);
-      proto_free[i] = !proto_entry_bad[i] && !proto_entry_q[i].valid;
+      proto_free[i] = !proto_entry_bad[i] && !proto_count_lost[i] && !proto_entry_q[i].valid;
     end
   end
 
@@ -132,7 +197,10 @@ module esn_vmap
   // ENTRY UPDATE
   // A release is taken by a bad entry too, and the last one zeroes it with
   // good parity. A bad entry that no rule references is zeroed on the advance
-  // that reports it.
+  // that reports it. A take or release writes both count copies from the good
+  // one, and the advance that reports a bad copy rewrites it from the other.
+  // A lost count is left as it is: takes and releases do not change it and
+  // its entry is never zeroed, so no rule loses its code.
   logic                  eth_report;
   logic                  proto_report;
   logic [  EthCodeW-1:0] eth_bad_row;
@@ -143,20 +211,30 @@ module esn_vmap
       eth_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumEthEntries; i++) begin
-        if (eth_take_sel[i]) begin
-          eth_entry_q[i].count  <= vmap_update_eth_sts.hit ? eth_entry_q[i].count + 1'b1 : RefCountW'(1);
+        if (eth_take_sel[i] && !eth_count_lost[i]) begin
+          {eth_entry_q[i].count, eth_entry_q[i].count_parity, eth_entry_q[i].count_copy,
+           eth_entry_q[i].copy_parity} <= vmap_update_eth_sts.hit ? eth_count_up[i] :
+              count_pair(RefCountW'(1));
           eth_entry_q[i].valid <= 1'b1;
           eth_entry_q[i].value <= update_vmap_eth_ctl.value;
           eth_entry_q[i].parity <= ~^update_vmap_eth_ctl.value;
         end else if (update_vmap_eth_ctl.drop && (update_vmap_eth_ctl.code == EthCodeW'(i)) &&
-                     (eth_entry_q[i].valid || eth_entry_bad[i])) begin
-          eth_entry_q[i].count <= eth_entry_q[i].count - 1'b1;
-          if (eth_entry_q[i].count == RefCountW'(1)) begin
+                     (eth_entry_q[i].valid || eth_entry_bad[i]) && !eth_count_lost[i]) begin
+          {eth_entry_q[i].count, eth_entry_q[i].count_parity, eth_entry_q[i].count_copy,
+           eth_entry_q[i].copy_parity} <= eth_count_down[i];
+          if (eth_count[i] == RefCountW'(1)) begin
             eth_entry_q[i] <= '0;
           end
-        end else if (eth_report && (eth_bad_row == EthCodeW'(i)) &&
-                     (eth_entry_q[i].count == '0)) begin
-          eth_entry_q[i] <= '0;
+        end else if (eth_report && (eth_bad_row == EthCodeW'(i)) && !eth_count_lost[i]) begin
+          if (eth_entry_bad[i] && (eth_count[i] == '0)) begin
+            eth_entry_q[i] <= '0;
+          end else if (eth_count_bad[i]) begin
+            eth_entry_q[i].count <= eth_entry_q[i].count_copy;
+            eth_entry_q[i].count_parity <= eth_entry_q[i].copy_parity;
+          end else if (eth_copy_bad[i]) begin
+            eth_entry_q[i].count_copy <= eth_entry_q[i].count;
+            eth_entry_q[i].copy_parity <= eth_entry_q[i].count_parity;
+          end
         end
       end
     end
@@ -167,22 +245,32 @@ module esn_vmap
       proto_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumProtoEntries; i++) begin
-        if (proto_take_sel[i]) begin
-          proto_entry_q[i].count <= vmap_update_proto_sts.hit ?
-              proto_entry_q[i].count + 1'b1 : RefCountW'(1);
+        if (proto_take_sel[i] && !proto_count_lost[i]) begin
+          {proto_entry_q[i].count, proto_entry_q[i].count_parity, proto_entry_q[i].count_copy,
+           proto_entry_q[i].copy_parity} <= vmap_update_proto_sts.hit ? proto_count_up[i] :
+              count_pair(RefCountW'(1));
           proto_entry_q[i].valid <= 1'b1;
           proto_entry_q[i].value <= update_vmap_proto_ctl.value;
           proto_entry_q[i].parity <= ~^update_vmap_proto_ctl.value;
         end else if (update_vmap_proto_ctl.drop &&
                      (update_vmap_proto_ctl.code == ProtoCodeW'(i)) &&
-                     (proto_entry_q[i].valid || proto_entry_bad[i])) begin
-          proto_entry_q[i].count <= proto_entry_q[i].count - 1'b1;
-          if (proto_entry_q[i].count == RefCountW'(1)) begin
+                     (proto_entry_q[i].valid || proto_entry_bad[i]) && !proto_count_lost[i]) begin
+          {proto_entry_q[i].count, proto_entry_q[i].count_parity, proto_entry_q[i].count_copy,
+           proto_entry_q[i].copy_parity} <= proto_count_down[i];
+          if (proto_count[i] == RefCountW'(1)) begin
             proto_entry_q[i] <= '0;
           end
         end else if (proto_report && (proto_bad_row == ProtoCodeW'(i)) &&
-                     (proto_entry_q[i].count == '0)) begin
-          proto_entry_q[i] <= '0;
+                     !proto_count_lost[i]) begin
+          if (proto_entry_bad[i] && (proto_count[i] == '0)) begin
+            proto_entry_q[i] <= '0;
+          end else if (proto_count_bad[i]) begin
+            proto_entry_q[i].count <= proto_entry_q[i].count_copy;
+            proto_entry_q[i].count_parity <= proto_entry_q[i].copy_parity;
+          end else if (proto_copy_bad[i]) begin
+            proto_entry_q[i].count_copy <= proto_entry_q[i].count;
+            proto_entry_q[i].copy_parity <= proto_entry_q[i].count_parity;
+          end
         end
       end
     end
@@ -203,10 +291,14 @@ module esn_vmap
   end
 
   // STAGE 1 COMPARE
+  // Keys are flagged only for a bad valid bit or value, because a key never
+  // reads the count. Reports cover counts too.
   logic [  NumEthEntries-1:0] eth_key_hit_s1;
   logic [  NumEthEntries-1:0] eth_bad_s1;
+  logic [  NumEthEntries-1:0] eth_error_s1;
   logic [NumProtoEntries-1:0] proto_key_hit_s1;
   logic [NumProtoEntries-1:0] proto_bad_s1;
+  logic [NumProtoEntries-1:0] proto_error_s1;
   logic [       EthCodeW-1:0] eth_code_s1;
   logic [     ProtoCodeW-1:0] proto_code_s1;
 
@@ -214,10 +306,12 @@ module esn_vmap
     for (int i = 0; i < NumEthEntries; i++) begin
       eth_key_hit_s1[i] = eth_entry_q[i].valid && (eth_entry_q[i].value == key_ethertype_s1);
       eth_bad_s1[i] = eth_entry_bad[i];
+      eth_error_s1[i] = eth_entry_bad[i] || eth_count_bad[i] || eth_copy_bad[i];
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_key_hit_s1[i] = proto_entry_q[i].valid && (proto_entry_q[i].value == key_proto_s1);
       proto_bad_s1[i] = proto_entry_bad[i];
+      proto_error_s1[i] = proto_entry_bad[i] || proto_count_bad[i] || proto_copy_bad[i];
     end
   end
 
@@ -256,20 +350,21 @@ module esn_vmap
   end
 
   // ERROR REPORT
-  // Raised only in the advancing cycle, so a stalled slot reports once.
-  assign eth_report = intake_adv && slot_reports_s1 && (|eth_bad_s1);
-  assign proto_report = intake_adv && slot_reports_s1 && !(|eth_bad_s1) && (|proto_bad_s1);
+  // Raised only in the advancing cycle, so a stalled slot reports once. Part
+  // 0 names the valid bit and value, part 1 a count copy.
+  assign eth_report = intake_adv && slot_reports_s1 && (|eth_error_s1);
+  assign proto_report = intake_adv && slot_reports_s1 && !(|eth_error_s1) && (|proto_error_s1);
 
   always_comb begin
     eth_bad_row = '0;
     for (int i = NumEthEntries - 1; i >= 0; i--) begin
-      if (eth_bad_s1[i]) begin
+      if (eth_error_s1[i]) begin
         eth_bad_row = EthCodeW'(i);
       end
     end
     proto_bad_row = '0;
     for (int i = NumProtoEntries - 1; i >= 0; i--) begin
-      if (proto_bad_s1[i]) begin
+      if (proto_error_s1[i]) begin
         proto_bad_row = ProtoCodeW'(i);
       end
     end
@@ -277,16 +372,16 @@ module esn_vmap
 
   always_comb begin
     vmap_scrub_err = '0;
-    if (intake_adv && slot_reports_s1) begin
-      if (|eth_bad_s1) begin
-        vmap_scrub_err.valid = 1'b1;
-        vmap_scrub_err.table_id = TblVmapEth;
-        vmap_scrub_err.row = ErrRowW'(eth_bad_row);
-      end else if (|proto_bad_s1) begin
-        vmap_scrub_err.valid = 1'b1;
-        vmap_scrub_err.table_id = TblVmapProto;
-        vmap_scrub_err.row = ErrRowW'(proto_bad_row);
-      end
+    if (eth_report) begin
+      vmap_scrub_err.valid = 1'b1;
+      vmap_scrub_err.table_id = TblVmapEth;
+      vmap_scrub_err.part = ErrPartW'(!eth_entry_bad[eth_bad_row]);
+      vmap_scrub_err.row = ErrRowW'(eth_bad_row);
+    end else if (proto_report) begin
+      vmap_scrub_err.valid = 1'b1;
+      vmap_scrub_err.table_id = TblVmapProto;
+      vmap_scrub_err.part = ErrPartW'(!proto_entry_bad[proto_bad_row]);
+      vmap_scrub_err.row = ErrRowW'(proto_bad_row);
     end
   end
 

@@ -53,6 +53,8 @@ module tb_esn_vmap;
   logic                       eth_bad             [  NumEthEntries];
   logic                       proto_bad           [NumProtoEntries];
   logic                       eth_valid_flip      [  NumEthEntries];
+  logic                       eth_count_flip      [  NumEthEntries];  // one count copy is bad
+  logic                       proto_count_flip    [NumProtoEntries];
   int                         drain_eth;  // entry whose releases are favoured, -1 for none
   int                         drain_proto;
   bit                         no_takes;
@@ -72,6 +74,9 @@ module tb_esn_vmap;
   int unsigned                full_seen;
   int unsigned                reports;
   int unsigned                zeroed;
+  int unsigned                count_reports;
+  int unsigned                count_fixed;
+  int unsigned                count_by_update;  // flipped copies rewritten by a take or release
 
   // A take neither hits nor reuses an entry with bad parity.
   function automatic int unsigned eth_lookup(input logic [EthTypeW-1:0] value);
@@ -127,6 +132,29 @@ module tb_esn_vmap;
   function automatic logic any_proto_bad();
     for (int i = 0; i < NumProtoEntries; i++) begin
       if (proto_bad[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // An entry reports when its value or one of its count copies is bad.
+  function automatic logic eth_error(input int unsigned i);
+    return eth_bad[i] || eth_count_flip[i];
+  endfunction
+
+  function automatic logic proto_error(input int unsigned i);
+    return proto_bad[i] || proto_count_flip[i];
+  endfunction
+
+  function automatic logic any_eth_error();
+    for (int i = 0; i < NumEthEntries; i++) begin
+      if (eth_error(i)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic any_proto_error();
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      if (proto_error(i)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -231,18 +259,32 @@ module tb_esn_vmap;
     int unsigned free;
     int          zero_eth;
     int          zero_proto;
-    // the entry reported on this edge is zeroed if no rule references it
+    int          fix_eth;
+    int          fix_proto;
+    // the entry reported on this edge is zeroed if no rule references it and
+    // its value is bad, or has its bad count copy rewritten
     zero_eth   = -1;
     zero_proto = -1;
+    fix_eth    = -1;
+    fix_proto  = -1;
     if (intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle})) begin
-      if (any_eth_bad()) begin
+      if (any_eth_error()) begin
         zero_eth = 0;
-        while (!eth_bad[zero_eth]) zero_eth++;
-        if (eth_count[zero_eth] != 0) zero_eth = -1;
-      end else if (any_proto_bad()) begin
+        while (!eth_error(zero_eth)) zero_eth++;
+        if (eth_bad[zero_eth] && eth_count[zero_eth] == 0) begin
+          // zeroed below
+        end else begin
+          if (eth_count_flip[zero_eth]) fix_eth = zero_eth;
+          zero_eth = -1;
+        end
+      end else if (any_proto_error()) begin
         zero_proto = 0;
-        while (!proto_bad[zero_proto]) zero_proto++;
-        if (proto_count[zero_proto] != 0) zero_proto = -1;
+        while (!proto_error(zero_proto)) zero_proto++;
+        if (proto_bad[zero_proto] && proto_count[zero_proto] == 0) begin
+        end else begin
+          if (proto_count_flip[zero_proto]) fix_proto = zero_proto;
+          zero_proto = -1;
+        end
       end
     end
     if (intake_adv) begin
@@ -255,21 +297,28 @@ module tb_esn_vmap;
       model_eth_s1 = intake_key_s0.ethertype;
       model_proto_s1 = intake_key_s0.proto;
     end
+    // a take or release writes both count copies
     if (eth_ctl.take) begin
       hit  = eth_lookup(eth_ctl.value);
       free = eth_first_free();
       if (hit < NumEthEntries) begin
         eth_count[hit]++;
+        if (eth_count_flip[hit]) count_by_update++;
+        eth_count_flip[hit] = 1'b0;
         takes++;
       end else if (free < NumEthEntries) begin
         eth_count[free] = 1;
         eth_value[free] = eth_ctl.value;
+        eth_count_flip[free] = 1'b0;
         takes++;
       end else begin
         full_seen++;
       end
     end else if (eth_ctl.drop && (eth_count[eth_ctl.code] != 0)) begin
       eth_count[eth_ctl.code]--;
+      if (eth_count_flip[eth_ctl.code]) count_by_update++;
+      eth_count_flip[eth_ctl.code] = 1'b0;
+      if (fix_eth == int'(eth_ctl.code)) fix_eth = -1;
       drops++;
       if (eth_count[eth_ctl.code] == 0) begin
         eth_bad[eth_ctl.code] = 1'b0;
@@ -281,56 +330,81 @@ module tb_esn_vmap;
       free = proto_first_free();
       if (hit < NumProtoEntries) begin
         proto_count[hit]++;
+        if (proto_count_flip[hit]) count_by_update++;
+        proto_count_flip[hit] = 1'b0;
       end else if (free < NumProtoEntries) begin
         proto_count[free] = 1;
         proto_value[free] = proto_ctl.value;
+        proto_count_flip[free] = 1'b0;
       end
     end else if (proto_ctl.drop && (proto_count[proto_ctl.code] != 0)) begin
       proto_count[proto_ctl.code]--;
+      if (proto_count_flip[proto_ctl.code]) count_by_update++;
+      proto_count_flip[proto_ctl.code] = 1'b0;
       if (proto_count[proto_ctl.code] == 0) proto_bad[proto_ctl.code] = 1'b0;
     end
     if (zero_eth >= 0) begin
       eth_bad[zero_eth] = 1'b0;
       eth_valid_flip[zero_eth] = 1'b0;
+      eth_count_flip[zero_eth] = 1'b0;
       zeroed++;
     end
     if (zero_proto >= 0) begin
       proto_bad[zero_proto] = 1'b0;
+      proto_count_flip[zero_proto] = 1'b0;
       zeroed++;
+    end
+    if (fix_eth >= 0 && eth_count_flip[fix_eth]) begin
+      eth_count_flip[fix_eth] = 1'b0;
+      count_fixed++;
+    end
+    if (fix_proto >= 0 && proto_count_flip[fix_proto]) begin
+      proto_count_flip[fix_proto] = 1'b0;
+      count_fixed++;
     end
   endtask
 
   task automatic check_report();
     int unsigned row;
     logic expect_valid;
+    logic [ErrPartW-1:0] expect_part;
     expect_valid = intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle}) &&
-        (any_eth_bad() || any_proto_bad());
-    if ((scrub_err.valid != expect_valid) || (scrub_err.part != '0)) begin
+        (any_eth_error() || any_proto_error());
+    if (scrub_err.valid != expect_valid) begin
       fail($sformatf("scrub report valid %0b, expected %0b", scrub_err.valid, expect_valid));
     end else if (expect_valid) begin
       reports++;
       row = 0;
-      if (any_eth_bad()) begin
-        while (!eth_bad[row]) row++;
-        if ((scrub_err.table_id != TblVmapEth) || (scrub_err.row != ErrRowW'(row))) begin
+      if (any_eth_error()) begin
+        while (!eth_error(row)) row++;
+        expect_part = eth_bad[row] ? 0 : 1;
+        if ((scrub_err.table_id != TblVmapEth) || (scrub_err.row != ErrRowW'(row)) ||
+            (scrub_err.part != expect_part)) begin
           fail($sformatf(
-               "report table %0d row %0d, expected eth row %0d",
+               "report table %0d part %0d row %0d, expected eth part %0d row %0d",
                scrub_err.table_id,
+               scrub_err.part,
                scrub_err.row,
+               expect_part,
                row
                ));
         end
       end else begin
-        while (!proto_bad[row]) row++;
-        if ((scrub_err.table_id != TblVmapProto) || (scrub_err.row != ErrRowW'(row))) begin
+        while (!proto_error(row)) row++;
+        expect_part = proto_bad[row] ? 0 : 1;
+        if ((scrub_err.table_id != TblVmapProto) || (scrub_err.row != ErrRowW'(row)) ||
+            (scrub_err.part != expect_part)) begin
           fail($sformatf(
-               "report table %0d row %0d, expected proto row %0d",
+               "report table %0d part %0d row %0d, expected proto part %0d row %0d",
                scrub_err.table_id,
+               scrub_err.part,
                scrub_err.row,
+               expect_part,
                row
                ));
         end
       end
+      if (expect_part == 1) count_reports++;
     end
   endtask
 
@@ -444,6 +518,130 @@ module tb_esn_vmap;
     repeat (200) cycle(20, 40);
   endtask
 
+  // both copies hold the model's count with good parity
+  task automatic check_counts(input logic proto_table, input int unsigned entry);
+    if (!proto_table && ((dut.eth_entry_q[entry].count != RefCountW'(eth_count[entry])) ||
+        (dut.eth_entry_q[entry].count_copy != RefCountW'(eth_count[entry])) ||
+        (^{dut.eth_entry_q[entry].count, dut.eth_entry_q[entry].count_parity}) ||
+        (^{dut.eth_entry_q[entry].count_copy, dut.eth_entry_q[entry].copy_parity}))) begin
+      fail($sformatf("eth entry %0d count %0d copy %0d after correction, expected %0d", entry,
+                     dut.eth_entry_q[entry].count, dut.eth_entry_q[entry].count_copy,
+                     eth_count[entry]));
+    end
+    if (proto_table && ((dut.proto_entry_q[entry].count != RefCountW'(proto_count[entry])) ||
+        (dut.proto_entry_q[entry].count_copy != RefCountW'(proto_count[entry])) ||
+        (^{dut.proto_entry_q[entry].count, dut.proto_entry_q[entry].count_parity}) ||
+        (^{dut.proto_entry_q[entry].count_copy, dut.proto_entry_q[entry].copy_parity}))) begin
+      fail($sformatf("proto entry %0d count %0d copy %0d after correction, expected %0d", entry,
+                     dut.proto_entry_q[entry].count, dut.proto_entry_q[entry].count_copy,
+                     proto_count[entry]));
+    end
+  endtask
+
+  // COUNT ERRORS
+  // One bit of one count copy (or of its parity bit) is flipped. The entry is
+  // reported with part 1, keys are not flagged, and the copy is rewritten
+  // from the other one, so takes and releases keep their true count.
+  task automatic count_case(input logic proto_table, input logic copy, input logic referenced);
+    int unsigned entry;
+    int unsigned bit_index;
+    int unsigned guard;
+    int unsigned reports_before;
+    guard = 0;
+    do begin
+      cycle(10, 60);
+      entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
+      guard++;
+      if (guard > 5000) begin
+        fail("no entry to damage");
+        return;
+      end
+    end while ((proto_table ? (proto_count[entry] != 0) : (eth_count[entry] != 0)) != referenced
+               || (proto_table ? proto_error(entry) : eth_error(entry)));
+    @(posedge clk);
+    #1;
+    bit_index = $urandom_range(RefCountW);
+    if (!proto_table) begin
+      if (copy && bit_index == RefCountW) begin
+        dut.eth_entry_q[entry].copy_parity = ~dut.eth_entry_q[entry].copy_parity;
+      end else if (copy) begin
+        dut.eth_entry_q[entry].count_copy[bit_index] = ~dut.eth_entry_q[entry].count_copy[bit_index];
+      end else if (bit_index == RefCountW) begin
+        dut.eth_entry_q[entry].count_parity = ~dut.eth_entry_q[entry].count_parity;
+      end else begin
+        dut.eth_entry_q[entry].count[bit_index] = ~dut.eth_entry_q[entry].count[bit_index];
+      end
+      eth_count_flip[entry] = 1'b1;
+    end else begin
+      if (copy && bit_index == RefCountW) begin
+        dut.proto_entry_q[entry].copy_parity = ~dut.proto_entry_q[entry].copy_parity;
+      end else if (copy) begin
+        dut.proto_entry_q[entry].count_copy[bit_index] =
+            ~dut.proto_entry_q[entry].count_copy[bit_index];
+      end else if (bit_index == RefCountW) begin
+        dut.proto_entry_q[entry].count_parity = ~dut.proto_entry_q[entry].count_parity;
+      end else begin
+        dut.proto_entry_q[entry].count[bit_index] = ~dut.proto_entry_q[entry].count[bit_index];
+      end
+      proto_count_flip[entry] = 1'b1;
+    end
+
+    // no takes or releases until the report has come
+    reports_before = count_reports;
+    guard = 0;
+    while (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
+      cycle(30, 0);
+      guard++;
+      if (guard > 200) begin
+        fail($sformatf("count flip of entry %0d not corrected", entry));
+        break;
+      end
+    end
+    if (count_reports == reports_before) fail($sformatf("count flip of entry %0d not reported", entry));
+    cycle(10, 0);
+    check_counts(proto_table, entry);
+    repeat (200) cycle(20, 40);
+  endtask
+
+  // A flipped count copy of a referenced entry that a take or release
+  // reaches before the scrub does is rewritten by that update.
+  task automatic count_update_case(input logic proto_table);
+    int unsigned entry;
+    int unsigned guard;
+    guard = 0;
+    do begin
+      cycle(10, 60);
+      entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
+      guard++;
+      if (guard > 5000) begin
+        fail("no referenced entry to damage");
+        return;
+      end
+    end while ((proto_table ? (proto_count[entry] < 2) : (eth_count[entry] < 2))
+               || (proto_table ? proto_error(entry) : eth_error(entry)));
+    @(posedge clk);
+    #1;
+    if (!proto_table) begin
+      dut.eth_entry_q[entry].count[0] = ~dut.eth_entry_q[entry].count[0];
+      eth_count_flip[entry] = 1'b1;
+      drain_eth = entry;
+    end else begin
+      dut.proto_entry_q[entry].count_copy[0] = ~dut.proto_entry_q[entry].count_copy[0];
+      proto_count_flip[entry] = 1'b1;
+      drain_proto = entry;
+    end
+    // stalls only, so the update gets there first in most runs
+    repeat (300) cycle(95, 50);
+    drain_eth   = -1;
+    drain_proto = -1;
+    cycle(10, 0);
+    if (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
+      fail($sformatf("count flip of entry %0d still there", entry));
+    end
+    check_counts(proto_table, entry);
+    repeat (200) cycle(20, 40);
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -467,12 +665,17 @@ module tb_esn_vmap;
       eth_value[i] = '0;
       eth_bad[i]   = 1'b0;
       eth_valid_flip[i] = 1'b0;
+      eth_count_flip[i] = 1'b0;
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_count[i] = 0;
       proto_value[i] = '0;
       proto_bad[i]   = 1'b0;
+      proto_count_flip[i] = 1'b0;
     end
+    count_reports = 0;
+    count_fixed = 0;
+    count_by_update = 0;
     errors = 0;
     checks = 0;
     takes = 0;
@@ -525,8 +728,22 @@ module tb_esn_vmap;
     way_back_case(1'b1, 1'b0);
     if (zeroed < 2) fail("no unreferenced bad entry was zeroed");
 
+    // Count copies: each copy of each table, referenced and free entries.
+    count_case(1'b0, 1'b0, 1'b1);
+    count_case(1'b0, 1'b1, 1'b1);
+    count_case(1'b1, 1'b0, 1'b1);
+    count_case(1'b1, 1'b1, 1'b1);
+    count_case(1'b0, 1'b0, 1'b0);
+    count_case(1'b1, 1'b1, 1'b0);
+    count_update_case(1'b0);
+    count_update_case(1'b1);
+    if (count_fixed < 6) fail("count copies were not rewritten from the scrub");
+    if (count_by_update == 0) fail("no count copy was rewritten by a take or release");
+
     $display("checks %0d takes %0d drops %0d full %0d reports %0d zeroed %0d", checks, takes,
              drops, full_seen, reports, zeroed);
+    $display("count reports %0d, count copies rewritten by the scrub %0d, by updates %0d",
+             count_reports, count_fixed, count_by_update);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
