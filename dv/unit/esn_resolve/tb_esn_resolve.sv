@@ -210,9 +210,6 @@ module tb_esn_resolve;
       report_expected = intake_adv && (is_key(slot9) || slot9.kind == SlotIdle)
           && model_check_s9.bad;
       if (resolve_scrub_err.valid !== report_expected) begin
-        $display("check_s9 %b bad %b cand6 %p parity6 %b meta %p", u_dut.check_s9_q,
-                 u_dut.meta_bad_s9, u_dut.cand_s9_q[model_check_s9.column/64],
-                 u_dut.parity_s9_q[model_check_s9.column/64], u_dut.meta_q[model_check_s9.column]);
         $fatal(1, "metadata report valid %0b, expected %0b (slot kind %0d arg %0d, column %0d)",
                resolve_scrub_err.valid, report_expected, slot9.kind, slot9.arg,
                model_check_s9.column);

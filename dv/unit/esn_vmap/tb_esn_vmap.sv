@@ -603,11 +603,13 @@ module tb_esn_vmap;
     repeat (200) cycle(20, 40);
   endtask
 
-  // A flipped count copy of a referenced entry that a take or release
-  // reaches before the scrub does is rewritten by that update.
-  task automatic count_update_case(input logic proto_table);
+  // A flipped count copy of a referenced entry is rewritten by the next take
+  // or release of the entry. The pipeline is held, so no scrub report comes
+  // first.
+  task automatic count_update_case(input logic proto_table, input logic copy);
     int unsigned entry;
     int unsigned guard;
+    int unsigned updates_before;
     guard = 0;
     do begin
       cycle(10, 60);
@@ -621,23 +623,38 @@ module tb_esn_vmap;
                || (proto_table ? proto_error(entry) : eth_error(entry)));
     @(posedge clk);
     #1;
-    if (!proto_table) begin
+    if (!proto_table && copy) begin
+      dut.eth_entry_q[entry].count_copy[0] = ~dut.eth_entry_q[entry].count_copy[0];
+    end else if (!proto_table) begin
       dut.eth_entry_q[entry].count[0] = ~dut.eth_entry_q[entry].count[0];
-      eth_count_flip[entry] = 1'b1;
-      drain_eth = entry;
-    end else begin
+    end else if (copy) begin
       dut.proto_entry_q[entry].count_copy[0] = ~dut.proto_entry_q[entry].count_copy[0];
+    end else begin
+      dut.proto_entry_q[entry].count[0] = ~dut.proto_entry_q[entry].count[0];
+    end
+    if (proto_table) begin
       proto_count_flip[entry] = 1'b1;
       drain_proto = entry;
+    end else begin
+      eth_count_flip[entry] = 1'b1;
+      drain_eth = entry;
     end
-    // stalls only, so the update gets there first in most runs
-    repeat (300) cycle(95, 50);
+    updates_before = count_by_update;
+    guard = 0;
+    while (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
+      cycle(100, 50);
+      guard++;
+      if (guard > 300) begin
+        fail($sformatf("count flip of entry %0d not rewritten by an update", entry));
+        break;
+      end
+    end
+    if (count_by_update == updates_before) fail("the count flip did not meet an update");
+    // a few more updates on the entry while held, then its counts
+    repeat (20) cycle(100, 50);
     drain_eth   = -1;
     drain_proto = -1;
     cycle(10, 0);
-    if (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
-      fail($sformatf("count flip of entry %0d still there", entry));
-    end
     check_counts(proto_table, entry);
     repeat (200) cycle(20, 40);
   endtask
@@ -735,10 +752,11 @@ module tb_esn_vmap;
     count_case(1'b1, 1'b1, 1'b1);
     count_case(1'b0, 1'b0, 1'b0);
     count_case(1'b1, 1'b1, 1'b0);
-    count_update_case(1'b0);
-    count_update_case(1'b1);
+    count_update_case(1'b0, 1'b0);
+    count_update_case(1'b0, 1'b1);
+    count_update_case(1'b1, 1'b0);
+    count_update_case(1'b1, 1'b1);
     if (count_fixed < 6) fail("count copies were not rewritten from the scrub");
-    if (count_by_update == 0) fail("no count copy was rewritten by a take or release");
 
     $display("checks %0d takes %0d drops %0d full %0d reports %0d zeroed %0d", checks, takes,
              drops, full_seen, reports, zeroed);
