@@ -566,7 +566,8 @@ Counters wrap at 2^36 packets and 2^48 bytes.
 Protection
 ----------
 
-Every row, bucket slot, stash entry and value-map entry has parity. A key
+Every row, bucket slot, stash entry, value-map entry and column metadata
+entry has parity. A key
 whose slot reads a bad row gets ``res_error`` with the default action, no hit
 and rule 0. Idle slots read row ``arg`` of every table and check it the same
 way. A unit reports at most one error per slot (the lowest table number), on
@@ -594,8 +595,35 @@ A value-map entry with bad parity is neither hit nor free for a take, so a
 take never seals a damaged value under fresh parity and never reuses an entry
 that rules may still reference. Releases still count it down, and the last
 one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
-on the advance that reports it. The reference counts themselves carry no
-parity.
+on the advance that reports it.
+
+The reference count of a value-map entry is kept twice, each copy with its
+own parity bit. Parity alone would detect a flipped count bit but leave no
+safe release: a count that reads low frees an entry that rules still use, and
+one that reads high never frees it. A take or release computes from the good
+copy and writes both, and the advance that reports a bad copy (part 1)
+rewrites it from the other. Keys are not flagged for a count error. A count
+with both copies bad is lost: the entry is still hit by takes of its value,
+is never free and is never zeroed, and takes and releases leave it as it is.
+
+Each column's metadata entry (priority, rule index and one even-parity bit,
+``meta_q`` in esn_resolve) is written with fresh parity by UopMeta and zeroed
+by init slots. The stage 8 select reads the parity bit with the entry, and
+stage 9 checks it beside the first tree level, so the select path is unchanged
+and no stage is added. A key checks the entry of each block's
+first hit. An idle slot reads column ``arg`` mod 64 of every block instead of
+a first hit, so the scrub covers all metadata in 64 idle slots without a
+second read port. A bad entry flags a key like a bad stride row and is
+reported as table 33, the lowest block first, through its own error source.
+
+The entry named by the last report is zeroed on the next advance if its column
+is not in the valid mask. Keys read metadata two stages after the valid mask,
+and a column leaves the mask only on an advance, so no key that still selects
+the column reads it after the heal. The heal is held from a UopMeta slot in
+stage 8 until a UopValid slot has passed stage 8, because the written column
+is not yet valid and zeroing it would commit the rule with priority 0 and rule
+index 0 under good parity. Placement and shifts read the metadata through
+``resolve_update_block_info`` without a check (see Known issues).
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update

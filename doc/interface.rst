@@ -617,7 +617,11 @@ nonzero value.
 
 Every table entry a lookup reads carries parity. A stride or range row is
 read whole, so a key that reads a row with any bad part, or any other entry
-with bad parity, gets ``res_error`` (see Results). The block also reads every
+with bad parity, gets ``res_error`` (see Results). Of the column metadata
+(priority and rule index of each column) a key reads one entry per block: that
+of the lowest-numbered column of the block that matches the key and holds a
+committed rule. A bad entry of any other column leaves the key's result
+unchanged. The block also reads every
 table entry in turn in cycles with no key and no command work (scrub). Each
 error found by a key or by the scrub is reported to the error log with the
 table, row and part. The log holds 16 entries and ERR_INFO shows the oldest.
@@ -632,7 +636,7 @@ ERR_OVERFLOW:
 
 * the log is full when the report reaches it;
 * the report loses arbitration, which happens when the unit that found it
-  still has a different report waiting for the log. Up to nine reports can
+  still has a different report waiting for the log. Up to ten reports can
   arrive in one cycle and the log takes one per cycle.
 
 A dropped report is not lost for good, because the next key or scrub read of
@@ -668,13 +672,16 @@ except TABLE_ERROR above. Table numbers:
      - entry
    * - EtherType, protocol map
      - 27, 28
-     - entry
+     - entry, part 0 = valid bit and value, part 1 = reference count
    * - action store
      - 29
      - column
    * - rule table, SIP and DIP label tables
      - 30 to 32
      - rule index or label
+   * - column metadata
+     - 33
+     - column
 
 A row part (see Part layout below) that holds no committed rule is rewritten
 as zeros with fresh parity by the next command that writes that row, which
@@ -1059,6 +1066,12 @@ table, by its number in ERR_INFO.
        last release
      - OK; MAP_FULL when no good entry is free for the value, in which case
        the rules are deleted first and inserted again
+   * - EtherType and protocol maps (27, 28), part 1
+     - nothing
+     - keeps each reference count twice, each copy with a parity bit, and
+       rewrites the bad copy from the other on the advance that reports it;
+       a take or release of the entry rewrites both copies first
+     - the entry is not reported again
    * - action store (29), column without a committed rule
      - nothing
      - zeroes the entry in an idle cycle soon after the scrub reports it
@@ -1069,13 +1082,35 @@ table, by its number in ERR_INFO.
      - writes the action into a new column; the old column is freed and then
        zeroed as above. A move copies the entry with its bad parity.
      - OK
+   * - column metadata (33), column without a committed rule
+     - nothing
+     - zeroes the entry a few cycles after the report, but not while a
+       command has written metadata that it has not committed yet
+     - the entry is not reported again
+   * - column metadata (33), committed column
+     - modifies or moves the rule (its index and priority are those shown by
+       COLUMN_INFO for the logged column, or one bit away from them), or
+       deletes it
+     - writes the metadata of the rule's new column with fresh parity; the
+       old column is freed and then zeroed as above
+     - OK
 
-While a value-map entry is bad every key gets ``res_error``, because a damaged
-value could give any key a wrong code. A value whose entry is bad takes a
+While the valid bit or value of a value-map entry is bad (part 0) every key
+gets ``res_error``, because a damaged value could give any key a wrong code. A value whose entry is bad takes a
 second entry when a rule is inserted with it, so MAP_FULL can come earlier
-than the rule set alone would give until the bad entry is released. The
-column metadata (priority and rule index of each column) carries no parity;
-it is rewritten whenever a rule takes the column.
+than the rule set alone would give until the bad entry is released. A bad
+reference count never flags a key, because no key reads it.
+
+The column metadata of a column is written with fresh parity by every command
+step that places a rule in the column (insert, modify, move, and the shifts
+and evictions they cause). A column that gets metadata is committed by the
+same command, and a heal of a free column waits from the metadata write until
+that commit, so a heal never zeroes a column that is about to hold a rule.
+Note that placement reads the metadata without a parity check. A shift or
+eviction that moves a rule whose entry is bad copies its priority and rule
+index as stored and writes them with fresh parity, so the damage is no longer
+flagged. The host should therefore modify or move a rule whose column is
+logged with table 33 before it inserts further rules.
 
 Reset
 -----

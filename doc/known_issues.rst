@@ -27,13 +27,17 @@ Features not built
 Protection gaps
 ---------------
 
-* The column metadata (priority and rule index of each column, in flops in
-  esn_resolve) carries no parity. A flipped bit silently changes which rule
-  wins or which rule index a result names. Adding parity needs a table
-  number, an error source and a check at metadata select.
-* The reference counts of the value maps are not covered by parity. A
-  flipped count bit frees an entry while rules still use it, or never frees
-  it.
+* Placement, shifts and evictions read the column metadata without a parity
+  check. A shift or eviction that moves a rule whose metadata entry is bad
+  writes the stored priority and rule index into the new column with fresh
+  parity, so the damage is sealed and no longer flagged. The update engine
+  would need a per-column error beside the block information it reads, to
+  refuse the command with TABLE_ERROR or to copy the entry with bad parity.
+  The rule-table rebuild also takes priority and rule index from that
+  unchecked metadata.
+* A value-map reference count with a flipped bit in both copies is lost. Its
+  entry is then never freed or zeroed, and only a reset clears it. One flipped
+  bit is corrected.
 
 Tests not yet matching the specification
 ----------------------------------------
@@ -142,5 +146,11 @@ Not measured or not run
   top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
+* The parity of the column metadata and the second copy of the value-map
+  reference counts have not been through synthesis. The metadata check sits
+  in stage 9 beside the first tree level, and the value-map take now
+  increments the count chosen from the good copy, off the command path.
+* No top-level test flips a metadata bit or a reference-count bit yet; both
+  are covered by the resolve and value-map unit tests only.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.

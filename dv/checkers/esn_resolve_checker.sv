@@ -9,7 +9,11 @@ module esn_resolve_checker
     input esn_commit_t                 update_resolve_commit,
     input logic        [  NumCols-1:0] resolve_valid,
     input esn_lookup_t                 resolve_lookup_s11,
-    input esn_lookup_t                 resolve_lookup_s12
+    input esn_lookup_t                 resolve_lookup_s12,
+    input esn_err_rpt_t                resolve_scrub_err,
+    input logic                        heal_now,
+    input logic                        meta_open_q,
+    input logic                        meta_s8
 );
 
   // COMMIT DECODE
@@ -62,6 +66,22 @@ module esn_resolve_checker
   ) |=> resolve_lookup_s12 == $past(
       resolve_lookup_s11
   ));
+
+  // METADATA REPORT AND HEAL
+  a_report_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_scrub_err.valid |-> intake_adv);
+
+  a_report_names_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resolve_scrub_err.valid |-> (resolve_scrub_err.table_id == TblMeta)
+        && (resolve_scrub_err.part == '0) && (int'(resolve_scrub_err.row) < int'(NumCols)));
+
+  // no heal between a metadata write and the commit that follows it
+  a_no_heal_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_open_q |-> !heal_now);
+
+  a_open_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_s8 |=> meta_open_q);
 
 endmodule
 
