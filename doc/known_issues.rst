@@ -85,7 +85,8 @@ Behaviour to note
 * A report that loses arbitration (its unit still has a different report
   waiting) is dropped and counted in ERR_OVERFLOW although the log is not
   full. The next read of that row reports it again.
-* While any value-map entry reads bad, every key gets ``res_error``. The host
+* While the valid bit or value of any value-map entry reads bad, every key
+  gets ``res_error``. The host
   cannot read which value a bad entry held, so its way back is to modify, or
   delete and insert again, every rule with an exact match on that field.
 * The action store heals one free entry at a time. Another bad free entry

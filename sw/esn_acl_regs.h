@@ -202,6 +202,7 @@
 #define ESN_TBL_RULE                  30u
 #define ESN_TBL_SIP_LABEL_TABLE       31u
 #define ESN_TBL_DIP_LABEL_TABLE       32u
+#define ESN_TBL_COLUMN_META           33u
 
 /* QUEUES AND LOG */
 #define ESN_CMD_QUEUE_DEPTH           2u
