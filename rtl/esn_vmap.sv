@@ -355,17 +355,24 @@ module esn_vmap
   assign eth_report = intake_adv && slot_reports_s1 && (|eth_error_s1);
   assign proto_report = intake_adv && slot_reports_s1 && !(|eth_error_s1) && (|proto_error_s1);
 
+  logic eth_count_part;
+  logic proto_count_part;
+
   always_comb begin
     eth_bad_row = '0;
+    eth_count_part = 1'b0;
     for (int i = NumEthEntries - 1; i >= 0; i--) begin
       if (eth_error_s1[i]) begin
         eth_bad_row = EthCodeW'(i);
+        eth_count_part = !eth_entry_bad[i];
       end
     end
     proto_bad_row = '0;
+    proto_count_part = 1'b0;
     for (int i = NumProtoEntries - 1; i >= 0; i--) begin
       if (proto_error_s1[i]) begin
         proto_bad_row = ProtoCodeW'(i);
+        proto_count_part = !proto_entry_bad[i];
       end
     end
   end
@@ -375,12 +382,12 @@ module esn_vmap
     if (eth_report) begin
       vmap_scrub_err.valid = 1'b1;
       vmap_scrub_err.table_id = TblVmapEth;
-      vmap_scrub_err.part = ErrPartW'(!eth_entry_bad[eth_bad_row]);
+      vmap_scrub_err.part = ErrPartW'(eth_count_part);
       vmap_scrub_err.row = ErrRowW'(eth_bad_row);
     end else if (proto_report) begin
       vmap_scrub_err.valid = 1'b1;
       vmap_scrub_err.table_id = TblVmapProto;
-      vmap_scrub_err.part = ErrPartW'(!proto_entry_bad[proto_bad_row]);
+      vmap_scrub_err.part = ErrPartW'(proto_count_part);
       vmap_scrub_err.row = ErrRowW'(proto_bad_row);
     end
   end
