@@ -1084,8 +1084,9 @@ table, by its number in ERR_INFO.
      - OK
    * - column metadata (33), column without a committed rule
      - nothing
-     - zeroes the entry a few cycles after the report, but not while a
-       command has written metadata that it has not committed yet
+     - zeroes the entry a few cycles after its report, unless a command has
+       then written metadata that it has not committed yet; the entry is then
+       zeroed after a later report
      - the entry is not reported again
    * - column metadata (33), committed column
      - modifies or moves the rule (its index and priority are those shown by
