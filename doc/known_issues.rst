@@ -150,9 +150,10 @@ Not measured or not run
 * The parity of the column metadata and the second copy of the value-map
   reference counts have not been through synthesis, so neither timing nor the
   table-bit figure of ``make synth`` includes them. They add 1,024 parity
-  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per rule. The metadata
-  check sits in stage 9 beside the first tree level, and the value-map take
-  increments the count chosen from the good copy, off the command path.
+  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per
+  rule. The metadata check sits in stage 9 beside the first tree level, and
+  the value-map take increments the count chosen from the good copy, off the
+  command path.
 * No top-level test flips a metadata bit or a reference-count bit yet; both
   are covered by the resolve and value-map unit tests only.
 * The coverage build of the top-level testbench is slow: its main C++ file
