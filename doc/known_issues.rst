@@ -155,6 +155,6 @@ Not measured or not run
   the value-map take increments the count chosen from the good copy, off the
   command path.
 * No top-level test flips a metadata bit or a reference-count bit yet; both
-  are covered by the resolve and value-map unit tests only.
+  are exercised only by the resolve and value-map unit tests.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.
