@@ -850,7 +850,7 @@ module tb_esn_host;
       expect_reg(RegErrOverflow, 32'h0, "no overflow yet");
 
       // a second report from every source in the next cycle finds all but one
-      // holding register still full, so eight are dropped and counted
+      // holding register still full, so all but one are dropped and counted
       logged.delete();
       for (int source = 0; source < NumErrSources; source++) begin
         report = make_report(TblRule, 1, 200 + source);
@@ -864,7 +864,7 @@ module tb_esn_host;
       @(posedge clk);
       units_scrub_err <= '0;
       repeat (20) @(posedge clk);
-      expect_reg(RegErrOverflow, 32'd8, "holding registers overrun");
+      expect_reg(RegErrOverflow, 32'(NumErrSources - 1), "holding registers overrun");
       for (int index = 0; index <= NumErrSources; index++) begin
         int found;
         read_reg(RegErrInfo, data);
@@ -874,7 +874,8 @@ module tb_esn_host;
         end
         if (found >= 0) begin
           logged.delete(found);
-        end else if (data[31:16] !== 16'h9E02 || data[11:0] < 300 || data[11:0] >= 309) begin
+        end else if (data[31:16] !== 16'h9E02 || data[11:0] < 300
+                     || data[11:0] >= 300 + NumErrSources) begin
           fail($sformatf("ERR_INFO %h was not reported", data));
         end
         write_reg(RegErrPop, 32'h1);
@@ -896,9 +897,9 @@ module tb_esn_host;
       @(posedge clk);
       units_scrub_err <= '0;
       repeat (20) @(posedge clk);
-      expect_reg(RegErrOverflow, 32'd14, "overflow count after a burst");
+      expect_reg(RegErrOverflow, 32'(5 + NumErrSources), "overflow count after a burst");
       write_reg(RegErrOverflow, 32'hFFFF_FFFE);
-      expect_reg(RegErrOverflow, 32'd14, "overflow kept without bit 0");
+      expect_reg(RegErrOverflow, 32'(5 + NumErrSources), "overflow kept without bit 0");
       write_reg(RegErrOverflow, 32'h1);
       expect_reg(RegErrOverflow, 32'd0, "overflow cleared");
       for (int index = 0; index < LogDepth; index++) begin
