@@ -567,9 +567,8 @@ Protection
 ----------
 
 Every row, bucket slot, stash entry, value-map entry and column metadata
-entry has parity. A key
-whose slot reads a bad row gets ``res_error`` with the default action, no hit
-and rule 0. Idle slots read row ``arg`` of every table and check it the same
+entry has parity. A key whose slot reads a bad row gets ``res_error`` with the
+default action, no hit and rule 0. Idle slots read row ``arg`` of every table and check it the same
 way. A unit reports at most one error per slot (the lowest table number), on
 the advance that moves the slot out of its check stage, as an
 ``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
@@ -598,7 +597,8 @@ one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
 on the advance that reports it.
 
 The reference count of a value-map entry is kept twice, each copy with its
-own parity bit. Parity alone would detect a flipped count bit but leave no
+own parity bit (``count`` with ``count_parity`` and ``count_copy`` with
+``copy_parity`` in ``eth_entry_q`` and ``proto_entry_q``). Parity alone would detect a flipped count bit but leave no
 safe release: a count that reads low frees an entry that rules still use, and
 one that reads high never frees it. A take or release computes from the good
 copy and writes both, and the advance that reports a bad copy (part 1)
@@ -610,8 +610,8 @@ Each column's metadata entry (priority, rule index and one even-parity bit,
 ``meta_q`` in esn_resolve) is written with fresh parity by UopMeta and zeroed
 by init slots. The stage 8 select reads the parity bit with the entry, and
 stage 9 checks it beside the first tree level, so the select path is unchanged
-and no stage is added. A key checks the entry of each block's
-first hit. An idle slot reads column ``arg`` mod 64 of every block instead of
+and no stage is added. A key checks the entry of each block's first hit. An
+idle slot reads column ``arg`` mod 64 of every block instead of
 a first hit, so the scrub covers all metadata in 64 idle slots without a
 second read port. A bad entry flags a key like a bad stride row and is
 reported as table 33, the lowest block first, through its own error source.

@@ -621,10 +621,9 @@ with bad parity, gets ``res_error`` (see Results). Of the column metadata
 (priority and rule index of each column) a key reads one entry per block: that
 of the lowest-numbered column of the block that matches the key and holds a
 committed rule. A bad entry of any other column leaves the key's result
-unchanged. The block also reads every
-table entry in turn in cycles with no key and no command work (scrub). Each
-error found by a key or by the scrub is reported to the error log with the
-table, row and part. The log holds 16 entries and ERR_INFO shows the oldest.
+unchanged. The block also reads every table entry in turn in cycles with no
+key and no command work (scrub). Each error found by a key or by the scrub is
+reported to the error log with the table, row and part. The log holds 16 entries and ERR_INFO shows the oldest.
 
 A report that equals an entry in the log, or a report still waiting to enter
 it, is a repeat and is dropped without being counted. So the log never holds
@@ -1069,8 +1068,8 @@ table, by its number in ERR_INFO.
    * - EtherType and protocol maps (27, 28), part 1
      - nothing
      - keeps each reference count twice, each copy with a parity bit, and
-       rewrites the bad copy from the other on the advance that reports it;
-       a take or release of the entry rewrites both copies first
+       rewrites the bad copy from the other when a key or the scrub reports
+       it; a take or release of the entry rewrites both copies first
      - the entry is not reported again
    * - action store (29), column without a committed rule
      - nothing
@@ -1097,9 +1096,10 @@ table, by its number in ERR_INFO.
      - OK
 
 While the valid bit or value of a value-map entry is bad (part 0) every key
-gets ``res_error``, because a damaged value could give any key a wrong code. A value whose entry is bad takes a
-second entry when a rule is inserted with it, so MAP_FULL can come earlier
-than the rule set alone would give until the bad entry is released. A bad
+gets ``res_error``, because a damaged value could give any key a wrong code. A
+value whose entry is bad takes a second entry when a rule is inserted with it,
+so MAP_FULL can come earlier than the rule set alone would give until the bad
+entry is released. A bad
 reference count never flags a key, because no key reads it.
 
 The column metadata of a column is written with fresh parity by every command

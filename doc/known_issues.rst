@@ -36,8 +36,8 @@ Protection gaps
   The rule-table rebuild also takes priority and rule index from that
   unchecked metadata.
 * A value-map reference count with a flipped bit in both copies is lost. Its
-  entry is then never freed or zeroed, and only a reset clears it. One flipped
-  bit is corrected.
+  entry is then never freed or zeroed and is reported at every read, and only
+  a reset clears it. One flipped bit is corrected. This case has no test.
 
 Tests not yet matching the specification
 ----------------------------------------
@@ -86,9 +86,9 @@ Behaviour to note
   waiting) is dropped and counted in ERR_OVERFLOW although the log is not
   full. The next read of that row reports it again.
 * While the valid bit or value of any value-map entry reads bad, every key
-  gets ``res_error``. The host
-  cannot read which value a bad entry held, so its way back is to modify, or
-  delete and insert again, every rule with an exact match on that field.
+  gets ``res_error``. The host cannot read which value a bad entry held, so
+  its way back is to modify, or delete and insert again, every rule with an
+  exact match on that field.
 * The action store heals one free entry at a time. Another bad free entry
   found meanwhile waits for the next scrub pass over its row.
 * ``scrub_update_logged`` (a new error-log entry, for the clear of the free
