@@ -566,12 +566,13 @@ Counters wrap at 2^36 packets and 2^48 bytes.
 Protection
 ----------
 
-Every row, bucket slot, stash entry, value-map entry and column metadata
-entry has parity. A key whose slot reads a bad row gets ``res_error`` with the
-default action, no hit and rule 0. Idle slots read row ``arg`` of every table and check it the same
-way. A unit reports at most one error per slot (the lowest table number), on
-the advance that moves the slot out of its check stage, as an
-``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
+Every row, bucket slot, stash entry, value-map entry and column metadata entry
+has parity. A key whose slot reads a bad row gets ``res_error`` with the
+default action, no hit and rule 0. Idle slots read row ``arg`` of every table
+and check it the same way. A unit reports at most one error per slot (the
+lowest table number), on the advance that moves the slot out of its check
+stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
+slots do not.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of
@@ -596,15 +597,16 @@ that rules may still reference. Releases still count it down, and the last
 one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
 on the advance that reports it.
 
-The reference count of a value-map entry is kept twice, each copy with its
-own parity bit (``count`` with ``count_parity`` and ``count_copy`` with
-``copy_parity`` in ``eth_entry_q`` and ``proto_entry_q``). Parity alone would detect a flipped count bit but leave no
-safe release: a count that reads low frees an entry that rules still use, and
-one that reads high never frees it. A take or release computes from the good
-copy and writes both, and the advance that reports a bad copy (part 1)
-rewrites it from the other. Keys are not flagged for a count error. A count
-with both copies bad is lost: the entry is still hit by takes of its value,
-is never free and is never zeroed, and takes and releases leave it as it is.
+The reference count of a value-map entry is kept twice, each copy with its own
+parity bit (``count`` with ``count_parity`` and ``count_copy`` with
+``copy_parity`` in ``eth_entry_q`` and ``proto_entry_q``). Parity alone would
+detect a flipped count bit but leave no safe release: a count that reads low
+frees an entry that rules still use, and one that reads high never frees it. A
+take or release computes from the good copy and writes both, and the advance
+that reports a bad copy (part 1) rewrites it from the other. Keys are not
+flagged for a count error. A count with both copies bad is lost: the entry is
+still hit by takes of its value, is never free and is never zeroed, and takes
+and releases leave it as it is.
 
 Each column's metadata entry (priority, rule index and one even-parity bit,
 ``meta_q`` in esn_resolve) is written with fresh parity by UopMeta and zeroed

@@ -615,15 +615,16 @@ whenever a status entry is posted, bit 1 when an entry is added to the error
 log, bit 2 when a push is dropped, bit 3 when ERR_OVERFLOW changes to a
 nonzero value.
 
-Every table entry a lookup reads carries parity. A stride or range row is
-read whole, so a key that reads a row with any bad part, or any other entry
-with bad parity, gets ``res_error`` (see Results). Of the column metadata
-(priority and rule index of each column) a key reads one entry per block: that
-of the lowest-numbered column of the block that matches the key and holds a
-committed rule. A bad entry of any other column leaves the key's result
-unchanged. The block also reads every table entry in turn in cycles with no
-key and no command work (scrub). Each error found by a key or by the scrub is
-reported to the error log with the table, row and part. The log holds 16 entries and ERR_INFO shows the oldest.
+Every table entry a lookup reads carries parity. A stride or range row is read
+whole, so a key that reads a row with any bad part, or any other entry with
+bad parity, gets ``res_error`` (see Results). Of the column metadata (priority
+and rule index of each column) a key reads one entry per block: that of the
+lowest-numbered column of the block that matches the key and holds a committed
+rule. A bad entry of any other column leaves the key's result unchanged. The
+block also reads every table entry in turn in cycles with no key and no
+command work (scrub). Each error found by a key or by the scrub is reported to
+the error log with the table, row and part. The log holds 16 entries and
+ERR_INFO shows the oldest.
 
 A report that equals an entry in the log, or a report still waiting to enter
 it, is a repeat and is dropped without being counted. So the log never holds
