@@ -26,13 +26,17 @@ Features not built
 Protection gaps
 ---------------
 
-* The column metadata (priority and rule index of each column, in flops in
-  esn_resolve) carries no parity. A flipped bit silently changes which rule
-  wins or which rule index a result names. Adding parity needs a table
-  number, an error source and a check at metadata select.
-* The reference counts of the value maps are not covered by parity. A
-  flipped count bit frees an entry while rules still use it, or never frees
-  it.
+* Placement, shifts and evictions read the column metadata without a parity
+  check. A shift or eviction that moves a rule whose metadata entry is bad
+  writes the stored priority and rule index into the new column with fresh
+  parity, so the damage is sealed and no longer flagged. The update engine
+  would need a per-column error beside the block information it reads, to
+  refuse the command with TABLE_ERROR or to copy the entry with bad parity.
+  The rule-table rebuild also takes priority and rule index from that
+  unchecked metadata.
+* A value-map reference count with a flipped bit in both copies is lost. Its
+  entry is then never freed or zeroed and is reported at every read, and only
+  a reset clears it. One flipped bit is corrected. This case has no test.
 
 Behaviour to note
 -----------------
@@ -62,9 +66,10 @@ Behaviour to note
 * A report that loses arbitration (its unit still has a different report
   waiting) is dropped and counted in ERR_OVERFLOW although the log is not
   full. The next read of that row reports it again.
-* While any value-map entry reads bad, every key gets ``res_error``. The host
-  cannot read which value a bad entry held, so its way back is to modify, or
-  delete and insert again, every rule with an exact match on that field.
+* While the valid bit or value of any value-map entry reads bad, every key
+  gets ``res_error``. The host cannot read which value a bad entry held, so
+  its way back is to modify, or delete and insert again, every rule with an
+  exact match on that field.
 * The action store heals one free entry at a time. Another bad free entry
   found meanwhile waits for the next scrub pass over its row.
 * ``scrub_update_logged`` (a new error-log entry, for the clear of the free
@@ -125,5 +130,14 @@ Not measured or not run
   top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
+* The parity of the column metadata and the second copy of the value-map
+  reference counts have not been through synthesis, so neither timing nor the
+  table-bit figure of ``make synth`` includes them. They add 1,024 parity
+  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per
+  rule. The metadata check sits in stage 9 beside the first tree level, and
+  the value-map take increments the count chosen from the good copy, off the
+  command path.
+* No top-level test flips a metadata bit or a reference-count bit yet; both
+  are exercised only by the resolve and value-map unit tests.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.
