@@ -163,6 +163,18 @@ Update operations (``esn_uop_e``) and where they act:
      - 12
      - action, bank of the slot parity
      - ``arg`` {clear, rule}
+   * - UopRepAcc
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``update_repair_target``, ``update_pass``, cover vectors
+   * - UopRepWrite
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``arg`` bit 0: 0 read and compare, 1 write
+   * - UopHeal
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``arg`` bit 0: 0 read, 1 write; ``update_written``, valid mask
 
 Posted operands stay stable from the request of the first slot that uses
 them until the last such slot has passed its stage. Responses
@@ -270,6 +282,58 @@ and writes it whole, parity included, to another row.
 
 A rule matches the ports when its high code is 111, or 100 with the first low
 bit, or 001 with the second, or 010 with both (reference paper, section 3.5).
+
+The parity of a loaded part is kept in the pass buffer as a base bit and one
+partial sum per 32 changed bits, and the copy-source check keeps the part
+syndromes; both are folded into the parity bit when the buffer is written.
+This keeps the 128-bit parity trees and the source-column select out of the
+cycle that sees the macro read.
+
+Part repair and heal
+--------------------
+
+The engine keeps ``update_written``, one bit per column that may hold data in
+a stride or range row. At the last slot of every column pass it is set to the
+valid mask plus the pass target, because the pass has zeroed every other
+column; a column freed later stays in the set until the next pass. Columns
+outside the set and outside the valid mask are known zeros.
+
+Each of esn_bvmem and esn_range has one 128-bit part accumulator, cleared by
+``update_repair_clear``. A UopRepAcc slot reads the target row of the target
+table only, and on the advance that moves it out of stage 6 writes the code
+bits of column ``update_pass.column`` into the accumulator, computed by the
+same descriptor logic as a pass step. Bits of a range column that fall outside
+the target part are dropped.
+
+UopRepWrite with ``arg`` bit 0 clear reads the target row. On the advance out
+of stage 6 the stride loads its pass buffer with the row as read, the target
+part replaced by the accumulator with its fresh parity, and the unit registers
+the difference between the accumulator and the part as read (129 bits). The
+freed bits (written but not valid) are masked out of the data difference and
+folded into the parity bit as read. The next cycle registers whether exactly
+one bit differs, and that flag gates the write of the UopRepWrite slot with
+``arg`` bit 0 set. esn_update asks for that slot only after the read slot has
+reached stage 8, so the flag has settled.
+
+UopHeal works the same way with the pass modification: the target part is
+loaded with its free columns cleared and no target column, and the parity
+chunks count only the cleared bits of freed columns. A part without a valid
+column takes zeros and parity 0. The write slot always writes.
+
+Heals are queued (four entries) from ``scrub_update_logged`` for tables 0 to
+22, and run between commands. A heal goes ahead of a waiting command, but not
+twice in a row while a command waits.
+
+The owed columns of an open repair are the valid columns of the part at
+REPAIR_OPEN, kept as a 128-bit window at the part's first column with a
+bit per supplied column. A high range part starts at column floor(128p / 3),
+taken from a constant table. Commands that change the valid mask close the
+repair when they are dequeued, so the window stays true while it is open.
+
+REBUILD_RULE finds the rule's column by reading the column metadata one block
+per cycle, derives the entry and writes it through the normal rule-table
+write. REBUILD_LABEL reads the rule table one entry per cycle, counts the
+valid entries holding the label and starts PmRebuild with the count.
 
 Prefix engines
 --------------
@@ -486,20 +550,96 @@ as a move does. The MAC rule is placed again afterwards and finds the freed
 column, with shifts when it is not in the gap. Every check runs before the
 first shift, so a command that ends in MAC_FULL changes nothing.
 
+Counter pipe
+------------
+
+A hit key or a UopCount slot reads its bank on the advance that moves it out
+of stage 12. The next advance registers the value read, or the sum still in
+the sum register when the previous operation of that bank was on the same
+rule. The advance after that registers the new sum, and the third writes it
+back in a slot of the other parity. The read stage also registers the
+increment of each half of the packet count and of the byte count above the
+14 length bits, with the carry out of each lower half, so the add stage only
+adds the length to the low 14 bits and picks the upper bits by the carries.
+Counters wrap at 2^36 packets and 2^48 bytes.
+
 Protection
 ----------
 
-Every row, bucket slot, stash entry and value-map entry has parity. A key
-whose slot reads a bad row gets ``res_error`` with the default action, no hit
-and rule 0. Idle slots read row ``arg`` of every table and check it the same
-way. A unit reports at most one error per slot (the lowest table number), on
-the advance that moves the slot out of its check stage, as an
-``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
-esn_scrub logs each report unless it repeats the entry logged last, and counts
-what the full log drops. Each unit's report waits in a holding register of its
-own, and the waiting registers are served round-robin, so a unit that reports
-every cycle cannot hold back another. A report that finds its unit's register
-still holding a different entry is dropped and counted with the log drops.
+Every row, bucket slot, stash entry, value-map entry and column metadata entry
+has parity. A key whose slot reads a bad row gets ``res_error`` with the
+default action, no hit and rule 0. Idle slots read row ``arg`` of every table
+and check it the same way. A unit reports at most one error per slot (the
+lowest table number), on the advance that moves the slot out of its check
+stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
+slots do not.
+
+esn_scrub registers each report, then compares it with every holding
+register, the candidate register, every valid log entry and the reports of
+lower-numbered units that arrive in the same cycle. A match is a repeat and
+is dropped uncounted. A fresh report waits in its
+unit's holding register, and the waiting registers are served round-robin
+into the candidate register, one per cycle, so a unit that reports every
+cycle cannot hold back another. A fresh report that finds its unit's register
+still holding a different entry loses arbitration. The candidate is pushed
+into the log unless the log is full. Lost arbitrations and full-log drops are
+registered and then added to the saturating overflow count; the host's clear
+only selects between the registered drops and the sum.
+
+The log is a ring of 16 entries, each with a valid bit, so that all of them
+can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
+``scrub_update_logged`` (the entry, valid for one cycle) rise in the next
+cycle, when the entry is visible in the log.
+
+A value-map entry with bad parity is neither hit nor free for a take, so a
+take never seals a damaged value under fresh parity and never reuses an entry
+that rules may still reference. Releases still count it down, and the last
+one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
+on the advance that reports it.
+
+The reference count of a value-map entry is kept twice, each copy with its own
+parity bit (``count`` with ``count_parity`` and ``count_copy`` with
+``copy_parity`` in ``eth_entry_q`` and ``proto_entry_q``). Parity alone would
+detect a flipped count bit but leave no safe release: a count that reads low
+frees an entry that rules still use, and one that reads high never frees it. A
+take or release computes from the good copy and writes both, and the advance
+that reports a bad copy (part 1) rewrites it from the other. Keys are not
+flagged for a count error. A count with both copies bad is lost: the entry is
+still hit by takes of its value, is never free and is never zeroed, and takes
+and releases leave it as it is.
+
+Each column's metadata entry (priority, rule index and one even-parity bit,
+``meta_q`` in esn_resolve) is written with fresh parity by UopMeta and zeroed
+by init slots. The stage 8 select reads the parity bit with the entry, and
+stage 9 checks it beside the first tree level, so the select path is unchanged
+and no stage is added. A key checks the entry of each block's first hit. An
+idle slot reads column ``arg`` mod 64 of every block instead of
+a first hit, so the scrub covers all metadata in 64 idle slots without a
+second read port. A bad entry flags a key like a bad stride row and is
+reported as table 33, the lowest block first, through its own error source.
+
+The entry named by the last report is zeroed on the next advance if its column
+is not in the valid mask. Keys read metadata two stages after the valid mask,
+and a column leaves the mask only on an advance, so no key that still selects
+the column reads it after the heal. The heal is held from a UopMeta slot in
+stage 8 until a UopValid slot has passed stage 8, because the written column
+is not yet valid and zeroing it would commit the rule with priority 0 and rule
+index 0 under good parity. Placement and shifts read the metadata through
+``resolve_update_block_info`` without a check (see Known issues).
+
+The action store writes an action with inverted parity when the action read
+just before it, with no commit in between, found its entry bad. The update
+engine reads an action only to copy it (moves, shifts and evictions), so a copied bad
+action stays flagged. When an idle slot reports a bad entry whose column is
+not in the valid mask, esn_action arms a heal of that column, and the next
+idle slot writes the entry to zero with good parity in its piece instead of
+reading it there; that piece is left out of the slot's own check. An action
+write to the column disarms the heal, and a heal whose column has become
+valid is dropped. The heal waits while a UopValid slot is in stages 7 to 10,
+because keys ahead of a commit that frees the column still read its action in
+stage 11, and from an action write until the next UopValid slot has left
+stage 11, because the written column is not yet valid and may hold a copied
+bad action on purpose.
 
 Latency and throughput
 ----------------------

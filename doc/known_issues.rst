@@ -13,16 +13,67 @@ Features not built
   deleted, modified or moved out (design review R1).
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
+* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
+  of its two buckets, else a stash entry, else the command fails with
+  STASH_FULL. When they are built, the path search must treat a slot with bad
+  parity as occupied and immovable (design review R2).
+* The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
+  until it is in, the manager ends the op without rewriting the label-table
+  entry and the command reports its status.
+* No top-level test drives part repair or the entry rebuilds yet; they are
+  covered by the update-engine and bit-vector unit tests only.
+
+Protection gaps
+---------------
+
+* Placement, shifts and evictions read the column metadata without a parity
+  check. A shift or eviction that moves a rule whose metadata entry is bad
+  writes the stored priority and rule index into the new column with fresh
+  parity, so the damage is sealed and no longer flagged. The update engine
+  would need a per-column error beside the block information it reads, to
+  refuse the command with TABLE_ERROR or to copy the entry with bad parity.
+  The rule-table rebuild also takes priority and rule index from that
+  unchecked metadata.
+* A value-map reference count with a flipped bit in both copies is lost. Its
+  entry is then never freed or zeroed and is reported at every read, and only
+  a reset clears it. One flipped bit is corrected. This case has no test.
 
 Behaviour to note
 -----------------
 
+* A persistent error is logged again after each pop of its entry, and each
+  time IRQ_STATUS bit 1 is set, until the entry is repaired. A host that
+  pops the log in its interrupt handler sees the entry come back at most
+  once per pop.
+* The one-bit rule of part repair and entry rebuild accepts a spec that
+  differs from the stored part or entry in exactly one bit when the fault sat
+  in that same bit, in the parity bit or, for a part, in a column freed after
+  the last column pass. Such a stale spec is then written with good parity.
+  These cases cannot be told apart from a single flipped bit with one parity
+  bit per part.
+* The heal does not heal a bad bit in a column freed after the last column
+  pass, because that column may still hold its rule's bits. A column pass that
+  runs before the heal clears a bad bit in a free column with a parity flip,
+  which leaves the part flagged; it then needs a repair.
+* Four heals wait at most. A stride or range part logged while four wait is
+  not healed automatically.
+* esn_update is above the size the style asks for (about 1,200 lines); the
+  repair bookkeeping is in esn_update_repair, but the sequencer is one module.
+
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result
   stream (interface document, Counters). No hit is lost or counted twice.
-* When several sources report errors faster than the log takes them, a
-  second different report from a source whose holding register is still full
-  is dropped and counted in ERR_OVERFLOW although the log is not full.
+* A report that loses arbitration (its unit still has a different report
+  waiting) is dropped and counted in ERR_OVERFLOW although the log is not
+  full. The next read of that row reports it again.
+* While the valid bit or value of any value-map entry reads bad, every key
+  gets ``res_error``. The host cannot read which value a bad entry held, so
+  its way back is to modify, or delete and insert again, every rule with an
+  exact match on that field.
+* The action store heals one free entry at a time. Another bad free entry
+  found meanwhile waits for the next scrub pass over its row.
+* ``scrub_update_logged`` (a new error-log entry, for the clear of the free
+  columns of a logged part) is not used by the update engine yet.
 * The parity arrays of the stride banks (2,048 bits each) and of the MAC
   strides are small enough that the RAM wrapper builds them from flops. They
   are not in the macro-bit figure; the flops are counted in the synthesis
@@ -50,9 +101,23 @@ Not measured or not run
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
 * Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 62 ps. The tightest paths are the pass-buffer parity
-  of the strides and range tables and the 48-bit add of the counter loop; a
-  host-to-scrub path shows -8.6 ps in a netlist report without layout buffers.
+  which meets 2,083 ps by 114 ps. The tightest paths are the pass-buffer
+  parity of the strides. A synthesis run with the settings of ``make synth``
+  and a path report, which the target does not print, gave these slacks
+  before fanout repair and layout buffers: the counter increments +138 ps,
+  a register read from ``s_axi_araddr`` +140 ps, and a value-map take from
+  the update engine's command register -48 ps (its reference count is
+  incremented after the entry select). The forward select of the counter
+  pipe was registered, and the error-log repeat filter widened to every
+  holding register, after that run; neither has been synthesized since.
+  which met 2,083 ps by 62 ps before the part repair was added. Its tightest
+  paths were the pass-buffer parity of the strides and range tables and the
+  48-bit add of the counter loop; a host-to-scrub path showed -8.6 ps in a
+  netlist report without layout buffers. The pass-buffer parity now keeps
+  partial sums in registers and the repair compare is registered, but
+  ``make synth`` has not been run since. The repair also adds a part select,
+  freed-column masks and a rebuild input to every stride, whose cell area has
+  not been measured either.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
@@ -60,8 +125,19 @@ Not measured or not run
 * The top-level tests run on the reduced build only (256 rules, 4 groups).
   LABELS_FULL needs more distinct prefixes than the reduced build holds and is
   only reached in the prefix unit test.
-* Counter wrap at 2^36 packets and 2^48 bytes is not tested.
+* Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
+  unit test, from counts preloaded into the counter macro models; no
+  top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
+* The parity of the column metadata and the second copy of the value-map
+  reference counts have not been through synthesis, so neither timing nor the
+  table-bit figure of ``make synth`` includes them. They add 1,024 parity
+  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per
+  rule. The metadata check sits in stage 9 beside the first tree level, and
+  the value-map take increments the count chosen from the good copy, off the
+  command path.
+* No top-level test flips a metadata bit or a reference-count bit yet; both
+  are exercised only by the resolve and value-map unit tests.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.

@@ -114,6 +114,12 @@ module esn_acl
   logic [LogOverflowW-1:0]       scrub_host_overflow;
   logic                          host_scrub_overflow_clear;
   logic                          scrub_host_logged;
+  esn_err_rpt_t                  scrub_update_logged;
+  esn_target_t                   update_repair_target;
+  logic [NumCols-1:0]            update_written;
+  logic                          update_repair_clear;
+  logic                          bvmem_update_repair_ok;
+  logic                          range_update_repair_ok;
 
   // INTAKE
   esn_intake u_intake (
@@ -210,6 +216,10 @@ module esn_acl
     .pfxmgr_bvmem_sip_cover  (pfxmgr_bvmem_cover[0]),
     .pfxmgr_bvmem_dip_cover  (pfxmgr_bvmem_cover[1]),
     .resolve_valid           (resolve_valid),
+    .update_written          (update_written),
+    .update_repair_target    (update_repair_target),
+    .update_repair_clear     (update_repair_clear),
+    .bvmem_update_repair_ok  (bvmem_update_repair_ok),
     .bvmem_resolve_match_s6  (bvmem_resolve_match_s6),
     .bvmem_resolve_error_s6  (bvmem_resolve_error_s6),
     .bvmem_scrub_err         (units_scrub_err[ErrSrcBvmem])
@@ -224,6 +234,10 @@ module esn_acl
     .intake_key_s0         (intake_key_s0),
     .update_pass           (update_pass),
     .resolve_valid         (resolve_valid),
+    .update_written        (update_written),
+    .update_repair_target  (update_repair_target),
+    .update_repair_clear   (update_repair_clear),
+    .range_update_repair_ok(range_update_repair_ok),
     .range_resolve_match_s6(range_resolve_match_s6),
     .range_resolve_error_s6(range_resolve_error_s6),
     .range_scrub_err       (units_scrub_err[ErrSrcRange])
@@ -244,6 +258,7 @@ module esn_acl
     .update_resolve_commit    (update_resolve_commit),
     .update_resolve_meta      (update_resolve_meta),
     .resolve_valid            (resolve_valid),
+    .resolve_scrub_err        (units_scrub_err[ErrSrcResolve]),
     .update_resolve_block     (update_resolve_block),
     .resolve_update_block_info(resolve_update_block_info),
     .host_resolve_column      (host_resolve_column),
@@ -264,6 +279,7 @@ module esn_acl
     .action_intake_action_s12(action_intake_action_s12),
     .action_intake_error_s12 (action_intake_error_s12),
     .action_scrub_err        (units_scrub_err[ErrSrcAction]),
+    .resolve_action_valid    (resolve_valid),
     .update_action_wr        (update_action_wr),
     .action_update_act_rsp   (action_update_act_rsp),
     .action_update_count_rsp (action_update_count_rsp)
@@ -302,7 +318,13 @@ module esn_acl
     .resolve_update_block_info(resolve_update_block_info),
     .action_update_act_rsp    (action_update_act_rsp),
     .action_update_count_rsp  (action_update_count_rsp),
-    .update_scrub_err         (units_scrub_err[ErrSrcUpdate])
+    .update_scrub_err         (units_scrub_err[ErrSrcUpdate]),
+    .scrub_update_logged      (scrub_update_logged),
+    .update_repair_target     (update_repair_target),
+    .update_written           (update_written),
+    .update_repair_clear      (update_repair_clear),
+    .bvmem_update_repair_ok   (bvmem_update_repair_ok),
+    .range_update_repair_ok   (range_update_repair_ok)
   );
 
   // SCRUB AND ERROR LOG
@@ -317,7 +339,8 @@ module esn_acl
     .host_scrub_log_pop       (host_scrub_log_pop),
     .scrub_host_overflow      (scrub_host_overflow),
     .host_scrub_overflow_clear(host_scrub_overflow_clear),
-    .scrub_host_logged        (scrub_host_logged)
+    .scrub_host_logged        (scrub_host_logged),
+    .scrub_update_logged      (scrub_update_logged)
   );
 
   // HOST

@@ -1,6 +1,7 @@
 // Command execution, placement, column passes and commits.
 module esn_update
   import esn_pkg::*;
+  import esn_update_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -46,53 +47,16 @@ module esn_update
     input esn_act_rsp_t action_update_act_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input esn_count_rsp_t action_update_count_rsp,
-    output esn_err_rpt_t update_scrub_err
+    output esn_err_rpt_t update_scrub_err,
+    // PART REPAIR AND HEAL
+    input esn_err_rpt_t scrub_update_logged,
+    output esn_target_t update_repair_target,
+    output logic [NumCols-1:0] update_written,
+    output logic update_repair_clear,
+    input logic bvmem_update_repair_ok,
+    input logic range_update_repair_ok
 );
 
-  typedef struct packed {
-    logic                              valid;
-    logic [ColW-1:0]                   column;
-    logic [NumEngines-1:0][LabelW-1:0] label;
-    logic [EthCodeW-1:0]               eth_code;
-    logic                              eth_any;
-    logic [ProtoCodeW-1:0]             proto_code;
-    logic                              proto_any;
-    logic [PrioW-1:0]                  prio;
-    logic                              mac;
-  } rule_entry_t;
-
-  typedef enum logic [4:0] {
-    SeqIdle,
-    SeqRead,
-    SeqVerify,
-    SeqMap,
-    SeqPmCheck,
-    SeqPlace,
-    SeqEvictPlace,
-    SeqTake,
-    SeqPmAcquire,
-    SeqPmCover,
-    SeqUndoMap,
-    SeqPmUndo,
-    SeqPass,
-    SeqActRead,
-    SeqActWait,
-    SeqMeta,
-    SeqActWrite,
-    SeqCountClear,
-    SeqCommit,
-    SeqDrain,
-    SeqDropMap,
-    SeqPmRelease,
-    SeqWrite,
-    SeqCount,
-    SeqCountWait,
-    SeqShiftStart,
-    SeqShiftRead,
-    SeqShiftWrite,
-    SeqShiftDone,
-    SeqStatus
-  } seq_state_e;
 
   localparam int unsigned StepW = $clog2(PassSteps);
 
@@ -117,12 +81,68 @@ module esn_update
   assign is_delete = (cmd_q.opcode == OpDelete);
   assign is_move   = (cmd_q.opcode == OpMove);
 
-  // COMMAND INTAKE
-  logic cmd_pop;
+  logic is_repair_open;
+  logic is_repair_rule;
+  logic is_rebuild_rule;
+  logic is_rebuild_label;
+  logic repair_flow;  // spec checked against the rule's own entry
 
-  assign update_host_cmd_ready = (state_q == SeqIdle) && intake_init_done && host_update_sts_ready;
+  assign is_repair_open   = (cmd_q.opcode == OpRepairOpen);
+  assign is_repair_rule   = (cmd_q.opcode == OpRepairRule);
+  assign is_rebuild_rule  = (cmd_q.opcode == OpRebuildRule);
+  assign is_rebuild_label = (cmd_q.opcode == OpRebuildLabel);
+  assign repair_flow      = is_repair_rule || is_rebuild_rule;
+
+  // REPAIR AND REBUILD STATE
+  logic                                     repair_target_bad;
+  logic                                     label_target_bad;
+  logic                                     repair_member;
+  logic        [                       5:0] repair_table;
+  logic                                     owed_valid;
+  logic        [                  ColW-1:0] owed_column;
+  logic                                     repair_label;
+  logic                                     repair_ok;
+  logic                                     label_engine;
+  logic                                     target_bad;
+  logic                                     check_fail;  // any verify check failed
+  esn_status_e                              verify_code;
+  logic                                     repair_close;
+  logic        [              EthCodeW-1:0] derived_eth_code;
+  logic        [            ProtoCodeW-1:0] derived_proto_code;
+  rule_entry_t                              rebuild_entry;
+  logic                                     rebuild_accept;
+  logic                                     meta_ok;
+  logic                                     spec_differ;
+  logic                                     labels_differ;
+  logic                                     scan_error;
+  logic                                     scan_block_last;
+  logic                                     scan_last;
+  logic        [             RefCountW-1:0] label_count_q;
+
+  // COMMAND INTAKE
+  // A waiting heal goes ahead of the next command, but never twice in a row
+  // while a command waits.
+  logic cmd_pop;
+  logic heal_valid;
+  logic heal_go;
+  logic heal_last_q;
+
+  assign heal_go = (state_q == SeqIdle) && intake_init_done && heal_valid &&
+      !(heal_last_q && host_update_cmd_valid && host_update_sts_ready);
+  assign update_host_cmd_ready = (state_q == SeqIdle) && intake_init_done && host_update_sts_ready &&
+      !heal_go;
   assign cmd_pop = update_host_cmd_ready && host_update_cmd_valid;
   assign update_host_busy = (state_q != SeqIdle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_last_q <= 1'b0;
+    end else if (heal_go) begin
+      heal_last_q <= 1'b1;
+    end else if (cmd_pop) begin
+      heal_last_q <= 1'b0;
+    end
+  end
 
   // RULE TABLE
   logic                    index_bad;
@@ -132,7 +152,10 @@ module esn_update
   rule_entry_t             rtab_wdata;
   rule_entry_t             rtab_rdata;
   logic                    rtab_error;
-  assign rtab_read  = ((state_q == SeqRead) && !index_bad) || (state_q == SeqShiftRead);
+  logic                    scan_read;
+  logic        [RuleW-1:0] scan_rule;
+
+  assign rtab_read  = ((state_q == SeqRead) && !index_bad) || (state_q == SeqShiftRead) || scan_read;
   assign rtab_write = (state_q == SeqWrite) || (state_q == SeqShiftWrite);
 
   esn_update_rtab #(
@@ -152,7 +175,7 @@ module esn_update
   );
 
   // SPEC CHECKS
-  logic                                      check_fail;
+  logic                                      spec_check_fail;
   esn_status_e                               check_code;
   logic                                      check_mac;
   logic                                      check_ipv6;
@@ -167,7 +190,7 @@ module esn_update
       .rtab_valid     (rtab_rdata.valid),
       .rtab_error     (rtab_error),
       .check_index_bad(index_bad),
-      .check_fail     (check_fail),
+      .check_fail     (spec_check_fail),
       .check_code     (check_code),
       .check_mac      (check_mac),
       .check_ipv6     (check_ipv6),
@@ -206,6 +229,19 @@ module esn_update
 
   assign place_start = ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_started_q;
 
+  // Repair checks and the rebuild scan read the metadata of other blocks.
+  logic [BlockW-1:0] place_block;
+  logic [BlockW-1:0] scan_block;
+
+  always_comb begin
+    update_resolve_block = place_block;
+    if (state_q == SeqRepMeta) begin
+      update_resolve_block = BlockW'(old_q.column >> BlockColW);
+    end else if (state_q == SeqRbScan) begin
+      update_resolve_block = scan_block;
+    end
+  end
+
   esn_update_place u_place (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -214,7 +250,7 @@ module esn_update
       .place_prio               (cmd_q.prio),
       .place_rule               (cmd_q.rule),
       .place_evict              (state_q == SeqEvictPlace),
-      .update_resolve_block     (update_resolve_block),
+      .update_resolve_block     (place_block),
       .resolve_update_block_info(resolve_update_block_info),
       .place_done               (place_done),
       .place_status             (place_status),
@@ -249,7 +285,7 @@ module esn_update
     shift_entry.column = shift_cursor;
   end
 
-  assign rtab_rule  = shift_q ? move_rule_q : cmd_q.rule;
+  assign rtab_rule  = scan_read ? scan_rule : (shift_q ? move_rule_q : cmd_q.rule);
   assign rtab_wdata = shift_q ? shift_entry : new_q;
 
   // PREFIX MANAGER OPS
@@ -267,7 +303,8 @@ module esn_update
   logic                                     slot_grant;
 
   assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmAcquire) ||
-      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease);
+      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease) ||
+      (state_q == SeqRlRebuild);
   assign pm_skipped = pm_skip[pm_engine];
 
   always_comb begin
@@ -275,6 +312,9 @@ module esn_update
     pm_skip = '0;
     for (int engine = 0; engine < NumEngines; engine++) begin
       pm_label[engine] = (state_q == SeqPmRelease) ? old_q.label[engine] : new_q.label[engine];
+      if (state_q == SeqRlRebuild) begin
+        pm_label[engine] = cmd_q.target.row[LabelW-1:0];
+      end
       unique case (state_q)
         SeqPmCheck: begin
           pm_op = PmCheck;
@@ -286,6 +326,11 @@ module esn_update
         end
         SeqPmCover: begin
           pm_op = PmCover;
+          pm_skip[engine] = is_repair_rule && (label_engine != 1'(engine));
+        end
+        SeqRlRebuild: begin
+          pm_op = PmRebuild;
+          pm_skip[engine] = label_engine != 1'(engine);
         end
         SeqPmUndo: begin
           pm_op = PmRelease;
@@ -312,6 +357,7 @@ module esn_update
       .pm_length          (check_length),
       .pm_prefix          (check_prefix),
       .pm_label           (pm_label),
+      .pm_count           (label_count_q),
       .pm_engine          (pm_engine),
       .pm_done            (pm_done),
       .pm_result          (pm_result),
@@ -355,6 +401,17 @@ module esn_update
       SeqCommit: begin
         slot_next.uop = UopValid;
       end
+      SeqRepAcc: begin
+        slot_next.uop = UopRepAcc;
+      end
+      SeqRepRead, SeqRepWrite: begin
+        slot_next.uop = UopRepWrite;
+        slot_next.arg[0] = (state_q == SeqRepWrite);
+      end
+      SeqHealRead, SeqHealWrite: begin
+        slot_next.uop = UopHeal;
+        slot_next.arg[0] = (state_q == SeqHealWrite);
+      end
       SeqCountClear, SeqCount: begin
         slot_next.uop = UopCount;
         slot_next.parity_en = 1'b1;
@@ -386,11 +443,40 @@ module esn_update
   assign valid_done = intake_adv && (intake_slot[StageResult].kind == SlotUpdate) &&
       (intake_slot[StageResult].uop == UopValid);
 
+  // A repair or heal slot has done its work once it reaches stage 8: the
+  // accumulator and the rebuild compare are loaded and any write is made.
+  logic       slot_seen;
+  esn_uop_e   slot_wait_uop;
+  logic       slot_wait_write;
+
+  always_comb begin
+    slot_wait_uop   = UopRepAcc;
+    slot_wait_write = 1'b0;
+    unique case (state_q)
+      SeqRepReadWait: slot_wait_uop = UopRepWrite;
+      SeqRepWriteWait: begin
+        slot_wait_uop   = UopRepWrite;
+        slot_wait_write = 1'b1;
+      end
+      SeqHealWait: begin
+        slot_wait_uop   = UopHeal;
+        slot_wait_write = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign slot_seen = (intake_slot[StageMetaSelect].kind == SlotUpdate) &&
+      (intake_slot[StageMetaSelect].uop == slot_wait_uop) &&
+      (intake_slot[StageMetaSelect].arg[0] == slot_wait_write);
+
   // OPERANDS, MAPS AND STATUS
   esn_update_post u_post (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .post_pass              ((state_next == SeqPass) && (state_q != SeqPass)),
+      .post_pass              (((state_next == SeqPass) && (state_q != SeqPass)) ||
+                               ((state_next == SeqRepAcc) && (state_q != SeqRepAcc))),
       .post_commit            ((state_next == SeqCommit) && (state_q != SeqCommit)),
       .post_meta              ((state_next == SeqMeta) && (state_q != SeqMeta)),
       .post_act               ((state_next == SeqActWrite) && (state_q != SeqActWrite)),
@@ -401,7 +487,8 @@ module esn_update
       .check_pass             (check_pass),
       .post_eth_code          (new_q.eth_code),
       .post_proto_code        (new_q.proto_code),
-      .post_pass_column       ((state_q == SeqPlace) ? place_column : move_target),
+      .post_pass_column       (repair_flow ? new_q.column :
+                               ((state_q == SeqPlace) ? place_column : move_target)),
       .post_source            (shift_q ? move_source : old_q.column),
       .post_target            (move_target),
       .post_clear_column      (clear_column),
@@ -435,176 +522,86 @@ module esn_update
       .status_opcode          (cmd_q.opcode),
       .status_rule            (cmd_q.rule),
       .status_code            (code_q),
+      .status_owed_valid      ((is_repair_open || is_repair_rule) && owed_valid),
+      .status_owed_column     ((is_repair_open || is_repair_rule) ? owed_column : '0),
       .update_host_sts        (update_host_sts)
   );
 
   // SEQUENCER
+  // The branch a command takes once its rule-table entry has been read.
+  seq_state_e verify_next;
 
   always_comb begin
-    state_next = state_q;
+    verify_next = SeqCount;
     unique case (state_q)
-      SeqIdle: begin
-        if (cmd_pop) begin
-          state_next = SeqRead;
-        end
-      end
-      SeqRead: begin
-        state_next = SeqVerify;
-      end
       SeqVerify: begin
         if (check_fail) begin
-          state_next = SeqStatus;
+          verify_next = SeqStatus;
         end else if (is_insert || is_modify) begin
-          state_next = SeqMap;
+          verify_next = SeqMap;
         end else if (is_move) begin
-          state_next = SeqPlace;
+          verify_next = SeqPlace;
         end else if (is_delete) begin
-          state_next = SeqCommit;
+          verify_next = SeqCommit;
+        end else if (is_repair_open) begin
+          verify_next = SeqRepOpen;
+        end else if (is_repair_rule) begin
+          verify_next = SeqRepMeta;
+        end else if (is_rebuild_rule) begin
+          verify_next = SeqRbScan;
+        end else if (is_rebuild_label) begin
+          verify_next = SeqRlScan;
         end else begin
-          state_next = SeqCount;
-        end
-      end
-      SeqMap: begin
-        state_next = map_full ? SeqStatus : SeqPmCheck;
-      end
-      SeqPmCheck: begin
-        if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
-          state_next = SeqStatus;
-        end else if (pm_done && pm_engine) begin
-          state_next = SeqPlace;
-        end
-      end
-      SeqPlace: begin
-        if (place_done && place_evict_ready) begin
-          state_next = SeqEvictPlace;
-        end else if (place_done && (place_status != StOk)) begin
-          state_next = SeqStatus;
-        end else if (place_done) begin
-          if (place_shift) begin
-            state_next = SeqShiftStart;
-          end else begin
-            state_next = is_move ? SeqPass : SeqTake;
-          end
-        end
-      end
-      SeqEvictPlace: begin
-        if (place_done) begin
-          state_next = (place_status == StOk) ? SeqShiftStart : SeqStatus;
-        end
-      end
-      SeqTake: begin
-        state_next = SeqPmAcquire;
-      end
-      SeqPmAcquire, SeqPmCover: begin
-        if (pm_done && !pm_skipped && (pm_result.status != StOk)) begin
-          state_next = SeqUndoMap;
-        end else if (pm_done && pm_engine) begin
-          state_next = (state_q == SeqPmAcquire) ? SeqPmCover : SeqPass;
-        end
-      end
-      SeqUndoMap: begin
-        state_next = SeqPmUndo;
-      end
-      SeqPmUndo: begin
-        if (pm_done && pm_engine) begin
-          state_next = SeqStatus;
-        end
-      end
-      SeqPass: begin
-        if (slot_grant && slot_last) begin
-          state_next = copy_flow ? SeqActRead : SeqMeta;
-        end
-      end
-      SeqActRead: begin
-        if (slot_grant) begin
-          state_next = SeqActWait;
-        end
-      end
-      SeqActWait: begin
-        if (action_update_act_rsp.valid) begin
-          state_next = SeqActWrite;
-        end
-      end
-      SeqMeta: begin
-        if (slot_grant) begin
-          state_next = copy_flow ? SeqCommit : SeqActWrite;
-        end
-      end
-      SeqActWrite: begin
-        if (slot_grant) begin
-          if (copy_flow) begin
-            state_next = SeqMeta;
-          end else begin
-            state_next = is_insert ? SeqCountClear : SeqCommit;
-          end
-        end
-      end
-      SeqCountClear: begin
-        if (slot_grant && slot_last) begin
-          state_next = SeqCommit;
-        end
-      end
-      SeqCommit: begin
-        if (slot_grant) begin
-          state_next = SeqDrain;
-        end
-      end
-      SeqDrain: begin
-        if (valid_done) begin
-          if (shift_q) begin
-            state_next = SeqShiftRead;
-          end else begin
-            state_next = (is_insert || is_move) ? SeqWrite : SeqDropMap;
-          end
-        end
-      end
-      SeqDropMap: begin
-        state_next = SeqPmRelease;
-      end
-      SeqPmRelease: begin
-        if (pm_done && pm_engine) begin
-          state_next = SeqWrite;
-        end
-      end
-      SeqWrite: begin
-        state_next = SeqStatus;
-      end
-      SeqShiftStart: begin
-        state_next = SeqPass;
-      end
-      SeqShiftRead: begin
-        state_next = SeqShiftWrite;
-      end
-      SeqShiftWrite: begin
-        state_next = shift_last ? SeqShiftDone : SeqShiftStart;
-      end
-      SeqShiftDone: begin
-        if (evict_q) begin
-          state_next = SeqPlace;
-        end else begin
-          state_next = is_move ? SeqPass : SeqTake;
-        end
-      end
-      SeqCount: begin
-        if (slot_grant && slot_last) begin
-          state_next = SeqCountWait;
-        end
-      end
-      SeqCountWait: begin
-        if (count_seen == 2'd2) begin
-          state_next = SeqStatus;
-        end
-      end
-      SeqStatus: begin
-        if (host_update_sts_ready) begin
-          state_next = SeqIdle;
+          verify_next = SeqCount;
         end
       end
       default: begin
-        state_next = SeqIdle;
       end
     endcase
   end
+
+  esn_update_seq u_seq (
+      .state_q          (state_q),
+      .state_next       (state_next),
+      .cmd_pop          (cmd_pop),
+      .heal_go          (heal_go),
+      .verify_next      (verify_next),
+      .is_insert        (is_insert),
+      .is_move          (is_move),
+      .is_repair_rule   (is_repair_rule),
+      .is_rebuild_rule  (is_rebuild_rule),
+      .repair_flow      (repair_flow),
+      .map_full         (map_full),
+      .spec_differ      (spec_differ),
+      .labels_differ    (labels_differ),
+      .meta_ok          (meta_ok),
+      .repair_label     (repair_label),
+      .pm_done          (pm_done),
+      .pm_skipped       (pm_skipped),
+      .pm_engine        (pm_engine),
+      .pm_status        (pm_result.status),
+      .place_done       (place_done),
+      .place_evict_ready(place_evict_ready),
+      .place_status     (place_status),
+      .place_shift      (place_shift),
+      .slot_grant       (slot_grant),
+      .slot_last        (slot_last),
+      .slot_seen        (slot_seen),
+      .copy_flow        (copy_flow),
+      .act_rsp_valid    (action_update_act_rsp.valid),
+      .valid_done       (valid_done),
+      .shift_q          (shift_q),
+      .evict_q          (evict_q),
+      .shift_last       (shift_last),
+      .count_seen       (count_seen),
+      .sts_ready        (host_update_sts_ready),
+      .owed_valid       (owed_valid),
+      .repair_ok        (repair_ok),
+      .scan_block_last  (scan_block_last),
+      .scan_last        (scan_last),
+      .scan_error       (scan_error),
+      .rebuild_accept   (rebuild_accept)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -658,7 +655,7 @@ module esn_update
         end
         SeqVerify: begin
           old_q <= rtab_rdata;
-          code_q <= check_code;
+          code_q <= verify_code;
           new_q <= rtab_rdata;
           new_q.prio <= cmd_q.prio;
           if (is_insert || is_modify) begin
@@ -672,11 +669,52 @@ module esn_update
           end
         end
         SeqMap: begin
-          if (map_full) begin
+          if (is_repair_rule) begin
+            code_q <= spec_differ ? StSpecDiffer : code_q;
+          end else if (is_rebuild_rule) begin
+            new_q.eth_any    <= check_pass.eth_any;
+            new_q.eth_code   <= derived_eth_code;
+            new_q.proto_any  <= check_pass.proto_any;
+            new_q.proto_code <= derived_proto_code;
+          end else if (map_full) begin
             code_q <= StMapFull;
           end
         end
         SeqPmCheck: begin
+          if (pm_done && !pm_skipped && !repair_flow) begin
+            code_q <= pm_result.status;
+          end
+        end
+        SeqRepNext: begin
+          if (owed_valid) begin
+            code_q <= StRepairOwed;
+          end
+        end
+        SeqRepMeta: begin
+          if (!meta_ok) begin
+            code_q <= StNoRepair;
+          end
+        end
+        SeqRepLabels: begin
+          if (labels_differ) begin
+            code_q <= StSpecDiffer;
+          end
+        end
+        SeqRepReadWait: begin
+          if (slot_seen && !repair_ok) begin
+            code_q <= StMismatch;
+          end
+        end
+        SeqRbCompare: begin
+          new_q <= rebuild_entry;
+          code_q <= rebuild_accept ? StOk : StMismatch;
+        end
+        SeqRlScan: begin
+          if (scan_error) begin
+            code_q <= StTableError;
+          end
+        end
+        SeqRlRebuild: begin
           if (pm_done && !pm_skipped) begin
             code_q <= pm_result.status;
           end
@@ -711,7 +749,7 @@ module esn_update
           end
         end
         SeqPmCover: begin
-          if (pm_done) begin
+          if (pm_done && !pm_skipped) begin
             code_q <= pm_result.status;
           end
         end
@@ -722,5 +760,112 @@ module esn_update
   end
 
   assign update_host_sts_valid = (state_q == SeqStatus);
+
+  // REPAIR CHECKS
+
+  assign repair_label = (repair_table == TblSipLabel) || (repair_table == TblDipLabel);
+  assign repair_ok = (repair_table >= TblSportHigh) ? range_update_repair_ok : bvmem_update_repair_ok;
+  assign label_engine = is_rebuild_label ? (cmd_q.target.table_id == TblDipLabelTab) :
+      (repair_table == TblDipLabel);
+
+  // The target is checked ahead of the spec; a label rebuild needs a prefix.
+  assign target_bad = (is_repair_open && repair_target_bad) ||
+      (is_rebuild_label && label_target_bad);
+  assign check_fail = target_bad || spec_check_fail ||
+      (is_rebuild_label && (check_length[label_engine] == '0));
+
+  always_comb begin
+    verify_code = check_code;
+    if (target_bad) begin
+      verify_code = StBadIndex;
+    end else if (check_fail && !spec_check_fail) begin
+      verify_code = StBadSpec;
+    end
+  end
+
+  // Every table-changing command closes an open repair when it is dequeued.
+  always_comb begin
+    unique case (host_update_cmd.opcode)
+      OpInsert, OpModify, OpDelete, OpMove, OpRepairOpen, OpRebuildRule, OpRebuildLabel: begin
+        repair_close = cmd_pop;
+      end
+      default: begin
+        repair_close = 1'b0;
+      end
+    endcase
+    if ((state_q == SeqRepWriteWait) && slot_seen) begin
+      repair_close = 1'b1;
+    end
+  end
+
+  esn_update_repair u_repair (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cmd_target          (cmd_q.target),
+      .repair_target_bad   (repair_target_bad),
+      .label_target_bad    (label_target_bad),
+      .repair_close        (repair_close),
+      .repair_open         (state_q == SeqRepOpen),
+      .repair_window       (state_q == SeqRepWindow),
+      .resolve_valid       (resolve_valid),
+      .repair_supply       ((state_q == SeqRepAccWait) && slot_seen),
+      .repair_column       (old_q.column),
+      .repair_member       (repair_member),
+      .repair_table        (repair_table),
+      .owed_valid          (owed_valid),
+      .owed_column         (owed_column),
+      .scrub_update_logged (scrub_update_logged),
+      .heal_valid          (heal_valid),
+      .heal_done           ((state_q == SeqHealWait) && slot_seen),
+      .post_repair         (((state_next == SeqRepAcc) && (state_q != SeqRepAcc)) ||
+                            ((state_next == SeqRepRead) && (state_q != SeqRepRead))),
+      .pass_done           ((state_q == SeqPass) && slot_grant && slot_last),
+      .pass_column         (update_pass.column),
+      .update_written      (update_written),
+      .post_heal           (heal_go),
+      .update_repair_target(update_repair_target)
+  );
+
+  assign update_repair_clear = (state_q == SeqRepOpen);
+
+  // SPEC CHECKS, ENTRY REBUILD AND LABEL COUNT
+  esn_update_rebuild u_rebuild (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .verify                   (state_q == SeqVerify),
+      .cmd_rule                 (cmd_q.rule),
+      .cmd_label                (cmd_q.target.row[LabelW-1:0]),
+      .old_entry                (old_q),
+      .new_entry                (new_q),
+      .check_pass               (check_pass),
+      .check_mac                (check_mac),
+      .vmap_update_eth_sts      (vmap_update_eth_sts),
+      .vmap_update_proto_sts    (vmap_update_proto_sts),
+      .probe_done               ((state_q == SeqPmCheck) && pm_done),
+      .probe_engine             (pm_engine),
+      .probe_skipped            (pm_skipped),
+      .probe_label              (pm_result.label),
+      .repair_member            (repair_member),
+      .meta_ok                  (meta_ok),
+      .spec_differ              (spec_differ),
+      .labels_differ            (labels_differ),
+      .derived_eth_code         (derived_eth_code),
+      .derived_proto_code       (derived_proto_code),
+      .block_scan               (state_q == SeqRbScan),
+      .scan_block               (scan_block),
+      .scan_block_last          (scan_block_last),
+      .resolve_update_block_info(resolve_update_block_info),
+      .rebuild_entry            (rebuild_entry),
+      .rebuild_accept           (rebuild_accept),
+      .label_scan               (state_q == SeqRlScan),
+      .label_engine             (label_engine),
+      .rtab_rdata               (rtab_rdata),
+      .rtab_error               (rtab_error),
+      .scan_read                (scan_read),
+      .scan_rule                (scan_rule),
+      .scan_last                (scan_last),
+      .scan_error               (scan_error),
+      .label_count              (label_count_q)
+  );
 
 endmodule
