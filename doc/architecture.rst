@@ -412,7 +412,7 @@ Free slots and parity
 One rule holds for every writer of buckets and stash: placement, search,
 moves, release and re-placement. A slot is free only when its label is 0 and
 its parity is good. A slot with bad parity is never chosen, moved or
-overwritten, and every row write carries it as read, so a damaged entry stays
+overwritten by another entry, and every row write carries it as read, so a damaged entry stays
 where its own keys read it and keeps flagging them. A free slot with good
 parity is written as zeros.
 
@@ -494,12 +494,15 @@ update engine (from its rule table) and a location found by probing the
 engine with the label's prefix. The location is the lowest slot of the
 probed table-0 bucket, else of the table-1 bucket, else the lowest used stash
 entry of the group, that holds the label with that prefix, whatever its
-parity. The rebuilt entry (with fresh
-parity) is written only when the probe finds the label and the entry differs
-from the stored one (as read, parity included) in exactly one bit. Otherwise
+parity. The rebuilt entry (with fresh parity) is written only when the probe
+finds the label and the entry differs from the stored one (as read, parity
+included) in exactly one bit. Otherwise
 the status is MISMATCH and nothing is written, so a stale count or a wrong
 prefix is never sealed under good parity. A good entry is left alone with
 MISMATCH.
+
+Cover vectors
+~~~~~~~~~~~~~
 
 The cover vector of prefix *P* marks every label whose stored prefix *P*
 covers: same family, at least as long, equal to *P* in *P*'s length. A /0
