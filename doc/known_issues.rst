@@ -13,13 +13,6 @@ Features not built
   deleted, modified or moved out (design review R1).
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
-* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
-  of its two buckets, else a stash entry, else the command fails with
-  STASH_FULL. When they are built, the path search must treat a slot with bad
-  parity as occupied and immovable (design review R2).
-* The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
-  until it is in, the manager ends the op without rewriting the label-table
-  entry and the command reports its status.
 * No top-level test drives part repair or the entry rebuilds yet; they are
   covered by the update-engine and bit-vector unit tests only.
 
