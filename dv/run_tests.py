@@ -125,45 +125,50 @@ def build_key(test):
 # Every model build gets all cores, because the builds only overlap at the
 # start and the largest one would otherwise compile alone on one core. The
 # generated C++ is split into many files, which the model's makefile compiles
-# in parallel at OPT_FAST and OPT_SLOW. A file that holds a function longer
-# than HUGE_FUNCTION_LINES is compiled at -O0 instead: the top-level testbench
-# puts all its tests into one coroutine of over 100,000 lines, which takes
-# over fifteen minutes at -O1 and about one and a half at -O0.
+# in parallel at OPT_FAST and OPT_SLOW. Verilator puts every test of the
+# top-level testbench into one coroutine of over 100,000 lines, which takes
+# gcc over fifteen minutes at -O1. A file that holds initial or coroutine code
+# longer than HUGE_FUNCTION_LINES is therefore compiled at HUGE_FUNCTION_OPT.
+# Long functions of the clocked logic keep the common flags, because the
+# model spends its time there.
 VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                      "--x-assign", "unique", "--x-initial", "unique",
                      "--output-split", "5000", "--output-split-cfuncs", "5000"]
 OPT_FAST = "-O2"
-OPT_SLOW = "-O0"
+OPT_SLOW = "-O1"
+HUGE_FUNCTION_OPT = "-O0"
 HUGE_FUNCTION_LINES = 20000
 
 
-def longest_function(path):
-    """Lines of the longest function body in a generated C++ file."""
+def longest_initial_code(path):
+    """Lines of the longest initial or coroutine function in a generated C++ file."""
     longest = start = 0
+    initial = False
     for number, line in enumerate(path.read_text(errors="replace").splitlines()):
         if line.endswith("{") and line[:1] not in ("", " ", "\t", "}", "#", "/"):
             start = number
-        elif line == "}":
+            initial = line.startswith("VlCoroutine") or "_eval_initial" in line
+        elif line == "}" and initial:
             longest = max(longest, number - start)
     return longest
 
 
 def write_opt_makefile(model_dir):
-    """Write the optimisation settings read after the model's own makefile; give the -O0 files."""
+    """Write the optimisation settings read after the model's own makefile; give the files set apart."""
     lines = [f"OPT_FAST = {OPT_FAST}", f"OPT_SLOW = {OPT_SLOW}"]
-    plain = []
+    apart = []
     for source in sorted(model_dir.glob("*.cpp")):
-        if longest_function(source) <= HUGE_FUNCTION_LINES:
+        if longest_initial_code(source) <= HUGE_FUNCTION_LINES:
             continue
-        plain.append(source.name)
+        apart.append(source.name)
         # Private, so that the precompiled headers, which are prerequisites,
         # keep the common flags. The plain header replaces them here because a
         # header compiled at other flags is refused.
         for kind in ("FAST", "SLOW"):
-            lines.append(f"{source.stem}.o: private OPT_{kind} = -O0")
+            lines.append(f"{source.stem}.o: private OPT_{kind} = {HUGE_FUNCTION_OPT}")
             lines.append(f"{source.stem}.o: private VK_PCH_I_{kind} = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)")
     (model_dir / "opt.mk").write_text("\n".join(lines) + "\n")
-    return plain
+    return apart
 
 
 def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=None):
@@ -177,9 +182,9 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
     binary = model_dir / f"V{test['top']}"
     if outcome:
         return f"build {outcome}", binary, seconds
-    plain = write_opt_makefile(model_dir)
+    apart = write_opt_makefile(model_dir)
     with open(log_path, "a") as log:
-        log.write(f"compiled at -O0: {' '.join(plain) or 'none'}\n")
+        log.write(f"compiled at {HUGE_FUNCTION_OPT}: {' '.join(apart) or 'none'}\n")
     command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs)]
     outcome, make_seconds = run_command(command, log_path, root, max(1, timeout - int(seconds)), append=True)
     seconds += make_seconds
