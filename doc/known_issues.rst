@@ -27,10 +27,15 @@ Behaviour to note
 * When several sources report errors faster than the log takes them, a
   second different report from a source whose holding register is still full
   is dropped and counted in ERR_OVERFLOW although the log is not full.
-* The parity arrays of the stride banks (2,048 bits each) and of the MAC
-  strides are small enough that the RAM wrapper builds them from flops. They
-  are not in the macro-bit figure; the flops are counted in the synthesis
-  cell area instead.
+* The parity arrays of the stride banks (2,048 bits each), of the MAC strides
+  and of the low range tables are small enough that the RAM wrapper builds
+  them from flops. With the stashes, value maps, committed-valid mask, column
+  metadata, group tables and label free map they make up 77,582 flop table
+  bits (75.8 per rule), which ``make synth`` adds to the 8,320.0 macro bits
+  per rule for 8,395.8 table bits per rule. Flop table bits are found by the
+  register names that ``syn/table_registers.list`` gives. A group that matches
+  nothing, or a flop-built RAM in no group, fails the count, but a new table
+  built from plain registers under a new name is missed until it is listed.
 
 Not measured or not run
 -----------------------
@@ -38,10 +43,14 @@ Not measured or not run
 * ``make pnr`` does not exist yet: no layout, no routed timing at the slow and
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
-* Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 62 ps. The tightest paths are the pass-buffer parity
-  of the strides and range tables and the 48-bit add of the counter loop; a
-  host-to-scrub path shows -8.6 ps in a netlist report without layout buffers.
+* Timing is only from synthesis at the slow corner (``make synth``), with no
+  placement. The layout estimate meets 2,083 ps by 118 ps, on the pass-buffer
+  parity of the range tables. The netlist's own report, with its buffer trees
+  but before placement, has 361 endpoints under 150 ps and a worst slack of
+  -199 ps. The failing paths are the ancestor search of the prefix manager
+  (group table to ancestor label, -199 ps, also from the intake slot at
+  -114 ps), the host read data from the AXI read address with its 40% input
+  budget (-108 ps) and the placement masks of the update unit (-62 ps).
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
@@ -52,5 +61,7 @@ Not measured or not run
 * Counter wrap at 2^36 packets and 2^48 bytes is not tested.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
-* The coverage build of the top-level testbench is slow: its main C++ file
-  took over fifteen minutes to compile on a heavily loaded machine.
+* Verilator puts every top-level test into one coroutine of over 100,000
+  lines, which gcc did not compile within fifteen minutes at -O1. The model
+  builds compile that file at -O0 and the rest at -O2, so the test code
+  itself runs unoptimised.
