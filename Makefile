@@ -1,8 +1,10 @@
 BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 300
-BUILD_TIMEOUT ?= 900
+# The full-size Verilator model takes about a quarter of an hour to build on
+# a loaded 8-core machine, and its longer tests several minutes to run.
+TEST_TIMEOUT ?= 1200
+BUILD_TIMEOUT ?= 3600
 TOP = esn_acl
 
 include tools/tools.mk
@@ -40,6 +42,7 @@ TIMING_SLACK_LIMIT = 150
 
 MUTANTS ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS ?= dv/mutants/waivers.list
+MUTANT_TIMEOUT ?= 300
 
 export SIM_RUN SIM_CHECK
 
@@ -95,7 +98,7 @@ synth:
 # MUTANTS
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list dv/tests.list \
-	  --waivers $(MUTANT_WAIVERS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	  --waivers $(MUTANT_WAIVERS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 check-tools:
 	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys; do \
