@@ -127,7 +127,13 @@ COVERAGE_MIN ?= 90
 
 .PHONY: coverage
 
+# Full-size tests run in make test only. Their Verilator model costs a
+# quarter of an hour to build with coverage, and they reach the same source
+# lines as the reduced build.
+COVERAGE_SKIP ?= dv/tb/tb_full.f
+
 coverage:
 	$(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_full) \
 	  --exclusions dv/coverage_exclusions --out $(BUILD)/coverage --min $(COVERAGE_MIN) \
+	  $(COVERAGE_SKIP:%=--skip-file-list %) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)

@@ -108,6 +108,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--skip-file-list", action="append", default=[],
+                        help="tests on this file list are left out and named in the summary")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--build-timeout", type=int, default=900)
@@ -131,8 +133,10 @@ def main():
     problems = {}
     runnable = {}
     not_run = sorted(name for name, test in tests.items() if "verilator" not in test["simulators"])
+    skipped = sorted(name for name, test in tests.items()
+                     if test["file_list"] in args.skip_file_list and name not in not_run)
     for name, test in tests.items():
-        if name in not_run:
+        if name in not_run or name in skipped:
             continue
         problem = missing_inputs(test, root)
         if problem:
@@ -214,9 +218,12 @@ def main():
     lines.append(f"points excluded: {dropped}")
     lines.append(f"testbench cover points hit: {user[0]} of {user[1]}")
     lines += [f"  not hit: {name}" for name in sorted(user_missed)]
-    lines.append(f"runs passed: {len(data_files)} of {len(tests) - len(not_run)}")
+    lines.append(f"runs passed: {len(data_files)} of {len(tests) - len(not_run) - len(skipped)}")
     if not_run:
         lines.append(f"not run, the test list keeps them out of Verilator: {' '.join(not_run)}")
+    if skipped:
+        lines.append(f"not run, their file list is left out of coverage "
+                     f"({' '.join(args.skip_file_list)}): {' '.join(skipped)}")
 
     failures = [f"run {name}: {problem}" for name, problem in sorted(problems.items())]
     failures += [f"{file} has no coverage data" for file in unmeasured]
