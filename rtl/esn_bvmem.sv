@@ -366,6 +366,25 @@ module esn_bvmem
     end
   end
 
+  // EXACTLY ONE BIT
+  // A pairwise tree of any and many flags, instead of a borrow chain.
+  localparam int unsigned DiffLevels = $clog2(PartBits + 1);
+  localparam int unsigned DiffPad = 1 << DiffLevels;
+
+  function automatic logic one_bit(input logic [PartBits:0] bits);
+    logic [DiffPad-1:0] any;
+    logic [DiffPad-1:0] many;
+    any  = DiffPad'(bits);
+    many = '0;
+    for (int level = 0; level < DiffLevels; level++) begin
+      for (int node = 0; node < (DiffPad >> (level + 1)); node++) begin
+        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
+        any[node]  = any[2*node] || any[2*node+1];
+      end
+    end
+    return any[0] && !many[0];
+  endfunction
+
   // PART ACCUMULATOR
   // A repair builds its part here one column at a time, from the same
   // descriptor logic as a pass step at the logged row.
@@ -383,16 +402,21 @@ module esn_bvmem
       (intake_slot[StageStrideCheck].uop == UopRepWrite) && !intake_slot[StageStrideCheck].arg[0];
   assign target_here = update_repair_target.table_id < 6'(NumTables);
 
+  // The table select is one-hot, so the target is picked by an AND-OR.
+  logic [NumTables-1:0] table_sel;
+
+  for (genvar index = 0; index < NumTables; index++) begin : gen_table_sel
+    assign table_sel[index] = update_repair_target.table_id == 6'(index);
+  end
+
   always_comb begin
     target_value  = 1'b0;
     target_part   = '0;
     target_parity = 1'b0;
     for (int index = 0; index < NumTables; index++) begin
-      if (update_repair_target.table_id == 6'(index)) begin
-        target_value  = value_s6[index];
-        target_part   = part_data_s6[index];
-        target_parity = part_parity_s6[index];
-      end
+      target_value  |= table_sel[index] && value_s6[index];
+      target_part   |= part_data_s6[index] & {PartBits{table_sel[index]}};
+      target_parity |= table_sel[index] && part_parity_s6[index];
     end
   end
 
@@ -410,7 +434,7 @@ module esn_bvmem
       if (intake_adv && repair_read_s6 && target_here) begin
         repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
       end
-      repair_ok_q <= (repair_diff_q != '0) && ((repair_diff_q & (repair_diff_q - 1'b1)) == '0);
+      repair_ok_q <= one_bit(repair_diff_q);
     end
   end
 

@@ -154,17 +154,34 @@ module esn_bvmem_stride
 
   assign row_columns = rdata_s6;
 
+  // Local copies of the copy operands keep the fan-out of the posted
+  // operand register out of the source select. The operand is held from
+  // before the first slot is requested, so the copy is current by the time a
+  // slot reaches stage 6.
+  logic [ColW-1:0] source_q;
+  logic            copy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_q <= '0;
+      copy_q   <= 1'b0;
+    end else begin
+      source_q <= pass_source_s6;
+      copy_q   <= pass_copy_s6;
+    end
+  end
+
   // Columns past the table, as in MAC strides of non-MAC blocks, match anything.
   logic source_inside;
 
   if (NumColumns < (1 << ColW)) begin : gen_source_check
-    assign source_inside = pass_source_s6 < ColW'(NumColumns);
+    assign source_inside = source_q < ColW'(NumColumns);
   end else begin : gen_source_all
     assign source_inside = 1'b1;
   end
 
-  assign source_value = source_inside ? row_columns[pass_source_s6[SourceW-1:0]] : '1;
-  assign target_value = pass_copy_s6 ? source_value : pass_value_s6;
+  assign source_value = source_inside ? row_columns[source_q[SourceW-1:0]] : '1;
+  assign target_value = copy_q ? source_value : pass_value_s6;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column
     assign pass_columns[column] = pass_target_s6[column] ? target_value :
@@ -172,8 +189,20 @@ module esn_bvmem_stride
     assign touched_columns[column] = {ColumnBits{pass_target_s6[column] || pass_keep_s6[column]}};
   end
 
+  logic [NumColumns-1:0][ColumnBits-1:0] keep_columns;
+  logic [NumColumns-1:0][ColumnBits-1:0] target_columns;
+  logic [      RowW-1:0]                 keep_bits;
+  logic [      RowW-1:0]                 target_bits;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_masks
+    assign keep_columns[column]   = {ColumnBits{pass_keep_s6[column]}};
+    assign target_columns[column] = {ColumnBits{pass_target_s6[column]}};
+  end
+
   assign pass_data    = pass_columns;
   assign touched_bits = touched_columns;
+  assign keep_bits    = keep_columns;
+  assign target_bits  = target_columns;
 
   // FREED COLUMNS
   // A column freed since the last pass may still hold its rule's bits, so a
@@ -206,8 +235,11 @@ module esn_bvmem_stride
     localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
 
     logic [PartSize-1:0]  read_bits;
-    logic [PartSize-1:0]  changed_bits;
-    logic [PartSize-1:0]  counted_bits;
+    logic [PartSize-1:0]  counted_mask;
+    logic [PartSize-1:0]  read_mask;
+    logic [PartSize-1:0]  value_mask;
+    logic [NumChunks-1:0] read_chunks;
+    logic [NumChunks-1:0] value_chunks;
     logic                 untouched;
     logic                 keep_read;
     logic [PartSize-1:0]  data;
@@ -217,8 +249,33 @@ module esn_bvmem_stride
     logic                 acc_parity;
 
     assign read_bits = rdata_s6[PartLsb+:PartSize];
-    assign changed_bits = read_bits ^ pass_data[PartLsb+:PartSize];
-    assign counted_bits = part_s6 ? (changed_bits & freed_bits[PartLsb+:PartSize]) : changed_bits;
+
+    // CHANGED BITS
+    // A bit outside the target column changes when it is cleared, and a
+    // target bit when it differs from the written value. The parity of the
+    // changed bits is therefore the parity of the read bits under a mask that
+    // does not depend on the data, plus the target value bits that fall in
+    // the chunk, so the copied value only meets the last gate of each chunk.
+    assign counted_mask = part_s6 ? freed_bits[PartLsb+:PartSize] : '1;
+    assign read_mask = (~keep_bits[PartLsb+:PartSize] | target_bits[PartLsb+:PartSize]) &
+        counted_mask;
+    assign value_mask = target_bits[PartLsb+:PartSize] & counted_mask;
+
+    always_comb begin
+      read_chunks  = '0;
+      value_chunks = '0;
+      for (int chunk = 0; chunk < NumChunks; chunk++) begin
+        logic [ColumnBits-1:0] value_sel;
+        value_sel = '0;
+        for (int index = chunk * ChunkBits; index < (chunk + 1) * ChunkBits; index++) begin
+          if (index < PartSize) begin
+            read_chunks[chunk] ^= read_bits[index] && read_mask[index];
+            value_sel[(PartLsb+index)%ColumnBits] |= value_mask[index];
+          end
+        end
+        value_chunks[chunk] = ^(value_sel & target_value);
+      end
+    end
     assign syndrome_s6[part] = parity_s6[part] ^ (^read_bits);
     assign part_sel_s6[part] = repair_part == ErrPartW'(part);
     assign untouched = ~|touched_bits[PartLsb+:PartSize];
@@ -242,9 +299,7 @@ module esn_bvmem_stride
         base = acc_parity;
         zero = 1'b0;
       end else begin
-        for (int index = 0; index < PartSize; index++) begin
-          chunks[index/ChunkBits] ^= counted_bits[index];
-        end
+        chunks = read_chunks ^ value_chunks;
       end
     end
 
@@ -255,21 +310,25 @@ module esn_bvmem_stride
   end
 
   // REPAIR PART AS READ
+  // Each part's folded parity is formed first and then picked by the one-hot
+  // part select, to keep the select out of the parity trees.
+  logic [NumParts-1:0] freed_parity;
+
   always_comb begin
-    part_data_s6   = '0;
-    part_parity_s6 = 1'b0;
+    part_data_s6 = '0;
+    freed_parity = parity_s6;
     for (int part = 0; part < NumParts; part++) begin
-      if (part_sel_s6[part]) begin
-        for (int index = 0; index < PartBits; index++) begin
-          if (part * PartBits + index < RowW) begin
-            part_data_s6[index] = rdata_s6[part*PartBits+index] && !freed_bits[part*PartBits+index];
-            part_parity_s6 ^= rdata_s6[part*PartBits+index] && freed_bits[part*PartBits+index];
-          end
+      for (int index = 0; index < PartBits; index++) begin
+        if (part * PartBits + index < RowW) begin
+          part_data_s6[index] |= part_sel_s6[part] && rdata_s6[part*PartBits+index] &&
+              !freed_bits[part*PartBits+index];
+          freed_parity[part] ^= rdata_s6[part*PartBits+index] && freed_bits[part*PartBits+index];
         end
-        part_parity_s6 ^= parity_s6[part];
       end
     end
   end
+
+  assign part_parity_s6 = |(part_sel_s6 & freed_parity);
 
   // COPY SOURCE CHECK
   // A copy out of a bad source part may carry a wrong bit, so a target part
@@ -296,7 +355,7 @@ module esn_bvmem_stride
     assign target_parts[part] = |pass_target_s6[LastColumn:FirstColumn];
   end
 
-  assign source_bad = pass_copy_s6 && source_inside && column_bad[pass_source_s6[SourceW-1:0]];
+  assign source_bad = copy_q && source_inside && column_bad[source_q[SourceW-1:0]];
 
   // PASS BUFFER
   logic [NumParts-1:0]                base_q;

@@ -298,6 +298,25 @@ module esn_range
     end
   end
 
+  // EXACTLY ONE BIT
+  // A pairwise tree of any and many flags, instead of a borrow chain.
+  localparam int unsigned DiffLevels = $clog2(PartBits + 1);
+  localparam int unsigned DiffPad = 1 << DiffLevels;
+
+  function automatic logic one_bit(input logic [PartBits:0] bits);
+    logic [DiffPad-1:0] any;
+    logic [DiffPad-1:0] many;
+    any  = DiffPad'(bits);
+    many = '0;
+    for (int level = 0; level < DiffLevels; level++) begin
+      for (int node = 0; node < (DiffPad >> (level + 1)); node++) begin
+        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
+        any[node]  = any[2*node] || any[2*node+1];
+      end
+    end
+    return any[0] && !many[0];
+  endfunction
+
   // PART ACCUMULATOR
   // A repair builds its part here one column at a time, from the same code
   // logic as a pass step at the logged row. A column's code bits that fall
@@ -331,10 +350,8 @@ module esn_range
     target_part   = '0;
     target_parity = 1'b0;
     for (int index = 0; index < NumTables; index++) begin
-      if (update_repair_target.table_id == (TblSportHigh + 6'(index))) begin
-        target_part   = part_data_s6[index];
-        target_parity = part_parity_s6[index];
-      end
+      target_part   |= part_data_s6[index] & {PartBits{target_s5[index]}};
+      target_parity |= target_s5[index] && part_parity_s6[index];
     end
     if (target_high) begin
       target_value = high_value_s6[target_port];
@@ -372,7 +389,7 @@ module esn_range
       if (intake_adv && repair_read_s6 && target_here) begin
         repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
       end
-      repair_ok_q <= (repair_diff_q != '0) && ((repair_diff_q & (repair_diff_q - 1'b1)) == '0);
+      repair_ok_q <= one_bit(repair_diff_q);
     end
   end
 
