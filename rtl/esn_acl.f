@@ -28,6 +28,8 @@ rtl/esn_update_post.sv
 rtl/esn_update_repair.sv
 rtl/esn_update_rebuild.sv
 rtl/esn_update_seq.sv
+rtl/esn_update_slot.sv
+rtl/esn_update_regs.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv
 rtl/esn_pfxmgr_label.sv

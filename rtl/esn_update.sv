@@ -62,6 +62,7 @@ module esn_update
 
   seq_state_e  state_q;
   seq_state_e  state_next;
+  logic        entered_q;  // first cycle of a state
   esn_slot_req_t req_q;
   esn_cmd_t    cmd_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -111,6 +112,7 @@ module esn_update
   logic        [            ProtoCodeW-1:0] derived_proto_code;
   rule_entry_t                              rebuild_entry;
   logic                                     rebuild_accept;
+  logic                                     meta_done;
   logic                                     meta_ok;
   logic                                     spec_differ;
   logic                                     labels_differ;
@@ -233,14 +235,29 @@ module esn_update
   logic [BlockW-1:0] place_block;
   logic [BlockW-1:0] scan_block;
 
+  // The block address is registered, so the metadata of a block arrives in
+  // the cycle after the block is selected.
+  logic [BlockW-1:0] block_next;
+  logic [BlockW-1:0] block_q;
+
   always_comb begin
-    update_resolve_block = place_block;
+    block_next = place_block;
     if (state_q == SeqRepMeta) begin
-      update_resolve_block = BlockW'(old_q.column >> BlockColW);
+      block_next = BlockW'(old_q.column >> BlockColW);
     end else if (state_q == SeqRbScan) begin
-      update_resolve_block = scan_block;
+      block_next = scan_block;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q <= '0;
+    end else begin
+      block_q <= block_next;
+    end
+  end
+
+  assign update_resolve_block = block_q;
 
   esn_update_place u_place (
       .clk                      (clk),
@@ -289,76 +306,32 @@ module esn_update
   assign rtab_wdata = shift_q ? shift_entry : new_q;
 
   // PREFIX MANAGER OPS
-  logic                                     pm_run;
   logic                                     pm_engine;
   logic                                     pm_done;
   logic                                     pm_skipped;
-  esn_pm_op_e                               pm_op;
-  logic        [NumEngines-1:0]             pm_skip;
-  logic        [NumEngines-1:0][LabelW-1:0] pm_label;
   logic        [NumEngines-1:0]             acquired_q;
   // verilator lint_off UNUSEDSIGNAL
   esn_pm_sts_t                              pm_result;  // the fresh flag is not needed here
   // verilator lint_on UNUSEDSIGNAL
   logic                                     slot_grant;
 
-  assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmAcquire) ||
-      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease) ||
-      (state_q == SeqRlRebuild);
-  assign pm_skipped = pm_skip[pm_engine];
-
-  always_comb begin
-    pm_op   = PmIdle;
-    pm_skip = '0;
-    for (int engine = 0; engine < NumEngines; engine++) begin
-      pm_label[engine] = (state_q == SeqPmRelease) ? old_q.label[engine] : new_q.label[engine];
-      if (state_q == SeqRlRebuild) begin
-        pm_label[engine] = cmd_q.target.row[LabelW-1:0];
-      end
-      unique case (state_q)
-        SeqPmCheck: begin
-          pm_op = PmCheck;
-          pm_skip[engine] = (check_length[engine] == '0);
-        end
-        SeqPmAcquire: begin
-          pm_op = PmAcquire;
-          pm_skip[engine] = (check_length[engine] == '0);
-        end
-        SeqPmCover: begin
-          pm_op = PmCover;
-          pm_skip[engine] = is_repair_rule && (label_engine != 1'(engine));
-        end
-        SeqRlRebuild: begin
-          pm_op = PmRebuild;
-          pm_skip[engine] = label_engine != 1'(engine);
-        end
-        SeqPmUndo: begin
-          pm_op = PmRelease;
-          pm_skip[engine] = !acquired_q[engine] || (new_q.label[engine] == '0);
-        end
-        SeqPmRelease: begin
-          pm_op = PmRelease;
-          pm_skip[engine] = (old_q.label[engine] == '0);
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
   esn_update_pm u_pm (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pm_run             (pm_run),
+      .state_q            (state_q),
       .pm_restart         (state_next != state_q),
-      .pm_op              (pm_op),
-      .pm_skip            (pm_skip),
+      .is_repair_rule     (is_repair_rule),
+      .label_engine       (label_engine),
+      .acquired           (acquired_q),
+      .old_label          (old_q.label),
+      .new_label          (new_q.label),
+      .rebuild_label      (cmd_q.target.row[LabelW-1:0]),
       .pm_ipv6            (check_ipv6),
       .pm_length          (check_length),
       .pm_prefix          (check_prefix),
-      .pm_label           (pm_label),
       .pm_count           (label_count_q),
       .pm_engine          (pm_engine),
+      .pm_skipped         (pm_skipped),
       .pm_done            (pm_done),
       .pm_result          (pm_result),
       .update_pfxmgr_cmd  (update_pfxmgr_cmd),
@@ -371,114 +344,42 @@ module esn_update
       .intake_update_grant(intake_update_grant)
   );
 
-  // SLOT REQUESTS
-  logic          [StepW-1:0] step_q;
-  logic                      slot_state;
-  logic                      slot_last;
-  esn_slot_req_t             slot_next;
+  // SLOT REQUESTS AND RESPONSES
+  logic [StepW-1:0] step_q;
+  logic             slot_last;
+  logic             slot_seen;
+  logic             valid_done;
+  logic [      1:0] count_seen;
 
-  always_comb begin
-    slot_next = '0;
-    slot_next.valid = 1'b1;
-    slot_state = 1'b1;
-    slot_last = 1'b1;
-    unique case (state_q)
-      SeqPass: begin
-        slot_next.uop = UopPass;
-        slot_next.arg = SlotArgW'(step_q);
-        slot_last = (step_q == StepW'(PassSteps - 1));
-      end
-      SeqActRead: begin
-        slot_next.uop = UopActRead;
-        slot_next.arg = SlotArgW'(shift_q ? move_source : old_q.column);
-      end
-      SeqMeta: begin
-        slot_next.uop = UopMeta;
-      end
-      SeqActWrite: begin
-        slot_next.uop = UopActWrite;
-      end
-      SeqCommit: begin
-        slot_next.uop = UopValid;
-      end
-      SeqRepAcc: begin
-        slot_next.uop = UopRepAcc;
-      end
-      SeqRepRead, SeqRepWrite: begin
-        slot_next.uop = UopRepWrite;
-        slot_next.arg[0] = (state_q == SeqRepWrite);
-      end
-      SeqHealRead, SeqHealWrite: begin
-        slot_next.uop = UopHeal;
-        slot_next.arg[0] = (state_q == SeqHealWrite);
-      end
-      SeqCountClear, SeqCount: begin
-        slot_next.uop = UopCount;
-        slot_next.parity_en = 1'b1;
-        slot_next.parity = step_q[0];
-        slot_next.arg = SlotArgW'(cmd_q.rule);
-        slot_next.arg[CountClearBit] = (state_q == SeqCountClear) || cmd_q.clear;
-        slot_last = step_q[0];
-      end
-      default: begin
-        slot_state = 1'b0;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_q <= '0;
-    end else if (slot_grant) begin
-      req_q.valid <= 1'b0;
-    end else if (slot_state && !req_q.valid) begin
-      req_q <= slot_next;
-    end
-  end
-
-  // RESPONSES
-  logic       valid_done;
-  logic [1:0] count_seen;
-
-  assign valid_done = intake_adv && (intake_slot[StageResult].kind == SlotUpdate) &&
-      (intake_slot[StageResult].uop == UopValid);
-
-  // A repair or heal slot has done its work once it reaches stage 8: the
-  // accumulator and the rebuild compare are loaded and any write is made.
-  logic       slot_seen;
-  esn_uop_e   slot_wait_uop;
-  logic       slot_wait_write;
-
-  always_comb begin
-    slot_wait_uop   = UopRepAcc;
-    slot_wait_write = 1'b0;
-    unique case (state_q)
-      SeqRepReadWait: slot_wait_uop = UopRepWrite;
-      SeqRepWriteWait: begin
-        slot_wait_uop   = UopRepWrite;
-        slot_wait_write = 1'b1;
-      end
-      SeqHealWait: begin
-        slot_wait_uop   = UopHeal;
-        slot_wait_write = 1'b1;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign slot_seen = (intake_slot[StageMetaSelect].kind == SlotUpdate) &&
-      (intake_slot[StageMetaSelect].uop == slot_wait_uop) &&
-      (intake_slot[StageMetaSelect].arg[0] == slot_wait_write);
+  esn_update_slot #(
+      .StepW(StepW)
+  ) u_slot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .intake_adv (intake_adv),
+      .intake_slot(intake_slot),
+      .state_q    (state_q),
+      .step_q     (step_q),
+      .slot_column(shift_q ? move_source : old_q.column),
+      .slot_rule  (cmd_q.rule),
+      .slot_clear (cmd_q.clear),
+      .slot_req   (req_q),
+      .slot_grant (slot_grant),
+      .slot_last  (slot_last),
+      .slot_seen  (slot_seen),
+      .valid_done (valid_done)
+  );
 
   // OPERANDS, MAPS AND STATUS
+  // Wide operands are loaded in the first cycle of the state that requests
+  // their slots, which keeps the next-state logic off their enables. The
+  // request itself is made at the end of that cycle.
   esn_update_post u_post (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .post_pass              (((state_next == SeqPass) && (state_q != SeqPass)) ||
-                               ((state_next == SeqRepAcc) && (state_q != SeqRepAcc))),
-      .post_commit            ((state_next == SeqCommit) && (state_q != SeqCommit)),
-      .post_meta              ((state_next == SeqMeta) && (state_q != SeqMeta)),
+      .post_pass              (entered_q && ((state_q == SeqPass) || (state_q == SeqRepAcc))),
+      .post_commit            (entered_q && (state_q == SeqCommit)),
+      .post_meta              (entered_q && (state_q == SeqMeta)),
       .post_act               ((state_next == SeqActWrite) && (state_q != SeqActWrite)),
       .post_copy              (copy_flow),
       .post_shift             (shift_q),
@@ -487,8 +388,7 @@ module esn_update
       .check_pass             (check_pass),
       .post_eth_code          (new_q.eth_code),
       .post_proto_code        (new_q.proto_code),
-      .post_pass_column       (repair_flow ? new_q.column :
-                               ((state_q == SeqPlace) ? place_column : move_target)),
+      .post_pass_column       (repair_flow ? new_q.column : move_target),
       .post_source            (shift_q ? move_source : old_q.column),
       .post_target            (move_target),
       .post_clear_column      (clear_column),
@@ -528,52 +428,25 @@ module esn_update
   );
 
   // SEQUENCER
-  // The branch a command takes once its rule-table entry has been read.
-  seq_state_e verify_next;
-
-  always_comb begin
-    verify_next = SeqCount;
-    unique case (state_q)
-      SeqVerify: begin
-        if (check_fail) begin
-          verify_next = SeqStatus;
-        end else if (is_insert || is_modify) begin
-          verify_next = SeqMap;
-        end else if (is_move) begin
-          verify_next = SeqPlace;
-        end else if (is_delete) begin
-          verify_next = SeqCommit;
-        end else if (is_repair_open) begin
-          verify_next = SeqRepOpen;
-        end else if (is_repair_rule) begin
-          verify_next = SeqRepMeta;
-        end else if (is_rebuild_rule) begin
-          verify_next = SeqRbScan;
-        end else if (is_rebuild_label) begin
-          verify_next = SeqRlScan;
-        end else begin
-          verify_next = SeqCount;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
   esn_update_seq u_seq (
       .state_q          (state_q),
       .state_next       (state_next),
       .cmd_pop          (cmd_pop),
       .heal_go          (heal_go),
-      .verify_next      (verify_next),
+      .check_fail       (check_fail),
       .is_insert        (is_insert),
+      .is_modify        (is_modify),
+      .is_delete        (is_delete),
       .is_move          (is_move),
+      .is_repair_open   (is_repair_open),
+      .is_rebuild_label (is_rebuild_label),
       .is_repair_rule   (is_repair_rule),
       .is_rebuild_rule  (is_rebuild_rule),
       .repair_flow      (repair_flow),
       .map_full         (map_full),
       .spec_differ      (spec_differ),
       .labels_differ    (labels_differ),
+      .meta_done        (meta_done),
       .meta_ok          (meta_ok),
       .repair_label     (repair_label),
       .pm_done          (pm_done),
@@ -605,10 +478,12 @@ module esn_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= SeqIdle;
-      step_q  <= '0;
+      state_q   <= SeqIdle;
+      step_q    <= '0;
+      entered_q <= 1'b0;
     end else begin
-      state_q <= state_next;
+      state_q   <= state_next;
+      entered_q <= state_next != state_q;
       if (state_next != state_q) begin
         step_q <= '0;
       end else if (slot_grant) begin
@@ -637,127 +512,54 @@ module esn_update
   end
 
   // COMMAND REGISTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_q <= '0;
-      old_q <= '0;
-      new_q <= '0;
-      code_q <= StOk;
-      acquired_q <= '0;
-    end else begin
-      unique case (state_q)
-        SeqIdle: begin
-          if (cmd_pop) begin
-            cmd_q <= host_update_cmd;
-            code_q <= StOk;
-            acquired_q <= '0;
-          end
-        end
-        SeqVerify: begin
-          old_q <= rtab_rdata;
-          code_q <= verify_code;
-          new_q <= rtab_rdata;
-          new_q.prio <= cmd_q.prio;
-          if (is_insert || is_modify) begin
-            new_q.valid <= 1'b1;
-            new_q.mac <= check_mac;
-            new_q.label <= '0;
-            new_q.eth_any <= check_pass.eth_any;
-            new_q.proto_any <= check_pass.proto_any;
-          end else if (is_delete) begin
-            new_q <= '0;
-          end
-        end
-        SeqMap: begin
-          if (is_repair_rule) begin
-            code_q <= spec_differ ? StSpecDiffer : code_q;
-          end else if (is_rebuild_rule) begin
-            new_q.eth_any    <= check_pass.eth_any;
-            new_q.eth_code   <= derived_eth_code;
-            new_q.proto_any  <= check_pass.proto_any;
-            new_q.proto_code <= derived_proto_code;
-          end else if (map_full) begin
-            code_q <= StMapFull;
-          end
-        end
-        SeqPmCheck: begin
-          if (pm_done && !pm_skipped && !repair_flow) begin
-            code_q <= pm_result.status;
-          end
-        end
-        SeqRepNext: begin
-          if (owed_valid) begin
-            code_q <= StRepairOwed;
-          end
-        end
-        SeqRepMeta: begin
-          if (!meta_ok) begin
-            code_q <= StNoRepair;
-          end
-        end
-        SeqRepLabels: begin
-          if (labels_differ) begin
-            code_q <= StSpecDiffer;
-          end
-        end
-        SeqRepReadWait: begin
-          if (slot_seen && !repair_ok) begin
-            code_q <= StMismatch;
-          end
-        end
-        SeqRbCompare: begin
-          new_q <= rebuild_entry;
-          code_q <= rebuild_accept ? StOk : StMismatch;
-        end
-        SeqRlScan: begin
-          if (scan_error) begin
-            code_q <= StTableError;
-          end
-        end
-        SeqRlRebuild: begin
-          if (pm_done && !pm_skipped) begin
-            code_q <= pm_result.status;
-          end
-        end
-        SeqPlace: begin
-          if (place_done) begin
-            code_q <= place_status;
-            new_q.column <= place_column;
-          end
-        end
-        SeqEvictPlace: begin
-          if (place_done && (place_status != StOk)) begin
-            code_q <= StMacFull;
-          end
-        end
-        SeqShiftWrite: begin
-          if (move_rule_q == cmd_q.rule) begin
-            old_q.column <= shift_cursor;
-          end
-        end
-        SeqTake: begin
-          new_q.eth_code   <= eth_needed ? vmap_update_eth_sts.code : '0;
-          new_q.proto_code <= proto_needed ? vmap_update_proto_sts.code : '0;
-        end
-        SeqPmAcquire: begin
-          if (pm_done && !pm_skipped) begin
-            code_q <= pm_result.status;
-            if (pm_result.status == StOk) begin
-              new_q.label[pm_engine] <= pm_result.label;
-              acquired_q[pm_engine]  <= 1'b1;
-            end
-          end
-        end
-        SeqPmCover: begin
-          if (pm_done && !pm_skipped) begin
-            code_q <= pm_result.status;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  esn_update_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .state_q           (state_q),
+      .cmd_pop           (cmd_pop),
+      .host_update_cmd   (host_update_cmd),
+      .is_insert         (is_insert),
+      .is_modify         (is_modify),
+      .is_delete         (is_delete),
+      .is_repair_rule    (is_repair_rule),
+      .is_rebuild_rule   (is_rebuild_rule),
+      .repair_flow       (repair_flow),
+      .rtab_rdata        (rtab_rdata),
+      .verify_code       (verify_code),
+      .check_mac         (check_mac),
+      .check_eth_any     (check_pass.eth_any),
+      .check_proto_any   (check_pass.proto_any),
+      .map_full          (map_full),
+      .spec_differ       (spec_differ),
+      .derived_eth_code  (derived_eth_code),
+      .derived_proto_code(derived_proto_code),
+      .map_eth_code      (eth_needed ? vmap_update_eth_sts.code : '0),
+      .map_proto_code    (proto_needed ? vmap_update_proto_sts.code : '0),
+      .pm_done           (pm_done),
+      .pm_skipped        (pm_skipped),
+      .pm_engine         (pm_engine),
+      .pm_status         (pm_result.status),
+      .pm_label          (pm_result.label),
+      .place_done        (place_done),
+      .place_status      (place_status),
+      .place_column      (place_column),
+      .move_rule         (move_rule_q),
+      .shift_cursor      (shift_cursor),
+      .owed_valid        (owed_valid),
+      .meta_done         (meta_done),
+      .meta_ok           (meta_ok),
+      .labels_differ     (labels_differ),
+      .slot_seen         (slot_seen),
+      .repair_ok         (repair_ok),
+      .rebuild_entry     (rebuild_entry),
+      .rebuild_accept    (rebuild_accept),
+      .scan_error        (scan_error),
+      .cmd_q             (cmd_q),
+      .old_q             (old_q),
+      .new_q             (new_q),
+      .code_q            (code_q),
+      .acquired_q        (acquired_q)
+  );
 
   assign update_host_sts_valid = (state_q == SeqStatus);
 
@@ -817,8 +619,7 @@ module esn_update
       .scrub_update_logged (scrub_update_logged),
       .heal_valid          (heal_valid),
       .heal_done           ((state_q == SeqHealWait) && slot_seen),
-      .post_repair         (((state_next == SeqRepAcc) && (state_q != SeqRepAcc)) ||
-                            ((state_next == SeqRepRead) && (state_q != SeqRepRead))),
+      .post_repair         (entered_q && ((state_q == SeqRepAcc) || (state_q == SeqRepRead))),
       .pass_done           ((state_q == SeqPass) && slot_grant && slot_last),
       .pass_column         (update_pass.column),
       .update_written      (update_written),
@@ -846,6 +647,8 @@ module esn_update
       .probe_skipped            (pm_skipped),
       .probe_label              (pm_result.label),
       .repair_member            (repair_member),
+      .meta_check               (state_q == SeqRepMeta),
+      .meta_done                (meta_done),
       .meta_ok                  (meta_ok),
       .spec_differ              (spec_differ),
       .labels_differ            (labels_differ),

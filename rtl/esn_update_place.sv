@@ -45,7 +45,6 @@ module esn_update_place
   endfunction
 
   // PREFIX HELPERS
-  // Log-depth prefix ORs keep the gap search to a few gate levels.
   function automatic logic [BlockCols-1:0] or_from_below(input logic [BlockCols-1:0] bits);
     logic [BlockCols-1:0] result;
     result = bits;
@@ -64,50 +63,114 @@ module esn_update_place
     return result;
   endfunction
 
+  // PRIORITY ENCODERS
+  // Pairwise trees keep the index search to six mux levels.
+  function automatic logic [BlockColW-1:0] lowest_index(input logic [BlockCols-1:0] bits);
+    logic [BlockCols-1:0]                found;
+    logic [BlockCols-1:0][BlockColW-1:0] index;
+    found = bits;
+    index = '0;
+    for (int level = 0; level < BlockColW; level++) begin
+      for (int node = 0; node < (BlockCols >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] :
+            (index[2*node+1] | (BlockColW'(1) << level));
+        found[node] = found[2*node] | found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  function automatic logic [BlockColW-1:0] highest_index(input logic [BlockCols-1:0] bits);
+    logic [BlockCols-1:0]                found;
+    logic [BlockCols-1:0][BlockColW-1:0] index;
+    found = bits;
+    index = '0;
+    for (int level = 0; level < BlockColW; level++) begin
+      for (int node = 0; node < (BlockCols >> (level + 1)); node++) begin
+        index[node] = found[2*node+1] ? (index[2*node+1] | (BlockColW'(1) << level)) :
+            index[2*node];
+        found[node] = found[2*node] | found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // ISSUE
+  // The block address is registered by the engine, so the metadata of a
+  // block arrives in the cycle after it is issued. An evicted rule's own
+  // metadata is taken in the cycle after the start for the same reason.
   logic              issue_q;
   logic [OrderW-1:0] order_q;
   logic              mac_q;
   logic              other_q;  // evicted rule, blocks without MAC strides only
+  logic              source_take_q;
   logic [ PrioW-1:0] prio_q;
   logic [ RuleW-1:0] rule_q;
+  logic [BlockW-1:0] issue_block;
 
-  // The block of the next moved column stays selected after the search, so
-  // the sequencer can read the metadata of the columns it moves.
   always_comb begin
-    if (!issue_q) begin
-      update_resolve_block = BlockW'(shift_source >> BlockColW);
-    end else if (mac_q || (order_q >= OrderW'(OtherBlocks))) begin
-      update_resolve_block = mac_q ? BlockW'(order_q) : BlockW'(order_q - OrderW'(OtherBlocks));
+    if (mac_q || (order_q >= OrderW'(OtherBlocks))) begin
+      issue_block = mac_q ? BlockW'(order_q) : BlockW'(order_q - OrderW'(OtherBlocks));
     end else begin
-      update_resolve_block = BlockW'(order_q + OrderW'(NumMacBlocks));
+      issue_block = BlockW'(order_q + OrderW'(NumMacBlocks));
     end
   end
 
-  // An evicted rule is ranked by the metadata of its own column.
+  // The block of the next moved column stays selected after the search, so
+  // the sequencer can read the metadata of the columns it moves.
+  assign update_resolve_block = issue_q ? issue_block : BlockW'(shift_source >> BlockColW);
+
   // verilator lint_off UNUSEDSIGNAL
   esn_col_info_t source_info;  // a moved column is valid by construction
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_q <= 1'b0;
-      order_q <= '0;
-      mac_q   <= 1'b0;
-      other_q <= 1'b0;
-      prio_q  <= '0;
-      rule_q  <= '0;
-    end else if (place_start) begin
-      issue_q <= 1'b1;
-      order_q <= '0;
-      mac_q   <= place_mac && !place_evict;
-      other_q <= place_evict;
-      prio_q  <= place_evict ? source_info.prio : place_prio;
-      rule_q  <= place_evict ? source_info.rule : place_rule;
-    end else if (issue_q) begin
-      order_q <= order_q + 1'b1;
-      if (order_q == last_order(mac_q, other_q)) begin
-        issue_q <= 1'b0;
+      issue_q       <= 1'b0;
+      order_q       <= '0;
+      mac_q         <= 1'b0;
+      other_q       <= 1'b0;
+      source_take_q <= 1'b0;
+      prio_q        <= '0;
+      rule_q        <= '0;
+    end else begin
+      source_take_q <= place_start && place_evict;
+      if (place_start) begin
+        issue_q <= 1'b1;
+        order_q <= '0;
+        mac_q   <= place_mac && !place_evict;
+        other_q <= place_evict;
+        prio_q  <= place_prio;
+        rule_q  <= place_rule;
+      end else begin
+        if (source_take_q) begin
+          prio_q <= source_info.prio;
+          rule_q <= source_info.rule;
+        end
+        if (issue_q) begin
+          order_q <= order_q + 1'b1;
+          if (order_q == last_order(mac_q, other_q)) begin
+            issue_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  logic              valid_r_q;
+  logic              last_r_q;
+  logic [BlockW-1:0] block_r_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r_q <= 1'b0;
+      last_r_q  <= 1'b0;
+      block_r_q <= '0;
+    end else begin
+      valid_r_q <= issue_q;
+      last_r_q  <= issue_q && (order_q == last_order(mac_q, other_q));
+      if (issue_q) begin
+        block_r_q <= issue_block;
       end
     end
   end
@@ -124,7 +187,7 @@ module esn_update_place
     block_mac  = '0;
     source_mac = 1'b0;
     for (int block = 0; block < NumMacBlocks; block++) begin
-      if (update_resolve_block == BlockW'(block)) begin
+      if (block_r_q == BlockW'(block)) begin
         block_mac = mac_held_q[block*BlockCols+:BlockCols];
       end
     end
@@ -186,45 +249,66 @@ module esn_update_place
       valid_a_q <= 1'b0;
       last_a_q <= 1'b0;
     end else begin
-      valid_a_q <= issue_q;
-      last_a_q  <= issue_q && (order_q == last_order(mac_q, other_q));
-      if (issue_q) begin
+      valid_a_q <= valid_r_q;
+      last_a_q  <= valid_r_q && last_r_q;
+      if (valid_r_q) begin
         above_a_q <= above;
         below_a_q <= below;
         free_a_q <= free;
         evictable_a_q <= evictable;
-        block_a_q <= update_resolve_block;
+        block_a_q <= block_r_q;
       end
     end
   end
 
-  // GAP AND FIRST FREE COLUMN
-  function automatic logic [BlockColW-1:0] encode(input logic [BlockCols-1:0] onehot);
-    logic [BlockColW-1:0] index;
-    index = '0;
-    for (int col = 0; col < BlockCols; col++) begin
-      index = index | (onehot[col] ? BlockColW'(col) : '0);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [BlockCols-1:0] lowest(input logic [BlockCols-1:0] bits);
-    return bits & ~(or_from_below(bits) << 1);
-  endfunction
-
-  function automatic logic [BlockCols-1:0] highest(input logic [BlockCols-1:0] bits);
-    return bits & ~(or_from_above(bits) >> 1);
-  endfunction
-
+  // GAP MASKS
+  // The rule fits in a free column above the last column that outranks it
+  // and below the first one it outranks.
   logic [BlockCols-1:0] upto_last_above;  // columns up to the last one that outranks
-  logic [BlockCols-1:0] fit;
-  logic [BlockCols-1:0] free_up;
-  logic [BlockCols-1:0] free_down;
 
   assign upto_last_above = or_from_above(above_a_q);
-  assign fit = free_a_q & ~upto_last_above & ~or_from_below(below_a_q);
-  assign free_up = free_a_q & ~upto_last_above;
-  assign free_down = free_a_q & upto_last_above;
+
+  logic [BlockCols-1:0] upto_p_q;
+  logic [BlockCols-1:0] fit_p_q;
+  logic [BlockCols-1:0] free_up_p_q;
+  logic [BlockCols-1:0] free_down_p_q;
+  logic [BlockCols-1:0] evict_up_p_q;
+  logic [BlockCols-1:0] evict_down_p_q;
+  logic                 free_p_q;
+  logic                 evict_p_q;
+  logic [   BlockW-1:0] block_p_q;
+  logic                 valid_p_q;
+  logic                 last_p_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upto_p_q       <= '0;
+      fit_p_q        <= '0;
+      free_up_p_q    <= '0;
+      free_down_p_q  <= '0;
+      evict_up_p_q   <= '0;
+      evict_down_p_q <= '0;
+      free_p_q       <= 1'b0;
+      evict_p_q      <= 1'b0;
+      block_p_q      <= '0;
+      valid_p_q      <= 1'b0;
+      last_p_q       <= 1'b0;
+    end else begin
+      valid_p_q <= valid_a_q;
+      last_p_q  <= valid_a_q && last_a_q;
+      if (valid_a_q) begin
+        upto_p_q       <= upto_last_above;
+        fit_p_q        <= free_a_q & ~upto_last_above & ~or_from_below(below_a_q);
+        free_up_p_q    <= free_a_q & ~upto_last_above;
+        free_down_p_q  <= free_a_q & upto_last_above;
+        evict_up_p_q   <= evictable_a_q & ~upto_last_above;
+        evict_down_p_q <= evictable_a_q & upto_last_above;
+        free_p_q       <= |free_a_q;
+        evict_p_q      <= |evictable_a_q;
+        block_p_q      <= block_a_q;
+      end
+    end
+  end
 
   // SHIFT PLAN
   // With no free column in the gap, the run between the gap and the nearest
@@ -234,25 +318,21 @@ module esn_update_place
   logic [BlockColW-1:0] shift_target;
 
   always_comb begin
-    if (|free_up) begin
-      shift_free   = encode(lowest(free_up));
-      shift_target = encode(lowest(~upto_last_above));
+    if (|free_up_p_q) begin
+      shift_free   = lowest_index(free_up_p_q);
+      shift_target = lowest_index(~upto_p_q);
     end else begin
-      shift_free   = encode(highest(free_down));
-      shift_target = encode(highest(upto_last_above));
+      shift_free   = highest_index(free_down_p_q);
+      shift_target = highest_index(upto_p_q);
     end
   end
 
   // EVICTION CANDIDATE
   // The rule without MAC match nearest to the gap is taken, so the MAC rule
   // needs the fewest shifts once that column is free.
-  logic [BlockCols-1:0] evict_up;
-  logic [BlockCols-1:0] evict_down;
   logic [BlockColW-1:0] evict_pick;
 
-  assign evict_up   = evictable_a_q & ~upto_last_above;
-  assign evict_down = evictable_a_q & upto_last_above;
-  assign evict_pick = (|evict_up) ? encode(lowest(evict_up)) : encode(highest(evict_down));
+  assign evict_pick = (|evict_up_p_q) ? lowest_index(evict_up_p_q) : highest_index(evict_down_p_q);
 
   logic            valid_b_q;
   logic            last_b_q;
@@ -276,16 +356,16 @@ module esn_update_place
       evict_b_q <= 1'b0;
       evict_column_b_q <= '0;
     end else begin
-      valid_b_q <= valid_a_q;
-      last_b_q  <= last_a_q;
-      if (valid_a_q) begin
-        fit_b_q <= |fit;
-        free_b_q <= |free_a_q;
-        column_b_q <= (ColW'(block_a_q) << BlockColW) | ColW'(encode(lowest(fit)));
-        shift_free_b_q <= (ColW'(block_a_q) << BlockColW) | ColW'(shift_free);
-        shift_target_b_q <= (ColW'(block_a_q) << BlockColW) | ColW'(shift_target);
-        evict_b_q <= |evictable_a_q;
-        evict_column_b_q <= (ColW'(block_a_q) << BlockColW) | ColW'(evict_pick);
+      valid_b_q <= valid_p_q;
+      last_b_q  <= valid_p_q && last_p_q;
+      if (valid_p_q) begin
+        fit_b_q <= |fit_p_q;
+        free_b_q <= free_p_q;
+        column_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(lowest_index(fit_p_q));
+        shift_free_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(shift_free);
+        shift_target_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(shift_target);
+        evict_b_q <= evict_p_q;
+        evict_column_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(evict_pick);
       end
     end
   end
@@ -359,11 +439,14 @@ module esn_update_place
   // walks from the free column to the one the rule will take. A walk for an
   // evicted rule ends with one more step that copies the evicted column into
   // the column the walk freed.
+  // The moved column's metadata is taken one cycle after the latch request,
+  // once the registered block address has caught up with the new cursor.
   logic            evict_walk_q;
   logic            evict_step_q;
   logic [ColW-1:0] neighbour;
   logic            walk_start;
   logic            walk_fit;
+  logic            shift_latch_q;
 
   assign neighbour = (shift_cursor > place_column) ? shift_cursor - 1'b1 : shift_cursor + 1'b1;
   assign shift_source = (evict_step_q || !shift_active) ? evict_column_q : neighbour;
@@ -381,7 +464,9 @@ module esn_update_place
       shift_rule   <= '0;
       evict_walk_q <= 1'b0;
       evict_step_q <= 1'b0;
+      shift_latch_q <= 1'b0;
     end else begin
+      shift_latch_q <= shift_latch;
       if (walk_start) begin
         shift_active <= 1'b1;
         shift_cursor <= any_free_q ? place_free : shift_free_b_q;
@@ -403,7 +488,7 @@ module esn_update_place
           evict_step_q <= evict_walk_q;
         end
       end
-      if (shift_latch) begin
+      if (shift_latch_q) begin
         shift_prio <= source_info.prio;
         shift_rule <= source_info.rule;
       end

@@ -1,20 +1,25 @@
 // Prefix manager op driver and update slot request mux of the update engine.
 module esn_update_pm
   import esn_pkg::*;
+  import esn_update_pkg::*;
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
     // OP REQUEST
-    input  logic                                        pm_run,
+    input  seq_state_e                                  state_q,
     input  logic                                        pm_restart,
-    input  esn_pm_op_e                                  pm_op,
-    input  logic          [NumEngines-1:0]              pm_skip,
+    input  logic                                        is_repair_rule,
+    input  logic                                        label_engine,
+    input  logic          [NumEngines-1:0]              acquired,  // labels taken by this command
+    input  logic          [NumEngines-1:0][ LabelW-1:0] old_label,
+    input  logic          [NumEngines-1:0][ LabelW-1:0] new_label,
+    input  logic          [ LabelW-1:0]                 rebuild_label,
     input  logic                                        pm_ipv6,
     input  logic          [NumEngines-1:0][PfxLenW-1:0] pm_length,
     input  logic          [NumEngines-1:0][  AddrW-1:0] pm_prefix,
-    input  logic          [NumEngines-1:0][ LabelW-1:0] pm_label,
     input  logic          [RefCountW-1:0]               pm_count,
     output logic                                        pm_engine,
+    output logic                                        pm_skipped,
     output logic                                        pm_done,
     output esn_pm_sts_t                                 pm_result,
     // PREFIX MANAGERS
@@ -29,6 +34,55 @@ module esn_update_pm
     input  logic                                        intake_update_grant
 );
 
+  // OP DECODE
+  logic                                pm_run;
+  esn_pm_op_e                          pm_op;
+  logic       [NumEngines-1:0]         pm_skip;
+  logic       [NumEngines-1:0][LabelW-1:0] pm_label;
+
+  assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmAcquire) ||
+      (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease) ||
+      (state_q == SeqRlRebuild);
+
+  always_comb begin
+    pm_op   = PmIdle;
+    pm_skip = '0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      pm_label[engine] = (state_q == SeqPmRelease) ? old_label[engine] : new_label[engine];
+      if (state_q == SeqRlRebuild) begin
+        pm_label[engine] = rebuild_label;
+      end
+      unique case (state_q)
+        SeqPmCheck: begin
+          pm_op = PmCheck;
+          pm_skip[engine] = (pm_length[engine] == '0);
+        end
+        SeqPmAcquire: begin
+          pm_op = PmAcquire;
+          pm_skip[engine] = (pm_length[engine] == '0);
+        end
+        SeqPmCover: begin
+          pm_op = PmCover;
+          pm_skip[engine] = is_repair_rule && (label_engine != 1'(engine));
+        end
+        SeqRlRebuild: begin
+          pm_op = PmRebuild;
+          pm_skip[engine] = label_engine != 1'(engine);
+        end
+        SeqPmUndo: begin
+          pm_op = PmRelease;
+          pm_skip[engine] = !acquired[engine] || (new_label[engine] == '0);
+        end
+        SeqPmRelease: begin
+          pm_op = PmRelease;
+          pm_skip[engine] = (old_label[engine] == '0);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // ENGINE SELECT
   // Both engines are stepped in order, one op at a time, and the running
   // manager's slot requests are passed through to the intake.
@@ -40,6 +94,7 @@ module esn_update_pm
   assign pm_engine = engine_q;
   assign pm_result = pfxmgr_update_sts[engine_q];
   assign skip = pm_skip[engine_q];
+  assign pm_skipped = skip;
   assign launch = pm_run && !skip && !started_q && !pm_result.busy;
   assign pm_done = pm_run && (skip || (started_q && pm_result.done));
 

@@ -23,6 +23,8 @@ module esn_update_rebuild
     input  logic                                        probe_skipped,
     input  logic                [           LabelW-1:0] probe_label,
     input  logic                                        repair_member,
+    input  logic                                        meta_check,  // repair metadata state
+    output logic                                        meta_done,
     output logic                                        meta_ok,
     output logic                                        spec_differ,
     output logic                                        labels_differ,
@@ -66,7 +68,28 @@ module esn_update_rebuild
   // verilator lint_on UNUSEDSIGNAL
 
   assign meta_info = resolve_update_block_info[old_entry.column[BlockColW-1:0]];
-  assign meta_ok = repair_member && meta_info.valid && (meta_info.rule == cmd_rule);
+
+  // The block address is registered by the engine and the compare is
+  // registered here, so the answer is taken in the third cycle of the state.
+  logic [1:0] meta_wait_q;
+  logic       meta_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_wait_q <= '0;
+      meta_ok_q   <= 1'b0;
+    end else begin
+      meta_ok_q <= repair_member && meta_info.valid && (meta_info.rule == cmd_rule);
+      if (!meta_check) begin
+        meta_wait_q <= '0;
+      end else if (!meta_done) begin
+        meta_wait_q <= meta_wait_q + 1'b1;
+      end
+    end
+  end
+
+  assign meta_done = meta_check && (meta_wait_q == 2'd2);
+  assign meta_ok   = meta_ok_q;
 
   assign spec_differ = (check_pass.eth_any != old_entry.eth_any) ||
       (!check_pass.eth_any &&
@@ -84,50 +107,84 @@ module esn_update_rebuild
 
   // RULE COLUMN SCAN
   // The rule's column is found by reading the column metadata one block per
-  // cycle; the lowest committed column naming the rule is taken.
+  // cycle; the lowest committed column naming the rule is taken. Each block
+  // is checked in the cycle after its address is issued.
+  typedef struct packed {
+    logic                 found;
+    logic [BlockColW-1:0] column;
+    logic [PrioW-1:0]     prio;
+  } hit_t;
+
+  // Pairwise tree, lower column first, with the priority carried along.
+  function automatic hit_t first_hit(input logic [BlockCols-1:0] hits,
+                                     input esn_col_info_t [BlockCols-1:0] info);
+    hit_t [BlockCols-1:0] node_hit;
+    for (int column = 0; column < BlockCols; column++) begin
+      node_hit[column].found  = hits[column];
+      node_hit[column].column = BlockColW'(column);
+      node_hit[column].prio   = info[column].prio;
+    end
+    for (int level = 0; level < BlockColW; level++) begin
+      for (int node = 0; node < (BlockCols >> (level + 1)); node++) begin
+        if (node_hit[2*node].found) begin
+          node_hit[node] = node_hit[2*node];
+        end else begin
+          node_hit[node] = node_hit[2*node+1];
+        end
+      end
+    end
+    return node_hit[0];
+  endfunction
+
   logic                 old_error_q;
   logic [   BlockW-1:0] scan_block_q;
+  logic                 check_valid_q;
+  logic [   BlockW-1:0] check_block_q;
   logic                 found_q;
   logic [     ColW-1:0] found_column_q;
   logic [    PrioW-1:0] found_prio_q;
-  logic                 block_hit;
-  logic [BlockColW-1:0] block_hit_column;
+  logic [BlockCols-1:0] column_hit;
+  hit_t                 block_hit;
 
   always_comb begin
-    block_hit = 1'b0;
-    block_hit_column = '0;
-    for (int column = BlockCols - 1; column >= 0; column--) begin
-      if (resolve_update_block_info[column].valid &&
-          (resolve_update_block_info[column].rule == cmd_rule)) begin
-        block_hit = 1'b1;
-        block_hit_column = BlockColW'(column);
-      end
+    for (int column = 0; column < BlockCols; column++) begin
+      column_hit[column] = resolve_update_block_info[column].valid &&
+          (resolve_update_block_info[column].rule == cmd_rule);
     end
   end
+
+  assign block_hit = first_hit(column_hit, resolve_update_block_info);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_error_q    <= 1'b0;
       scan_block_q   <= '0;
+      check_valid_q  <= 1'b0;
+      check_block_q  <= '0;
       found_q        <= 1'b0;
       found_column_q <= '0;
       found_prio_q   <= '0;
     end else if (verify) begin
-      old_error_q  <= rtab_error;
-      scan_block_q <= '0;
-      found_q      <= 1'b0;
-    end else if (block_scan) begin
-      scan_block_q <= scan_block_q + 1'b1;
-      if (block_hit && !found_q) begin
+      old_error_q   <= rtab_error;
+      scan_block_q  <= '0;
+      check_valid_q <= 1'b0;
+      found_q       <= 1'b0;
+    end else begin
+      check_valid_q <= block_scan;
+      if (block_scan) begin
+        scan_block_q  <= scan_block_q + 1'b1;
+        check_block_q <= scan_block_q;
+      end
+      if (block_scan && check_valid_q && block_hit.found && !found_q) begin
         found_q        <= 1'b1;
-        found_column_q <= ColW'({scan_block_q, block_hit_column});
-        found_prio_q   <= resolve_update_block_info[block_hit_column].prio;
+        found_column_q <= ColW'({check_block_q, block_hit.column});
+        found_prio_q   <= block_hit.prio;
       end
     end
   end
 
   assign scan_block = scan_block_q;
-  assign scan_block_last = scan_block_q == BlockW'(NumBlocks - 1);
+  assign scan_block_last = check_valid_q && (check_block_q == BlockW'(NumBlocks - 1));
 
   // REBUILT ENTRY
   logic [$bits(rule_entry_t)-1:0] rebuild_diff;
@@ -150,8 +207,27 @@ module esn_update_rebuild
   // The stored parity bit differs from fresh parity exactly when the entry
   // reads bad, so one differing bit in all means a bad read and at most one
   // differing data bit.
+  localparam int unsigned EntryW = $bits(rule_entry_t);
+  localparam int unsigned DiffLevels = $clog2(EntryW);
+  localparam int unsigned DiffPad = 1 << DiffLevels;
+
+  // At most one bit set, by a pairwise tree of any and many flags.
+  function automatic logic one_or_none(input logic [EntryW-1:0] bits);
+    logic [DiffPad-1:0] any;
+    logic [DiffPad-1:0] many;
+    any  = DiffPad'(bits);
+    many = '0;
+    for (int level = 0; level < DiffLevels; level++) begin
+      for (int node = 0; node < (DiffPad >> (level + 1)); node++) begin
+        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
+        any[node]  = any[2*node] || any[2*node+1];
+      end
+    end
+    return !many[0];
+  endfunction
+
   assign rebuild_diff = rebuild_entry ^ old_entry;
-  assign rebuild_accept = old_error_q && ((rebuild_diff & (rebuild_diff - 1'b1)) == '0);
+  assign rebuild_accept = old_error_q && one_or_none(rebuild_diff);
 
   // LABEL COUNT
   // The rule table is read one entry per cycle; each entry is checked in the

@@ -8,15 +8,20 @@ module esn_update_seq
     // COMMAND
     input  logic        cmd_pop,
     input  logic        heal_go,
-    input  seq_state_e  verify_next,
+    input  logic        check_fail,  // any verify check failed
     input  logic        is_insert,
+    input  logic        is_modify,
+    input  logic        is_delete,
     input  logic        is_move,
+    input  logic        is_repair_open,
+    input  logic        is_rebuild_label,
     input  logic        is_repair_rule,
     input  logic        is_rebuild_rule,
     input  logic        repair_flow,
     input  logic        map_full,
     input  logic        spec_differ,
     input  logic        labels_differ,
+    input  logic        meta_done,
     input  logic        meta_ok,
     input  logic        repair_label,
     // PREFIX MANAGERS AND PLACEMENT
@@ -49,6 +54,33 @@ module esn_update_seq
     input  logic        rebuild_accept
 );
 
+  // VERIFY BRANCH
+  // The branch a command takes once its rule-table entry has been read.
+  seq_state_e verify_next;
+
+  always_comb begin
+    if (check_fail) begin
+      verify_next = SeqStatus;
+    end else if (is_insert || is_modify) begin
+      verify_next = SeqMap;
+    end else if (is_move) begin
+      verify_next = SeqPlace;
+    end else if (is_delete) begin
+      verify_next = SeqCommit;
+    end else if (is_repair_open) begin
+      verify_next = SeqRepOpen;
+    end else if (is_repair_rule) begin
+      verify_next = SeqRepMeta;
+    end else if (is_rebuild_rule) begin
+      verify_next = SeqRbScan;
+    end else if (is_rebuild_label) begin
+      verify_next = SeqRlScan;
+    end else begin
+      verify_next = SeqCount;
+    end
+  end
+
+  // NEXT STATE
   always_comb begin
     state_next = state_q;
     unique case (state_q)
@@ -227,7 +259,9 @@ module esn_update_seq
         state_next = owed_valid ? SeqStatus : SeqRepRead;
       end
       SeqRepMeta: begin
-        state_next = meta_ok ? SeqMap : SeqStatus;
+        if (meta_done) begin
+          state_next = meta_ok ? SeqMap : SeqStatus;
+        end
       end
       SeqRepLabels: begin
         if (labels_differ) begin

@@ -16,6 +16,8 @@ rtl/esn_fifo.sv
 rtl/esn_update_repair.sv
 rtl/esn_update_rebuild.sv
 rtl/esn_update_seq.sv
+rtl/esn_update_slot.sv
+rtl/esn_update_regs.sv
 rtl/esn_update.sv
 dv/checkers/esn_update_checker.sv
 dv/unit/esn_update/tb_esn_update.sv
