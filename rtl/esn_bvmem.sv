@@ -148,6 +148,21 @@ module esn_bvmem
   assign wide_write_row_s5 = {step_prev_s5[0], step_prev_s5[BankRowW:1]};
   assign narrow_row_s5     = {1'b0, step_s5[BankRowW:1]};
 
+  // REPAIR TARGET DECODE
+  // The posted target is held from before its first slot is requested, so
+  // the registered decode is current by the time that slot reaches stage 5.
+  logic [NumTables-1:0] target_table_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_table_q <= '0;
+    end else begin
+      for (int index = 0; index < NumTables; index++) begin
+        target_table_q[index] <= update_repair_target.table_id == 6'(index);
+      end
+    end
+  end
+
   // TABLE ACCESS
   logic [NumTables-1:0][StrideAddrW-1:0] key_row_s5;
   logic [NumTables-1:0]                  read_en_s5;
@@ -201,7 +216,7 @@ module esn_bvmem
     assign pass_write_row          = Wide ? wide_write_row_s5 : narrow_row_s5;
     assign copy_read               = Label && copy_read_s5[Engine];
     assign copy_write              = Label && copy_write_s5[Engine];
-    assign target                  = update_repair_target.table_id == 6'(index);
+    assign target                  = target_table_q[index];
     assign part_read               = target && (repair_read_s5 || heal_read_s5);
     assign part_write              = target && (heal_write_s5 || (repair_write_s5 && repair_ok_q));
 
@@ -405,9 +420,7 @@ module esn_bvmem
   // The table select is one-hot, so the target is picked by an AND-OR.
   logic [NumTables-1:0] table_sel;
 
-  for (genvar index = 0; index < NumTables; index++) begin : gen_table_sel
-    assign table_sel[index] = update_repair_target.table_id == 6'(index);
-  end
+  assign table_sel = target_table_q;
 
   always_comb begin
     target_value  = 1'b0;

@@ -211,6 +211,22 @@ module esn_update
   assign map_full = (eth_needed && !vmap_update_eth_sts.hit && !vmap_update_eth_sts.room) ||
       (proto_needed && !vmap_update_proto_sts.hit && !vmap_update_proto_sts.room);
 
+  // The map answers are registered before they steer the sequencer. They are
+  // only used in the map state, which is never entered before the command's
+  // values have been presented to the maps for a cycle.
+  logic map_full_q;
+  logic spec_differ_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_full_q    <= 1'b0;
+      spec_differ_q <= 1'b0;
+    end else begin
+      map_full_q    <= map_full;
+      spec_differ_q <= spec_differ;
+    end
+  end
+
   // PLACEMENT
   logic                    place_start;
   logic                    place_started_q;
@@ -234,6 +250,7 @@ module esn_update
   // Repair checks and the rebuild scan read the metadata of other blocks.
   logic [BlockW-1:0] place_block;
   logic [BlockW-1:0] scan_block;
+  logic [BlockW-1:0] found_block;
 
   // The block address is registered, so the metadata of a block arrives in
   // the cycle after the block is selected.
@@ -246,6 +263,8 @@ module esn_update
       block_next = BlockW'(old_q.column >> BlockColW);
     end else if (state_q == SeqRbScan) begin
       block_next = scan_block;
+    end else if (is_rebuild_rule && ((state_q == SeqMap) || (state_q == SeqPmCheck))) begin
+      block_next = found_block;
     end
   end
 
@@ -380,7 +399,8 @@ module esn_update
       .post_pass              (entered_q && ((state_q == SeqPass) || (state_q == SeqRepAcc))),
       .post_commit            (entered_q && (state_q == SeqCommit)),
       .post_meta              (entered_q && (state_q == SeqMeta)),
-      .post_act               ((state_next == SeqActWrite) && (state_q != SeqActWrite)),
+      .post_act               (copy_flow ? ((state_q == SeqActWait) && action_update_act_rsp.valid) :
+                               (entered_q && (state_q == SeqActWrite))),
       .post_copy              (copy_flow),
       .post_shift             (shift_q),
       .post_insert            (is_insert),
@@ -443,8 +463,8 @@ module esn_update
       .is_repair_rule   (is_repair_rule),
       .is_rebuild_rule  (is_rebuild_rule),
       .repair_flow      (repair_flow),
-      .map_full         (map_full),
-      .spec_differ      (spec_differ),
+      .map_full         (map_full_q),
+      .spec_differ      (spec_differ_q),
       .labels_differ    (labels_differ),
       .meta_done        (meta_done),
       .meta_ok          (meta_ok),
@@ -529,8 +549,8 @@ module esn_update
       .check_mac         (check_mac),
       .check_eth_any     (check_pass.eth_any),
       .check_proto_any   (check_pass.proto_any),
-      .map_full          (map_full),
-      .spec_differ       (spec_differ),
+      .map_full          (map_full_q),
+      .spec_differ       (spec_differ_q),
       .derived_eth_code  (derived_eth_code),
       .derived_proto_code(derived_proto_code),
       .map_eth_code      (eth_needed ? vmap_update_eth_sts.code : '0),
@@ -657,6 +677,8 @@ module esn_update
       .block_scan               (state_q == SeqRbScan),
       .scan_block               (scan_block),
       .scan_block_last          (scan_block_last),
+      .found_block              (found_block),
+      .prio_fetch               (is_rebuild_rule && (state_q == SeqPmCheck)),
       .resolve_update_block_info(resolve_update_block_info),
       .rebuild_entry            (rebuild_entry),
       .rebuild_accept           (rebuild_accept),

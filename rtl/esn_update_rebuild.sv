@@ -34,6 +34,8 @@ module esn_update_rebuild
     input  logic                                        block_scan,
     output logic                [           BlockW-1:0] scan_block,
     output logic                                        scan_block_last,
+    output logic                [           BlockW-1:0] found_block,
+    input  logic                                        prio_fetch,  // found block selected
     input  esn_col_info_t       [        BlockCols-1:0] resolve_update_block_info,
     output rule_entry_t                                 rebuild_entry,
     output logic                                        rebuild_accept,
@@ -107,44 +109,39 @@ module esn_update_rebuild
 
   // RULE COLUMN SCAN
   // The rule's column is found by reading the column metadata one block per
-  // cycle; the lowest committed column naming the rule is taken. Each block
-  // is checked in the cycle after its address is issued.
-  typedef struct packed {
-    logic                 found;
-    logic [BlockColW-1:0] column;
-    logic [PrioW-1:0]     prio;
-  } hit_t;
-
-  // Pairwise tree, lower column first, with the priority carried along.
-  function automatic hit_t first_hit(input logic [BlockCols-1:0] hits,
-                                     input esn_col_info_t [BlockCols-1:0] info);
-    hit_t [BlockCols-1:0] node_hit;
-    for (int column = 0; column < BlockCols; column++) begin
-      node_hit[column].found  = hits[column];
-      node_hit[column].column = BlockColW'(column);
-      node_hit[column].prio   = info[column].prio;
-    end
+  // cycle; the lowest committed column naming the rule is taken. A block is
+  // compared in the cycle after its address is issued and searched in the
+  // cycle after that. The priority of the column found is read afterwards,
+  // while the engine selects that column's block.
+  function automatic logic [BlockColW-1:0] lowest_index(input logic [BlockCols-1:0] bits);
+    logic [BlockCols-1:0]                found;
+    logic [BlockCols-1:0][BlockColW-1:0] index;
+    found = bits;
+    index = '0;
     for (int level = 0; level < BlockColW; level++) begin
       for (int node = 0; node < (BlockCols >> (level + 1)); node++) begin
-        if (node_hit[2*node].found) begin
-          node_hit[node] = node_hit[2*node];
-        end else begin
-          node_hit[node] = node_hit[2*node+1];
-        end
+        index[node] = found[2*node] ? index[2*node] :
+            (index[2*node+1] | (BlockColW'(1) << level));
+        found[node] = found[2*node] | found[2*node+1];
       end
     end
-    return node_hit[0];
+    return index[0];
   endfunction
 
   logic                 old_error_q;
   logic [   BlockW-1:0] scan_block_q;
   logic                 check_valid_q;
   logic [   BlockW-1:0] check_block_q;
+  logic                 hit_valid_q;
+  logic [   BlockW-1:0] hit_block_q;
+  logic [BlockCols-1:0] hit_q;
   logic                 found_q;
   logic [     ColW-1:0] found_column_q;
   logic [    PrioW-1:0] found_prio_q;
   logic [BlockCols-1:0] column_hit;
-  hit_t                 block_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  esn_col_info_t        found_info;  // only the priority is taken
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int column = 0; column < BlockCols; column++) begin
@@ -153,7 +150,7 @@ module esn_update_rebuild
     end
   end
 
-  assign block_hit = first_hit(column_hit, resolve_update_block_info);
+  assign found_info = resolve_update_block_info[found_column_q[BlockColW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,6 +158,9 @@ module esn_update_rebuild
       scan_block_q   <= '0;
       check_valid_q  <= 1'b0;
       check_block_q  <= '0;
+      hit_valid_q    <= 1'b0;
+      hit_block_q    <= '0;
+      hit_q          <= '0;
       found_q        <= 1'b0;
       found_column_q <= '0;
       found_prio_q   <= '0;
@@ -168,23 +168,30 @@ module esn_update_rebuild
       old_error_q   <= rtab_error;
       scan_block_q  <= '0;
       check_valid_q <= 1'b0;
+      hit_valid_q   <= 1'b0;
       found_q       <= 1'b0;
     end else begin
       check_valid_q <= block_scan;
+      hit_valid_q   <= check_valid_q;
       if (block_scan) begin
         scan_block_q  <= scan_block_q + 1'b1;
         check_block_q <= scan_block_q;
+        hit_block_q   <= check_block_q;
+        hit_q         <= column_hit;
       end
-      if (block_scan && check_valid_q && block_hit.found && !found_q) begin
+      if (block_scan && hit_valid_q && (|hit_q) && !found_q) begin
         found_q        <= 1'b1;
-        found_column_q <= ColW'({check_block_q, block_hit.column});
-        found_prio_q   <= block_hit.prio;
+        found_column_q <= ColW'({hit_block_q, lowest_index(hit_q)});
+      end
+      if (prio_fetch) begin
+        found_prio_q <= found_info.prio;
       end
     end
   end
 
   assign scan_block = scan_block_q;
-  assign scan_block_last = check_valid_q && (check_block_q == BlockW'(NumBlocks - 1));
+  assign scan_block_last = hit_valid_q && (hit_block_q == BlockW'(NumBlocks - 1));
+  assign found_block = BlockW'(found_column_q >> BlockColW);
 
   // REBUILT ENTRY
   logic [$bits(rule_entry_t)-1:0] rebuild_diff;
