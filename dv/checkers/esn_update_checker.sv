@@ -115,6 +115,26 @@ module esn_update_checker
   assert property (@(posedge clk) disable iff (!rst_n) granted_repair_write |-> compare_ready_q)
   else $fatal(1, "rebuild write granted before its compare settled");
 
+  // POSTED PASS OPERAND
+  // The strides register their own copy of the copy operands, so the pass
+  // operand must hold from before a pass slot is granted until it has left
+  // stage 6.
+  logic pass_in_flight;
+
+  always_comb begin
+    pass_in_flight = update_intake_req.valid && (update_intake_req.uop == UopPass);
+    for (int stage = 0; stage <= StageStrideCheck; stage++) begin
+      if ((intake_slot[stage].kind == SlotUpdate) && (intake_slot[stage].uop == UopPass)) begin
+        pass_in_flight = 1'b1;
+      end
+    end
+  end
+
+  a_pass_operand_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_in_flight |=> $stable(update_pass))
+  else $fatal(1, "pass operand changed under a pass slot");
+
   // SLOT ORDER
   a_commit_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> !pass_open_q);
