@@ -202,26 +202,33 @@ module esn_update
   );
 
   // VALUE MAP ROOM
-  logic eth_needed;
-  logic proto_needed;
-  logic map_full;
+  // The map answers are registered, and so are the room and spec checks made
+  // from them, before they steer the sequencer. Both are only used in the
+  // map state, which is entered at least two cycles after the command's
+  // values were first presented to the maps. The take keeps the direct
+  // answer, so that the code written is the entry the map takes.
+  esn_vmap_eth_sts_t   eth_sts_q;
+  esn_vmap_proto_sts_t proto_sts_q;
+  logic                eth_needed;
+  logic                proto_needed;
+  logic                map_full;
+  logic                map_full_q;
+  logic                spec_differ_q;
 
   assign eth_needed = !check_pass.eth_any;
   assign proto_needed = !check_pass.proto_any;
-  assign map_full = (eth_needed && !vmap_update_eth_sts.hit && !vmap_update_eth_sts.room) ||
-      (proto_needed && !vmap_update_proto_sts.hit && !vmap_update_proto_sts.room);
-
-  // The map answers are registered before they steer the sequencer. They are
-  // only used in the map state, which is never entered before the command's
-  // values have been presented to the maps for a cycle.
-  logic map_full_q;
-  logic spec_differ_q;
+  assign map_full = (eth_needed && !eth_sts_q.hit && !eth_sts_q.room) ||
+      (proto_needed && !proto_sts_q.hit && !proto_sts_q.room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eth_sts_q     <= '0;
+      proto_sts_q   <= '0;
       map_full_q    <= 1'b0;
       spec_differ_q <= 1'b0;
     end else begin
+      eth_sts_q     <= vmap_update_eth_sts;
+      proto_sts_q   <= vmap_update_proto_sts;
       map_full_q    <= map_full;
       spec_differ_q <= spec_differ;
     end
@@ -660,8 +667,8 @@ module esn_update
       .new_entry                (new_q),
       .check_pass               (check_pass),
       .check_mac                (check_mac),
-      .vmap_update_eth_sts      (vmap_update_eth_sts),
-      .vmap_update_proto_sts    (vmap_update_proto_sts),
+      .vmap_update_eth_sts      (eth_sts_q),
+      .vmap_update_proto_sts    (proto_sts_q),
       .probe_done               ((state_q == SeqPmCheck) && pm_done),
       .probe_engine             (pm_engine),
       .probe_skipped            (pm_skipped),
