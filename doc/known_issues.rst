@@ -114,24 +114,18 @@ Not measured or not run
 * ``make pnr`` does not exist yet: no layout, no routed timing at the slow and
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
-* Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 114 ps. The tightest paths are the pass-buffer
-  parity of the strides. A synthesis run with the settings of ``make synth``
-  and a path report, which the target does not print, gave these slacks
-  before fanout repair and layout buffers: the counter increments +138 ps,
-  a register read from ``s_axi_araddr`` +140 ps, and a value-map take from
-  the update engine's command register -48 ps (its reference count is
-  incremented after the entry select). The forward select of the counter
-  pipe was registered, and the error-log repeat filter widened to every
-  holding register, after that run; neither has been synthesized since.
-  which met 2,083 ps by 62 ps before the part repair was added. Its tightest
-  paths were the pass-buffer parity of the strides and range tables and the
-  48-bit add of the counter loop; a host-to-scrub path showed -8.6 ps in a
-  netlist report without layout buffers. The pass-buffer parity now keeps
-  partial sums in registers and the repair compare is registered, but
-  ``make synth`` has not been run since. The repair also adds a part select,
-  freed-column masks and a rebuild input to every stride, whose cell area has
-  not been measured either.
+* Timing is only the synthesis estimate of ``make synth`` at the slow corner.
+  The last run missed 2,083 ps by 279 ps, in the prefix managers' ancestor
+  search, and left 560 endpoints under the 150 ps that layout is expected to
+  take. In the update engine, the bit-vector memory and the range tables only
+  two paths were left under 150 ps, both through the value map's entry-code
+  search from the command register: the registered spec check of a part
+  repair (+67 ps) and the entry code written into the new rule entry at a
+  take (+95 ps). The map answers have been registered since, which moves the
+  first onto that register with about the slack of the second; this has not
+  been synthesized. Both can only gain further inside the value map, whose
+  take path from the same register missed by 105 ps. A register read from
+  ``s_axi_araddr`` showed +70 ps.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
