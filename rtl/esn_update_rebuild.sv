@@ -23,6 +23,8 @@ module esn_update_rebuild
     input  logic                                        probe_skipped,
     input  logic                [           LabelW-1:0] probe_label,
     input  logic                                        repair_member,
+    input  logic                                        meta_check,  // repair metadata state
+    output logic                                        meta_done,
     output logic                                        meta_ok,
     output logic                                        spec_differ,
     output logic                                        labels_differ,
@@ -32,6 +34,8 @@ module esn_update_rebuild
     input  logic                                        block_scan,
     output logic                [           BlockW-1:0] scan_block,
     output logic                                        scan_block_last,
+    output logic                [           BlockW-1:0] found_block,
+    input  logic                                        prio_fetch,  // found block selected
     input  esn_col_info_t       [        BlockCols-1:0] resolve_update_block_info,
     output rule_entry_t                                 rebuild_entry,
     output logic                                        rebuild_accept,
@@ -66,7 +70,28 @@ module esn_update_rebuild
   // verilator lint_on UNUSEDSIGNAL
 
   assign meta_info = resolve_update_block_info[old_entry.column[BlockColW-1:0]];
-  assign meta_ok = repair_member && meta_info.valid && (meta_info.rule == cmd_rule);
+
+  // The block address is registered by the engine and the compare is
+  // registered here, so the answer is taken in the third cycle of the state.
+  logic [1:0] meta_wait_q;
+  logic       meta_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_wait_q <= '0;
+      meta_ok_q   <= 1'b0;
+    end else begin
+      meta_ok_q <= repair_member && meta_info.valid && (meta_info.rule == cmd_rule);
+      if (!meta_check) begin
+        meta_wait_q <= '0;
+      end else if (!meta_done) begin
+        meta_wait_q <= meta_wait_q + 1'b1;
+      end
+    end
+  end
+
+  assign meta_done = meta_check && (meta_wait_q == 2'd2);
+  assign meta_ok   = meta_ok_q;
 
   assign spec_differ = (check_pass.eth_any != old_entry.eth_any) ||
       (!check_pass.eth_any &&
@@ -84,50 +109,89 @@ module esn_update_rebuild
 
   // RULE COLUMN SCAN
   // The rule's column is found by reading the column metadata one block per
-  // cycle; the lowest committed column naming the rule is taken.
+  // cycle; the lowest committed column naming the rule is taken. A block is
+  // compared in the cycle after its address is issued and searched in the
+  // cycle after that. The priority of the column found is read afterwards,
+  // while the engine selects that column's block.
+  function automatic logic [BlockColW-1:0] lowest_index(input logic [BlockCols-1:0] bits);
+    logic [BlockCols-1:0]                found;
+    logic [BlockCols-1:0][BlockColW-1:0] index;
+    found = bits;
+    index = '0;
+    for (int level = 0; level < BlockColW; level++) begin
+      for (int node = 0; node < (BlockCols >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] :
+            (index[2*node+1] | (BlockColW'(1) << level));
+        found[node] = found[2*node] | found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   logic                 old_error_q;
   logic [   BlockW-1:0] scan_block_q;
+  logic                 check_valid_q;
+  logic [   BlockW-1:0] check_block_q;
+  logic                 hit_valid_q;
+  logic [   BlockW-1:0] hit_block_q;
+  logic [BlockCols-1:0] hit_q;
   logic                 found_q;
   logic [     ColW-1:0] found_column_q;
   logic [    PrioW-1:0] found_prio_q;
-  logic                 block_hit;
-  logic [BlockColW-1:0] block_hit_column;
+  logic [BlockCols-1:0] column_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  esn_col_info_t        found_info;  // only the priority is taken
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    block_hit = 1'b0;
-    block_hit_column = '0;
-    for (int column = BlockCols - 1; column >= 0; column--) begin
-      if (resolve_update_block_info[column].valid &&
-          (resolve_update_block_info[column].rule == cmd_rule)) begin
-        block_hit = 1'b1;
-        block_hit_column = BlockColW'(column);
-      end
+    for (int column = 0; column < BlockCols; column++) begin
+      column_hit[column] = resolve_update_block_info[column].valid &&
+          (resolve_update_block_info[column].rule == cmd_rule);
     end
   end
+
+  assign found_info = resolve_update_block_info[found_column_q[BlockColW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_error_q    <= 1'b0;
       scan_block_q   <= '0;
+      check_valid_q  <= 1'b0;
+      check_block_q  <= '0;
+      hit_valid_q    <= 1'b0;
+      hit_block_q    <= '0;
+      hit_q          <= '0;
       found_q        <= 1'b0;
       found_column_q <= '0;
       found_prio_q   <= '0;
     end else if (verify) begin
-      old_error_q  <= rtab_error;
-      scan_block_q <= '0;
-      found_q      <= 1'b0;
-    end else if (block_scan) begin
-      scan_block_q <= scan_block_q + 1'b1;
-      if (block_hit && !found_q) begin
+      old_error_q   <= rtab_error;
+      scan_block_q  <= '0;
+      check_valid_q <= 1'b0;
+      hit_valid_q   <= 1'b0;
+      found_q       <= 1'b0;
+    end else begin
+      check_valid_q <= block_scan;
+      hit_valid_q   <= check_valid_q;
+      if (block_scan) begin
+        scan_block_q  <= scan_block_q + 1'b1;
+        check_block_q <= scan_block_q;
+        hit_block_q   <= check_block_q;
+        hit_q         <= column_hit;
+      end
+      if (block_scan && hit_valid_q && (|hit_q) && !found_q) begin
         found_q        <= 1'b1;
-        found_column_q <= ColW'({scan_block_q, block_hit_column});
-        found_prio_q   <= resolve_update_block_info[block_hit_column].prio;
+        found_column_q <= ColW'({hit_block_q, lowest_index(hit_q)});
+      end
+      if (prio_fetch) begin
+        found_prio_q <= found_info.prio;
       end
     end
   end
 
   assign scan_block = scan_block_q;
-  assign scan_block_last = scan_block_q == BlockW'(NumBlocks - 1);
+  assign scan_block_last = hit_valid_q && (hit_block_q == BlockW'(NumBlocks - 1));
+  assign found_block = BlockW'(found_column_q >> BlockColW);
 
   // REBUILT ENTRY
   logic [$bits(rule_entry_t)-1:0] rebuild_diff;
@@ -150,8 +214,27 @@ module esn_update_rebuild
   // The stored parity bit differs from fresh parity exactly when the entry
   // reads bad, so one differing bit in all means a bad read and at most one
   // differing data bit.
+  localparam int unsigned EntryW = $bits(rule_entry_t);
+  localparam int unsigned DiffLevels = $clog2(EntryW);
+  localparam int unsigned DiffPad = 1 << DiffLevels;
+
+  // At most one bit set, by a pairwise tree of any and many flags.
+  function automatic logic one_or_none(input logic [EntryW-1:0] bits);
+    logic [DiffPad-1:0] any;
+    logic [DiffPad-1:0] many;
+    any  = DiffPad'(bits);
+    many = '0;
+    for (int level = 0; level < DiffLevels; level++) begin
+      for (int node = 0; node < (DiffPad >> (level + 1)); node++) begin
+        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
+        any[node]  = any[2*node] || any[2*node+1];
+      end
+    end
+    return !many[0];
+  endfunction
+
   assign rebuild_diff = rebuild_entry ^ old_entry;
-  assign rebuild_accept = old_error_q && ((rebuild_diff & (rebuild_diff - 1'b1)) == '0);
+  assign rebuild_accept = old_error_q && one_or_none(rebuild_diff);
 
   // LABEL COUNT
   // The rule table is read one entry per cycle; each entry is checked in the
