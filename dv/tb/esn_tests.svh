@@ -1202,12 +1202,19 @@ function automatic void print_durations(input string what, input duration_t stat
                 stats.count, stats.worst, stats.total / stats.count);
 endfunction
 
+// Inserts and modifies with a free column in place are timed apart from
+// updates that needed moves of any kind: entries of the prefix engines that
+// changed place, or neighbour columns shifted. The limit applies to every
+// update with a free column in place, prefix moves included.
 task automatic test_insert_time();
   duration_t   in_place;
+  duration_t   prefix_moved;
   duration_t   shifted;
   duration_t   moves;
+  duration_t   any_moves;
   int unsigned rules_loaded;
   int unsigned last;
+  esn_status_e code;
 
   start_up();
   set_default_action(32'hDEF0_0000 | seed[15:0]);
@@ -1218,6 +1225,7 @@ task automatic test_insert_time();
   start_traffic(KeysMixed);
   run_cycles(100);
   in_place = '{0, 0, 0};
+  prefix_moved = '{0, 0, 0};
   shifted = '{0, 0, 0};
   moves = '{0, 0, 0};
 
@@ -1225,10 +1233,15 @@ task automatic test_insert_time();
   // and a modify of the lowest rule at its own priority lands next to it.
   rules_loaded = plusarg_or("rules", 16);
   for (int i = 0; i < rules_loaded; i++)
-    timed_cmd(make_cmd(OpInsert, i, 16'(2000 - 10 * i), action_of(i), gen.openflow_spec()), in_place);
+    cuckoo_timed_cmd(make_cmd(OpInsert, i, 16'(2000 - 10 * i), action_of(i), gen.openflow_spec()),
+                     in_place, prefix_moved, code);
   last = rules_loaded - 1;
   for (int i = 0; i < 4; i++)
-    timed_cmd(make_cmd(OpModify, last, 16'(2000 - 10 * last), $urandom, gen.openflow_spec()), in_place);
+    cuckoo_timed_cmd(make_cmd(OpModify, last, 16'(2000 - 10 * last), $urandom, gen.openflow_spec()),
+                     in_place, prefix_moved, code);
+
+  // crowded prefixes further down the order, so that inserts need moves
+  cuckoo_timed_inserts(rules_loaded, 16'(2000 - 10 * rules_loaded), in_place, prefix_moved);
 
   // modifies and moves inside the order may shift neighbours
   for (int i = 0; i < last; i += 4)
@@ -1236,12 +1249,21 @@ task automatic test_insert_time();
   for (int i = 1; i < last; i += 3)
     timed_cmd(make_cmd(OpMove, i, 16'($urandom_range(2100, 1800)), 0, any_spec()), moves);
 
-  print_durations("inserts and modifies with a free column in place:", in_place);
+  any_moves.count = prefix_moved.count + shifted.count;
+  any_moves.total = prefix_moved.total + shifted.total;
+  any_moves.worst = (prefix_moved.worst > shifted.worst) ? prefix_moved.worst : shifted.worst;
+  print_durations("inserts and modifies with a free column in place, nothing moved:", in_place);
+  print_durations("inserts and modifies with a free column in place and prefix moves:", prefix_moved);
   print_durations("modifies inside the order:", shifted);
+  print_durations("inserts and modifies that needed moves of any kind:", any_moves);
   print_durations("moves:", moves);
   require(in_place.count > 0, "no insert or modify completed");
+  require(prefix_moved.count > 0, "no insert or modify moved a prefix entry");
   require(in_place.worst <= UpdateLimit,
           $sformatf("update took %0d cycles, limit %0d", in_place.worst, UpdateLimit));
+  require(prefix_moved.worst <= UpdateLimit,
+          $sformatf("update with prefix moves took %0d cycles, limit %0d", prefix_moved.worst,
+                    UpdateLimit));
   pass();
 endtask
 

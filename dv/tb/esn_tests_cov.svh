@@ -1,17 +1,22 @@
 // STASH FULL
-// The crowd of SIP /32 prefixes shares both buckets of one group. The engine's
-// own hash only picks the stimulus; outcomes follow from the bucket and stash
-// sizes.
+// Crowd X holds SIP /32 prefixes on one bucket pair and crowd Y prefixes on
+// another pair of the same group, found with the testbench's own copy of the
+// bucket hashes. Every entry of a crowd has its other bucket in the same
+// pair, so no displacement path exists: Y fills its two buckets, X fills its
+// two buckets and the stash. A release of a bucket entry brings a stashed
+// entry of that bucket back into it, which frees a stash entry for the other
+// crowd.
 task automatic test_stash_full();
-  logic [31:0]        crowd[$];
-  logic [31:0]        value;
-  logic [BucketW-1:0] bucket0;
-  logic [BucketW-1:0] bucket1;
-  logic [31:0]        status;
-  int unsigned        room;
-  int unsigned        stashed;
-  bit                 known;
-  esn_status_e        code;
+  logic [AddrW-1:0] taken[$];
+  logic [AddrW-1:0] crowd_x[$];
+  logic [AddrW-1:0] crowd_y[$];
+  int unsigned      x0;
+  int unsigned      x1;
+  int unsigned      y0;
+  int unsigned      y1;
+  logic [31:0]      status;
+  int unsigned      room;
+  esn_status_e      code;
 
   start_up();
   set_default_action(32'hDEF0_0000 | seed[15:0]);
@@ -24,23 +29,29 @@ task automatic test_stash_full();
   require(status[4:3] == 2'b00 && status[15:8] == 8'h00,
           $sformatf("STATUS 0x%08h after pops of empty queues", status));
 
-  value = {8'($urandom_range(223, 1)), 24'($urandom)};
-  bucket0 = esn_pfx_pkg::pfx_hash0({96'b0, value});
-  bucket1 = esn_pfx_pkg::pfx_hash1({96'b0, value});
-  crowd.push_back(value);
-  while (crowd.size() < room + 2) begin
-    value = $urandom;
-    known = 0;
-    foreach (crowd[i]) if (crowd[i] == value) known = 1;
-    if (!known && esn_pfx_pkg::pfx_hash0({96'b0, value}) == bucket0 &&
-        esn_pfx_pkg::pfx_hash1({96'b0, value}) == bucket1)
-      crowd.push_back(value);
+  x0 = pick(NumBuckets);
+  x1 = pick(NumBuckets);
+  do y0 = pick(NumBuckets); while (y0 == x0);
+  do y1 = pick(NumBuckets); while (y1 == x1);
+  for (int i = 0; i < room + 3; i++) begin
+    crowd_x.push_back(cuckoo_find(0, 32, x0, x1, taken));
+    taken.push_back(crowd_x[i]);
+  end
+  for (int i = 0; i < 2 * SlotsPerBucket + 2; i++) begin
+    crowd_y.push_back(cuckoo_find(0, 32, y0, y1, taken));
+    taken.push_back(crowd_y[i]);
   end
 
-  // two buckets, then the stash
+  // Y fills its buckets, X its buckets and then the stash
+  for (int i = 0; i < 2 * SlotsPerBucket; i++) begin
+    run_cmd(make_cmd(OpInsert, 100 + i, 16'(500 - i), action_of(100 + i),
+                     ipv4_spec(crowd_y[i][31:0], 32, 0, 0)), code);
+    require(code == StOk, $sformatf("Y insert %0d gave status %0d", i, code));
+  end
   for (int i = 0; i < room; i++) begin
-    run_cmd(make_cmd(OpInsert, i, 16'(1000 - i), action_of(i), ipv4_spec(crowd[i], 32, 0, 0)), code);
-    require(code == StOk, $sformatf("crowd insert %0d gave status %0d", i, code));
+    run_cmd(make_cmd(OpInsert, i, 16'(1000 - i), action_of(i), ipv4_spec(crowd_x[i][31:0], 32, 0, 0)),
+            code);
+    require(code == StOk, $sformatf("X insert %0d gave status %0d", i, code));
   end
 
   sink.ready_percent = 85;
@@ -48,29 +59,47 @@ task automatic test_stash_full();
   start_traffic(KeysMixed);
   run_cycles(300);
 
-  // one more new prefix, by insert and by modify
-  reject(make_cmd(OpInsert, room, 16'd10, action_of(room), ipv4_spec(crowd[room], 32, 0, 0)),
+  // one more new prefix of either crowd, by insert and by modify
+  reject(make_cmd(OpInsert, room, 16'd10, action_of(room), ipv4_spec(crowd_x[room][31:0], 32, 0, 0)),
          StStashFull);
-  reject(make_cmd(OpModify, 0, 16'd1000, action_of(0), ipv4_spec(crowd[room + 1], 32, 0, 0)),
+  reject(make_cmd(OpModify, 0, 16'd1000, action_of(0), ipv4_spec(crowd_x[room + 1][31:0], 32, 0, 0)),
+         StStashFull);
+  reject(make_cmd(OpInsert, 108, 16'd490, action_of(108), ipv4_spec(crowd_y[8][31:0], 32, 0, 0)),
          StStashFull);
   run_cycles(300);
 
-  // free one stash entry and one bucket slot, then fill them again
-  stashed = room - 1;
-  push_when_room(make_cmd(OpDelete, stashed, 0, 0, any_spec()));
+  // X rule 2 sits in a bucket, so its release brings a stashed X entry back
+  // and the stash takes the Y prefix
   push_when_room(make_cmd(OpDelete, 2, 0, 0, any_spec()));
   wait_commands();
   run_cycles(300);
-  run_cmd(make_cmd(OpInsert, room, 16'd10, action_of(room), ipv4_spec(crowd[room], 32, 0, 0)), code);
-  require(code == StOk, $sformatf("insert after the deletes gave status %0d", code));
-  run_cmd(make_cmd(OpInsert, 2, 16'd998, action_of(2), ipv4_spec(crowd[room + 1], 32, 0, 0)), code);
-  require(code == StOk, $sformatf("second insert after the deletes gave status %0d", code));
-  reject(make_cmd(OpInsert, stashed, 16'd5, action_of(stashed),
-                  ipv4_spec(crowd[stashed], 32, 0, 0)), StStashFull);
+  run_cmd(make_cmd(OpInsert, 108, 16'd490, action_of(108), ipv4_spec(crowd_y[8][31:0], 32, 0, 0)),
+          code);
+  require(code == StOk, $sformatf("Y insert after an X bucket entry was released gave status %0d", code));
+  reject(make_cmd(OpInsert, room, 16'd10, action_of(room), ipv4_spec(crowd_x[room][31:0], 32, 0, 0)),
+         StStashFull);
+
+  // another X release makes room for X again
+  push_when_room(make_cmd(OpDelete, room - 1, 0, 0, any_spec()));
+  wait_commands();
+  run_cmd(make_cmd(OpInsert, room, 16'd10, action_of(room), ipv4_spec(crowd_x[room][31:0], 32, 0, 0)),
+          code);
+  require(code == StOk, $sformatf("X insert after a second X release gave status %0d", code));
+  reject(make_cmd(OpInsert, 109, 16'd489, action_of(109), ipv4_spec(crowd_y[9][31:0], 32, 0, 0)),
+         StStashFull);
+
+  // a Y release brings the stashed Y entry back to its bucket
+  push_when_room(make_cmd(OpDelete, 100, 0, 0, any_spec()));
+  wait_commands();
+  run_cmd(make_cmd(OpInsert, room + 1, 16'd9, action_of(room + 1),
+                   ipv4_spec(crowd_x[room + 1][31:0], 32, 0, 0)), code);
+  require(code == StOk, $sformatf("X insert after a Y release gave status %0d", code));
+  reject(make_cmd(OpInsert, room + 2, 16'd8, action_of(room + 2),
+                  ipv4_spec(crowd_x[room + 2][31:0], 32, 0, 0)), StStashFull);
   run_cycles(400);
   drain();
-  for (int i = 0; i <= room; i++)
-    require(rule_hits[i] > 0, $sformatf("crowd rule %0d never hit", i));
+  foreach (model.rules[i])
+    if (model.rules[i].valid) require(rule_hits[i] > 0, $sformatf("crowd rule %0d never hit", i));
   pass();
 endtask
 
