@@ -36,6 +36,9 @@ Testbench
        while ``tb.f`` defines ``ESN_FAULT_INJECT``
    * - ``dv/tb/esn_tests_prot.svh``
      - the parity, error log and default action tests
+   * - ``dv/tb/esn_tests_cuckoo.svh``
+     - the cuckoo tests: bucket hashes, bucket and stash images, the
+       placement rule, bad-entry readers
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -166,9 +169,13 @@ Tests
    * - throughput
      - ``key_ready`` with no command and with commands back to back, printed
    * - insert_time
-     - push-to-status time of inserts, modifies and moves at full key load,
-       worst and mean printed, failing above 8,192 cycles for an insert or
-       modify with a free column in place
+     - push-to-status time at full key load, worst and mean printed apart
+       for inserts and modifies with a free column in place that moved
+       nothing, those that moved prefix entries (crowded SIP /24 prefixes
+       further down the order), and every update that needed moves of any
+       kind; fails above 8,192 cycles for an insert or modify with a free
+       column in place, prefix moves included, and when no insert moved a
+       prefix entry
    * - parity_flip
      - one flipped bit in a small-stride row under traffic
    * - mac_evict
@@ -205,10 +212,46 @@ Tests
      - twelve writes of DEFAULT_ACTION while keys flow, each miss checked
        against the window of the interface document (Results)
    * - stash_full
-     - sixteen SIP /32 prefixes on one bucket pair fill both buckets and the
-       stash, then a new prefix by insert and by modify must get STASH_FULL;
-       a stash entry and a bucket slot are freed and taken again, with pops
-       of the empty status queue and error log first
+     - crowd X of SIP /32 prefixes on one bucket pair fills both buckets and
+       the stash, crowd Y on another pair of the same group fills its two
+       buckets; new X and Y prefixes by insert and modify get STASH_FULL.
+       Releasing a bucket entry of one crowd must bring a stashed entry back
+       into that bucket, which lets the other crowd take the stash entry.
+       Pops of the empty status queue and error log come first
+   * - cuckoo_crowd
+     - per engine, prefixes on random pairs of three buckets in each table of
+       one group (SIP IPv4 /24, DIP IPv4 /24 or IPv6 /64), loaded close to
+       the 24 slots and 8 stash entries, then inserts, modifies, shared
+       prefixes and deletes one at a time and then back to back, keys every
+       cycle with 75 % and 60 % ``res_ready``; seeds 1 and 2
+   * - cuckoo_hot
+     - four B and four D prefixes, then A prefixes until every further A
+       insert must move a B or D entry out of the shared buckets; keys of
+       the entries that can move are offered every cycle through each such
+       insert, and every entry that moved must have been hit while it moved;
+       source engine with ``res_ready`` high, destination engine at 70 %
+   * - cuckoo_path_parity
+     - the shared buckets full, the stash full, and every B and D entry a
+       path would move damaged (one with a label bit that reads 0, the others
+       with a prefix bit): an A insert gets STASH_FULL, both buckets and the
+       stash stay as they were, readers of the bad buckets are flagged and
+       every other key is exact; then a release and an insert into the freed
+       slot; both engines
+   * - cuckoo_label_zero
+     - eight A entries in the shared buckets, a ninth in the stash, Z
+       prefixes filling the rest: an A entry with a one-bit label gets it
+       flipped to read 0, an A insert and a Z insert get STASH_FULL, and
+       releasing a neighbour brings the stashed A prefix back into the freed
+       slot, never the bad one, so a Z insert is then not refused
+   * - cuckoo_stash_skip
+     - as cuckoo_label_zero, but the stashed A prefix gets a flipped prefix
+       bit: a release in its bucket leaves the bad stash entry where it is
+       and the freed slot free, and every key stays flagged
+   * - cuckoo_reject
+     - shared buckets and stash full; refused insert, insert with a DIP
+       prefix that would fit, and modify to a prefix with no path: the same
+       key sweep gives the same results before and after, and the buckets
+       and stashes of both engines are unchanged; later inserts still work
    * - field_forms
      - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
        IPv6 DIP /64, each hit as the best rule
@@ -273,7 +316,10 @@ Acceptance corner cases
    * - A free part healed by the next pass, a part with rules kept flagged
      - heal_free
    * - Parity of value-map, stash and bucket entries
-     - vmap_parity, stash_parity, cover_parity
+     - vmap_parity, stash_parity, cover_parity, cuckoo_path_parity,
+       cuckoo_label_zero, cuckoo_stash_skip
+   * - Crowded hash groups, bounded cuckoo moves under traffic
+     - cuckoo_crowd, cuckoo_hot, stash_full
    * - One log entry per report under a long result stall
      - log_stall
    * - DEFAULT_ACTION changed under traffic
@@ -281,7 +327,7 @@ Acceptance corner cases
    * - Reset in mid-traffic, access in the first cycle after reset
      - reset_traffic
    * - Rejected commands leave the tables unchanged
-     - rejects
+     - rejects, cuckoo_reject
 
 Limits of this plan
 -------------------
@@ -290,9 +336,10 @@ Limits of this plan
   reduced build cannot hold. The model computes it and ``ref_model`` checks
   the count only in a build of 512 rules or more. The rejects test prints
   that it was not run.
-* The specification gives no bound for STASH_FULL below the full table, so
-  the model accepts it for any new prefix. Its count is printed at the end
-  of each test.
+* The interface specification gives no bound for STASH_FULL below the full
+  table, so the model accepts it for any new prefix and prints its count.
+  The cuckoo tests, stash_full and insert_time apply the placement rule of
+  the architecture document (Prefix engines) instead, described below.
 * The scrub order is not specified, so log_stall keeps a key on offer in
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
@@ -300,11 +347,37 @@ Limits of this plan
 * The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
-Planned
--------
+Cuckoo moves
+------------
 
-* Bounded cuckoo moves are not built yet. When they are, a directed test puts
-  a labelled prefix in a full bucket, flips one bit of its stored prefix, and
-  inserts another prefix of the same length whose only path would evict it.
-  The damaged entry must stay where its own keys read it, so those keys stay
-  flagged with ``res_error`` and never turn into silent misses.
+The cuckoo tests compute bucket numbers with their own copy of the two
+hashes of the architecture document (Prefix engines), never with the
+design's. Where entries sit is read from the bucket macro models and the
+stash flops by hierarchy, as the fault injection does, and bits are flipped
+there. Around every command they run alone, they check:
+
+* The placement rule. A new prefix must be placed when either of its buckets
+  has a free slot (label 0 and good parity), when the stash has a free entry,
+  or when a breadth-first search finds a displacement path within 16
+  buckets, counting every bucket up to the level where the free slot turns
+  up. It must be refused with STASH_FULL when no path exists at all and the
+  stash is full. A path that only a longer search finds allows both.
+  Entries with bad parity are never moved, so the search does not pass
+  through them.
+* The tables after the command. Every good entry sits in the bucket its own
+  hash gives, no label is stored twice, every prefix of the model is stored
+  once, nothing else is stored, and a damaged entry still holds exactly the
+  bits it was left with.
+* Which entries changed place, which gives the moves each command made.
+
+A key reads a bucket of a group when its address, masked to the group's
+length, hashes to that bucket; a bad stash entry is read by every key. While
+entries are damaged, every key that reads one must be flagged and every other
+key must not be, and the scoreboard checks the results of the keys that are
+not flagged. Keys of the other address family than a damaged group's are not
+judged, because the specification does not say whether they read its
+buckets. A bucket report in the log may name any slot of a damaged bucket.
+
+The reads and flips use the paths of the reduced build. The image is taken
+on the falling edge between commands and checks nothing while a command
+runs.
