@@ -14,6 +14,7 @@ localparam int unsigned CuckooSearchLimit = 16;  // buckets one path search may 
 // BUCKET HASHES
 function automatic logic [AddrW-1:0] cuckoo_hash_row(input int unsigned table_sel,
                                                      input int unsigned bit_index);
+  /* verilator no_inline_task */
   case ({table_sel[0], 3'(bit_index)})
     4'h0: return 128'h2108_4210_8421_0842_1084_2108_4210_8421;
     4'h1: return 128'h4210_8421_0842_1084_2108_4210_8421_0842;
@@ -31,12 +32,15 @@ endfunction
 
 function automatic logic [BucketW-1:0] cuckoo_hash(input logic [AddrW-1:0] masked,
                                                    input int unsigned table_sel);
+  /* verilator no_inline_task */
   logic [BucketW-1:0] bucket;
+  /* verilator unroll_disable */
   for (int j = 0; j < BucketW; j++) bucket[j] = ^(masked & cuckoo_hash_row(table_sel, j));
   return bucket;
 endfunction
 
 function automatic logic [AddrW-1:0] cuckoo_mask(input bit ipv6, input int unsigned length);
+  /* verilator no_inline_task */
   return ipv6 ? ipv6_mask(length) : ipv4_mask(length);
 endfunction
 
@@ -48,12 +52,14 @@ function automatic logic [AddrW-1:0] cuckoo_find(input bit ipv6, input int unsig
                                                  input logic [AddrW-1:0] taken[$]);
   logic [AddrW-1:0] value;
   bit               clash;
+  /* verilator unroll_disable */
   for (int attempt = 0; attempt < 400000; attempt++) begin
     if (ipv6) value = {32'h2001_0DB8, 96'(random_addr())} & ipv6_mask(length);
     else value = {96'b0, 8'($urandom_range(223, 1)), 24'($urandom)} & ipv4_mask(length);
     if (bucket0 >= 0 && int'(cuckoo_hash(value, 0)) != bucket0) continue;
     if (bucket1 >= 0 && int'(cuckoo_hash(value, 1)) != bucket1) continue;
     clash = 0;
+    /* verilator unroll_disable */
     foreach (taken[i]) if (taken[i] == value) clash = 1;
     if (!clash) return value;
   end
@@ -64,6 +70,7 @@ endfunction
 function automatic esn_spec_t cuckoo_spec(input int unsigned engine, input bit ipv6,
                                           input int unsigned length,
                                           input logic [AddrW-1:0] value);
+  /* verilator no_inline_task */
   esn_spec_t s;
   s = any_spec();
   s.key_type_mask = 1'b1;
@@ -82,6 +89,7 @@ endfunction
 function automatic bit cuckoo_spec_prefix(input esn_spec_t s, input int unsigned engine,
                                           output bit ipv6, output int unsigned length,
                                           output logic [AddrW-1:0] value);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] mask;
   mask = (engine == 0) ? s.sip_mask : s.dip_mask;
   ipv6 = s.key_type_value;
@@ -111,6 +119,7 @@ for (genvar engine = 0; engine < NumEngines; engine++) begin : g_cuckoo_engine
     for (genvar tile = 0; tile < CuckooTiles; tile++) begin : g_cuckoo_tile
       always @(negedge clk) begin
         if (cuckoo_snap_on) begin
+          /* verilator unroll_disable */
           for (int bucket = 0; bucket < NumBuckets; bucket++) begin
             cuckoo_bucket[engine][table_index][bucket][tile*CuckooTileW+:CuckooTileW] =
                 dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row
@@ -131,6 +140,7 @@ end
 task automatic cuckoo_snap();
   cuckoo_snap_on = 1;
   @(negedge clk);
+  /* verilator unroll_disable */
   for (int entry = 0; entry < StashDepth; entry++) begin
     cuckoo_stash[0][entry] = dut.g_engine[0].u_pfx.stash_q[entry];
     cuckoo_stash[1][entry] = dut.g_engine[1].u_pfx.stash_q[entry];
@@ -178,19 +188,23 @@ function automatic logic [CuckooSlotW-1:0] cuckoo_slot(input int unsigned engine
 endfunction
 
 function automatic logic [LabelW-1:0] slot_label(input logic [CuckooSlotW-1:0] slot);
+  /* verilator no_inline_task */
   return slot[LabelW:1];
 endfunction
 
 function automatic logic [AddrW-1:0] slot_prefix(input logic [CuckooSlotW-1:0] slot);
+  /* verilator no_inline_task */
   return slot[CuckooSlotW-1-:AddrW];
 endfunction
 
 function automatic bit slot_good(input logic [CuckooSlotW-1:0] slot);
+  /* verilator no_inline_task */
   return !(^slot);
 endfunction
 
 // A slot is free only with label 0 and good parity.
 function automatic bit slot_free(input logic [CuckooSlotW-1:0] slot);
+  /* verilator no_inline_task */
   return slot_label(slot) == 0 && slot_good(slot);
 endfunction
 
@@ -216,6 +230,7 @@ function automatic int unsigned bucket_free_slots(input int unsigned engine,
                                                   input int unsigned bucket);
   int unsigned n;
   n = 0;
+  /* verilator unroll_disable */
   for (int s = 0; s < SlotsPerBucket; s++) n += slot_free(cuckoo_slot(engine, table_index, bucket, s));
   return n;
 endfunction
@@ -223,6 +238,7 @@ endfunction
 function automatic int unsigned stash_free_entries(input int unsigned engine);
   int unsigned n;
   n = 0;
+  /* verilator unroll_disable */
   for (int entry = 0; entry < StashDepth; entry++) n += stash_free(engine, entry);
   return n;
 endfunction
@@ -238,6 +254,7 @@ typedef struct {
 } cuckoo_place_t;
 
 function automatic string place_text(input cuckoo_place_t p);
+  /* verilator no_inline_task */
   if (p.in_stash) return $sformatf("stash entry %0d (label %0d)", p.slot, p.label);
   return $sformatf("group %0d table %0d bucket %0d slot %0d (label %0d)", p.table_index / 2,
                    p.table_index % 2, p.bucket, p.slot, p.label);
@@ -248,13 +265,18 @@ function automatic void cuckoo_where(input int unsigned engine, input logic [Add
                                     output cuckoo_place_t places[$]);
   logic [CuckooSlotW-1:0] slot;
   places.delete();
-  for (int t = 0; t < CuckooTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++) begin
+  for (int index = 0; index < CuckooTables * NumBuckets * SlotsPerBucket; index++) begin
+        int t;
+        int b;
+        int s;
+        t = index / (NumBuckets * SlotsPerBucket);
+        b = index / SlotsPerBucket % NumBuckets;
+        s = index % SlotsPerBucket;
         slot = cuckoo_slot(engine, t, b, s);
         if (slot_label(slot) != 0 && slot_prefix(slot) == value)
           places.push_back('{0, t, b, s, slot_label(slot), slot_good(slot)});
       end
+  /* verilator unroll_disable */
   for (int entry = 0; entry < StashDepth; entry++) begin
     slot = stash_slot(engine, entry);
     if (slot_label(slot) != 0 && slot_prefix(slot) == value)
@@ -271,6 +293,7 @@ function automatic int cuckoo_group_of(input int unsigned engine, input bit ipv6
   int unsigned      held_length;
   logic [AddrW-1:0] value;
   cuckoo_place_t    places[$];
+  /* verilator unroll_disable */
   foreach (model.rules[i]) begin
     if (!model.rules[i].valid) continue;
     if (!cuckoo_spec_prefix(model.rules[i].spec, engine, family, held_length, value)) continue;
@@ -287,6 +310,7 @@ function automatic bit cuckoo_prefix_held(input int unsigned engine, input bit i
   bit               family;
   int unsigned      held_length;
   logic [AddrW-1:0] held;
+  /* verilator unroll_disable */
   foreach (model.rules[i]) begin
     if (!model.rules[i].valid) continue;
     if (!cuckoo_spec_prefix(model.rules[i].spec, engine, family, held_length, held)) continue;
@@ -331,7 +355,9 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
     why = "first prefix of its length";
     return PlaceMust;
   end
+  /* verilator unroll_disable */
   foreach (visited[t, b]) visited[t][b] = 0;
+  /* verilator unroll_disable */
   for (int t = 0; t < 2; t++) begin
     level_table.push_back(t);
     level_bucket.push_back(cuckoo_hash(value, t));
@@ -347,8 +373,11 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
   while (level_table.size() > 0 && found_level < 0) begin
     next_table.delete();
     next_bucket.delete();
-    foreach (level_table[i])
-      for (int s = 0; s < SlotsPerBucket; s++) begin
+    for (int index = 0; index < level_table.size() * SlotsPerBucket; index++) begin
+        int i;
+        int s;
+        i = index / SlotsPerBucket;
+        s = index % SlotsPerBucket;
         slot = cuckoo_slot(engine, 2 * group + level_table[i], level_bucket[i], s);
         if (slot_label(slot) == 0 || !slot_good(slot)) continue;
         other = 1 - level_table[i];
@@ -394,6 +423,7 @@ cuckoo_damage_t cuckoo_damaged[$];
 function automatic bit cuckoo_is_damaged(input int unsigned engine, input bit in_stash,
                                          input int unsigned table_index, input int unsigned bucket,
                                          input int unsigned slot);
+  /* verilator unroll_disable */
   foreach (cuckoo_damaged[i])
     if (cuckoo_damaged[i].engine == engine && cuckoo_damaged[i].place.in_stash == in_stash &&
         (in_stash || (cuckoo_damaged[i].place.table_index == table_index &&
@@ -418,7 +448,9 @@ function automatic void cuckoo_check_tables(input string what);
   int unsigned            distinct;
   string                  seen[string];
 
+  /* verilator unroll_disable */
   foreach (label_uses[e, l]) label_uses[e][l] = 0;
+  /* verilator unroll_disable */
   foreach (cuckoo_damaged[i]) begin
     if (cuckoo_damaged[i].place.in_stash)
       slot = stash_slot(cuckoo_damaged[i].engine, cuckoo_damaged[i].place.slot);
@@ -433,10 +465,15 @@ function automatic void cuckoo_check_tables(input string what);
     stored[cuckoo_damaged[i].engine].push_back(cuckoo_damaged[i].value);
   end
 
+  /* verilator unroll_disable */
   for (int e = 0; e < NumEngines; e++) begin
-    for (int t = 0; t < CuckooTables; t++)
-      for (int b = 0; b < NumBuckets; b++)
-        for (int s = 0; s < SlotsPerBucket; s++) begin
+    for (int index = 0; index < CuckooTables * NumBuckets * SlotsPerBucket; index++) begin
+          int t;
+          int b;
+          int s;
+          t = index / (NumBuckets * SlotsPerBucket);
+          b = index / SlotsPerBucket % NumBuckets;
+          s = index % SlotsPerBucket;
           if (cuckoo_is_damaged(e, 0, t, b, s)) continue;
           slot = cuckoo_slot(e, t, b, s);
           if (!slot_good(slot))
@@ -450,6 +487,7 @@ function automatic void cuckoo_check_tables(input string what);
           label_uses[e][slot_label(slot)]++;
           stored[e].push_back(slot_prefix(slot));
         end
+    /* verilator unroll_disable */
     for (int entry = 0; entry < StashDepth; entry++) begin
       if (cuckoo_is_damaged(e, 1, 0, 0, entry)) continue;
       slot = stash_slot(e, entry);
@@ -459,12 +497,14 @@ function automatic void cuckoo_check_tables(input string what);
       label_uses[e][slot_label(slot)]++;
       stored[e].push_back(slot_prefix(slot));
     end
+    /* verilator unroll_disable */
     for (int l = 1; l < NumLabels; l++)
       if (label_uses[e][l] > 1)
         fail($sformatf("%s: engine %0d stores label %0d %0d times", what, e, l, label_uses[e][l]));
 
     seen.delete();
     distinct = 0;
+    /* verilator unroll_disable */
     foreach (model.rules[i]) begin
       string name;
       if (!model.rules[i].valid) continue;
@@ -474,6 +514,7 @@ function automatic void cuckoo_check_tables(input string what);
       seen[name] = "";
       distinct++;
       found = 0;
+      /* verilator unroll_disable */
       foreach (stored[e][j]) if (stored[e][j] == value) found = 1;
       if (!found)
         fail($sformatf("%s: engine %0d lost the prefix 0x%032h /%0d of rule %0d", what, e, value,
@@ -487,8 +528,10 @@ endfunction
 
 // Labels whose entries changed place between two images of one engine.
 function automatic int unsigned cuckoo_moves_between(input string earlier[int], input string later[int]);
+  /* verilator no_inline_task */
   int unsigned moved;
   moved = 0;
+  /* verilator unroll_disable */
   foreach (earlier[l]) if (later.exists(l) && later[l] != earlier[l]) moved++;
   return moved;
 endfunction
@@ -496,13 +539,18 @@ endfunction
 function automatic void cuckoo_label_places(input int unsigned engine, output string places[int]);
   logic [CuckooSlotW-1:0] slot;
   places.delete();
-  for (int t = 0; t < CuckooTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++) begin
+  for (int index = 0; index < CuckooTables * NumBuckets * SlotsPerBucket; index++) begin
+        int t;
+        int b;
+        int s;
+        t = index / (NumBuckets * SlotsPerBucket);
+        b = index / SlotsPerBucket % NumBuckets;
+        s = index % SlotsPerBucket;
         slot = cuckoo_slot(engine, t, b, s);
         if (slot_label(slot) != 0 && slot_good(slot))
           places[int'(slot_label(slot))] = $sformatf("t%0d b%0d s%0d", t, b, s);
       end
+  /* verilator unroll_disable */
   for (int entry = 0; entry < StashDepth; entry++) begin
     slot = stash_slot(engine, entry);
     if (slot_label(slot) != 0 && stash_good(engine, entry))
@@ -521,7 +569,36 @@ int unsigned cuckoo_moved_commands;
 int unsigned cuckoo_longest_path;
 bit          cuckoo_table_checks = 1;
 
+// Commands are run by one server process, so that its body is built once.
+esn_cmd_t    cuckoo_request;
+bit          cuckoo_request_valid;
+bit          cuckoo_server_on;
+esn_status_e cuckoo_reply_code;
+int unsigned cuckoo_reply_moved;
+
 task automatic cuckoo_cmd(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
+  if (!cuckoo_server_on) begin
+    cuckoo_server_on = 1;
+    fork
+      cuckoo_server();
+    join_none
+  end
+  cuckoo_request = c;
+  cuckoo_request_valid = 1;
+  while (cuckoo_request_valid) @(posedge clk);
+  code = cuckoo_reply_code;
+  moved = cuckoo_reply_moved;
+endtask
+
+task automatic cuckoo_server();
+  forever begin
+    while (!cuckoo_request_valid) @(posedge clk);
+    cuckoo_execute(cuckoo_request, cuckoo_reply_code, cuckoo_reply_moved);
+    cuckoo_request_valid = 0;
+  end
+endtask
+
+task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
   ref_codes_t       allowed;
   bit               ipv6;
   int unsigned      length;
@@ -540,6 +617,7 @@ task automatic cuckoo_cmd(input esn_cmd_t c, output esn_status_e code, output in
   must_place = allowed[StOk] && (c.opcode == OpInsert || c.opcode == OpModify);
   cuckoo_label_places(0, earlier0);
   cuckoo_label_places(1, earlier1);
+  /* verilator unroll_disable */
   for (int e = 0; e < NumEngines; e++) begin
     why[e] = "";
     if (!allowed[StOk] || !(c.opcode == OpInsert || c.opcode == OpModify)) continue;
@@ -618,6 +696,7 @@ function automatic void distinct_buckets(output int unsigned picks[$]);
   while (picks.size() < 3) begin
     b = pick(NumBuckets);
     seen = 0;
+    /* verilator unroll_disable */
     foreach (picks[i]) if (picks[i] == b) seen = 1;
     if (!seen) picks.push_back(b);
   end
@@ -643,6 +722,7 @@ endfunction
 
 function automatic void kind_buckets(input cuckoo_set_t set, input byte kind, output int bucket0,
                                      output int bucket1);
+  /* verilator no_inline_task */
   case (kind)
     "A": begin bucket0 = set.a0; bucket1 = set.a1; end
     "B": begin bucket0 = set.a0; bucket1 = set.c1; end
@@ -668,6 +748,7 @@ function automatic cuckoo_prefix_t cuckoo_fresh(input cuckoo_set_t set, input by
 endfunction
 
 function automatic esn_spec_t prefix_spec(input cuckoo_prefix_t p);
+  /* verilator no_inline_task */
   return cuckoo_spec(p.engine, p.ipv6, p.length, p.value);
 endfunction
 
@@ -696,6 +777,7 @@ task automatic cuckoo_delete(input int unsigned index);
 endtask
 
 function automatic int cuckoo_live_index(input int unsigned engine, input logic [AddrW-1:0] value);
+  /* verilator unroll_disable */
   foreach (cuckoo_live[i]) if (cuckoo_live[i].engine == engine && cuckoo_live[i].value == value) return i;
   return -1;
 endfunction
@@ -706,9 +788,11 @@ function automatic void cuckoo_in_bucket(input cuckoo_set_t set, input int unsig
                                          output int unsigned found[$]);
   cuckoo_place_t places[$];
   found.delete();
+  /* verilator unroll_disable */
   foreach (cuckoo_live[i]) begin
     if (cuckoo_live[i].engine != set.engine || (kind != 0 && cuckoo_live[i].kind != kind)) continue;
     cuckoo_where(set.engine, cuckoo_live[i].value, places);
+    /* verilator unroll_disable */
     foreach (places[j])
       if (!places[j].in_stash && places[j].table_index % 2 == table_sel && places[j].bucket == bucket)
         found.push_back(i);
@@ -731,6 +815,7 @@ endfunction
 task automatic cuckoo_fill_stash(input cuckoo_set_t set);
   esn_status_e code;
   int unsigned moved;
+  /* verilator unroll_disable */
   for (int i = 0; i < 2 * SlotsPerBucket + StashDepth + 1; i++) begin
     cuckoo_add(set, "Z", code, moved);
     if (code == StStashFull) break;
@@ -759,6 +844,7 @@ endfunction
 function automatic void cuckoo_key_list(input int unsigned per_prefix, input int unsigned random_keys);
   esn_key_t k;
   key_list.delete();
+  /* verilator unroll_disable */
   repeat (per_prefix) foreach (cuckoo_live[i]) key_list.push_back(cuckoo_key(cuckoo_live[i]));
   repeat (random_keys) key_list.push_back(random_ipv4_key());
   key_list.shuffle();
@@ -771,6 +857,7 @@ int unsigned    count_keys[$];
 bit             count_on;
 
 function automatic bit key_in_prefix(input esn_key_t k, input cuckoo_prefix_t p);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] address;
   address = (p.engine == 0) ? k.sip : k.dip;
   if (k.key_type != p.ipv6) return 0;
@@ -780,6 +867,7 @@ endfunction
 
 always @(posedge clk) begin
   if (rst_n && count_on && key_valid && key_ready)
+    /* verilator unroll_disable */
     foreach (count_prefixes[i]) if (key_in_prefix(key, count_prefixes[i])) count_keys[i]++;
 end
 
@@ -813,6 +901,7 @@ function automatic int unsigned cuckoo_reads_bad(input esn_key_t k);
   int unsigned      verdict;
   if (cuckoo_bad_stash) return ReadsYes;
   verdict = ReadsNo;
+  /* verilator unroll_disable */
   foreach (cuckoo_bad[i]) begin
     address = (cuckoo_bad[i].engine == 0) ? k.sip : k.dip;
     if (k.key_type != cuckoo_bad[i].ipv6) begin
@@ -902,8 +991,10 @@ task automatic cuckoo_expect_logged();
   int unsigned hits;
   read_log(entries);
   hits = 0;
+  /* verilator unroll_disable */
   foreach (entries[i]) begin
     known = 0;
+    /* verilator unroll_disable */
     foreach (cuckoo_damaged[d]) begin
       if (cuckoo_damaged[d].place.in_stash)
         wanted = err_word(25 + cuckoo_damaged[d].engine, cuckoo_damaged[d].place.slot, 0);
@@ -948,12 +1039,14 @@ task automatic cuckoo_fill_shared(input cuckoo_set_t set, input int unsigned blo
   int unsigned moved;
   int unsigned in_a0[$];
   int unsigned in_a1[$];
+  /* verilator unroll_disable */
   for (int i = 0; i < blockers; i++) begin
     cuckoo_add(set, "B", code, moved);
     require(code == StOk, $sformatf("B prefix %0d gave status %0d", i, code));
     cuckoo_add(set, "D", code, moved);
     require(code == StOk, $sformatf("D prefix %0d gave status %0d", i, code));
   end
+  /* verilator unroll_disable */
   for (int i = 0; i < 2 * SlotsPerBucket; i++) begin
     cuckoo_snap();
     if (shared_free(set) == 0) break;
@@ -990,6 +1083,7 @@ task automatic test_cuckoo_crowd();
   esn_cmd_t       c;
 
   cuckoo_setup();
+  /* verilator unroll_disable */
   for (int e = 0; e < NumEngines; e++) begin
     sets[e] = cuckoo_new_set(e, (e == 1 && chance(50)), (e == 1) ? 64 : 24);
     if (!sets[e].ipv6) sets[e].length = 24;
@@ -1004,6 +1098,7 @@ task automatic test_cuckoo_crowd();
 
   // load
   loads = plusarg_or("rules", 31);
+  /* verilator unroll_disable */
   for (int i = 0; i < 2 * loads; i++) begin
     engine = i % 2;
     p.engine = engine;
@@ -1024,6 +1119,7 @@ task automatic test_cuckoo_crowd();
 
   // updates one at a time
   commands = plusarg_or("commands", 40);
+  /* verilator unroll_disable */
   for (int i = 0; i < commands; i++) begin
     kind = $urandom_range(99, 0);
     engine = pick(NumEngines);
@@ -1067,6 +1163,7 @@ task automatic test_cuckoo_crowd();
 
   // back to back, checked by the scoreboard alone
   sink.ready_percent = 60;
+  /* verilator unroll_disable */
   for (int i = 0; i < commands; i++) begin
     kind = $urandom_range(99, 0);
     engine = pick(NumEngines);
@@ -1120,6 +1217,7 @@ task automatic cuckoo_hot_phase(input int unsigned engine, input int unsigned re
   keys.gap_percent = 0;
   hit_percent = 90;
   start_traffic(KeysMixed);
+  /* verilator unroll_disable */
   for (int i = 0; i < 4; i++) begin
     cuckoo_add(set, "B", code, moved);
     require(code == StOk, $sformatf("B prefix %0d gave status %0d", i, code));
@@ -1128,6 +1226,7 @@ task automatic cuckoo_hot_phase(input int unsigned engine, input int unsigned re
   end
 
   move_inserts = 0;
+  /* verilator unroll_disable */
   for (int i = 0; i < 2 * SlotsPerBucket; i++) begin
     cuckoo_snap();
     cuckoo_in_bucket(set, 0, set.a0, "B", in_a0);
@@ -1145,12 +1244,14 @@ task automatic cuckoo_hot_phase(input int unsigned engine, input int unsigned re
     count_prefixes.delete();
     count_keys.delete();
     placed_before.delete();
+    /* verilator unroll_disable */
     foreach (movable[m]) begin
       count_prefixes.push_back(cuckoo_live[movable[m]]);
       count_keys.push_back(0);
       cuckoo_where(engine, cuckoo_live[movable[m]].value, earlier);
       placed_before.push_back(place_text(earlier[0]));
     end
+    /* verilator unroll_disable */
     for (int r = 0; r < 8; r++) foreach (movable[m]) key_list.push_back(cuckoo_key(cuckoo_live[movable[m]]));
     start_traffic(KeysList);
     run_cycles(40);
@@ -1163,6 +1264,7 @@ task automatic cuckoo_hot_phase(input int unsigned engine, input int unsigned re
 
     // every moved entry was hit while it moved
     shifted = 0;
+    /* verilator unroll_disable */
     foreach (count_prefixes[m]) begin
       cuckoo_where(engine, count_prefixes[m].value, after);
       require(after.size() == 1, "a movable prefix is not stored exactly once");
@@ -1227,6 +1329,7 @@ task automatic cuckoo_path_phase(input int unsigned engine);
   require(error_results == errors_before, "res_error before any flip");
 
   label_zero_done = 0;
+  /* verilator unroll_disable */
   foreach (movable[m]) begin
     cuckoo_where(engine, cuckoo_live[movable[m]].value, places);
     require(places.size() == 1, "a movable prefix is not stored exactly once");
@@ -1295,6 +1398,7 @@ task automatic cuckoo_shared_by_a(input cuckoo_set_t set, output int stashed);
   cuckoo_place_t places[$];
 
   cuckoo_fill_shared(set, 2, movable);
+  /* verilator unroll_disable */
   for (int i = 0; i <= 2 * SlotsPerBucket; i++) begin
     cuckoo_snap();
     cuckoo_in_bucket(set, 0, set.a0, "A", in_a0);
@@ -1344,6 +1448,7 @@ task automatic test_cuckoo_label_zero();
   cuckoo_in_bucket(set, 1, set.a1, "A", in_a1);
   shared = {shared, in_a1};
   victim = -1;
+  /* verilator unroll_disable */
   foreach (shared[i]) begin
     cuckoo_where(set.engine, cuckoo_live[shared[i]].value, places);
     if (victim < 0 && $countones(places[0].label) == 1) begin
@@ -1353,6 +1458,7 @@ task automatic test_cuckoo_label_zero();
   end
   require(victim >= 0, "no A entry in the shared buckets has a one-bit label");
   neighbour = -1;
+  /* verilator unroll_disable */
   foreach (shared[i]) begin
     cuckoo_where(set.engine, cuckoo_live[shared[i]].value, places);
     if (shared[i] != victim && places[0].table_index == victim_place.table_index &&
@@ -1532,18 +1638,21 @@ task automatic test_cuckoo_reject();
   start_traffic(KeysMixed);
   cuckoo_fill_shared(set, 2, movable);
   cuckoo_fill_stash(set);
+  /* verilator unroll_disable */
   for (int i = 0; i < 4; i++) begin
     cuckoo_add(other, "A", code, moved);
     require(code == StOk, $sformatf("DIP prefix gave status %0d", code));
   end
 
   // the refused prefixes: Z prefixes have no path while the stash is full
+  /* verilator unroll_disable */
   for (int i = 0; i < 3; i++) refused.push_back(cuckoo_fresh(set, "Z"));
   fits = cuckoo_fresh(other, "A");
 
   // sweep: every live prefix, the refused ones, random keys
   cuckoo_key_list(3, 0);
   sweep = key_list;
+  /* verilator unroll_disable */
   foreach (refused[i]) repeat (3) sweep.push_back(cuckoo_key(refused[i]));
   repeat (3) sweep.push_back(cuckoo_key(fits));
   repeat (60) sweep.push_back(random_ipv4_key());
@@ -1570,18 +1679,21 @@ task automatic test_cuckoo_reject();
   run_cycles(200);
 
   cuckoo_snap();
+  /* verilator unroll_disable */
   for (int e = 0; e < NumEngines; e++) begin
-    for (int t = 0; t < CuckooTables; t++)
-      for (int b = 0; b < NumBuckets; b++)
-        require(cuckoo_bucket[e][t][b] == buckets_before[e][t][b],
-                $sformatf("engine %0d group %0d table %0d bucket %0d changed under refused commands",
-                          e, t / 2, t % 2, b));
+    for (int index = 0; index < CuckooTables * NumBuckets; index++)
+      require(cuckoo_bucket[e][index/NumBuckets][index%NumBuckets] ==
+              buckets_before[e][index/NumBuckets][index%NumBuckets],
+              $sformatf("engine %0d group %0d table %0d bucket %0d changed under refused commands",
+                        e, index / NumBuckets / 2, index / NumBuckets % 2, index % NumBuckets));
+    /* verilator unroll_disable */
     for (int entry = 0; entry < StashDepth; entry++)
       require(cuckoo_stash[e][entry] == stash_before[e][entry],
               $sformatf("engine %0d stash entry %0d changed under refused commands", e, entry));
   end
 
   cuckoo_sweep(sweep, second);
+  /* verilator unroll_disable */
   foreach (first[i])
     if (first[i] != second[i])
       fail($sformatf("sweep key %0d %s gave hit %0b rule %0d action 0x%08h error %0b before the refusals and hit %0b rule %0d action 0x%08h error %0b after",
@@ -1639,6 +1751,7 @@ task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [
   prio = first_prio;
   last_prio = prio;
   cuckoo_next_rule = first_rule;
+  /* verilator unroll_disable */
   foreach (kinds[i]) begin
     p = cuckoo_fresh(set, kinds[i]);
     cuckoo_timed_cmd(make_cmd(OpInsert, p.rule, prio, action_of(p.rule), prefix_spec(p)), plain,
