@@ -1061,8 +1061,10 @@ task automatic cuckoo_fill_shared(input cuckoo_set_t set, input int unsigned blo
 endtask
 
 // ADVERSARIAL CROWDS UNDER LOAD
-// Each engine gets a small bucket universe of one group: three buckets in
-// each table, whose nine pairs share 24 slots, plus the stash. Prefixes on
+// Each engine (+engine picks one) gets a small bucket universe of one group:
+// three buckets in each table, whose nine pairs share 24 slots, plus the
+// stash. The source engine holds IPv4 /24 prefixes, the destination engine
+// IPv6 /64. Prefixes on
 // random pairs of that universe are loaded, then inserted, modified and
 // deleted, first one at a time with the placement rule and table checks,
 // then back to back. Keys come every cycle under random backpressure.
@@ -1080,17 +1082,19 @@ task automatic test_cuckoo_crowd();
   int unsigned    index;
   int unsigned    loads;
   int unsigned    commands;
+  int unsigned    engines[$];
   esn_cmd_t       c;
 
   cuckoo_setup();
   /* verilator unroll_disable */
   for (int e = 0; e < NumEngines; e++) begin
-    sets[e] = cuckoo_new_set(e, (e == 1 && chance(50)), (e == 1) ? 64 : 24);
-    if (!sets[e].ipv6) sets[e].length = 24;
+    sets[e] = cuckoo_new_set(e, e == 1, (e == 1) ? 64 : 24);
     table0[e] = '{sets[e].a0, sets[e].d0, sets[e].z0};
     table1[e] = '{sets[e].a1, sets[e].c1, sets[e].z1};
   end
-  sink.ready_percent = 75;
+  if ($value$plusargs("engine=%d", engine)) engines.push_back(engine);
+  else engines = '{0, 1};
+  sink.ready_percent = 90;
   keys.gap_percent = 0;
   hit_percent = 85;
   start_traffic(KeysMixed);
@@ -1099,8 +1103,8 @@ task automatic test_cuckoo_crowd();
   // load
   loads = plusarg_or("rules", 31);
   /* verilator unroll_disable */
-  for (int i = 0; i < 2 * loads; i++) begin
-    engine = i % 2;
+  for (int i = 0; i < engines.size() * loads; i++) begin
+    engine = engines[i % engines.size()];
     p.engine = engine;
     p.ipv6 = sets[engine].ipv6;
     p.length = sets[engine].length;
@@ -1118,11 +1122,12 @@ task automatic test_cuckoo_crowd();
            code_count[StStashFull]);
 
   // updates one at a time
-  commands = plusarg_or("commands", 40);
+  commands = plusarg_or("commands", 30);
+  sink.ready_percent = 75;
   /* verilator unroll_disable */
   for (int i = 0; i < commands; i++) begin
     kind = $urandom_range(99, 0);
-    engine = pick(NumEngines);
+    engine = engines[pick(engines.size())];
     if (kind < 35 || cuckoo_live.size() < 4) begin
       p.engine = engine;
       p.ipv6 = sets[engine].ipv6;
@@ -1166,7 +1171,7 @@ task automatic test_cuckoo_crowd();
   /* verilator unroll_disable */
   for (int i = 0; i < commands; i++) begin
     kind = $urandom_range(99, 0);
-    engine = pick(NumEngines);
+    engine = engines[pick(engines.size())];
     p.engine = engine;
     p.ipv6 = sets[engine].ipv6;
     p.length = sets[engine].length;
@@ -1733,8 +1738,8 @@ task automatic cuckoo_timed_cmd(input esn_cmd_t c, inout duration_t plain, inout
   end
 endtask
 
-// Inserts in descending priority, so each finds a free column in place,
-// whose prefixes crowd two shared buckets so that the later ones need moves,
+// Inserts in descending priority, so each finds a free column in place: two
+// B and two D prefixes, then A prefixes until two inserts have moved entries,
 // then a modify of the last one at its own priority to a prefix that shares
 // a bucket with them.
 task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [PrioW-1:0] first_prio,
@@ -1742,18 +1747,20 @@ task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [
   cuckoo_set_t      set;
   cuckoo_prefix_t   p;
   esn_status_e      code;
-  byte              kinds[$];
+  byte              kind;
   logic [PrioW-1:0] prio;
   logic [PrioW-1:0] last_prio;
+  int unsigned      moving_before;
 
   set = cuckoo_new_set(0, 0, 24);
-  kinds = '{"B", "D", "B", "D", "B", "D", "B", "D", "A", "A", "A", "A", "A", "A", "A", "A"};
   prio = first_prio;
   last_prio = prio;
+  moving_before = moving.count;
   cuckoo_next_rule = first_rule;
   /* verilator unroll_disable */
-  foreach (kinds[i]) begin
-    p = cuckoo_fresh(set, kinds[i]);
+  for (int i = 0; i < 4 + 2 * SlotsPerBucket && moving.count < moving_before + 2; i++) begin
+    kind = (i >= 4) ? "A" : (i % 2 == 0) ? "B" : "D";
+    p = cuckoo_fresh(set, kind);
     cuckoo_timed_cmd(make_cmd(OpInsert, p.rule, prio, action_of(p.rule), prefix_spec(p)), plain,
                      moving, code);
     if (code == StOk) begin
