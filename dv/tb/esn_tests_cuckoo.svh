@@ -325,18 +325,22 @@ endfunction
 // a breadth-first search of at most CuckooSearchLimit buckets, or a free
 // stash entry each mean it must be placed. With no path at all and a full
 // stash it must be refused with STASH_FULL. A path that only a longer search
-// finds allows both. Entries with bad parity are never moved, so the search
+// finds allows both. A prefix placed by a free slot or a path must end in a
+// bucket, one placed with no path at all in the stash. Entries with bad parity are never moved, so the search
 // does not pass through them. The bound counts every bucket up to and
 // including the level where the free slot turns up, which is the most a
 // search can read in any order within a level.
 localparam int unsigned PlaceMust = 0;
 localparam int unsigned PlaceRefuse = 1;
 localparam int unsigned PlaceEither = 2;
+localparam int unsigned LandsAny = 0;  // where a placed prefix must end
+localparam int unsigned LandsBucket = 1;
+localparam int unsigned LandsStash = 2;
 
 function automatic int unsigned cuckoo_place_rule(input int unsigned engine, input bit ipv6,
                                                   input int unsigned length,
                                                   input logic [AddrW-1:0] value,
-                                                  output string why);
+                                                  output string why, output int unsigned lands);
   int                     group;
   int unsigned            level_table[$];
   int unsigned            level_bucket[$];
@@ -353,6 +357,7 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
   group = cuckoo_group_of(engine, ipv6, length);
   if (group < 0) begin
     why = "first prefix of its length";
+    lands = LandsBucket;
     return PlaceMust;
   end
   /* verilator unroll_disable */
@@ -364,6 +369,7 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
     visited[t][cuckoo_hash(value, t)] = 1;
     if (bucket_free_slots(engine, 2 * group + t, cuckoo_hash(value, t)) > 0) begin
       why = $sformatf("free slot in table %0d bucket %0d", t, cuckoo_hash(value, t));
+      lands = LandsBucket;
       return PlaceMust;
     end
   end
@@ -395,17 +401,21 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
   end
   if (found_level > 0 && buckets_read <= CuckooSearchLimit) begin
     why = $sformatf("path of %0d moves within %0d buckets", found_level, buckets_read);
+    lands = LandsBucket;
     return PlaceMust;
   end
   if (stash_free_entries(engine) > 0) begin
     why = $sformatf("%0d free stash entries", stash_free_entries(engine));
+    lands = (found_level > 0) ? LandsAny : LandsStash;
     return PlaceMust;
   end
   if (found_level < 0) begin
     why = $sformatf("no path in %0d buckets and a full stash", buckets_read);
+    lands = LandsAny;
     return PlaceRefuse;
   end
   why = $sformatf("path of %0d moves needs %0d buckets", found_level, buckets_read);
+  lands = LandsAny;
   return PlaceEither;
 endfunction
 
@@ -604,6 +614,9 @@ task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, outpu
   int unsigned      length;
   logic [AddrW-1:0] value;
   int unsigned      verdict[NumEngines];
+  int unsigned      lands[NumEngines];
+  logic [AddrW-1:0] placed[NumEngines];
+  cuckoo_place_t    places[$];
   string            why[NumEngines];
   bit               must_refuse;
   bit               must_place;
@@ -620,10 +633,12 @@ task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, outpu
   /* verilator unroll_disable */
   for (int e = 0; e < NumEngines; e++) begin
     why[e] = "";
+    lands[e] = LandsAny;
     if (!allowed[StOk] || !(c.opcode == OpInsert || c.opcode == OpModify)) continue;
     if (!cuckoo_spec_prefix(c.spec, e, ipv6, length, value)) continue;
     if (cuckoo_prefix_held(e, ipv6, length, value)) continue;
-    verdict[e] = cuckoo_place_rule(e, ipv6, length, value, why[e]);
+    verdict[e] = cuckoo_place_rule(e, ipv6, length, value, why[e], lands[e]);
+    placed[e] = value;
     if (verdict[e] == PlaceRefuse) must_refuse = 1;
     if (verdict[e] != PlaceMust) must_place = 0;
   end
@@ -639,6 +654,22 @@ task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, outpu
   if (must_place) cuckoo_placed_checked++;
 
   cuckoo_snap();
+  /* verilator unroll_disable */
+  for (int e = 0; e < NumEngines; e++) begin
+    if (code != StOk || lands[e] == LandsAny) continue;
+    cuckoo_where(e, placed[e], places);
+    if (places.size() != 1)
+      fail($sformatf("engine %0d stores the new prefix 0x%032h %0d times after %s", e, placed[e],
+                     places.size(), cmd_text(c)));
+    if (lands[e] == LandsBucket && places[0].in_stash)
+      fail($sformatf("engine %0d put the new prefix 0x%032h in the stash (%s) after %s", e,
+                     placed[e], why[e], cmd_text(c)));
+    // A modify releases the old prefix after the new one is placed, which
+    // can bring a stashed prefix back into a bucket.
+    if (lands[e] == LandsStash && c.opcode == OpInsert && !places[0].in_stash)
+      fail($sformatf("engine %0d put the new prefix 0x%032h at %s with no path to it after %s", e,
+                     placed[e], place_text(places[0]), cmd_text(c)));
+  end
   moved = 0;
   cuckoo_label_places(0, after);
   moved += cuckoo_moves_between(earlier0, after);
