@@ -219,11 +219,11 @@ Tests
        into that bucket, which lets the other crowd take the stash entry.
        Pops of the empty status queue and error log come first
    * - cuckoo_crowd
-     - per engine, prefixes on random pairs of three buckets in each table of
-       one group (SIP IPv4 /24, DIP IPv4 /24 or IPv6 /64), loaded close to
-       the 24 slots and 8 stash entries, then inserts, modifies, shared
-       prefixes and deletes one at a time and then back to back, keys every
-       cycle with 75 % and 60 % ``res_ready``; seeds 1 and 2
+     - prefixes on random pairs of three buckets in each table of one group
+       (``+engine=0``: SIP IPv4 /24, ``+engine=1``: DIP IPv6 /64), 31 loaded
+       into the 24 slots and 8 stash entries, then 30 inserts, modifies,
+       shared prefixes and deletes one at a time and 30 back to back, keys
+       every cycle with 90 %, 75 % and 60 % ``res_ready``
    * - cuckoo_hot
      - four B and four D prefixes, then A prefixes until every further A
        insert must move a B or D entry out of the shared buckets; keys of
@@ -363,7 +363,8 @@ there. Around every command they run alone, they check:
   up. It must be refused with STASH_FULL when no path exists at all and the
   stash is full. A path that only a longer search finds allows both.
   Entries with bad parity are never moved, so the search does not pass
-  through them.
+  through them. A prefix placed by a free slot or a path must end in one of
+  its buckets, and one inserted with no path at all must end in the stash.
 * The tables after the command. Every good entry sits in the bucket its own
   hash gives, no label is stored twice, every prefix of the model is stored
   once, nothing else is stored, and a damaged entry still holds exactly the
@@ -378,6 +379,6 @@ not flagged. Keys of the other address family than a damaged group's are not
 judged, because the specification does not say whether they read its
 buckets. A bucket report in the log may name any slot of a damaged bucket.
 
-The reads and flips use the paths of the reduced build. The image is taken
-on the falling edge between commands and checks nothing while a command
-runs.
+The image is taken on the falling edge between commands and checks nothing
+while a command runs. The paths it reads are the same in both builds, and
+the test list runs the cuckoo tests in the reduced build only.
