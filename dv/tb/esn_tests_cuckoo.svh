@@ -1020,7 +1020,17 @@ task automatic cuckoo_expect_logged();
   logic [31:0] wanted;
   bit          known;
   int unsigned hits;
-  read_log(entries);
+  // Keys keep reading the bad entries, and a popped entry is logged again at
+  // its next report, so the log is read for one log depth and not until empty.
+  entries.delete();
+  /* verilator unroll_disable */
+  for (int i = 0; i < LogDepth; i++) begin
+    logic [31:0] value;
+    host.read(RegErrInfo, value);
+    if (!value[31]) break;
+    entries.push_back(value);
+    host.write(RegErrPop, 32'h1);
+  end
   hits = 0;
   /* verilator unroll_disable */
   foreach (entries[i]) begin
