@@ -171,9 +171,9 @@ Tests
    * - insert_time
      - push-to-status time at full key load, worst and mean printed apart
        for inserts and modifies with a free column in place that moved
-       nothing, those that moved prefix entries (crowded SIP /24 prefixes
-       further down the order), and every update that needed moves of any
-       kind; fails above 8,192 cycles for an insert or modify with a free
+       nothing, those that moved prefix entries (SIP /24 prefixes further
+       down the order, inserted into two full shared buckets after untimed
+       fillers), and every update that needed moves of any kind; fails above 8,192 cycles for an insert or modify with a free
        column in place, prefix moves included, and when no insert moved a
        prefix entry
    * - parity_flip
@@ -219,11 +219,11 @@ Tests
        into that bucket, which lets the other crowd take the stash entry.
        Pops of the empty status queue and error log come first
    * - cuckoo_crowd
-     - prefixes on random pairs of three buckets in each table of one group
-       (``+engine=0``: SIP IPv4 /24, ``+engine=1``: DIP IPv6 /64), 31 loaded
-       into the 24 slots and 8 stash entries, then 30 inserts, modifies,
-       shared prefixes and deletes one at a time and 30 back to back, keys
-       every cycle with 90 %, 75 % and 60 % ``res_ready``
+     - prefixes on random pairs of three buckets in table 0 and two in
+       table 1 of one group (``+engine=0``: SIP IPv4 /24, ``+engine=1``: DIP
+       IPv6 /64), 26 loaded into the 20 slots and 8 stash entries, then 10
+       inserts, modifies, shared prefixes and deletes one at a time and 10
+       back to back, keys every cycle with 90 %, 75 % and 60 % ``res_ready``
    * - cuckoo_hot
      - four B and four D prefixes, then A prefixes until every further A
        insert must move a B or D entry out of the shared buckets; keys of

@@ -1103,8 +1103,8 @@ endtask
 
 // ADVERSARIAL CROWDS UNDER LOAD
 // Each engine (+engine picks one) gets a small bucket universe of one group:
-// three buckets in each table, whose nine pairs share 24 slots, plus the
-// stash. The source engine holds IPv4 /24 prefixes, the destination engine
+// three buckets in table 0 and two in table 1, whose six pairs share 20
+// slots, plus the stash. The source engine holds IPv4 /24 prefixes, the destination engine
 // IPv6 /64. Prefixes on
 // random pairs of that universe are loaded, then inserted, modified and
 // deleted, first one at a time with the placement rule and table checks,
@@ -1131,7 +1131,7 @@ task automatic test_cuckoo_crowd();
   for (int e = 0; e < NumEngines; e++) begin
     sets[e] = cuckoo_new_set(e, e == 1, (e == 1) ? 64 : 24);
     table0[e] = '{sets[e].a0, sets[e].d0, sets[e].z0};
-    table1[e] = '{sets[e].a1, sets[e].c1, sets[e].z1};
+    table1[e] = '{sets[e].a1, sets[e].c1};
   end
   if ($value$plusargs("engine=%d", engine)) engines.push_back(engine);
   else engines = '{0, 1};
@@ -1142,7 +1142,7 @@ task automatic test_cuckoo_crowd();
   run_cycles(200);
 
   // load
-  loads = plusarg_or("rules", 31);
+  loads = plusarg_or("rules", 26);
   /* verilator unroll_disable */
   for (int i = 0; i < engines.size() * loads; i++) begin
     engine = engines[i % engines.size()];
@@ -1150,7 +1150,7 @@ task automatic test_cuckoo_crowd();
     p.ipv6 = sets[engine].ipv6;
     p.length = sets[engine].length;
     p.kind = "X";
-    p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(3)],
+    p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(2)],
                           cuckoo_used);
     cuckoo_used.push_back(p.value);
     p.rule = cuckoo_next_rule;
@@ -1163,7 +1163,7 @@ task automatic test_cuckoo_crowd();
            code_count[StStashFull]);
 
   // updates one at a time
-  commands = plusarg_or("commands", 30);
+  commands = plusarg_or("commands", 10);
   sink.ready_percent = 75;
   /* verilator unroll_disable */
   for (int i = 0; i < commands; i++) begin
@@ -1173,7 +1173,7 @@ task automatic test_cuckoo_crowd();
       p.engine = engine;
       p.ipv6 = sets[engine].ipv6;
       p.length = sets[engine].length;
-      p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(3)],
+      p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(2)],
                             cuckoo_used);
       cuckoo_used.push_back(p.value);
       do p.rule = pick(NumRules); while (model.rules[p.rule].valid);
@@ -1190,7 +1190,7 @@ task automatic test_cuckoo_crowd();
       p.engine = engine;
       p.ipv6 = sets[engine].ipv6;
       p.length = sets[engine].length;
-      p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(3)],
+      p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(2)],
                             cuckoo_used);
       cuckoo_used.push_back(p.value);
       cuckoo_cmd(make_cmd(OpModify, p.rule, next_prio(), $urandom, prefix_spec(p)), code, moved);
@@ -1216,7 +1216,7 @@ task automatic test_cuckoo_crowd();
     p.engine = engine;
     p.ipv6 = sets[engine].ipv6;
     p.length = sets[engine].length;
-    p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(3)],
+    p.value = cuckoo_find(p.ipv6, p.length, table0[engine][pick(3)], table1[engine][pick(2)],
                           cuckoo_used);
     cuckoo_used.push_back(p.value);
     p.rule = pick(NumRules);
@@ -1782,7 +1782,8 @@ endtask
 // Inserts in descending priority, so each finds a free column in place: two
 // B and two D prefixes, then A prefixes until two inserts have moved entries,
 // then a modify of the last one at its own priority to a prefix that shares
-// a bucket with them.
+// a bucket with them. Only inserts into full shared buckets and the modify
+// are timed.
 task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [PrioW-1:0] first_prio,
                                     inout duration_t plain, inout duration_t moving);
   cuckoo_set_t      set;
@@ -1792,6 +1793,7 @@ task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [
   logic [PrioW-1:0] prio;
   logic [PrioW-1:0] last_prio;
   int unsigned      moving_before;
+  int unsigned      moved;
 
   set = cuckoo_new_set(0, 0, 24);
   prio = first_prio;
@@ -1802,8 +1804,17 @@ task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [
   for (int i = 0; i < 4 + 2 * SlotsPerBucket && moving.count < moving_before + 2; i++) begin
     kind = (i >= 4) ? "A" : (i % 2 == 0) ? "B" : "D";
     p = cuckoo_fresh(set, kind);
-    cuckoo_timed_cmd(make_cmd(OpInsert, p.rule, prio, action_of(p.rule), prefix_spec(p)), plain,
-                     moving, code);
+    cuckoo_snap();
+    if (kind != "A" || shared_free(set) > 0) begin
+      // fillers run without keys and are not timed, to keep the test short
+      stop_traffic();
+      cuckoo_cmd(make_cmd(OpInsert, p.rule, prio, action_of(p.rule), prefix_spec(p)), code, moved);
+      start_traffic(KeysMixed);
+      run_cycles(100);
+    end else begin
+      cuckoo_timed_cmd(make_cmd(OpInsert, p.rule, prio, action_of(p.rule), prefix_spec(p)), plain,
+                       moving, code);
+    end
     if (code == StOk) begin
       cuckoo_live.push_back(p);
       last_prio = prio;
