@@ -144,3 +144,8 @@ Not measured or not run
   test are not reached by a test; their cover points are reported as not hit.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.
+* The top-level cuckoo tests reach paths of one or two moves only; no
+  top-level test reaches the 16-bucket bound of the path search.
+* The interface document does not say whether a key reads the buckets of a
+  group of the other address family. The cuckoo parity tests therefore judge
+  ``res_error`` only for keys of the damaged group's family.
