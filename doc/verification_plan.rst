@@ -173,9 +173,9 @@ Tests
        for inserts and modifies with a free column in place that moved
        nothing, those that moved prefix entries (SIP /24 prefixes further
        down the order, inserted into two full shared buckets after untimed
-       fillers), and every update that needed moves of any kind; fails above 8,192 cycles for an insert or modify with a free
-       column in place, prefix moves included, and when no insert moved a
-       prefix entry
+       fillers), and every update that needed moves of any kind; fails
+       above 8,192 cycles for an insert or modify with a free column in
+       place, prefix moves included, and when no insert moved a prefix entry
    * - parity_flip
      - one flipped bit in a small-stride row under traffic
    * - mac_evict
@@ -338,8 +338,9 @@ Limits of this plan
   that it was not run.
 * The interface specification gives no bound for STASH_FULL below the full
   table, so the model accepts it for any new prefix and prints its count.
-  The cuckoo tests, stash_full and insert_time apply the placement rule of
-  the architecture document (Prefix engines) instead, described below.
+  The cuckoo tests and insert_time apply the placement rule of the
+  architecture document (Prefix engines) instead, described below, and
+  stash_full expects exact codes from crowds that have no path.
 * The scrub order is not specified, so log_stall keeps a key on offer in
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
@@ -354,7 +355,15 @@ The cuckoo tests compute bucket numbers with their own copy of the two
 hashes of the architecture document (Prefix engines), never with the
 design's. Where entries sit is read from the bucket macro models and the
 stash flops by hierarchy, as the fault injection does, and bits are flipped
-there. Around every command they run alone, they check:
+there.
+
+Most of them use one group with two shared buckets, a0 in table 0 and a1 in
+table 1. A prefixes hash to both, B prefixes to a0 and another table-1
+bucket, D prefixes to a1 and another table-0 bucket, and Z prefixes to a
+pair of their own, which they fill together with the stash. A path for a new
+A prefix can then run only through a B entry in a0 or a D entry in a1.
+
+Around every command they run alone, the tests check:
 
 * The placement rule. A new prefix must be placed when either of its buckets
   has a free slot (label 0 and good parity), when the stash has a free entry,
