@@ -144,3 +144,8 @@ Not measured or not run
   lines, which gcc did not compile within fifteen minutes at -O1. The model
   builds compile that file at -O0 and the rest at -O2, so the test code
   itself runs unoptimised.
+* The top-level cuckoo tests reach paths of one or two moves only; no
+  top-level test reaches the 16-bucket bound of the path search.
+* The interface document does not say whether a key reads the buckets of a
+  group of the other address family. The cuckoo parity tests therefore judge
+  ``res_error`` only for keys of the damaged group's family.
