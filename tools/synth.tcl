@@ -63,7 +63,7 @@ report_cell_usage > $out_dir/stat.txt
 report_estimate > $out_dir/estimate.txt
 report_checks -path_count $worst > $out_dir/paths.txt
 report_checks -path_count $worst -format end > $out_dir/worst.txt
-report_checks -slack_max $slack_limit -path_count 10000000 -format end > $out_dir/tight.txt
+report_checks -path_count 100000000 -format end > $out_dir/endpoints.txt
 report_wns > $out_dir/wns.txt
 report_tns > $out_dir/tns.txt
 
@@ -103,7 +103,13 @@ proc unit_of {pin} {
 }
 
 set worst_rows [endpoint_rows $out_dir/worst.txt]
-set tight_rows [endpoint_rows $out_dir/tight.txt]
+set all_rows [endpoint_rows $out_dir/endpoints.txt]
+set tight_rows {}
+foreach row $all_rows {
+  if {[lindex $row 0] < $slack_limit} {
+    lappend tight_rows $row
+  }
+}
 if {[llength $worst_rows] == 0} {
   error "synth: no timed endpoint in the report"
 }
@@ -144,24 +150,26 @@ foreach row $estimate_rows {
   puts $handle $row
 }
 puts $handle ""
-puts $handle "ENDPOINTS UNDER THE LIMIT BY UNIT"
-puts $handle [format "%8s  %10s  %-40s  %s" count worst unit "startpoint -> endpoint of the worst"]
+puts $handle "WORST ENDPOINT OF EACH UNIT"
+puts $handle [format "%9s  %9s  %10s  %-40s  %s" endpoints under worst unit "startpoint -> endpoint"]
 set by_unit [dict create]
-foreach row $tight_rows {
+foreach row $all_rows {
   lassign $row slack start endpoint
   set unit [unit_of $endpoint]
+  set under [expr {$slack < $slack_limit}]
   if {![dict exists $by_unit $unit]} {
-    dict set by_unit $unit [list 0 $slack $start $endpoint]
+    dict set by_unit $unit [list 0 0 $slack $start $endpoint]
   }
-  set entry [dict get $by_unit $unit]
-  lset entry 0 [expr {[lindex $entry 0] + 1}]
-  if {$slack < [lindex $entry 1]} {
-    set entry [list [lindex $entry 0] $slack $start $endpoint]
+  lassign [dict get $by_unit $unit] count tight worst worst_start worst_end
+  if {$slack < $worst} {
+    set worst $slack
+    set worst_start $start
+    set worst_end $endpoint
   }
-  dict set by_unit $unit $entry
+  dict set by_unit $unit [list [incr count] [expr {$tight + $under}] $worst $worst_start $worst_end]
 }
 foreach unit [lsort [dict keys $by_unit]] {
-  lassign [dict get $by_unit $unit] count slack start endpoint
-  puts $handle [format "%8d  %10.1f  %-40s  %s  ->  %s" $count $slack $unit $start $endpoint]
+  lassign [dict get $by_unit $unit] count tight slack start endpoint
+  puts $handle [format "%9d  %9d  %10.1f  %-40s  %s  ->  %s" $count $tight $slack $unit $start $endpoint]
 }
 close $handle
