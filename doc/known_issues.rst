@@ -62,11 +62,12 @@ Not measured or not run
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
 * The full-size Verilator model took 26 minutes to build on a heavily loaded
-  8-core machine (about 900 CPU seconds, a third of them in Verilator itself),
-  and it runs the top-level tests slower than the simulator does (updates
-  69 s against 35 s, smoke 16 s against 22 s). ``make coverage`` therefore
-  leaves the tests on the full-size file list out and names them in its
-  summary. The coverage figure comes from the unit tests and the reduced
+  8-core machine (about 900 CPU seconds, a third of them in Verilator itself).
+  It runs the longer top-level tests slower than the simulator does (updates
+  69 s against 35 s, random over 15 minutes against 4), and most of its time
+  goes into the combinational logic of the strides. ``make coverage``
+  therefore leaves the tests on the full-size file list out and names them in
+  its summary. The coverage figure comes from the unit tests and the reduced
   build, which reach the same source lines.
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines, which gcc did not compile within fifteen minutes at -O1. The model
