@@ -183,6 +183,7 @@ With no command running and ``res_ready`` high, ``key_ready`` is high in every
 cycle. While commands run back to back, ``key_ready`` is high in at least 7 of
 every 8 consecutive cycles, as long as ``res_ready`` is high. When results are
 held, the whole pipeline stops and ``key_ready`` falls until results drain.
+The same holds while free-column heals run (Interrupt and error log).
 
 Rules
 -----
@@ -386,8 +387,8 @@ unless given.
    * - 0x128
      - ERR_OVERFLOW
      - RW1C
-     - 15:0 reports dropped because the log was full (saturates); writing
-       any value with bit 0 set clears it
+     - 15:0 reports dropped because the log was full or because they lost
+       arbitration (saturates); writing any value with bit 0 set clears it
    * - 0x130
      - COLUMN_SELECT
      - RW
@@ -443,18 +444,42 @@ and wrap at 2^16.
    * - 5
      - read counters
      - rule index, clear
+   * - 6
+     - REPAIR_OPEN
+     - CMD_TARGET
+   * - 7
+     - REPAIR_RULE
+     - rule index, spec
+   * - 8
+     - REBUILD_RULE
+     - rule index, spec
+   * - 9
+     - REBUILD_LABEL
+     - CMD_TARGET, spec
 
 Commands execute one at a time, in push order. A command is dequeued only when
 the status queue has room, and each command posts exactly one status entry, in
 command order.
 
+CMD_DEQUEUED counts the commands that the command engine has dequeued. A
+command is dequeued on the rising edge that removes it from the command
+queue, and the count includes it from the cycle after that edge, the same
+cycle in which STATUS bits 11:8 fall. A read of CMD_DEQUEUED accepted in cycle
+*r* returns the number *N* (modulo 2^16) of commands dequeued on edges before
+cycle *r*. The commands with sequence numbers from *N* on were still queued
+in cycle *r*, so every key accepted in or before cycle *r* sees none of them.
+
 Insert makes a new rule. Modify replaces the priority, action and spec of an
 existing rule and keeps its counters. Delete removes a rule. Move gives a rule
 a new priority and keeps its spec, action and counters. Read counters returns
 the packet and byte counts of a rule and, with clear set, zeroes them. Insert
-zeroes the rule's counters.
+zeroes the rule's counters. Opcodes 6 to 9 repair a stride or range row part
+and rebuild rule-table and label-table entries; they are described under
+Repair of a row part and Rebuild of rule and label entries. Every command
+carries the staged CMD_TARGET; only opcodes 6 and 9 use it.
 
-Status codes, in the order in which they are checked:
+Status codes of opcodes 1 to 5, in the order in which they are checked (the
+order for opcodes 6 to 9 is given with those commands):
 
 .. list-table::
    :header-rows: 1
@@ -464,7 +489,7 @@ Status codes, in the order in which they are checked:
      - when
    * - 1
      - BAD_OPCODE
-     - opcode not 1 to 5
+     - opcode not 1 to 9
    * - 2
      - BAD_INDEX
      - rule index not below ``NumRules``
@@ -493,7 +518,8 @@ Status codes, in the order in which they are checked:
      - a 512th distinct labelled prefix in one address field
    * - 11
      - STASH_FULL
-     - a new prefix finds its two buckets and the stash full
+     - a new prefix finds no free slot in its two buckets, no path of moves
+       to one within a search of 16 bucket reads, and the stash full
    * - 7
      - MAC_FULL
      - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds
@@ -505,6 +531,31 @@ Status codes, in the order in which they are checked:
    * - 0
      - OK
      - done
+
+Four more codes belong to the repair and rebuild commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - when
+   * - 13
+     - NO_REPAIR
+     - REPAIR_RULE with no repair open, or for a rule that is not committed
+       in a column of the open part
+   * - 14
+     - REPAIR_OWED
+     - REPAIR_OPEN or REPAIR_RULE done, and a column of the part is still
+       owed (STS_COLUMN names it)
+   * - 15
+     - MISMATCH
+     - a rebuilt part or entry does not differ from the stored one in
+       exactly one bit, so nothing was written
+   * - 16
+     - SPEC_DIFFER
+     - REPAIR_RULE with a spec whose labels, codes or MAC flag disagree with
+       the rule's entry
 
 Prefixes are counted per address field: each distinct (family, length, masked
 value) with a nonzero length is one labelled prefix, shared by every rule that
@@ -522,6 +573,11 @@ specification only guarantees that RULES_FULL is not returned while a column is
 free in a block that the rule may use, and that STASH_FULL is returned only for
 a rule bringing a new prefix. A rejected command changes nothing that lookups
 or later commands can observe.
+
+A new prefix whose two buckets are full costs up to 16 update slots for the
+path search in each of the check and take steps, plus two update slots for
+every entry it moves (at most 16 cycles each at full key load). Moves change
+no lookup result.
 
 Consistency with traffic
 ------------------------
@@ -556,18 +612,36 @@ Interrupt and error log
 
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Bit 0 is set
 whenever a status entry is posted, bit 1 when an entry is added to the error
-log, bit 2 when a push is dropped, bit 3 when a report is dropped because the
-log is full.
+log, bit 2 when a push is dropped, bit 3 when ERR_OVERFLOW changes to a
+nonzero value.
 
-Every table entry a lookup reads carries parity. A stride or range row is
-read whole, so a key that reads a row with any bad part, or any other entry
-with bad parity, gets ``res_error`` (see Results). The block also reads every
-table entry in turn in cycles with no key and no command work (scrub). Each
-error found by a key or by the scrub is reported to the error log with the
-table, row and part, unless it repeats the entry most recently added to the
-log. The log holds 16 entries; a report that finds it full is counted in
-ERR_OVERFLOW. A parity error never stops or fails a command except TABLE_ERROR
-above. Table numbers:
+Every table entry a lookup reads carries parity. A stride or range row is read
+whole, so a key that reads a row with any bad part, or any other entry with
+bad parity, gets ``res_error`` (see Results). Of the column metadata (priority
+and rule index of each column) a key reads one entry per block: that of the
+lowest-numbered column of the block that matches the key and holds a committed
+rule. A bad entry of any other column leaves the key's result unchanged. The
+block also reads every table entry in turn in cycles with no key and no
+command work (scrub). Each error found by a key or by the scrub is reported to
+the error log with the table, row and part. The log holds 16 entries and
+ERR_INFO shows the oldest.
+
+A report that equals an entry in the log, or a report still waiting to enter
+it, is a repeat and is dropped without being counted. So the log never holds
+the same table, part and row twice, and a row that is read by every key
+cannot keep a rarely read bad row out of the log. Once the host has popped an
+entry, the next report of that row is logged again. Every other report is
+logged unless one of these drops it, and each such drop adds one to
+ERR_OVERFLOW:
+
+* the log is full when the report reaches it;
+* the report loses arbitration, which happens when the unit that found it
+  still has a different report waiting for the log. Up to ten reports can
+  arrive in one cycle and the log takes one per cycle.
+
+A dropped report is not lost for good, because the next key or scrub read of
+that row reports it again. A parity error never stops or fails a command
+except TABLE_ERROR above. Table numbers:
 
 .. list-table::
    :header-rows: 1
@@ -598,19 +672,447 @@ above. Table numbers:
      - entry
    * - EtherType, protocol map
      - 27, 28
-     - entry
+     - entry, part 0 = valid bit and value, part 1 = reference count
    * - action store
      - 29
      - column
    * - rule table, SIP and DIP label tables
      - 30 to 32
      - rule index or label
+   * - column metadata
+     - 33
+     - column
 
-A row part (128 columns of one row) that holds no committed rule is rewritten
+A row part (see Part layout below) that holds no committed rule is rewritten
 as zeros with fresh parity by the next command that writes that row, which
-clears a bad bit there. Otherwise every write flips the parity bit of a part
-only for the bits it changes, so a bad bit stays flagged until every rule of
-its part has been deleted, modified or moved out and the part is rewritten.
+clears a bad bit there. Otherwise every command write flips the parity bit of
+a part only for the bits it changes, so a bad bit stays flagged until the part
+is healed (Free-column heal), repaired (Repair of a row part) or every rule of
+the part has been deleted, modified or moved out and the part is rewritten.
+
+A column pass (the step of an insert, modify or move that writes a column in
+every row) sets every column that is neither valid nor its own target to
+zeros. A column that has been free since the last column pass therefore holds
+zeros in every row unless a bit flipped there. A column freed after the last
+pass (by a delete, or as the old column of a modify, move or shift) keeps its
+old bits until the next pass.
+
+Free-column heal
+~~~~~~~~~~~~~~~~
+
+Each entry added to the error log for a stride or range part (tables 0 to 22)
+queues a heal of that part. Up to four heals wait; a heal queued while four
+wait is dropped, and its part is healed only when it is logged again. When no
+command executes, the engine takes the oldest heal before it dequeues the next
+command, but while a command waits at most one heal runs between two commands.
+A heal reads the logged row in one update slot and writes it back in a later
+one with that part changed as follows:
+
+* when the part holds a committed rule, every column of the part whose
+  committed-valid bit is clear is set to zeros. Clearing a column that has
+  been free since the last column pass does not change the parity bit, so a
+  bad bit there is healed. For a column freed after the last pass the parity
+  bit is flipped once for each bit cleared, so a bad bit there stays flagged,
+  as does a bad bit in a column holding a rule or in the parity bit itself;
+* when the part holds no committed rule, it is written as zeros with parity 0,
+  which heals it whatever bit was bad.
+
+The other parts of the row are written back with their data and parity as
+read. A heal never changes a bit of a column holding a rule, so no lookup
+result changes except ``res_error``: a key that reads the row behind the write
+slot sees the healed part, a key ahead of it the part as it was. A part is
+healed once for each time it is added to the log. Heal slots are update slots
+and follow the same spacing, so ``key_ready`` stays high in at least 7 of
+every 8 cycles while heals and commands run. While a heal runs, STATUS bit 1
+(busy) is set and the command queue waits. A heal takes two update slots and
+keeps the engine busy for at most 40 cycles at full key load.
+
+Part layout
+~~~~~~~~~~~
+
+A stride or range row is cut into parts of 128 data bits, each with one
+even-parity bit (the XOR of the part's data bits, so a part of zeros has
+parity 0). Column *c* of a table with *k* bits per column holds row bits
+*k·c* to *k·c + k - 1*, with bit *j* of its code in row bit *k·c + j*, and part
+*p* holds row bits *128p* to *128p + 127*. The code bits are those of the
+column pass: a high range code is 111, 100, 001, 010 or 000 as its bits 2 to
+0; a low range code has bit 1 for "row at or below the upper bound's low byte"
+and bit 0 for "row at or above the lower bound's low byte".
+
+.. list-table::
+   :header-rows: 1
+
+   * - tables
+     - bits per column
+     - parts, full build
+     - parts, reduced build
+     - columns of part *p*
+   * - 0 to 7 (code, SIP and DIP label, small 0 to 4)
+     - 1
+     - 8
+     - 2
+     - *128p* to *128p + 127*
+   * - 8 to 18 (MAC 0 to 10)
+     - 1
+     - 2
+     - 1
+     - *128p* to *128p + 127* of the MAC-block columns (reduced build: part 0
+       holds the 64 columns 0 to 63)
+   * - 19, 21 (sport high, dport high)
+     - 3
+     - 24
+     - 6
+     - floor(*128p* / 3) to floor((*128p* + 127) / 3)
+   * - 20, 22 (sport low, dport low)
+     - 2
+     - 16
+     - 4
+     - *64p* to *64p + 63*
+
+In the high range tables a column whose three bits cross a part boundary
+belongs to both parts. These are the columns *128m + 42* (in parts *3m* and
+*3m + 1*) and *128m + 85* (in parts *3m + 1* and *3m + 2*). For example part 1
+holds columns 42 to 85: column 42 has code bits 1 and 0 in part 0 (row bits
+127 and 126) and code bit 2 in part 1 (row bit 128).
+
+The rows of tables 0 to 4 and 8 to 15 are 0 to 511; the rows of tables 5 to 7,
+16 to 18 and 19 to 22 are 0 to 255.
+
+Repair of a row part
+--------------------
+
+A part whose bad bit sits in a column holding a rule keeps its error, because
+column passes only flip parity for the bits they change. The host holds every
+rule's spec, so it can have the engine rebuild such a part. The engine
+accepts the rebuilt part only if it differs from the part as stored in exactly
+one bit, parity bit included, so a spec that differs from the stored part in
+more than one bit is never sealed under good parity.
+
+* REPAIR_OPEN (opcode 6) names the part in CMD_TARGET, in the layout of
+  ERR_INFO (table 29:24, part 20:16, row 11:0), so a log entry can be copied
+  into it. The engine clears its part accumulator and records which columns
+  of the part hold committed rules; these columns are owed. The rule index,
+  priority, action and spec are not used.
+* REPAIR_RULE (opcode 7) supplies one committed rule of the open part: its
+  rule index and spec. The rule must be committed in a column of the part, and
+  the spec must agree with what the engine's own tables hold for the rule: the
+  label of each address prefix (found by probing the prefix engine; a /0
+  prefix and a prefix the engine does not hold have label 0), the EtherType and
+  protocol codes (a wildcard or the value's entry in the value map) and the MAC
+  flag (a nonzero DMAC or SMAC mask). The engine then computes that column's
+  bits in the logged row exactly as a column pass would and puts them into the
+  accumulator. For a label table it first builds the cover vector of the rule's
+  prefix, as a pass does. Priority and action are not used. A rule can be
+  supplied again, for example after MISMATCH, and its bits are then replaced.
+* When no column is owed any more, the same command goes on to the write step:
+  the engine reads the row, compares the rebuilt part (the accumulator, in
+  which free columns are zeros, with fresh parity) with the part as read, and
+  writes the row back with the rebuilt part only if the two differ in exactly
+  one bit, parity bit included. Columns freed after the last column pass are
+  left out of the data compare, and their bits as read are counted into the
+  parity bit of the part as read. The other parts of the row are written with
+  their data and parity as read. The status is then OK and the repair is
+  closed. Otherwise the status is MISMATCH, nothing is written and the repair
+  stays open, with nothing owed. A part that already reads good therefore
+  always gets MISMATCH. REPAIR_OPEN of a part that holds no committed rule goes
+  to the write step at once, with a part of zeros.
+
+The one-bit rule refuses a spec that differs from the stored part in two or
+more bits of the part. Note that a spec that differs in exactly one bit is
+accepted when the fault sat in that same bit, in the parity bit or in a column
+freed after the last pass, because these cases cannot be told apart from a
+single flipped bit.
+
+The write is hitless: a key whose slot is ahead of the write slot sees the
+part as it was (flagged), a key behind it the repaired part, so a key accepted
+after the OK status is posted sees the repaired part. Nothing else changes
+for any key.
+
+While a repair is open, STS_COLUMN of every REPAIR_OPEN and REPAIR_RULE status
+gives the lowest owed column of the part (bit 31 set, 9:0 the column). When no
+column is owed or no repair is open, STS_COLUMN reads 0, and so it does for
+every other status.
+
+Only one repair is open at a time. Insert, modify, delete, move, REBUILD_RULE
+and REBUILD_LABEL close an open repair when they are dequeued, whatever their
+status, without writing anything. REPAIR_OPEN closes the open repair and then
+opens its own (it stays closed when REPAIR_OPEN is rejected). Counter reads,
+REPAIR_RULE and commands rejected with BAD_OPCODE leave it open. A reset closes
+it. A free-column heal does not affect an open repair.
+
+Status codes of REPAIR_OPEN, in the order in which they are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - when
+   * - BAD_INDEX
+     - the table is not 0 to 22, or the part or row is outside that table
+       (Part layout)
+   * - REPAIR_OWED
+     - the repair is open and columns are owed
+   * - OK, MISMATCH
+     - the part holds no committed rule: result of the write step
+
+Status codes of REPAIR_RULE, in the order in which they are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - when
+   * - BAD_INDEX
+     - rule index not below ``NumRules``
+   * - ABSENT
+     - the rule does not exist
+   * - BAD_SPEC
+     - the spec is rejected as for an insert
+   * - TABLE_ERROR
+     - the rule's rule-table entry reads with bad parity
+   * - NO_REPAIR
+     - no repair is open, or the rule's column is not one of the part's
+       columns holding a committed rule, or that column's metadata does not
+       name the rule
+   * - SPEC_DIFFER
+     - EtherType code, protocol code or MAC flag disagree, then the labels
+   * - TABLE_ERROR
+     - the cover scan of a label-table repair read a bucket with bad parity
+   * - REPAIR_OWED
+     - the column was taken and columns are still owed
+   * - OK, MISMATCH
+     - the column was taken and nothing is owed: result of the write step
+
+Every status but REPAIR_OWED, OK and MISMATCH leaves the accumulator and the
+owed columns as they were.
+
+Finding the rules of a part
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The columns of a part follow from Part layout. For each column *c*, the host
+writes *c* to COLUMN_SELECT and reads COLUMN_INFO: bit 31 tells whether the
+column holds a committed rule and bits 25:16 give its rule index. The host can
+also just follow STS_COLUMN: after each status it reads the metadata of the
+owed column and supplies that rule next.
+
+Example
+~~~~~~~
+
+In the reduced build the log holds ERR_INFO 0x9401_0035: table 20 (sport low),
+part 1, row 0x35. Part 1 holds columns 64 to 127, and columns 70 and 100 hold
+rules 12 and 40. The host repairs it with three commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - host
+     - STS_INFO code
+     - STS_COLUMN
+   * - 1
+     - CMD_TARGET = 0x1401_0035, CMD_OP = 0x0000_0006, CMD_PUSH
+     - 14 (REPAIR_OWED)
+     - 0x8000_0046 (column 70)
+   * - 2
+     - COLUMN_SELECT = 70, COLUMN_INFO reads rule 12; stage rule 12's spec,
+       CMD_OP = 0x000C_0007, CMD_PUSH
+     - 14 (REPAIR_OWED)
+     - 0x8000_0064 (column 100)
+   * - 3
+     - COLUMN_SELECT = 100, COLUMN_INFO reads rule 40; stage rule 40's spec,
+       CMD_OP = 0x0028_0007, CMD_PUSH
+     - 0 (OK)
+     - 0x0000_0000
+
+Had rule 40's spec carried a stale port range, step 3 would have returned
+MISMATCH with nothing written, and the host could supply rule 40 again with
+the right spec.
+
+Cost
+~~~~
+
+The counts below are in update slots, each at most 8 cycles apart at full key
+load, plus a few cycles of bookkeeping per command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - update slots
+   * - REPAIR_OPEN
+     - none, or 2 for the write step when nothing is owed
+   * - REPAIR_RULE
+     - 1 probe per address with a nonzero prefix length, 32 for the cover
+       scan of a label table, 1 accumulate, 2 for the write step after the
+       last owed column
+   * - heal
+     - 2
+
+Rebuild of rule and label entries
+---------------------------------
+
+The rule table and the two label tables are read by commands before they
+change anything, so an entry with bad parity fails a command with TABLE_ERROR
+(a delete of such a rule too). The host rebuilds the entry from the spec it
+holds and can then delete the rule or keep it. Like a part repair, a rebuilt
+entry with fresh parity is written only if it differs from the stored entry in
+exactly one bit, parity bit included; otherwise the status is MISMATCH and
+nothing is written, so an entry that reads good always gets MISMATCH.
+
+REBUILD_RULE (opcode 8) rebuilds the rule-table entry of the rule index from
+the staged spec. The entry holds the rule's column, priority, the labels of
+its two prefixes, its EtherType and protocol codes and its MAC flag. The
+engine derives them as follows:
+
+* column and priority from the column metadata: the committed column whose
+  metadata names the rule index (the same as COLUMN_INFO), found by a scan of
+  one block of 64 columns per cycle;
+* each label by probing the prefix engine with the spec's prefix (label 0 for
+  a /0 prefix or a prefix the engine does not hold);
+* each code by comparing the spec's value with the value map (wildcard, or the
+  code of the value's entry);
+* the MAC flag from the DMAC and SMAC masks.
+
+A rule index with no committed column derives the empty entry, so a deleted
+rule whose entry reads bad is rebuilt as empty. Priority and action of the
+command are not used. Status codes in the order checked: BAD_INDEX (rule index
+not below ``NumRules``), BAD_SPEC, then OK or MISMATCH. Cost: at most 16 cycles
+of metadata scan, one probe slot per address with a nonzero prefix length, and
+a few cycles.
+
+REBUILD_LABEL (opcode 9) rebuilds a label-table entry. CMD_TARGET names table
+31 (SIP label table) or 32 (DIP label table) and, in its row field, the label
+(1 to 511); the part field is not used. The spec's SIP (table 31) or DIP
+(table 32) value and mask name the labelled prefix, and the other fields are
+checked as for an insert but not used. The engine counts the valid rule-table
+entries that hold this label for that address, one entry per cycle
+(``NumRules`` + 2 cycles, 1,026 at full size), and the prefix manager rewrites
+the label-table entry from this count and the prefix's location found by a
+probe, under the exactly-one-bit rule above. Status codes in the order checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - when
+   * - BAD_INDEX
+     - table not 31 or 32, or label 0 or above 511
+   * - BAD_SPEC
+     - the spec is rejected as for an insert, or that address has prefix
+       length 0
+   * - TABLE_ERROR
+     - a rule-table entry read with bad parity during the count (rebuild it
+       first with REBUILD_RULE)
+   * - OK, MISMATCH
+     - result of the prefix manager's rebuild
+
+Ways back to good parity
+------------------------
+
+Every entry that can read bad has a way back to good parity through commands,
+or the block rewrites it on its own, so no bad entry is left that only a
+reset clears. The host learns of a bad entry from ERR_INFO and knows it is
+gone when the scrub stops reporting it. The table gives the way back for each
+table, by its number in ERR_INFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - what the host does
+     - what the block does
+     - what the host sees
+   * - stride and range row parts (0 to 22), free columns only
+     - nothing
+     - rewrites the free columns of the part as zeros, flipping parity for
+       each bit it clears
+     - the entry is not logged again
+   * - stride and range row parts (0 to 22), committed columns
+     - REPAIR_OPEN (6) with CMD_TARGET from ERR_INFO, then REPAIR_RULE (7)
+       with the spec of each committed rule of the part; or delete, modify or
+       move every rule of the part
+     - rebuilds the part and writes it only if it differs from the part as
+       read in exactly one bit
+     - OK when the part is written; REPAIR_OWED (14), NO_REPAIR (13) or
+       MISMATCH (15) otherwise
+   * - SIP and DIP buckets (23, 24), stash entries (25, 26)
+     - deletes or modifies every rule whose prefix is stored in the entry
+       (the prefix of the logged group that hashes to the logged bucket)
+     - never chooses, moves or overwrites a bad entry, and zeroes it once no
+       label-table location points at it, which the release of the prefix's
+       last rule does
+     - OK for each release
+   * - rule table (30)
+     - REBUILD_RULE (8) with the rule index and its spec, or delete of the
+       rule
+     - derives the entry from the spec and the engine's own tables and
+       writes it only if it differs from the stored entry in exactly one bit
+     - OK, or MISMATCH (15)
+   * - SIP and DIP label tables (31, 32)
+     - REBUILD_LABEL (9) with CMD_TARGET naming the table and the label
+     - rebuilds the reference count from the rule table and the location by
+       a probe, and writes the entry only if it differs from the stored entry
+       in exactly one bit
+     - OK, or MISMATCH (15)
+   * - EtherType and protocol maps (27, 28), entry no rule refers to
+     - nothing
+     - zeroes the entry on the advance that reports it
+     - the entry is not reported again
+   * - EtherType and protocol maps (27, 28), entry rules refer to
+     - modifies, or deletes and inserts again, every rule with an exact
+       match on that field
+     - never hits or reuses a bad entry when a rule takes a value, so each
+       modify moves its rule to a good entry, and zeroes the bad entry at its
+       last release
+     - OK; MAP_FULL when no good entry is free for the value, in which case
+       the rules are deleted first and inserted again
+   * - EtherType and protocol maps (27, 28), part 1
+     - nothing
+     - keeps each reference count twice, each copy with a parity bit, and
+       rewrites the bad copy from the other when a key or the scrub reports
+       it; a take or release of the entry rewrites both copies first
+     - the entry is not reported again
+   * - action store (29), column without a committed rule
+     - nothing
+     - zeroes the entry in an idle cycle soon after the scrub reports it
+     - the entry is not reported again
+   * - action store (29), committed column
+     - modifies the rule (the column is found with COLUMN_SELECT and
+       COLUMN_INFO), or deletes it
+     - writes the action into a new column; the old column is freed and then
+       zeroed as above. A move copies the entry with its bad parity.
+     - OK
+   * - column metadata (33), column without a committed rule
+     - nothing
+     - zeroes the entry a few cycles after its report, unless a command has
+       then written metadata that it has not committed yet; the entry is then
+       zeroed after a later report
+     - the entry is not reported again
+   * - column metadata (33), committed column
+     - modifies or moves the rule (its index and priority are those shown by
+       COLUMN_INFO for the logged column, or one bit away from them), or
+       deletes it
+     - writes the metadata of the rule's new column with fresh parity; the
+       old column is freed and then zeroed as above
+     - OK
+
+While the valid bit or value of a value-map entry is bad (part 0) every key
+gets ``res_error``, because a damaged value could give any key a wrong code. A
+value whose entry is bad takes a second entry when a rule is inserted with it,
+so MAP_FULL can come earlier than the rule set alone would give until the bad
+entry is released. A bad
+reference count never flags a key, because no key reads it.
+
+The column metadata of a column is written with fresh parity by every command
+step that places a rule in the column (insert, modify, move, and the shifts
+and evictions they cause). A column that gets metadata is committed by the
+same command, and a heal of a free column waits from the metadata write until
+that commit, so a heal never zeroes a column that is about to hold a rule.
+Note that placement reads the metadata without a parity check. A shift or
+eviction that moves a rule whose entry is bad copies its priority and rule
+index as stored and writes them with fresh parity, so the damage is no longer
+flagged. The host should therefore modify or move a rule whose column is
+logged with table 33 before it inserts further rules.
 
 Reset
 -----

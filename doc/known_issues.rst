@@ -8,22 +8,65 @@ with its reason. Tests listed as known failures in the test list are run by
 Features not built
 ------------------
 
-* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
-  of its two buckets, else a stash entry, else the command fails with
-  STASH_FULL. When they are built, the path search must treat a slot with bad
-  parity as occupied and immovable (design review R2).
 * A row part that holds committed rules and has a bad bit is not rebuilt from
   specs resupplied by the host. It stays flagged until its rules have been
   deleted, modified or moved out (design review R1).
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
+* No top-level test drives part repair or the entry rebuilds yet; they are
+  covered by the update-engine and bit-vector unit tests only.
+
+Protection gaps
+---------------
+
+* Placement, shifts and evictions read the column metadata without a parity
+  check. A shift or eviction that moves a rule whose metadata entry is bad
+  writes the stored priority and rule index into the new column with fresh
+  parity, so the damage is sealed and no longer flagged. The update engine
+  would need a per-column error beside the block information it reads, to
+  refuse the command with TABLE_ERROR or to copy the entry with bad parity.
+  The rule-table rebuild also takes priority and rule index from that
+  unchecked metadata.
+* A value-map reference count with a flipped bit in both copies is lost. Its
+  entry is then never freed or zeroed and is reported at every read, and only
+  a reset clears it. One flipped bit is corrected. This case has no test.
 
 Behaviour to note
 -----------------
 
+* A persistent error is logged again after each pop of its entry, and each
+  time IRQ_STATUS bit 1 is set, until the entry is repaired. A host that
+  pops the log in its interrupt handler sees the entry come back at most
+  once per pop.
+* The one-bit rule of part repair and entry rebuild accepts a spec that
+  differs from the stored part or entry in exactly one bit when the fault sat
+  in that same bit, in the parity bit or, for a part, in a column freed after
+  the last column pass. Such a stale spec is then written with good parity.
+  These cases cannot be told apart from a single flipped bit with one parity
+  bit per part.
+* The heal does not heal a bad bit in a column freed after the last column
+  pass, because that column may still hold its rule's bits. A column pass that
+  runs before the heal clears a bad bit in a free column with a parity flip,
+  which leaves the part flagged; it then needs a repair.
+* Four heals wait at most. A stride or range part logged while four wait is
+  not healed automatically.
+* esn_update is above the size the style asks for (about 1,200 lines); the
+  repair bookkeeping is in esn_update_repair, but the sequencer is one module.
+
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result
   stream (interface document, Counters). No hit is lost or counted twice.
+* A report that loses arbitration (its unit still has a different report
+  waiting) is dropped and counted in ERR_OVERFLOW although the log is not
+  full. The next read of that row reports it again.
+* While the valid bit or value of any value-map entry reads bad, every key
+  gets ``res_error``. The host cannot read which value a bad entry held, so
+  its way back is to modify, or delete and insert again, every rule with an
+  exact match on that field.
+* The action store heals one free entry at a time. Another bad free entry
+  found meanwhile waits for the next scrub pass over its row.
+* ``scrub_update_logged`` (a new error-log entry, for the clear of the free
+  columns of a logged part) is not used by the update engine yet.
 * When several sources report errors faster than the log takes them, a
   second different report from a source whose holding register is still full
   is dropped and counted in ERR_OVERFLOW although the log is not full.
@@ -36,6 +79,20 @@ Behaviour to note
   register names that ``syn/table_registers.list`` gives. A group that matches
   nothing, or a flop-built RAM in no group, fails the count, but a new table
   built from plain registers under a new name is missed until it is listed.
+* A bucket slot that reads bad and that no label in use points at (a flipped
+  bit in a free slot) is zeroed only when its row is next written by a
+  placement, move or release. Until then its bucket has one slot less and
+  every key and scrub read of it is flagged.
+* The owner check before a bucket write assumes one flipped bit. A slot with
+  three or more flipped bits, one of them in the label, can be taken as
+  ownerless and zeroed, and its prefix then misses without an error flag.
+* A label-table rebuild cannot tell a stale count one bit away from the true
+  one when the stored entry's only damage is its parity bit: the two differ in
+  exactly one bit and the stale count is written. The count comes from the
+  rule table, which has parity of its own.
+* That a moved entry keeps its stored parity is seen only by comparing write
+  data bit for bit. Only good entries move, and for them stored and fresh
+  parity are equal, so no lookup could tell the two apart.
 
 Not measured or not run
 -----------------------
@@ -43,14 +100,18 @@ Not measured or not run
 * ``make pnr`` does not exist yet: no layout, no routed timing at the slow and
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
-* Timing is only from synthesis at the slow corner (``make synth``), with no
-  placement. The layout estimate meets 2,083 ps by 118 ps, on the pass-buffer
-  parity of the range tables. The netlist's own report, with its buffer trees
-  but before placement, has 361 endpoints under 150 ps and a worst slack of
-  -199 ps. The failing paths are the ancestor search of the prefix manager
-  (group table to ancestor label, -199 ps, also from the intake slot at
-  -114 ps), the host read data from the AXI read address with its 40% input
-  budget (-108 ps) and the placement masks of the update unit (-62 ps).
+* Timing is only the synthesis estimate of ``make synth`` at the slow corner.
+  The last run missed 2,083 ps by 279 ps, in the prefix managers' ancestor
+  search, and left 560 endpoints under the 150 ps that layout is expected to
+  take. In the update engine, the bit-vector memory and the range tables only
+  two paths were left under 150 ps, both through the value map's entry-code
+  search from the command register: the registered spec check of a part
+  repair (+67 ps) and the entry code written into the new rule entry at a
+  take (+95 ps). The map answers have been registered since, which moves the
+  first onto that register with about the slack of the second; this has not
+  been synthesized. Both can only gain further inside the value map, whose
+  take path from the same register missed by 105 ps. A register read from
+  ``s_axi_araddr`` showed +70 ps.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
@@ -58,7 +119,9 @@ Not measured or not run
 * The top-level tests run on the reduced build only (256 rules, 4 groups).
   LABELS_FULL needs more distinct prefixes than the reduced build holds and is
   only reached in the prefix unit test.
-* Counter wrap at 2^36 packets and 2^48 bytes is not tested.
+* Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
+  unit test, from counts preloaded into the counter macro models; no
+  top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
 * The full-size Verilator model took 26 minutes to build on a heavily loaded
@@ -69,6 +132,15 @@ Not measured or not run
   therefore leaves the tests on the full-size file list out and names them in
   its summary. The coverage figure comes from the unit tests and the reduced
   build, which reach the same source lines.
+* The parity of the column metadata and the second copy of the value-map
+  reference counts have not been through synthesis, so neither timing nor the
+  table-bit figure of ``make synth`` includes them. They add 1,024 parity
+  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per
+  rule. The metadata check sits in stage 9 beside the first tree level, and
+  the value-map take increments the count chosen from the good copy, off the
+  command path.
+* No top-level test flips a metadata bit or a reference-count bit yet; both
+  are exercised only by the resolve and value-map unit tests.
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines, which gcc did not compile within fifteen minutes at -O1. The model
   builds compile that file at -O0 and the rest at -O2, so the test code

@@ -18,6 +18,8 @@ module esn_bvmem_stride
     input logic read_check_s5,  // key or idle slot
     input logic read_load_s5,  // row goes to the pass buffer
     input logic read_verbatim_s5,  // row copy, no modification
+    input logic read_part_s5,  // heal or rebuild: only the repair part changes
+    input logic read_rebuild_s5,  // the repair part takes the accumulator
     input logic write_en_s5,
     input logic [StrideAddrW-1:0] write_row_s5,
     input logic write_init_s5,  // zeros to every bank
@@ -30,14 +32,24 @@ module esn_bvmem_stride
     input logic [ColumnBits-1:0] pass_value_s6,
     input logic pass_copy_s6,
     input logic [ColW-1:0] pass_source_s6,
+    input logic [NumColumns-1:0] pass_written_s6,  // columns that may hold data
+    // REPAIR OPERANDS
+    input logic [ErrPartW-1:0] repair_part,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [PartBits-1:0] repair_acc,  // a narrow table uses the low bits only
+    /* verilator lint_on UNUSEDSIGNAL */
     // STAGE 6 RESULT
     output logic [RowW-1:0] rdata_s6,
     output logic [StrideAddrW-1:0] row_s6,
     output logic error_s6,
-    output logic [ErrPartW-1:0] error_part_s6
+    output logic [ErrPartW-1:0] error_part_s6,
+    output logic [PartBits-1:0] part_data_s6,  // repair part as read, freed columns masked
+    output logic part_parity_s6  // its parity bit with the freed columns folded in
 );
 
   localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+  localparam int unsigned ChunkBits = 32;  // parity is summed over chunks of a part
+  localparam int unsigned NumChunks = PartBits / ChunkBits;
 
   // BANK ACCESS
   logic [NumBanks-1:0]               bank_ce;
@@ -48,7 +60,7 @@ module esn_bvmem_stride
   logic [    RowW-1:0]               write_data;
   logic [NumParts-1:0]               write_parity;
   logic [    RowW-1:0]               buffer_data_q;
-  logic [NumParts-1:0]               buffer_parity_q;
+  logic [NumParts-1:0]               buffer_parity;
   logic [   BankW-1:0]               read_bank;
   logic [   BankW-1:0]               write_bank;
 
@@ -56,7 +68,7 @@ module esn_bvmem_stride
   assign write_bank = (NumBanks > 1) ? BankW'(write_row_s5[StrideAddrW-1]) : '0;
 
   assign write_data = write_init_s5 ? '0 : buffer_data_q;
-  assign write_parity = write_init_s5 ? '0 : buffer_parity_q;
+  assign write_parity = write_init_s5 ? '0 : buffer_parity;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     logic bank_read;
@@ -98,17 +110,23 @@ module esn_bvmem_stride
   logic check_s6;
   logic load_s6;
   logic verbatim_s6;
+  logic part_s6;
+  logic rebuild_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_s6    <= 1'b0;
       load_s6     <= 1'b0;
       verbatim_s6 <= 1'b0;
+      part_s6     <= 1'b0;
+      rebuild_s6  <= 1'b0;
       row_s6      <= '0;
     end else if (intake_adv) begin
       check_s6    <= read_en_s5 && read_check_s5;
       load_s6     <= read_en_s5 && read_load_s5;
       verbatim_s6 <= read_verbatim_s5;
+      part_s6     <= read_part_s5;
+      rebuild_s6  <= read_rebuild_s5;
       if (read_en_s5) begin
         row_s6 <= (NumBanks > 1) ? read_row_s5 : {1'b0, read_row_s5[BankRowW-1:0]};
       end
@@ -136,17 +154,34 @@ module esn_bvmem_stride
 
   assign row_columns = rdata_s6;
 
+  // Local copies of the copy operands keep the fan-out of the posted
+  // operand register out of the source select. The operand is held from
+  // before the first slot is requested, so the copy is current by the time a
+  // slot reaches stage 6.
+  logic [ColW-1:0] source_q;
+  logic            copy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_q <= '0;
+      copy_q   <= 1'b0;
+    end else begin
+      source_q <= pass_source_s6;
+      copy_q   <= pass_copy_s6;
+    end
+  end
+
   // Columns past the table, as in MAC strides of non-MAC blocks, match anything.
   logic source_inside;
 
   if (NumColumns < (1 << ColW)) begin : gen_source_check
-    assign source_inside = pass_source_s6 < ColW'(NumColumns);
+    assign source_inside = source_q < ColW'(NumColumns);
   end else begin : gen_source_all
     assign source_inside = 1'b1;
   end
 
-  assign source_value = source_inside ? row_columns[pass_source_s6[SourceW-1:0]] : '1;
-  assign target_value = pass_copy_s6 ? source_value : pass_value_s6;
+  assign source_value = source_inside ? row_columns[source_q[SourceW-1:0]] : '1;
+  assign target_value = copy_q ? source_value : pass_value_s6;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column
     assign pass_columns[column] = pass_target_s6[column] ? target_value :
@@ -154,43 +189,161 @@ module esn_bvmem_stride
     assign touched_columns[column] = {ColumnBits{pass_target_s6[column] || pass_keep_s6[column]}};
   end
 
+  logic [NumColumns-1:0][ColumnBits-1:0] keep_columns;
+  logic [NumColumns-1:0][ColumnBits-1:0] target_columns;
+  logic [      RowW-1:0]                 keep_bits;
+  logic [      RowW-1:0]                 target_bits;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_masks
+    assign keep_columns[column]   = {ColumnBits{pass_keep_s6[column]}};
+    assign target_columns[column] = {ColumnBits{pass_target_s6[column]}};
+  end
+
   assign pass_data    = pass_columns;
   assign touched_bits = touched_columns;
+  assign keep_bits    = keep_columns;
+  assign target_bits  = target_columns;
+
+  // FREED COLUMNS
+  // A column freed since the last pass may still hold its rule's bits, so a
+  // heal clears it with a parity flip per cleared bit. A free column outside
+  // the written set holds zeros unless a bit flipped, so clearing it takes no
+  // parity flip, which heals that bit.
+  logic [NumColumns-1:0][ColumnBits-1:0] freed_columns;
+  logic [      RowW-1:0]                 freed_bits;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : gen_freed
+    assign freed_columns[column] = {ColumnBits{pass_written_s6[column] && !pass_keep_s6[column]}};
+  end
+
+  assign freed_bits = freed_columns;
 
   // PARTS
-  logic [NumParts-1:0] syndrome_s6;
-  logic [NumParts-1:0] pass_parity;
-  logic [NumParts-1:0] target_parts;
-  logic                source_bad;
+  // The parity of a loaded part is kept as a base bit and one partial sum per
+  // chunk of changed bits, and summed when the buffer is written. This takes
+  // the wide parity trees out of the cycle that sees the macro read.
+  logic [NumParts-1:0]                syndrome_s6;
+  logic [NumParts-1:0]                target_parts;
+  logic [NumParts-1:0]                part_sel_s6;
+  logic [NumParts-1:0]                next_base;
+  logic [NumParts-1:0]                next_zero;
+  logic [NumParts-1:0][NumChunks-1:0] next_chunks;
+  logic [    RowW-1:0]                next_data;
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_part
     localparam int unsigned PartLsb = part * PartBits;
     localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
 
-    logic heal;
-    logic poison;
+    logic [PartSize-1:0]  read_bits;
+    logic [PartSize-1:0]  counted_mask;
+    logic [PartSize-1:0]  read_mask;
+    logic [PartSize-1:0]  value_mask;
+    logic [NumChunks-1:0] read_chunks;
+    logic [NumChunks-1:0] value_chunks;
+    logic                 untouched;
+    logic                 keep_read;
+    logic [PartSize-1:0]  data;
+    logic                 base;
+    logic                 zero;
+    logic [NumChunks-1:0] chunks;
+    logic                 acc_parity;
 
-    assign syndrome_s6[part] = parity_s6[part] ^ (^rdata_s6[PartLsb+:PartSize]);
+    assign read_bits = rdata_s6[PartLsb+:PartSize];
+
+    // CHANGED BITS
+    // A bit outside the target column changes when it is cleared, and a
+    // target bit when it differs from the written value. The parity of the
+    // changed bits is therefore the parity of the read bits under a mask that
+    // does not depend on the data, plus the target value bits that fall in
+    // the chunk, so the copied value only meets the last gate of each chunk.
+    assign counted_mask = part_s6 ? freed_bits[PartLsb+:PartSize] : '1;
+    assign read_mask = (~keep_bits[PartLsb+:PartSize] | target_bits[PartLsb+:PartSize]) &
+        counted_mask;
+    assign value_mask = target_bits[PartLsb+:PartSize] & counted_mask;
+
+    always_comb begin
+      read_chunks  = '0;
+      value_chunks = '0;
+      for (int chunk = 0; chunk < NumChunks; chunk++) begin
+        logic [ColumnBits-1:0] value_sel;
+        value_sel = '0;
+        for (int index = chunk * ChunkBits; index < (chunk + 1) * ChunkBits; index++) begin
+          if (index < PartSize) begin
+            read_chunks[chunk] ^= read_bits[index] && read_mask[index];
+            value_sel[(PartLsb+index)%ColumnBits] |= value_mask[index];
+          end
+        end
+        value_chunks[chunk] = ^(value_sel & target_value);
+      end
+    end
+    assign syndrome_s6[part] = parity_s6[part] ^ (^read_bits);
+    assign part_sel_s6[part] = repair_part == ErrPartW'(part);
+    assign untouched = ~|touched_bits[PartLsb+:PartSize];
+    assign acc_parity = ^repair_acc[PartSize-1:0];
+
+    // Row copies and the other parts of a heal or rebuild keep the row as read.
+    assign keep_read = verbatim_s6 || (part_s6 && !part_sel_s6[part]);
 
     // An untouched part is written as zeros with parity 0, which heals it.
     // Elsewhere the parity flips once per changed bit, so an older error stays.
-    // A copy out of a bad source part may carry a wrong bit, so a target part
-    // that still reads good is written with inverted parity.
-    assign heal = ~|touched_bits[PartLsb+:PartSize];
-    assign poison = source_bad && target_parts[part] && !syndrome_s6[part];
-    assign pass_parity[part] = !heal &&
-        (parity_s6[part] ^ poison ^
-         (^(rdata_s6[PartLsb+:PartSize] ^ pass_data[PartLsb+:PartSize])));
+    always_comb begin
+      data   = pass_data[PartLsb+:PartSize];
+      base   = parity_s6[part];
+      zero   = untouched;
+      chunks = '0;
+      if (keep_read) begin
+        data = read_bits;
+        zero = 1'b0;
+      end else if (part_s6 && rebuild_s6) begin
+        data = repair_acc[PartSize-1:0];
+        base = acc_parity;
+        zero = 1'b0;
+      end else begin
+        chunks = read_chunks ^ value_chunks;
+      end
+    end
+
+    assign next_data[PartLsb+:PartSize] = data;
+    assign next_base[part] = base;
+    assign next_zero[part] = zero;
+    assign next_chunks[part] = chunks;
   end
 
+  // REPAIR PART AS READ
+  // Each part's folded parity is formed first and then picked by the one-hot
+  // part select, to keep the select out of the parity trees.
+  logic [NumParts-1:0] freed_parity;
+
+  always_comb begin
+    part_data_s6 = '0;
+    freed_parity = parity_s6;
+    for (int part = 0; part < NumParts; part++) begin
+      for (int index = 0; index < PartBits; index++) begin
+        if (part * PartBits + index < RowW) begin
+          part_data_s6[index] |= part_sel_s6[part] && rdata_s6[part*PartBits+index] &&
+              !freed_bits[part*PartBits+index];
+          freed_parity[part] ^= rdata_s6[part*PartBits+index] && freed_bits[part*PartBits+index];
+        end
+      end
+    end
+  end
+
+  assign part_parity_s6 = |(part_sel_s6 & freed_parity);
+
   // COPY SOURCE CHECK
+  // A copy out of a bad source part may carry a wrong bit, so a target part
+  // that still reads good is written with inverted parity. The syndromes and
+  // target parts are kept with the buffer and the decision is made at the write.
+  logic [NumParts-1:0]   syndrome_q;
+  logic [NumParts-1:0]   target_parts_q;
   logic [NumColumns-1:0] column_bad;
+  logic                  source_bad;
 
   for (genvar column = 0; column < NumColumns; column++) begin : gen_column_bad
     localparam int unsigned FirstPart = (column * ColumnBits) / PartBits;
     localparam int unsigned LastPart = (column * ColumnBits + ColumnBits - 1) / PartBits;
 
-    assign column_bad[column] = |syndrome_s6[LastPart:FirstPart];
+    assign column_bad[column] = |syndrome_q[LastPart:FirstPart];
   end
 
   for (genvar part = 0; part < NumParts; part++) begin : gen_target_part
@@ -202,14 +355,29 @@ module esn_bvmem_stride
     assign target_parts[part] = |pass_target_s6[LastColumn:FirstColumn];
   end
 
-  assign source_bad = pass_copy_s6 && source_inside && column_bad[pass_source_s6[SourceW-1:0]];
+  assign source_bad = copy_q && source_inside && column_bad[source_q[SourceW-1:0]];
 
   // PASS BUFFER
+  logic [NumParts-1:0]                base_q;
+  logic [NumParts-1:0]                zero_q;
+  logic [NumParts-1:0][NumChunks-1:0] chunks_q;
+
   always_ff @(posedge clk) begin
     if (intake_adv && load_s6) begin
-      buffer_data_q   <= verbatim_s6 ? rdata_s6 : pass_data;
-      buffer_parity_q <= verbatim_s6 ? parity_s6 : pass_parity;
+      buffer_data_q  <= next_data;
+      base_q         <= next_base;
+      zero_q         <= next_zero;
+      chunks_q       <= next_chunks;
+      syndrome_q     <= syndrome_s6;
+      target_parts_q <= (verbatim_s6 || part_s6) ? '0 : target_parts;
     end
+  end
+
+  for (genvar part = 0; part < NumParts; part++) begin : gen_buffer_parity
+    logic poison;
+
+    assign poison = source_bad && target_parts_q[part] && !syndrome_q[part];
+    assign buffer_parity[part] = !zero_q[part] && (base_q[part] ^ poison ^ (^chunks_q[part]));
   end
 
   // ERROR
