@@ -300,7 +300,8 @@ def main():
     for simulator in SIMULATORS:
         only = [name for name, test in tests.items() if test["simulators"] == (simulator,)]
         if only:
-            print(f"{len(only)} tests run in {where[simulator]} only: {' '.join(sorted(only))}")
+            noun = "test runs" if len(only) == 1 else "tests run"
+            print(f"{len(only)} {noun} in {where[simulator]} only: {' '.join(sorted(only))}")
     known_failures = failed - unexpected
     if known_failures:
         print(f"{known_failures} known failures, listed in the known-failing list")
