@@ -67,10 +67,6 @@ Behaviour to note
   found meanwhile waits for the next scrub pass over its row.
 * ``scrub_update_logged`` (a new error-log entry, for the clear of the free
   columns of a logged part) is not used by the update engine yet.
-* The parity arrays of the stride banks (2,048 bits each) and of the MAC
-  strides are small enough that the RAM wrapper builds them from flops. They
-  are not in the macro-bit figure; the flops are counted in the synthesis
-  cell area instead.
 * When several sources report errors faster than the log takes them, a
   second different report from a source whose holding register is still full
   is dropped and counted in ERR_OVERFLOW although the log is not full.
@@ -83,7 +79,6 @@ Behaviour to note
   register names that ``syn/table_registers.list`` gives. A group that matches
   nothing, or a flop-built RAM in no group, fails the count, but a new table
   built from plain registers under a new name is missed until it is listed.
-
 * A bucket slot that reads bad and that no label in use points at (a flipped
   bit in a free slot) is zeroed only when its row is next written by a
   placement, move or release. Until then its bucket has one slot less and
@@ -129,6 +124,14 @@ Not measured or not run
   top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
+* The full-size Verilator model took 26 minutes to build on a heavily loaded
+  8-core machine (about 900 CPU seconds, a third of them in Verilator itself).
+  It runs the longer top-level tests slower than the simulator does (updates
+  69 s against 35 s, random over 15 minutes against 4), and most of its time
+  goes into the combinational logic of the strides. ``make coverage``
+  therefore leaves the tests on the full-size file list out and names them in
+  its summary. The coverage figure comes from the unit tests and the reduced
+  build, which reach the same source lines.
 * The parity of the column metadata and the second copy of the value-map
   reference counts have not been through synthesis, so neither timing nor the
   table-bit figure of ``make synth`` includes them. They add 1,024 parity
@@ -138,8 +141,6 @@ Not measured or not run
   command path.
 * No top-level test flips a metadata bit or a reference-count bit yet; both
   are exercised only by the resolve and value-map unit tests.
-* The coverage build of the top-level testbench is slow: its main C++ file
-  took over fifteen minutes to compile on a heavily loaded machine.
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines, which gcc did not compile within fifteen minutes at -O1. The model
   builds compile that file at -O0 and the rest at -O2, so the test code
