@@ -15,7 +15,20 @@ package esn_ref_pkg;
   } ref_result_t;
 
   // bit n set when status code n is acceptable
-  typedef logic [15:0] ref_codes_t;
+  typedef logic [31:0] ref_codes_t;
+
+  // one bad bit put into a row part or a table entry by a test
+  typedef struct {
+    int unsigned table_id;
+    int unsigned row;
+    int unsigned part;
+    int          bit_index;  // bit of the row, or -1 for the parity bit of the part
+  } ref_flip_t;
+
+  localparam int unsigned LastRowTable = 22;  // stride and range tables are 0 to 22
+  localparam int unsigned RuleTable = 30;
+  localparam int unsigned SipLabelTable = 31;
+  localparam int unsigned DipLabelTable = 32;
 
   localparam int unsigned MaxEthValues = NumEthEntries;
   localparam int unsigned MaxProtoValues = NumProtoEntries;
@@ -135,6 +148,183 @@ package esn_ref_pkg;
     return $sformatf("hit %0d rule %0d action 0x%08h", r.hit, r.rule, r.action);
   endfunction
 
+
+  // ROW TABLES
+  // Geometry of the stride and range tables, numbered as in the error log.
+  // Column c of a table with w bits per column holds row bits w*c to w*c+w-1,
+  // and part p holds row bits 128*p to 128*p+127.
+  function automatic int unsigned table_column_width(int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id == 19 || table_id == 21) return HighCodeW;
+    if (table_id == 20 || table_id == 22) return LowCodeW;
+    return 1;
+  endfunction
+
+  function automatic int unsigned table_columns(int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id >= 8 && table_id <= 18) return NumMacCols;
+    return NumCols;
+  endfunction
+
+  function automatic int unsigned table_rows(int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id <= 4) return 512;
+    if (table_id <= 7) return 256;
+    if (table_id <= 15) return 512;
+    return 256;
+  endfunction
+
+  function automatic int unsigned table_parts(int unsigned table_id);
+    /* verilator no_inline_task */
+    return (table_columns(table_id) * table_column_width(table_id) + PartBits - 1) / PartBits;
+  endfunction
+
+  // Columns with at least one bit in the part, a straddling column included.
+  function automatic void part_columns(int unsigned table_id, int unsigned part,
+                                       output int unsigned columns[$]);
+    /* verilator no_inline_task */
+    int unsigned width;
+    columns.delete();
+    width = table_column_width(table_id);
+    for (int unsigned c = 0; c < table_columns(table_id); c++)
+      if (width * c + width - 1 >= PartBits * part && width * c < PartBits * (part + 1))
+        columns.push_back(c);
+  endfunction
+
+  // Small fields {policy, key_type, in_port, vlan, pcp, dscp} are cut 9, 9, 8,
+  // 8, 8 from the top; {DMAC, SMAC} eight times 9 and three times 8.
+  function automatic void small_slice(esn_spec_t s, int unsigned stride, output logic [8:0] value,
+                                      output logic [8:0] mask);
+    /* verilator no_inline_task */
+    logic [SmallW-1:0] all_value, all_mask;
+    int unsigned top, width;
+    all_value = {s.policy_value, s.key_type_value, s.in_port_value, s.vlan_value, s.pcp_value,
+                 s.dscp_value};
+    all_mask = {s.policy_mask, s.key_type_mask, s.in_port_mask, s.vlan_mask, s.pcp_mask,
+                s.dscp_mask};
+    top = (stride == 0) ? 41 : (stride == 1) ? 32 : 23 - 8 * (stride - 2);
+    width = (stride < 2) ? 9 : 8;
+    value = '0;
+    mask = '0;
+    for (int unsigned i = 0; i < width; i++) begin
+      value[width-1-i] = all_value[top-i];
+      mask[width-1-i] = all_mask[top-i];
+    end
+  endfunction
+
+  function automatic void mac_slice(esn_spec_t s, int unsigned stride, output logic [8:0] value,
+                                    output logic [8:0] mask);
+    /* verilator no_inline_task */
+    logic [MacW-1:0] all_value, all_mask;
+    int unsigned top, width;
+    all_value = {s.dmac_value, s.smac_value};
+    all_mask = {s.dmac_mask, s.smac_mask};
+    top = (stride < 8) ? 95 - 9 * stride : 23 - 8 * (stride - 8);
+    width = (stride < 8) ? 9 : 8;
+    value = '0;
+    mask = '0;
+    for (int unsigned i = 0; i < width; i++) begin
+      value[width-1-i] = all_value[top-i];
+      mask[width-1-i] = all_mask[top-i];
+    end
+  endfunction
+
+  function automatic logic [HighCodeW-1:0] high_code(logic [L4PortW-1:0] lo, logic [L4PortW-1:0] hi,
+                                                     int unsigned row);
+    /* verilator no_inline_task */
+    int unsigned lo_h, hi_h;
+    lo_h = lo[15:8];
+    hi_h = hi[15:8];
+    if (lo_h < row && row < hi_h) return HighInside;
+    if (row == hi_h && hi_h > lo_h) return HighAtUpper;
+    if (row == lo_h && lo_h < hi_h) return HighAtLower;
+    if (row == lo_h && lo_h == hi_h) return HighAtBoth;
+    return HighOutside;
+  endfunction
+
+  function automatic logic [LowCodeW-1:0] low_code(logic [L4PortW-1:0] lo, logic [L4PortW-1:0] hi,
+                                                   int unsigned row);
+    /* verilator no_inline_task */
+    return {1'(row <= int'(hi[7:0])), 1'(row >= int'(lo[7:0]))};
+  endfunction
+
+  // The bits of one rule's column in one row. known is 0 where the bits
+  // depend on a code or label that the engine chose: the code stride outside
+  // the 'anything else' codes and label rows other than 0.
+  function automatic void column_bits(int unsigned table_id, int unsigned row, esn_spec_t s,
+                                      output logic [2:0] bits, output bit known);
+    /* verilator no_inline_task */
+    logic [8:0] value, mask;
+    logic       eth_bit, proto_bit;
+    bit         eth_known, proto_known;
+    int unsigned length;
+    bits = '0;
+    known = 1;
+    case (table_id)
+      0: begin
+        eth_known = 1;
+        proto_known = 1;
+        if (s.ethertype_mask == 16'h0000) eth_bit = 1'b1;
+        else if (row[8:4] == EthCodeOther) eth_bit = 1'b0;
+        else begin
+          eth_bit = 1'b0;
+          eth_known = 0;
+        end
+        if (s.proto_mask == 8'h00) proto_bit = 1'b1;
+        else if (row[3:0] == ProtoCodeOther) proto_bit = 1'b0;
+        else begin
+          proto_bit = 1'b0;
+          proto_known = 0;
+        end
+        bits[0] = eth_bit & proto_bit;
+        known = (eth_known || (proto_known && !proto_bit)) && (proto_known || (eth_known && !eth_bit));
+      end
+      1, 2: begin
+        length = s.key_type_mask ? prefix_length(table_id == 1 ? s.sip_mask : s.dip_mask) : 0;
+        if (length == 0) bits[0] = 1'b1;
+        else if (row == 0) bits[0] = 1'b0;
+        else known = 0;
+      end
+      3, 4, 5, 6, 7: begin
+        small_slice(s, table_id - 3, value, mask);
+        bits[0] = ((9'(row) ^ value) & mask) == '0;
+      end
+      19: bits = 3'(high_code(s.sport_lo, s.sport_hi, row));
+      20: bits = 3'(low_code(s.sport_lo, s.sport_hi, row));
+      21: bits = 3'(high_code(s.dport_lo, s.dport_hi, row));
+      22: bits = 3'(low_code(s.dport_lo, s.dport_hi, row));
+      default: begin
+        mac_slice(s, table_id - 8, value, mask);
+        bits[0] = ((9'(row) ^ value) & mask) == '0;
+      end
+    endcase
+  endfunction
+
+  // The fields that the engine's own tables hold for a rule: both labels,
+  // both codes and the MAC flag. Two specs agree when they name the same.
+  function automatic string engine_fields(esn_spec_t s);
+    /* verilator no_inline_task */
+    string sip, dip, eth, proto;
+    int unsigned length;
+    sip = "none";
+    dip = "none";
+    if (s.key_type_mask) begin
+      length = prefix_length(s.sip_mask);
+      if (length > 0) sip = label_name(s.key_type_value, length, s.sip_value, s.sip_mask);
+      length = prefix_length(s.dip_mask);
+      if (length > 0) dip = label_name(s.key_type_value, length, s.dip_value, s.dip_mask);
+    end
+    eth = (s.ethertype_mask == 16'h0000) ? "any" : $sformatf("%04h", s.ethertype_value);
+    proto = (s.proto_mask == 8'h00) ? "any" : $sformatf("%02h", s.proto_value);
+    return $sformatf("sip %s dip %s eth %s proto %s mac %0d", sip, dip, eth, proto,
+                     spec_uses_mac(s));
+  endfunction
+
+  function automatic string target_text(esn_target_t t);
+    /* verilator no_inline_task */
+    return $sformatf("table %0d row %0d part %0d", t.table_id, t.row, t.part);
+  endfunction
+
   // MODEL
   class esn_ref_model;
     ref_rule_t   rules[NumRules];
@@ -158,6 +348,20 @@ package esn_ref_pkg;
     // placement-dependent outcomes seen
     int unsigned placement_rejects;
 
+    // PART REPAIR AND REBUILDS
+    // The column map is read from COLUMN_INFO by the test, because placement
+    // is the engine's choice. Flips are what the test put into the tables.
+    int          column_rule[NumCols];  // rule committed in each column, -1 when free
+    bit          columns_known;  // cleared by every command that can place a rule
+    bit          repair_open;
+    esn_target_t repair_target;
+    int unsigned repair_columns[$];  // committed columns of the open part, ascending
+    bit          repair_given[int];
+    esn_spec_t   repair_spec[int];
+    ref_flip_t   flips[$];  // bad bits not yet cleared
+    bit          rule_entry_bad[NumRules];
+    bit          label_entry_bad[string];  // by label name, per field
+
     // RESET
     function void reset();
       foreach (rules[i]) begin
@@ -170,6 +374,15 @@ package esn_ref_pkg;
       end
       default_action = '0;
       version = 0;
+      foreach (column_rule[i]) column_rule[i] = -1;
+      foreach (rule_entry_bad[i]) rule_entry_bad[i] = 0;
+      columns_known = 1;
+      repair_open = 0;
+      repair_columns.delete();
+      repair_given.delete();
+      repair_spec.delete();
+      flips.delete();
+      label_entry_bad.delete();
       delta_index.delete();
       delta_old.delete();
       placement_rejects = 0;
@@ -307,8 +520,14 @@ package esn_ref_pkg;
       bit exists, needs_column, full, mac_full, mac_rule, new_prefix;
       int unsigned eth_count, proto_count, sip_groups, dip_groups, sip_labels, dip_labels;
       codes = '0;
-      if (c.opcode < OpInsert || c.opcode > OpCounters) begin
+      if (c.opcode < OpInsert || c.opcode > OpRebuildLabel) begin
         codes[StBadOpcode] = 1;
+        return codes;
+      end
+      if (c.opcode >= OpRepairOpen) begin
+        bit          owed_valid;
+        int unsigned owed_column;
+        repair_expect(c, codes, owed_valid, owed_column);
         return codes;
       end
       if (c.rule >= NumRules) begin
@@ -329,6 +548,16 @@ package esn_ref_pkg;
         return codes;
       end
       if (table_error_allowed) codes[StTableError] = 1;
+      if (rule_entry_bad[c.rule] && c.opcode != OpCounters) begin
+        codes = '0;
+        codes[StTableError] = 1;
+        return codes;
+      end
+      if (touches_bad_label(c)) begin
+        codes = '0;
+        codes[StTableError] = 1;
+        return codes;
+      end
       if (c.opcode == OpDelete || c.opcode == OpCounters) begin
         codes[StOk] = 1;
         return codes;
@@ -370,6 +599,14 @@ package esn_ref_pkg;
       int        index;
       index = -1;
       old = '0;
+      if (c.opcode >= OpRepairOpen && c.opcode <= OpRebuildLabel) begin
+        repair_apply(c, code);
+        delta_index.push_back(index);
+        delta_old.push_back(old);
+        version++;
+        return;
+      end
+      if (code == StOk && c.rule < NumRules) column_effects(c);
       if (code == StOk && c.rule < NumRules) begin
         old = rules[c.rule];
         case (c.opcode)
@@ -403,6 +640,350 @@ package esn_ref_pkg;
       delta_index.push_back(index);
       delta_old.push_back(old);
       version++;
+    endfunction
+
+
+    // COLUMN MAP AND FLIPS
+    function void set_column(int unsigned column, bit committed, int unsigned rule);
+      column_rule[column] = committed ? int'(rule) : -1;
+    endfunction
+
+    // Every committed column holds a valid rule, and every valid rule sits
+    // in exactly one column. Returns an empty string when the map agrees.
+    function string check_columns();
+      int seen[NumRules];
+      foreach (seen[i]) seen[i] = 0;
+      foreach (column_rule[c]) begin
+        if (column_rule[c] < 0) continue;
+        if (!rules[column_rule[c]].valid)
+          return $sformatf("column %0d holds rule %0d, which does not exist", c, column_rule[c]);
+        seen[column_rule[c]]++;
+      end
+      foreach (rules[i])
+        if (rules[i].valid && seen[i] != 1)
+          return $sformatf("rule %0d sits in %0d columns", i, seen[i]);
+      columns_known = 1;
+      return "";
+    endfunction
+
+    function int column_of(int unsigned rule);
+      foreach (column_rule[c]) if (column_rule[c] == int'(rule)) return c;
+      return -1;
+    endfunction
+
+    function void note_flip(int unsigned table_id, int unsigned row, int bit_index,
+                            int unsigned part = 0);
+      ref_flip_t f;
+      f.table_id = table_id;
+      f.row = row;
+      f.bit_index = bit_index;
+      f.part = (bit_index >= 0) ? bit_index / PartBits : part;
+      flips.push_back(f);
+    endfunction
+
+    function void note_rule_entry_flip(int unsigned rule);
+      rule_entry_bad[rule] = !rule_entry_bad[rule];
+    endfunction
+
+    // A label-table entry is named by the prefix it holds; field 0 is SIP.
+    function void note_label_entry_flip(int unsigned field, esn_spec_t s);
+      string name;
+      name = label_key(field, s);
+      label_entry_bad[name] = !(label_entry_bad.exists(name) && label_entry_bad[name]);
+    endfunction
+
+    function string label_key(int unsigned field, esn_spec_t s);
+      int unsigned length;
+      length = prefix_length(field == 0 ? s.sip_mask : s.dip_mask);
+      if (!s.key_type_mask || length == 0) return "";
+      return $sformatf("%0d:%s", field, label_name(s.key_type_value, length,
+                                                   field == 0 ? s.sip_value : s.dip_value,
+                                                   field == 0 ? s.sip_mask : s.dip_mask));
+    endfunction
+
+    // A command that takes or releases a prefix whose label-table entry is
+    // bad reads that entry.
+    function bit touches_bad_label(esn_cmd_t c);
+      esn_spec_t specs[$];
+      string     name;
+      if (c.opcode == OpInsert || c.opcode == OpModify) specs.push_back(c.spec);
+      if ((c.opcode == OpModify || c.opcode == OpDelete) && rules[c.rule].valid)
+        specs.push_back(rules[c.rule].spec);
+      foreach (specs[i])
+        for (int field = 0; field < 2; field++) begin
+          name = label_key(field, specs[i]);
+          if (name != "" && label_entry_bad.exists(name) && label_entry_bad[name]) return 1;
+        end
+      return 0;
+    endfunction
+
+    function bit column_committed(int unsigned column);
+      return column < NumCols && column_rule[column] >= 0;
+    endfunction
+
+    // A part reads bad when its data flips and parity flip do not cancel.
+    function bit part_bad(int unsigned table_id, int unsigned row, int unsigned part);
+      bit bad;
+      bad = 0;
+      foreach (flips[i])
+        if (flips[i].table_id == table_id && flips[i].row == row && flips[i].part == part)
+          bad ^= 1'b1;
+      return bad;
+    endfunction
+
+    function bit row_bad(int unsigned table_id, int unsigned row);
+      for (int unsigned p = 0; p < table_parts(table_id); p++)
+        if (part_bad(table_id, row, p)) return 1;
+      return 0;
+    endfunction
+
+    // The clear of a logged part's free columns: each data flip in a free
+    // column is undone and the parity follows it.
+    function void heal_part(int unsigned table_id, int unsigned row, int unsigned part);
+      ref_flip_t kept[$];
+      int unsigned width;
+      width = table_column_width(table_id);
+      foreach (flips[i]) begin
+        if (flips[i].table_id == table_id && flips[i].row == row && flips[i].part == part &&
+            flips[i].bit_index >= 0 && !column_committed(flips[i].bit_index / width))
+          continue;
+        kept.push_back(flips[i]);
+      end
+      flips = kept;
+    endfunction
+
+    // Insert, modify and move run a column pass over every row table, which
+    // zeroes free columns with parity flipped per changed bit, and rewrites a
+    // part that holds no committed column as zeros with fresh parity. A
+    // delete is one valid-bit slot and writes no row.
+    function void column_effects(esn_cmd_t c);
+      ref_flip_t kept[$];
+      int unsigned width;
+      int unsigned columns[$];
+      bit          empty;
+      int          column;
+      if (c.opcode == OpDelete) begin
+        column = column_of(c.rule);
+        if (column >= 0) column_rule[column] = -1;
+        return;
+      end
+      if (c.opcode == OpCounters) return;
+      foreach (flips[i]) begin
+        width = table_column_width(flips[i].table_id);
+        part_columns(flips[i].table_id, flips[i].part, columns);
+        empty = 1;
+        foreach (columns[j]) if (column_committed(columns[j])) empty = 0;
+        if (empty) continue;
+        if (flips[i].bit_index >= 0 && !column_committed(flips[i].bit_index / width)) continue;
+        kept.push_back(flips[i]);
+      end
+      flips = kept;
+      columns_known = 0;
+      if (repair_open) close_repair();
+    endfunction
+
+    function void close_repair();
+      repair_open = 0;
+      repair_columns.delete();
+      repair_given.delete();
+      repair_spec.delete();
+    endfunction
+
+    // REPAIR STATUS
+    // The rebuilt part differs from the part as read in the bits that the
+    // supplied specs change (d) and the bad bits (f), and in parity where
+    // d and the parity flips disagree. Bits the engine derives from its own
+    // codes and labels are equal whenever the engine fields agree, which
+    // the command checks first.
+    function int unsigned repair_difference();
+      int unsigned width;
+      int unsigned column;
+      int unsigned bit_in_column;
+      logic [2:0]  right_bits, given_bits;
+      bit          right_known, given_known;
+      bit          d[PartBits];
+      bit          f[PartBits];
+      bit          parity_flip;
+      bit          parity_d;
+      int unsigned count;
+      width = table_column_width(repair_target.table_id);
+      foreach (d[i]) begin
+        d[i] = 0;
+        f[i] = 0;
+      end
+      parity_flip = 0;
+      for (int unsigned i = 0; i < PartBits; i++) begin
+        column = (PartBits * repair_target.part + i) / width;
+        bit_in_column = (PartBits * repair_target.part + i) % width;
+        if (column >= table_columns(repair_target.table_id)) continue;
+        if (!column_committed(column) || !repair_given.exists(column)) continue;
+        column_bits(repair_target.table_id, repair_target.row, rules[column_rule[column]].spec,
+                    right_bits, right_known);
+        column_bits(repair_target.table_id, repair_target.row, repair_spec[column], given_bits,
+                    given_known);
+        if (right_known && given_known) d[i] = right_bits[bit_in_column] ^ given_bits[bit_in_column];
+      end
+      foreach (flips[i]) begin
+        if (flips[i].table_id != repair_target.table_id || flips[i].row != repair_target.row ||
+            flips[i].part != repair_target.part)
+          continue;
+        if (flips[i].bit_index < 0) parity_flip ^= 1'b1;
+        else f[flips[i].bit_index % PartBits] ^= 1'b1;
+      end
+      count = 0;
+      parity_d = 0;
+      foreach (d[i]) begin
+        count += (d[i] ^ f[i]);
+        parity_d ^= d[i];
+      end
+      count += (parity_d ^ parity_flip);
+      return count;
+    endfunction
+
+    function bit repair_holds(int column);
+      foreach (repair_columns[i]) if (int'(repair_columns[i]) == column) return 1;
+      return 0;
+    endfunction
+
+    function int next_owed();
+      foreach (repair_columns[i]) if (!repair_given.exists(repair_columns[i])) return repair_columns[i];
+      return -1;
+    endfunction
+
+    // Acceptable codes of a repair or rebuild command, and the column owed
+    // after it when the code is OK or REPAIR_OWED.
+    function void repair_expect(esn_cmd_t c, output ref_codes_t codes, output bit owed_valid,
+                                output int unsigned owed_column);
+      esn_target_t t;
+      int          column;
+      int          owed;
+      int unsigned columns[$];
+      codes = '0;
+      owed_valid = 0;
+      owed_column = 0;
+      t = c.target;
+      case (c.opcode)
+        OpRepairOpen: begin
+          if (t.table_id > LastRowTable || t.row >= table_rows(t.table_id) ||
+              t.part >= table_parts(t.table_id)) begin
+            codes[StBadIndex] = 1;
+            return;
+          end
+          part_columns(t.table_id, t.part, columns);
+          owed = -1;
+          foreach (columns[i]) if (column_committed(columns[i]) && owed < 0) owed = columns[i];
+          codes[StOk] = 1;
+          owed_valid = (owed >= 0);
+          owed_column = (owed >= 0) ? owed : 0;
+        end
+        OpRepairRule: begin
+          if (!repair_open) begin
+            codes[StNoRepair] = 1;
+            return;
+          end
+          if (c.rule >= NumRules) begin
+            codes[StBadIndex] = 1;
+            return;
+          end
+          column = column_of(c.rule);
+          if (!rules[c.rule].valid || column < 0 || !repair_holds(column)) begin
+            codes[StNoRepair] = 1;
+            return;
+          end
+          if (!spec_valid(c.spec)) begin
+            codes[StBadSpec] = 1;
+            return;
+          end
+          if (engine_fields(c.spec) != engine_fields(rules[c.rule].spec)) begin
+            codes[StSpecDiffer] = 1;
+            return;
+          end
+          owed = -1;
+          foreach (repair_columns[i])
+            if (!repair_given.exists(repair_columns[i]) && repair_columns[i] != column && owed < 0)
+              owed = repair_columns[i];
+          if (owed >= 0) begin
+            codes[StRepairOwed] = 1;
+            owed_valid = 1;
+            owed_column = owed;
+            return;
+          end
+          begin
+            bit        had;
+            esn_spec_t earlier;
+            int unsigned count;
+            had = repair_given.exists(column);
+            if (had) earlier = repair_spec[column];
+            repair_given[column] = 1;
+            repair_spec[column] = c.spec;
+            count = repair_difference();
+            if (had) repair_spec[column] = earlier;
+            else begin
+              repair_given.delete(column);
+              repair_spec.delete(column);
+            end
+            if (count == 1) codes[StOk] = 1;
+            else codes[StMismatch] = 1;
+          end
+        end
+        OpRebuildRule: begin
+          if (c.rule >= NumRules) codes[StBadIndex] = 1;
+          else if (!rules[c.rule].valid) codes[StAbsent] = 1;
+          else if (!spec_valid(c.spec)) codes[StBadSpec] = 1;
+          else if (engine_fields(c.spec) != engine_fields(rules[c.rule].spec)) begin
+            codes[StSpecDiffer] = 1;
+            codes[StMismatch] = 1;
+          end else if (!rule_entry_bad[c.rule]) codes[StMismatch] = 1;
+          else codes[StOk] = 1;
+        end
+        default: begin
+          string name;
+          if (t.table_id != SipLabelTable && t.table_id != DipLabelTable) begin
+            codes[StBadIndex] = 1;
+            return;
+          end
+          name = label_key(t.table_id - SipLabelTable, c.spec);
+          if (name != "" && label_entry_bad.exists(name) && label_entry_bad[name]) codes[StOk] = 1;
+          else codes[StMismatch] = 1;
+        end
+      endcase
+    endfunction
+
+    // Called with the status the design posted, once it is known to be
+    // acceptable.
+    function void repair_apply(esn_cmd_t c, esn_status_e code);
+      esn_target_t t;
+      int          column;
+      int unsigned columns[$];
+      ref_flip_t   kept[$];
+      t = c.target;
+      case (c.opcode)
+        OpRepairOpen: begin
+          if (code != StOk) return;
+          close_repair();
+          repair_open = 1;
+          repair_target = t;
+          part_columns(t.table_id, t.part, columns);
+          foreach (columns[i]) if (column_committed(columns[i])) repair_columns.push_back(columns[i]);
+        end
+        OpRepairRule: begin
+          if (code != StOk && code != StRepairOwed && code != StMismatch) return;
+          column = column_of(c.rule);
+          repair_given[column] = 1;
+          repair_spec[column] = c.spec;
+          if (code != StOk) return;
+
+          // the part is written whole, every flip in it is gone
+          foreach (flips[i])
+            if (!(flips[i].table_id == repair_target.table_id && flips[i].row == repair_target.row &&
+                  flips[i].part == repair_target.part))
+              kept.push_back(flips[i]);
+          flips = kept;
+          close_repair();
+        end
+        OpRebuildRule: if (code == StOk) rule_entry_bad[c.rule] = 0;
+        default: if (code == StOk) label_entry_bad[label_key(t.table_id - SipLabelTable, c.spec)] = 0;
+      endcase
     endfunction
 
     // COUNTERS

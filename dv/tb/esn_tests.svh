@@ -200,8 +200,8 @@ task automatic test_ref_model();
   c = make_cmd(4'd0, 1000, 0, 0, any_spec());
   codes = model.expected_codes(c);
   require(codes == (16'b1 << StBadOpcode), "opcode 0 with a bad index is not BAD_OPCODE");
-  c = make_cmd(4'd6, 3, 0, 0, any_spec());
-  require(model.expected_codes(c) == (16'b1 << StBadOpcode), "opcode 6 is not BAD_OPCODE");
+  c = make_cmd(4'd12, 3, 0, 0, any_spec());
+  require(model.expected_codes(c) == (16'b1 << StBadOpcode), "opcode 12 is not BAD_OPCODE");
   if (NumRules < 1024) begin
     c = make_cmd(OpInsert, NumRules, 0, 0, any_spec());
     c.spec.proto_mask = 8'h01;
@@ -859,7 +859,7 @@ task automatic test_rejects();
 
   // opcode, index and rule state
   reject(make_cmd(4'd0, 0, 0, 0, base), StBadOpcode);
-  reject(make_cmd(4'd6, 0, 0, 0, base), StBadOpcode);
+  reject(make_cmd(4'd12, 0, 0, 0, base), StBadOpcode);
   reject(make_cmd(4'd15, 1023, 0, 0, base), StBadOpcode);
   if (NumRules < 1024) begin
     reject(make_cmd(OpInsert, NumRules, 0, 0, base), StBadIndex);
