@@ -300,26 +300,6 @@ package esn_ref_pkg;
     endcase
   endfunction
 
-  // The fields that the engine's own tables hold for a rule: both labels,
-  // both codes and the MAC flag. Two specs agree when they name the same.
-  function automatic string engine_fields(esn_spec_t s);
-    /* verilator no_inline_task */
-    string sip, dip, eth, proto;
-    int unsigned length;
-    sip = "none";
-    dip = "none";
-    if (s.key_type_mask) begin
-      length = prefix_length(s.sip_mask);
-      if (length > 0) sip = label_name(s.key_type_value, length, s.sip_value, s.sip_mask);
-      length = prefix_length(s.dip_mask);
-      if (length > 0) dip = label_name(s.key_type_value, length, s.dip_value, s.dip_mask);
-    end
-    eth = (s.ethertype_mask == 16'h0000) ? "any" : $sformatf("%04h", s.ethertype_value);
-    proto = (s.proto_mask == 8'h00) ? "any" : $sformatf("%02h", s.proto_value);
-    return $sformatf("sip %s dip %s eth %s proto %s mac %0d", sip, dip, eth, proto,
-                     spec_uses_mac(s));
-  endfunction
-
   function automatic string target_text(esn_target_t t);
     /* verilator no_inline_task */
     return $sformatf("table %0d row %0d part %0d", t.table_id, t.row, t.part);
@@ -360,7 +340,8 @@ package esn_ref_pkg;
     esn_spec_t   repair_spec[int];
     ref_flip_t   flips[$];  // bad bits not yet cleared
     bit          rule_entry_bad[NumRules];
-    bit          label_entry_bad[string];  // by label name, per field
+    bit          label_entry_bad[string];  // by field and label number
+    int unsigned label_of[string];  // label numbers the test found, by prefix
 
     // RESET
     function void reset();
@@ -383,6 +364,7 @@ package esn_ref_pkg;
       repair_spec.delete();
       flips.delete();
       label_entry_bad.delete();
+      label_of.delete();
       delta_index.delete();
       delta_old.delete();
       placement_rejects = 0;
@@ -525,9 +507,7 @@ package esn_ref_pkg;
         return codes;
       end
       if (c.opcode >= OpRepairOpen) begin
-        bit          owed_valid;
-        int unsigned owed_column;
-        repair_expect(c, codes, owed_valid, owed_column);
+        repair_expect(c, codes);
         return codes;
       end
       if (c.rule >= NumRules) begin
@@ -548,15 +528,19 @@ package esn_ref_pkg;
         return codes;
       end
       if (table_error_allowed) codes[StTableError] = 1;
-      if (rule_entry_bad[c.rule] && c.opcode != OpCounters) begin
-        codes = '0;
+      if (rule_entry_bad[c.rule]) begin
         codes[StTableError] = 1;
-        return codes;
+        if (c.opcode != OpCounters) return codes;
       end
-      if (touches_bad_label(c)) begin
-        codes = '0;
-        codes[StTableError] = 1;
-        return codes;
+      begin
+        bit must_fail, may_fail;
+        label_table_codes(c, must_fail, may_fail);
+        if (must_fail) begin
+          codes = '0;
+          codes[StTableError] = 1;
+          return codes;
+        end
+        if (may_fail) codes[StTableError] = 1;
       end
       if (c.opcode == OpDelete || c.opcode == OpCounters) begin
         codes[StOk] = 1;
@@ -606,6 +590,7 @@ package esn_ref_pkg;
         version++;
         return;
       end
+      if (c.opcode >= OpInsert && c.opcode <= OpMove) close_repair();
       if (code == StOk && c.rule < NumRules) column_effects(c);
       if (code == StOk && c.rule < NumRules) begin
         old = rules[c.rule];
@@ -685,11 +670,28 @@ package esn_ref_pkg;
       rule_entry_bad[rule] = !rule_entry_bad[rule];
     endfunction
 
-    // A label-table entry is named by the prefix it holds; field 0 is SIP.
-    function void note_label_entry_flip(int unsigned field, esn_spec_t s);
+    // Label numbers are the prefix manager's choice, so the test tells the
+    // model which label a prefix took. Field 0 is SIP.
+    function void set_label(int unsigned field, esn_spec_t s, int unsigned label);
+      label_of[label_key(field, s)] = label;
+    endfunction
+
+    function void note_label_entry_flip(int unsigned field, int unsigned label);
       string name;
-      name = label_key(field, s);
+      name = $sformatf("%0d:%0d", field, label);
       label_entry_bad[name] = !(label_entry_bad.exists(name) && label_entry_bad[name]);
+    endfunction
+
+    function bit label_bad(int unsigned field, int unsigned label);
+      string name;
+      name = $sformatf("%0d:%0d", field, label);
+      return label_entry_bad.exists(name) && label_entry_bad[name];
+    endfunction
+
+    function bit field_has_bad_label(int unsigned field);
+      foreach (label_entry_bad[name])
+        if (label_entry_bad[name] && name.substr(0, 0) == $sformatf("%0d", field)) return 1;
+      return 0;
     endfunction
 
     function string label_key(int unsigned field, esn_spec_t s);
@@ -701,20 +703,59 @@ package esn_ref_pkg;
                                                    field == 0 ? s.sip_mask : s.dip_mask));
     endfunction
 
-    // A command that takes or releases a prefix whose label-table entry is
-    // bad reads that entry.
-    function bit touches_bad_label(esn_cmd_t c);
+    // A prefix is held while a valid rule uses it.
+    function bit prefix_held(int unsigned field, esn_spec_t s);
+      string name;
+      name = label_key(field, s);
+      if (name == "") return 0;
+      foreach (rules[i]) if (rules[i].valid && label_key(field, rules[i].spec) == name) return 1;
+      return 0;
+    endfunction
+
+    // TABLE_ERROR outcomes of the label table: a command that takes or
+    // releases a prefix whose entry reads bad must fail, and one that brings
+    // a new prefix into a field with a bad entry may fail, because the
+    // placement of a new label reads entries that the model does not track.
+    function void label_table_codes(esn_cmd_t c, output bit must_fail, output bit may_fail);
       esn_spec_t specs[$];
       string     name;
+      must_fail = 0;
+      may_fail = 0;
       if (c.opcode == OpInsert || c.opcode == OpModify) specs.push_back(c.spec);
       if ((c.opcode == OpModify || c.opcode == OpDelete) && rules[c.rule].valid)
         specs.push_back(rules[c.rule].spec);
       foreach (specs[i])
-        for (int field = 0; field < 2; field++) begin
+        for (int unsigned field = 0; field < 2; field++) begin
           name = label_key(field, specs[i]);
-          if (name != "" && label_entry_bad.exists(name) && label_entry_bad[name]) return 1;
+          if (name == "") continue;
+          if (label_of.exists(name) && label_bad(field, label_of[name])) must_fail = 1;
+          else if (field_has_bad_label(field) && !prefix_held(field, specs[i])) may_fail = 1;
         end
-      return 0;
+    endfunction
+
+    // What the engine's own tables hold for a rule: both labels (a prefix the
+    // engine does not hold probes to label 0, as a /0 prefix does), both
+    // codes and the MAC flag. Two specs agree when they give the same.
+    function string engine_fields(esn_spec_t s);
+      string sip, dip, eth, proto;
+      bit    eth_held, proto_held;
+      sip = prefix_held(0, s) ? label_key(0, s) : "none";
+      dip = prefix_held(1, s) ? label_key(1, s) : "none";
+      eth_held = 0;
+      proto_held = 0;
+      foreach (rules[i]) begin
+        if (!rules[i].valid) continue;
+        if (rules[i].spec.ethertype_mask == 16'hFFFF && rules[i].spec.ethertype_value == s.ethertype_value)
+          eth_held = 1;
+        if (rules[i].spec.proto_mask == 8'hFF && rules[i].spec.proto_value == s.proto_value)
+          proto_held = 1;
+      end
+      eth = (s.ethertype_mask == 16'h0000) ? "any" :
+            eth_held ? $sformatf("%04h", s.ethertype_value) : "other";
+      proto = (s.proto_mask == 8'h00) ? "any" :
+              proto_held ? $sformatf("%02h", s.proto_value) : "other";
+      return $sformatf("sip %s dip %s eth %s proto %s mac %0d", sip, dip, eth, proto,
+                       spec_uses_mac(s));
     endfunction
 
     function bit column_committed(int unsigned column);
@@ -739,13 +780,19 @@ package esn_ref_pkg;
 
     // The clear of a logged part's free columns: each data flip in a free
     // column is undone and the parity follows it.
+    // A part with no committed rule is written as zeros with parity 0.
     function void heal_part(int unsigned table_id, int unsigned row, int unsigned part);
       ref_flip_t kept[$];
       int unsigned width;
+      int unsigned columns[$];
+      bit          empty;
       width = table_column_width(table_id);
+      part_columns(table_id, part, columns);
+      empty = 1;
+      foreach (columns[j]) if (column_committed(columns[j])) empty = 0;
       foreach (flips[i]) begin
         if (flips[i].table_id == table_id && flips[i].row == row && flips[i].part == part &&
-            flips[i].bit_index >= 0 && !column_committed(flips[i].bit_index / width))
+            (empty || (flips[i].bit_index >= 0 && !column_committed(flips[i].bit_index / width))))
           continue;
         kept.push_back(flips[i]);
       end
@@ -779,7 +826,6 @@ package esn_ref_pkg;
       end
       flips = kept;
       columns_known = 0;
-      if (repair_open) close_repair();
     endfunction
 
     function void close_repair();
@@ -791,10 +837,10 @@ package esn_ref_pkg;
 
     // REPAIR STATUS
     // The rebuilt part differs from the part as read in the bits that the
-    // supplied specs change (d) and the bad bits (f), and in parity where
-    // d and the parity flips disagree. Bits the engine derives from its own
-    // codes and labels are equal whenever the engine fields agree, which
-    // the command checks first.
+    // supplied specs change (d) and the bad bits (f), and in parity where d
+    // and the parity flips disagree. Bits that the engine derives from its
+    // own codes and labels are equal whenever the engine fields agree, which
+    // REPAIR_RULE checks before it takes a column.
     function int unsigned repair_difference();
       int unsigned width;
       int unsigned column;
@@ -845,22 +891,31 @@ package esn_ref_pkg;
       return 0;
     endfunction
 
+    // Lowest column still owed, or -1.
     function int next_owed();
       foreach (repair_columns[i]) if (!repair_given.exists(repair_columns[i])) return repair_columns[i];
       return -1;
     endfunction
 
-    // Acceptable codes of a repair or rebuild command, and the column owed
-    // after it when the code is OK or REPAIR_OWED.
-    function void repair_expect(esn_cmd_t c, output ref_codes_t codes, output bit owed_valid,
-                                output int unsigned owed_column);
+    // STS_COLUMN after the last repair command: bit 31 while a repair is
+    // open and a column is owed, with the lowest owed column.
+    function bit owed_valid();
+      return repair_open && next_owed() >= 0;
+    endfunction
+
+    // Outcome of the write step with the current accumulator, as a code.
+    function esn_status_e write_step_code();
+      return (repair_difference() == 1) ? StOk : StMismatch;
+    endfunction
+
+    // Acceptable codes of a repair or rebuild command, in the order the
+    // interface document checks them.
+    function void repair_expect(esn_cmd_t c, output ref_codes_t codes);
       esn_target_t t;
       int          column;
-      int          owed;
       int unsigned columns[$];
+      bit          others_owed;
       codes = '0;
-      owed_valid = 0;
-      owed_column = 0;
       t = c.target;
       case (c.opcode)
         OpRepairOpen: begin
@@ -870,81 +925,88 @@ package esn_ref_pkg;
             return;
           end
           part_columns(t.table_id, t.part, columns);
-          owed = -1;
-          foreach (columns[i]) if (column_committed(columns[i]) && owed < 0) owed = columns[i];
-          codes[StOk] = 1;
-          owed_valid = (owed >= 0);
-          owed_column = (owed >= 0) ? owed : 0;
+          foreach (columns[i])
+            if (column_committed(columns[i])) begin
+              codes[StRepairOwed] = 1;
+              return;
+            end
+          begin
+            esn_target_t saved_target;
+            bit          saved_open;
+            saved_target = repair_target;
+            saved_open = repair_open;
+            repair_target = t;
+            codes[write_step_code()] = 1;
+            repair_target = saved_target;
+            repair_open = saved_open;
+          end
         end
         OpRepairRule: begin
-          if (!repair_open) begin
-            codes[StNoRepair] = 1;
-            return;
-          end
-          if (c.rule >= NumRules) begin
-            codes[StBadIndex] = 1;
-            return;
-          end
-          column = column_of(c.rule);
-          if (!rules[c.rule].valid || column < 0 || !repair_holds(column)) begin
-            codes[StNoRepair] = 1;
-            return;
-          end
-          if (!spec_valid(c.spec)) begin
-            codes[StBadSpec] = 1;
-            return;
-          end
-          if (engine_fields(c.spec) != engine_fields(rules[c.rule].spec)) begin
-            codes[StSpecDiffer] = 1;
-            return;
-          end
-          owed = -1;
-          foreach (repair_columns[i])
-            if (!repair_given.exists(repair_columns[i]) && repair_columns[i] != column && owed < 0)
-              owed = repair_columns[i];
-          if (owed >= 0) begin
-            codes[StRepairOwed] = 1;
-            owed_valid = 1;
-            owed_column = owed;
-            return;
-          end
-          begin
-            bit        had;
-            esn_spec_t earlier;
-            int unsigned count;
-            had = repair_given.exists(column);
-            if (had) earlier = repair_spec[column];
-            repair_given[column] = 1;
-            repair_spec[column] = c.spec;
-            count = repair_difference();
-            if (had) repair_spec[column] = earlier;
-            else begin
-              repair_given.delete(column);
-              repair_spec.delete(column);
-            end
-            if (count == 1) codes[StOk] = 1;
-            else codes[StMismatch] = 1;
-          end
-        end
-        OpRebuildRule: begin
           if (c.rule >= NumRules) codes[StBadIndex] = 1;
           else if (!rules[c.rule].valid) codes[StAbsent] = 1;
           else if (!spec_valid(c.spec)) codes[StBadSpec] = 1;
-          else if (engine_fields(c.spec) != engine_fields(rules[c.rule].spec)) begin
-            codes[StSpecDiffer] = 1;
+          else if (rule_entry_bad[c.rule]) codes[StTableError] = 1;
+          else begin
+            column = column_of(c.rule);
+            if (!repair_open || column < 0 || !repair_holds(column)) codes[StNoRepair] = 1;
+            else if (engine_fields(c.spec) != engine_fields(rules[c.rule].spec))
+              codes[StSpecDiffer] = 1;
+            else begin
+              others_owed = 0;
+              foreach (repair_columns[i])
+                if (!repair_given.exists(repair_columns[i]) && int'(repair_columns[i]) != column)
+                  others_owed = 1;
+              if (others_owed) codes[StRepairOwed] = 1;
+              else begin
+                bit        had;
+                esn_spec_t earlier;
+                had = repair_given.exists(column);
+                if (had) earlier = repair_spec[column];
+                repair_given[column] = 1;
+                repair_spec[column] = c.spec;
+                codes[write_step_code()] = 1;
+                if (had) repair_spec[column] = earlier;
+                else begin
+                  repair_given.delete(column);
+                  repair_spec.delete(column);
+                end
+              end
+            end
+          end
+        end
+        OpRebuildRule: begin
+          // The entry layout is the engine's own, so a spec that disagrees
+          // with the rule's engine fields can land on either outcome.
+          if (c.rule >= NumRules) codes[StBadIndex] = 1;
+          else if (!spec_valid(c.spec)) codes[StBadSpec] = 1;
+          else if (rules[c.rule].valid &&
+                   engine_fields(c.spec) != engine_fields(rules[c.rule].spec)) begin
             codes[StMismatch] = 1;
-          end else if (!rule_entry_bad[c.rule]) codes[StMismatch] = 1;
-          else codes[StOk] = 1;
+            codes[StOk] = 1;
+          end else if (rule_entry_bad[c.rule]) codes[StOk] = 1;
+          else codes[StMismatch] = 1;
         end
         default: begin
           string name;
-          if (t.table_id != SipLabelTable && t.table_id != DipLabelTable) begin
+          int unsigned field;
+          bit any_bad_entry;
+          field = t.table_id - SipLabelTable;
+          any_bad_entry = 0;
+          foreach (rule_entry_bad[i]) any_bad_entry |= rule_entry_bad[i];
+          if ((t.table_id != SipLabelTable && t.table_id != DipLabelTable) || t.row == 0 ||
+              t.row >= NumLabels)
             codes[StBadIndex] = 1;
-            return;
+          else if (!spec_valid(c.spec) || label_key(field, c.spec) == "") codes[StBadSpec] = 1;
+          else if (any_bad_entry) codes[StTableError] = 1;
+          else begin
+            name = label_key(field, c.spec);
+            if (prefix_held(field, c.spec) && label_of.exists(name) && label_of[name] == t.row)
+              codes[label_bad(field, t.row) ? StOk : StMismatch] = 1;
+            else begin
+              codes[StMismatch] = 1;
+              codes[StOk] = 1;
+            end
           end
-          name = label_key(t.table_id - SipLabelTable, c.spec);
-          if (name != "" && label_entry_bad.exists(name) && label_entry_bad[name]) codes[StOk] = 1;
-          else codes[StMismatch] = 1;
         end
       endcase
     endfunction
@@ -955,35 +1017,45 @@ package esn_ref_pkg;
       esn_target_t t;
       int          column;
       int unsigned columns[$];
-      ref_flip_t   kept[$];
       t = c.target;
       case (c.opcode)
         OpRepairOpen: begin
-          if (code != StOk) return;
           close_repair();
+          if (code == StBadIndex) return;
           repair_open = 1;
           repair_target = t;
           part_columns(t.table_id, t.part, columns);
           foreach (columns[i]) if (column_committed(columns[i])) repair_columns.push_back(columns[i]);
+          if (code == StOk) seal_part();
         end
         OpRepairRule: begin
           if (code != StOk && code != StRepairOwed && code != StMismatch) return;
           column = column_of(c.rule);
           repair_given[column] = 1;
           repair_spec[column] = c.spec;
-          if (code != StOk) return;
-
-          // the part is written whole, every flip in it is gone
-          foreach (flips[i])
-            if (!(flips[i].table_id == repair_target.table_id && flips[i].row == repair_target.row &&
-                  flips[i].part == repair_target.part))
-              kept.push_back(flips[i]);
-          flips = kept;
-          close_repair();
+          if (code == StOk) seal_part();
         end
-        OpRebuildRule: if (code == StOk) rule_entry_bad[c.rule] = 0;
-        default: if (code == StOk) label_entry_bad[label_key(t.table_id - SipLabelTable, c.spec)] = 0;
+        OpRebuildRule: begin
+          close_repair();
+          if (code == StOk) rule_entry_bad[c.rule] = 0;
+        end
+        default: begin
+          close_repair();
+          if (code == StOk) label_entry_bad[$sformatf("%0d:%0d", t.table_id - SipLabelTable, t.row)] = 0;
+        end
       endcase
+    endfunction
+
+    // The written part holds the rebuilt bits with fresh parity, so every
+    // flip in it is gone, and the repair closes.
+    function void seal_part();
+      ref_flip_t kept[$];
+      foreach (flips[i])
+        if (!(flips[i].table_id == repair_target.table_id && flips[i].row == repair_target.row &&
+              flips[i].part == repair_target.part))
+          kept.push_back(flips[i]);
+      flips = kept;
+      close_repair();
     endfunction
 
     // COUNTERS
