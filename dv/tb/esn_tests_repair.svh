@@ -814,10 +814,11 @@ endtask
 
 // HOT AND COLD ROWS
 // Nearly every key reads the code row of the 'anything else' codes and
-// about one in fifty reads a low sport row. Both go bad; the log must hold
-// each once, with every report of the hot row that follows dropped as a
-// repeat. Both parts are then repaired, so no report can follow, and the log
-// is read.
+// about one in fifty reads a low sport row. Both go bad in columns holding
+// rules; the log must hold each once, with every later report dropped as a
+// repeat. Then every rule is deleted and one is inserted, whose column pass
+// clears the now free columns and with them both bad bits, so no report
+// can follow, and the log is read.
 task automatic test_log_hot_cold();
   int unsigned indices[$];
   int unsigned columns[$];
@@ -825,10 +826,10 @@ task automatic test_log_hot_cold();
   int unsigned cold_column;
   int unsigned cold_row;
   int unsigned cold_bit;
-  esn_status_e code;
   esn_key_t    k;
   logic [31:0] hot;
   logic [31:0] cold;
+  logic [31:0] value;
   logic [31:0] wanted[$];
 
   rep_setup();
@@ -860,14 +861,19 @@ task automatic test_log_hot_cold();
   rep_flip_row_bit(20, cold_row, cold_bit);
   rep_run(6000, "hot and cold rows flipped");
   rep_expect_head(hot, "hot and cold rows flipped");
+  host.read(RegErrOverflow, value);
+  $display("%s: ERR_OVERFLOW %0d", test_name, value[15:0]);
 
   rep_expect_from_now(ExpectNone);
-  repair_part(rep_target(20, cold_bit / PartBits, cold_row), code);
-  require(code == StOk, $sformatf("cold row repair ended with %0d", code));
-  repair_part(rep_target(0, hot_column / PartBits, RepOtherRow), code);
-  require(code == StOk, $sformatf("hot row repair ended with %0d", code));
+  foreach (model.rules[i])
+    if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
+  wait_commands();
+  rep_plain_cmd(make_cmd(OpInsert, unused_index(), random_prio(), 32'hA0A0_0003, rep_spec(100)),
+                StOk, "insert after the deletes");
+  require(!model.row_bad(0, RepOtherRow) && !model.row_bad(20, cold_row),
+          "the model still holds a bad row after the insert");
   rep_expect_from_now(ExpectClean);
-  rep_run(1000, "both rows repaired");
+  rep_run(1000, "both rows cleared");
   wanted = '{hot, cold};
   expect_log(wanted, "hot and cold rows");
   pass();
