@@ -814,11 +814,12 @@ endtask
 
 // HOT AND COLD ROWS
 // Nearly every key reads the code row of the 'anything else' codes and
-// about one in fifty reads a low sport row. Both go bad in columns holding
-// rules; the log must hold each once, with every later report dropped as a
-// repeat. Then every rule is deleted and one is inserted, whose column pass
-// clears the now free columns and with them both bad bits, so no report
-// can follow, and the log is read.
+// about one in fifty reads a low sport row. Both go bad in columns of block
+// 2 that hold rules; the log must hold each once, with every later report
+// dropped as a repeat. Then the rules of block 2 are deleted and a MAC rule
+// is inserted into block 0, so its column pass rewrites code part 1 and low
+// sport part 2, which now hold no rule, as zeros with fresh parity. No
+// report can follow, and the log is read.
 task automatic test_log_hot_cold();
   int unsigned indices[$];
   int unsigned columns[$];
@@ -827,15 +828,17 @@ task automatic test_log_hot_cold();
   int unsigned cold_row;
   int unsigned cold_bit;
   esn_key_t    k;
+  esn_spec_t   s;
   logic [31:0] hot;
   logic [31:0] cold;
   logic [31:0] value;
   logic [31:0] wanted[$];
 
   rep_setup();
-  rep_load_plain(40, 100, indices);
+  rep_load_plain(BlockCols + 30, 100, indices);
   sync_columns();
-  rep_all_committed(columns);
+  rep_committed(20, 2, columns);
+  require(columns.size() > 0, "block 2 holds no rule");
   cold_row = $urandom_range(255, 0);
   for (int i = 0; i < 4000; i++) begin
     k = rep_key_for(95);
@@ -865,11 +868,14 @@ task automatic test_log_hot_cold();
   $display("%s: ERR_OVERFLOW %0d", test_name, value[15:0]);
 
   rep_expect_from_now(ExpectNone);
-  foreach (model.rules[i])
-    if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
+  foreach (columns[i])
+    push_when_room(make_cmd(OpDelete, model.column_rule[columns[i]], 0, 0, any_spec()));
   wait_commands();
-  rep_plain_cmd(make_cmd(OpInsert, unused_index(), random_prio(), 32'hA0A0_0003, rep_spec(100)),
-                StOk, "insert after the deletes");
+  s = rep_spec(100);
+  s.dmac_mask = '1;
+  s.dmac_value = random_mac();
+  rep_plain_cmd(make_cmd(OpInsert, unused_index(), random_prio(), 32'hA0A0_0003, s), StOk,
+                "MAC insert after the deletes");
   require(!model.row_bad(0, RepOtherRow) && !model.row_bad(20, cold_row),
           "the model still holds a bad row after the insert");
   rep_expect_from_now(ExpectClean);
