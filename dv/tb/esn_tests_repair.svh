@@ -1025,11 +1025,197 @@ task automatic test_rebuild_label();
   pass();
 endtask
 
+// THE MODEL ON ITS OWN
+// Hand-worked cases of part geometry, column bits and repair statuses, from
+// the interface document's Part layout and Repair of a row part.
+function automatic void rep_model_expect(input esn_ref_model m, input esn_cmd_t c,
+                                         input esn_status_e want, input string what,
+                                         input bit exact = 1);
+  ref_codes_t codes;
+  codes = m.expected_codes(c);
+  if (exact ? codes != (32'b1 << want) : !codes[want])
+    fail($sformatf("model: %s gives codes 0x%08h, expected only %0d", what, codes, want));
+  m.apply(c, want, 0);
+endfunction
+
+task automatic test_repair_model();
+  esn_ref_model m;
+  esn_spec_t    a;
+  esn_spec_t    b;
+  esn_spec_t    stale;
+  esn_spec_t    mac;
+  esn_cmd_t     c;
+  esn_target_t  t;
+  int unsigned  columns[$];
+  logic [2:0]   bits;
+  bit           known;
+  logic [8:0]   value;
+  logic [8:0]   mask;
+
+  // part layout
+  require(table_parts(0) == NumCols / PartBits, "code table parts");
+  require(table_parts(19) == HighCodeW * NumCols / PartBits, "sport high parts");
+  require(table_parts(20) == LowCodeW * NumCols / PartBits, "sport low parts");
+  require(table_parts(8) == (NumMacCols + PartBits - 1) / PartBits, "MAC parts");
+  part_columns(19, 0, columns);
+  require(columns[0] == 0 && columns[columns.size()-1] == 42, "sport high part 0 is not 0 to 42");
+  part_columns(19, 1, columns);
+  require(columns[0] == 42 && columns[columns.size()-1] == 85 && columns.size() == 44,
+          "sport high part 1 is not 42 to 85");
+  part_columns(19, 2, columns);
+  require(columns[0] == 85 && columns[columns.size()-1] == 127, "sport high part 2 is not 85 to 127");
+  part_columns(20, 1, columns);
+  require(columns[0] == 64 && columns[columns.size()-1] == 127, "sport low part 1 is not 64 to 127");
+
+  // column bits
+  a = any_spec();
+  a.sport_lo = 16'h0310;
+  a.sport_hi = 16'h05FF;
+  column_bits(19, 2, a, bits, known);
+  require(bits == 3'b000, "high code below the range");
+  column_bits(19, 3, a, bits, known);
+  require(bits == 3'b001, "high code at the lower byte");
+  column_bits(19, 4, a, bits, known);
+  require(bits == 3'b111, "high code inside");
+  column_bits(19, 5, a, bits, known);
+  require(bits == 3'b100, "high code at the upper byte");
+  a.sport_lo = 16'h0710;
+  a.sport_hi = 16'h0720;
+  column_bits(19, 7, a, bits, known);
+  require(bits == 3'b010, "high code at both bytes");
+  column_bits(20, 8'h15, a, bits, known);
+  require(bits == 3'b011, "low code inside");
+  column_bits(20, 8'h05, a, bits, known);
+  require(bits == 3'b010, "low code below the lower byte");
+  column_bits(20, 8'h30, a, bits, known);
+  require(bits == 3'b001, "low code above the upper byte");
+  a = any_spec();
+  a.policy_value = 4'hA;
+  a.policy_mask = 4'hF;
+  a.key_type_mask = 1'b1;
+  a.key_type_value = 1'b1;
+  a.in_port_value = 16'h3456;
+  a.in_port_mask = 16'hF000;
+  small_slice(a, 0, value, mask);
+  require(value == 9'h153 && mask == 9'h1FF, "small stride 0 slice");
+  column_bits(3, 9'h153, a, bits, known);
+  require(bits == 3'b001 && known, "small stride 0 row of the slice");
+  column_bits(3, 9'h152, a, bits, known);
+  require(bits == 3'b000 && known, "small stride 0 other row");
+  column_bits(0, RepOtherRow, a, bits, known);
+  require(bits == 3'b001 && known, "code row of the other codes, wildcards");
+  a.ethertype_mask = 16'hFFFF;
+  a.ethertype_value = 16'h0800;
+  column_bits(0, RepOtherRow, a, bits, known);
+  require(bits == 3'b000 && known, "code row of the other codes, exact EtherType");
+  column_bits(0, 0, a, bits, known);
+  require(!known, "code row of an engine code is not known");
+  column_bits(1, 0, a, bits, known);
+  require(bits == 3'b001 && known, "label-0 row of a /0 rule");
+
+  // rules A (column 64) and B (column 65) in sport high part 1
+  m = new();
+  m.reset();
+  a = any_spec();
+  a.sport_lo = 16'h0310;
+  a.sport_hi = 16'h05FF;
+  b = any_spec();
+  b.sport_lo = 16'h0400;
+  b.sport_hi = 16'h04FF;
+  rep_model_expect(m, make_cmd(OpInsert, 10, 100, 1, a), StOk, "insert A");
+  rep_model_expect(m, make_cmd(OpInsert, 20, 90, 2, b), StOk, "insert B");
+  m.set_column(64, 1, 10);
+  m.set_column(65, 1, 20);
+  require(m.check_columns() == "", "column map of A and B");
+  t = rep_target(19, 1, 4);
+  m.note_flip(19, 4, HighCodeW * 65 + 1);
+  require(m.part_bad(19, 4, 1) && !m.part_bad(19, 4, 0), "flip lands in part 1");
+
+  c = rep_cmd(OpRepairRule, 10, a, t);
+  rep_model_expect(m, c, StNoRepair, "REPAIR_RULE with nothing open");
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), rep_target(19, table_parts(19), 4)),
+                   StBadIndex, "part past the last");
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), rep_target(19, 1, 256)), StBadIndex,
+                   "row 256 of a range table");
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), rep_target(23, 0, 0)), StBadIndex,
+                   "bucket table");
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StRepairOwed, "open");
+  require(m.owed_valid() && m.next_owed() == 64, "open owes column 64 first");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 30, a, t), StAbsent, "absent rule");
+  mac = a;
+  mac.dmac_mask = '1;
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, mac, t), StSpecDiffer, "MAC flag differs");
+  rep_model_expect(m, make_cmd(OpCounters, 10, 0, 0, any_spec()), StOk, "counter read");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 20, b, t), StRepairOwed, "B first");
+  require(m.owed_valid() && m.next_owed() == 64, "A still owed");
+
+  // A stale in three bits of its own column: 5 bits differ
+  stale = a;
+  stale.sport_lo = 16'h0600;
+  stale.sport_hi = 16'h06FF;
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, stale, t), StMismatch, "A stale");
+  require(m.repair_open && !m.owed_valid(), "open with nothing owed after MISMATCH");
+
+  // B stale in the flipped bit and one more bit of its column: with A
+  // right the part differs in one bit only, so the stale B would be sealed
+  stale = b;
+  stale.sport_lo = 16'h0300;
+  rep_model_expect(m, rep_cmd(OpRepairRule, 20, stale, t), StMismatch, "A and B stale");
+  c = rep_cmd(OpRepairRule, 10, a, t);
+  require(m.expected_codes(c) == (32'b1 << StOk), "a change of the bad bit and one more passes");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 20, b, t), StMismatch, "B right, A stale");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, a, t), StOk, "A right");
+  require(!m.repair_open && !m.part_bad(19, 4, 1), "OK closes and cleans the part");
+
+  // an empty part goes to the write step at once
+  t = rep_target(19, 5, 4);
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StMismatch, "good empty part");
+  m.note_flip(19, 4, HighCodeW * 250);
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StOk, "bad empty part");
+
+  // table-changing commands close, counter reads and bad opcodes do not
+  t = rep_target(19, 1, 4);
+  m.note_flip(19, 4, HighCodeW * 64);
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StRepairOwed, "reopen");
+  rep_model_expect(m, make_cmd(4'd12, 10, 0, 0, any_spec()), StBadOpcode, "bad opcode");
+  require(m.repair_open, "a bad opcode closed the repair");
+  rep_model_expect(m, make_cmd(OpInsert, 10, 5, 5, a), StExists, "rejected insert");
+  require(!m.repair_open, "a rejected insert left the repair open");
+
+  // rule and label entries
+  m.note_rule_entry_flip(10);
+  rep_model_expect(m, make_cmd(OpDelete, 10, 0, 0, any_spec()), StTableError, "delete of a bad entry");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, a, t), StTableError, "REPAIR_RULE of a bad entry");
+  rep_model_expect(m, rep_cmd(OpRebuildLabel, 0, ipv4_spec(32'h0A000000, 8, 0, 0),
+                              rep_target(SipLabelTable, 0, 3)), StTableError,
+                   "label rebuild while a rule entry is bad");
+  rep_model_expect(m, rep_cmd(OpRebuildRule, 10, a, t), StOk, "rebuild of a bad entry");
+  rep_model_expect(m, rep_cmd(OpRebuildRule, 10, a, t), StMismatch, "rebuild of a good entry");
+  rep_model_expect(m, rep_cmd(OpRebuildLabel, 0, a, rep_target(SipLabelTable, 0, 3)), StBadSpec,
+                   "label rebuild of a /0 prefix");
+  rep_model_expect(m, rep_cmd(OpRebuildLabel, 0, a, rep_target(SipLabelTable, 0, 0)), StBadIndex,
+                   "label rebuild of label 0");
+  rep_model_expect(m, rep_cmd(OpRebuildLabel, 0, a, rep_target(RuleTable, 0, 3)), StBadIndex,
+                   "label rebuild of table 30");
+  b = ipv4_spec(32'h0A000000, 8, 0, 0);
+  rep_model_expect(m, make_cmd(OpInsert, 40, 70, 3, b), StOk, "insert of a /8", 0);
+  m.set_label(0, b, 3);
+  m.note_label_entry_flip(0, 3);
+  rep_model_expect(m, make_cmd(OpInsert, 41, 60, 4, b), StTableError, "insert taking a bad label");
+  rep_model_expect(m, rep_cmd(OpRebuildLabel, 0, b, rep_target(SipLabelTable, 0, 3)), StOk,
+                   "label rebuild");
+  rep_model_expect(m, make_cmd(OpInsert, 41, 60, 4, b), StOk, "insert after the label rebuild", 0);
+  $display("repair_model: every case agrees");
+  $display("TEST PASSED");
+  $finish;
+endtask
+
 // TEST DISPATCH
 task automatic run_repair_test(input string name, output bit found);
   found = 1;
 `ifdef ESN_FAULT_INJECT
   case (name)
+    "repair_model": test_repair_model();
     "repair_hot_rows": test_repair_hot_rows();
     "repair_stale_spec": test_repair_stale_spec();
     "repair_straddle": test_repair_straddle();
