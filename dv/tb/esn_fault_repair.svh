@@ -114,7 +114,25 @@ task automatic rep_flip_action(input int unsigned column, input int unsigned bit
       .mem[column][bit_index] ^= 1'b1;
 endtask
 
+// The value-map entry that holds a value, or -1.
+function automatic int rep_vmap_entry(input int unsigned table_id, input int unsigned value);
+  if (table_id == 27) begin
+    for (int i = 0; i < NumEthEntries; i++)
+      if (dut.u_vmap.eth_entry_q[i].valid && dut.u_vmap.eth_entry_q[i].value == 16'(value)) return i;
+  end else begin
+    for (int i = 0; i < NumProtoEntries; i++)
+      if (dut.u_vmap.proto_entry_q[i].valid && dut.u_vmap.proto_entry_q[i].value == 8'(value))
+        return i;
+  end
+  return -1;
+endfunction
+
 `else
+function automatic int rep_vmap_entry(input int unsigned table_id, input int unsigned value);
+  $fatal(1, "repair fault injection is built for the reduced build only");
+  return -1;
+endfunction
+
 task automatic rep_flip_stride(input int unsigned table_id, input int unsigned row,
                                input int unsigned column);
   $fatal(1, "repair fault injection is built for the reduced build only");

@@ -342,6 +342,9 @@ package esn_ref_pkg;
     bit          rule_entry_bad[NumRules];
     bit          label_entry_bad[string];  // by field and label number
     int unsigned label_of[string];  // label numbers the test found, by prefix
+    int unsigned value_flip_table[$];  // value-map entries flipped, with the value they hold
+    int unsigned value_flip_entry[$];
+    int unsigned value_flip_value[$];
 
     // RESET
     function void reset();
@@ -365,6 +368,9 @@ package esn_ref_pkg;
       flips.delete();
       label_entry_bad.delete();
       label_of.delete();
+      value_flip_table.delete();
+      value_flip_entry.delete();
+      value_flip_value.delete();
       delta_index.delete();
       delta_old.delete();
       placement_rejects = 0;
@@ -592,6 +598,7 @@ package esn_ref_pkg;
       end
       if (c.opcode >= OpInsert && c.opcode <= OpMove) close_repair();
       if (code == StOk && c.rule < NumRules) column_effects(c);
+      if (code == StOk && (c.opcode == OpDelete || c.opcode == OpModify)) release_value_flips(c);
       if (code == StOk && c.rule < NumRules) begin
         old = rules[c.rule];
         case (c.opcode)
@@ -756,6 +763,58 @@ package esn_ref_pkg;
               proto_held ? $sformatf("%02h", s.proto_value) : "other";
       return $sformatf("sip %s dip %s eth %s proto %s mac %0d", sip, dip, eth, proto,
                        spec_uses_mac(s));
+    endfunction
+
+    // A value-map entry that reads bad takes releases and is zeroed by the
+    // last one, so its flip goes when no rule other than the released one
+    // holds its value.
+    function void note_value_flip(int unsigned table_id, int unsigned entry, int unsigned value,
+                                  int unsigned bit_index);
+      note_flip(table_id, entry, bit_index);
+      value_flip_table.push_back(table_id);
+      value_flip_entry.push_back(entry);
+      value_flip_value.push_back(value);
+    endfunction
+
+    function void release_value_flips(esn_cmd_t c);
+      bit        held;
+      ref_flip_t kept[$];
+      for (int i = value_flip_table.size() - 1; i >= 0; i--) begin
+        held = 0;
+        if (c.opcode == OpModify) begin
+          if (value_flip_table[i] == 27 && c.spec.ethertype_mask == 16'hFFFF &&
+              c.spec.ethertype_value == 16'(value_flip_value[i]))
+            held = 1;
+          if (value_flip_table[i] == 28 && c.spec.proto_mask == 8'hFF &&
+              c.spec.proto_value == 8'(value_flip_value[i]))
+            held = 1;
+        end
+        foreach (rules[r]) begin
+          if (!rules[r].valid || r == int'(c.rule)) continue;
+          if (value_flip_table[i] == 27 && rules[r].spec.ethertype_mask == 16'hFFFF &&
+              rules[r].spec.ethertype_value == 16'(value_flip_value[i]))
+            held = 1;
+          if (value_flip_table[i] == 28 && rules[r].spec.proto_mask == 8'hFF &&
+              rules[r].spec.proto_value == 8'(value_flip_value[i]))
+            held = 1;
+        end
+        if (held) continue;
+        kept.delete();
+        foreach (flips[f])
+          if (!(flips[f].table_id == value_flip_table[i] && flips[f].row == value_flip_entry[i]))
+            kept.push_back(flips[f]);
+        flips = kept;
+        value_flip_table.delete(i);
+        value_flip_entry.delete(i);
+        value_flip_value.delete(i);
+      end
+    endfunction
+
+    function void clear_entry_flips(int unsigned table_id, int unsigned row);
+      ref_flip_t kept[$];
+      foreach (flips[f])
+        if (!(flips[f].table_id == table_id && flips[f].row == row)) kept.push_back(flips[f]);
+      flips = kept;
     endfunction
 
     function bit column_committed(int unsigned column);

@@ -95,6 +95,12 @@ function automatic bit rep_reads_row(input esn_key_t k, input int unsigned table
       return !rep_labelled(k, table_id - 1);
     end
     3, 4, 5, 6, 7: return int'(rep_key_slice(k, table_id - 3)) == row;
+    27, 28: return 1;
+    29: begin
+      ref_result_t r;
+      r = model.classify(k);
+      return r.hit && model.column_of(r.rule) == int'(row);
+    end
     19: return int'(k.sport[15:8]) == row;
     20: return int'(k.sport[7:0]) == row;
     21: return int'(k.dport[15:8]) == row;
@@ -1025,6 +1031,155 @@ task automatic test_rebuild_label();
   pass();
 endtask
 
+// VALUE-MAP ENTRY
+// Every key compares against every entry, so a bad entry flags every key. A
+// bad entry that rules reference is zeroed by the release of the last of
+// them, and an unreferenced one by its first report.
+task automatic test_way_back_vmap();
+  esn_spec_t   specs[$];
+  int unsigned indices[$];
+  esn_spec_t   s;
+  int          entry;
+  int          unused;
+  int unsigned bit_index;
+  logic [31:0] wanted[$];
+
+  rep_setup();
+  for (int i = 0; i < 24; i++) begin
+    s = rep_spec(60);
+    if (i < 4) begin
+      s.key_type_mask = 1'b1;
+      s.key_type_value = 1'b0;
+      s.sip_mask = s.sip_mask & ipv4_mask(32);
+      s.sip_value = s.sip_value & s.sip_mask;
+      s.dip_mask = s.dip_mask & ipv4_mask(32);
+      s.dip_value = s.dip_value & s.dip_mask;
+      s.ethertype_mask = 16'hFFFF;
+      s.ethertype_value = 16'h0800;
+    end else if (s.ethertype_mask != '0 && s.ethertype_value == 16'h0800) begin
+      s.ethertype_value = 16'h0806;
+    end
+    specs.push_back(s);
+  end
+  rep_load(specs, indices);
+  for (int i = 0; i < 3000; i++) key_list.push_back(rep_key_for(30));
+  start_traffic(KeysList);
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
+
+  entry = rep_vmap_entry(27, 16'h0800);
+  require(entry >= 0, "no value-map entry holds EtherType 0x0800");
+  bit_index = $urandom_range(EthTypeW - 1, 0);
+  rep_rows.push_back('{27, entry});
+  rep_expect_from_now(ExpectReaders);
+  model.note_value_flip(27, entry, 16'h0800, bit_index);
+  fault.inject_vmap(27, entry, bit_index);
+  rep_run(1000, "value-map entry flipped");
+  rep_expect_head(err_word(27, entry, 0), "value-map entry flipped");
+
+  // the last release zeroes it
+  rep_expect_from_now(ExpectNone);
+  for (int i = 0; i < 4; i++) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
+  wait_commands();
+  require(!model.row_bad(27, entry), "the model holds the entry bad after its last release");
+  rep_expect_from_now(ExpectClean);
+  rep_run(1500, "entry released");
+  wanted = '{err_word(27, entry, 0)};
+  expect_log(wanted, "entry released");
+
+  // an unreferenced entry is zeroed by its first report
+  unused = -1;
+  for (int i = 0; i < NumEthEntries; i++) if (!fault.vmap_in_use(27, i) && unused < 0) unused = i;
+  require(unused >= 0, "no free value-map entry");
+  rep_rows.delete();
+  rep_rows.push_back('{27, unused});
+  rep_expect_from_now(ExpectNone);
+  model.note_flip(27, unused, 0);
+  fault.inject_vmap(27, unused, $urandom_range(EthTypeW - 1, 0));
+  run_cycles(300);
+  model.clear_entry_flips(27, unused);
+  rep_expect_from_now(ExpectClean);
+  rep_run(1500, "unreferenced entry after its report");
+  wanted = '{err_word(27, unused, 0)};
+  expect_log(wanted, "unreferenced entry");
+  pass();
+endtask
+
+// ACTION STORE ENTRY
+// A key whose best rule sits in the bad column is flagged. A move copies
+// the action with its bad parity; a modify writes a fresh action into the
+// rule's new column. A bad entry of a column without a committed rule is
+// zeroed by the next idle slot after its report, so once the log is read
+// nothing reports again.
+task automatic test_way_back_action();
+  int unsigned indices[$];
+  int unsigned rule;
+  int          column;
+  int unsigned bit_index;
+  logic [PrioW-1:0] top;
+  logic [31:0] entries[$];
+  logic [31:0] none[$];
+  esn_key_t    k;
+
+  rep_setup();
+  keys.gap_percent = 10;
+  rep_load_plain(30, 60, indices);
+  sync_columns();
+  rule = indices[0];
+  top = 0;
+  foreach (indices[i])
+    if (model.rules[indices[i]].prio > top) begin
+      top = model.rules[indices[i]].prio;
+      rule = indices[i];
+    end
+  for (int i = 0; i < 3000; i++) begin
+    k = chance(50) ? gen.key_for_spec(model.rules[rule].spec) : rep_key_for(30);
+    key_list.push_back(k);
+  end
+  start_traffic(KeysList);
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
+
+  column = model.column_of(rule);
+  bit_index = $urandom_range(ActionW, 0);
+  rep_rows.push_back('{29, column});
+  rep_expect_from_now(ExpectReaders);
+  model.note_flip(29, column, bit_index);
+  rep_flip_action(column, bit_index);
+  rep_run(1000, "action entry flipped");
+  rep_expect_head(err_word(29, column, 0), "action entry flipped");
+
+  // a move keeps the bad parity in the new column
+  rep_expect_from_now(ExpectNone);
+  rep_plain_cmd(make_cmd(OpMove, rule, PrioW'(top) + 16'd1, 0, any_spec()), StOk, "move");
+  sync_columns();
+  model.clear_entry_flips(29, column);
+  column = model.column_of(rule);
+  model.note_flip(29, column, bit_index);
+  rep_rows.delete();
+  rep_rows.push_back('{29, column});
+  rep_expect_from_now(ExpectReaders);
+  rep_run(1000, "action entry moved");
+
+  // a modify gives the rule a fresh action
+  rep_expect_from_now(ExpectNone);
+  rep_plain_cmd(make_cmd(OpModify, rule, model.rules[rule].prio, 32'hA0A0_0005,
+                         model.rules[rule].spec), StOk, "modify");
+  sync_columns();
+  model.clear_entry_flips(29, column);
+  rep_rows.delete();
+  rep_rows.push_back('{29, model.column_of(rule)});
+  rep_expect_from_now(ExpectClean);
+  rep_run(1500, "rule modified");
+
+  // the freed bad entries were zeroed after their reports
+  read_log(entries);
+  require(entries.size() > 0, "no log entry for the action store");
+  run_cycles(4000);
+  expect_log(none, "after the freed entries were zeroed");
+  pass();
+endtask
+
 // THE MODEL ON ITS OWN
 // Hand-worked cases of part geometry, column bits and repair statuses, from
 // the interface document's Part layout and Repair of a row part.
@@ -1224,6 +1379,8 @@ task automatic run_repair_test(input string name, output bit found);
     "log_hot_cold": test_log_hot_cold();
     "rebuild_rule": test_rebuild_rule();
     "rebuild_label": test_rebuild_label();
+    "way_back_vmap": test_way_back_vmap();
+    "way_back_action": test_way_back_action();
     default: found = 0;
   endcase
 `else
