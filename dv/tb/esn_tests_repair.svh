@@ -1115,6 +1115,7 @@ task automatic test_way_back_action();
   int unsigned indices[$];
   int unsigned rule;
   int          column;
+  int          first_column;
   int unsigned bit_index;
   logic [PrioW-1:0] top;
   logic [31:0] entries[$];
@@ -1122,7 +1123,7 @@ task automatic test_way_back_action();
   esn_key_t    k;
 
   rep_setup();
-  keys.gap_percent = 10;
+  keys.gap_percent = 20;
   rep_load_plain(30, 60, indices);
   sync_columns();
   rule = indices[0];
@@ -1141,6 +1142,7 @@ task automatic test_way_back_action();
   require(error_results == 0, "res_error before any flip");
 
   column = model.column_of(rule);
+  first_column = column;
   bit_index = $urandom_range(ActionW, 0);
   rep_rows.push_back('{29, column});
   rep_expect_from_now(ExpectReaders);
@@ -1172,10 +1174,16 @@ task automatic test_way_back_action();
   rep_expect_from_now(ExpectClean);
   rep_run(1500, "rule modified");
 
-  // the freed bad entries were zeroed after their reports
+  // The freed bad entries are zeroed after a report, which may be the one
+  // that follows the pop of their log entries, but not after that.
   read_log(entries);
   require(entries.size() > 0, "no log entry for the action store");
-  run_cycles(4000);
+  run_cycles(6000);
+  read_log(entries);
+  foreach (entries[i])
+    require(entries[i] == err_word(29, first_column, 0) || entries[i] == err_word(29, column, 0),
+            $sformatf("log entry 0x%08h after the pop", entries[i]));
+  run_cycles(6000);
   expect_log(none, "after the freed entries were zeroed");
   pass();
 endtask
