@@ -36,6 +36,13 @@ Testbench
        while ``tb.f`` defines ``ESN_FAULT_INJECT``
    * - ``dv/tb/esn_tests_prot.svh``
      - the parity, error log and default action tests
+   * - ``dv/tb/esn_tests_repair.svh``
+     - the part repair, free-column heal, rebuild, way-back and error log
+       repeat tests
+   * - ``dv/tb/esn_fault_repair.svh``
+     - bit flips for those tests in code, label and small stride rows, high
+       and low range rows, rule-table, label-table and action-store entries,
+       reduced build only
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -212,6 +219,50 @@ Tests
    * - field_forms
      - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
        IPv6 DIP /64, each hit as the best rule
+   * - repair_model
+     - the repair part of the model against hand-worked cases: part layout,
+       straddling columns, range and slice bits, every repair and rebuild
+       status in its order, STS_COLUMN, what closes a repair
+   * - repair_hot_rows
+     - a flipped bit in a column holding a rule, in the code row of the two
+       'anything else' codes and in the SIP label-0 row, at full key load;
+       both parts repaired under traffic, each key flagged exactly while it
+       reads a bad row, the log holds each part once
+   * - repair_stale_spec
+     - a repair of a sport high part refused with SPEC_DIFFER for a spec with
+       a MAC mask the rule lacks and with MISMATCH for a stale port range,
+       the part still flagged after the refusal, then completed by the right
+       spec
+   * - repair_straddle
+     - both parts of a sport high column that straddles a part boundary
+       flipped and repaired, each repair owing that column
+   * - repair_open_close
+     - REPAIR_RULE with nothing open, a bad part index, counter reads, a bad
+       opcode and refused rules inside an open repair, an insert closing it,
+       then the whole repair
+   * - heal_free_column
+     - a flipped free-column bit in a part that holds rules, in small stride
+       0 and in the low sport table, cleared by the heal with no command
+       pushed (CMD_DEQUEUED unchanged)
+   * - log_hot_cold
+     - a bad row that nearly every key reads and one that one key in fifty
+       reads: each is logged exactly once over 6,000 cycles
+   * - rebuild_rule
+     - a flipped rule-table entry of a rule that shares its prefix: delete
+       and REPAIR_RULE get TABLE_ERROR, REBUILD_RULE rebuilds it, the delete
+       then leaves the other rule's prefix, and after deleting everything
+       the group and value-map limits are exact
+   * - rebuild_label
+     - a flipped label-table entry of a shared source prefix: an insert
+       taking it and a delete releasing it get TABLE_ERROR until
+       REBUILD_LABEL, then exact limits as above
+   * - way_back_vmap
+     - a bad EtherType entry flags every key until the last rule using it is
+       deleted, and a bad unreferenced entry is cleared by its first report
+   * - way_back_action
+     - a bad action entry flags the keys whose best rule sits in its column,
+       a move keeps it bad, a modify clears it, and the freed entries stop
+       reporting
 
 Cover points
 ------------
@@ -283,6 +334,38 @@ Acceptance corner cases
    * - Rejected commands leave the tables unchanged
      - rejects
 
+Part repair and rebuilds
+------------------------
+
+The model follows the interface document (Part layout, Repair of a row part,
+Rebuild of rule and label entries). Placement is the engine's own, so a test
+reads COLUMN_INFO for every column before it repairs, and the model checks
+that map against its rule set (every valid rule in exactly one committed
+column, with its priority). The test tells the model which bit it flipped.
+The model then decides every status, including the one-bit rule, from three
+things:
+
+* the bits each supplied spec and each committed spec give the column in the
+  logged row, from the column pass rules of the architecture document;
+* the flipped bits and flipped parity bits that are still in the part;
+* for the code row of an engine code and a label row other than 0, whose
+  bits depend on codes and labels the engine chose, the rule that a spec
+  agreeing with the rule's engine fields gives the same bits.
+
+REPAIR_OPEN and REPAIR_RULE statuses are read with STS_COLUMN, which must
+name the model's lowest owed column. These commands are pushed and resolved
+by the repair tests themselves, because their codes go above 15. They count
+as versions of an unchanged rule set, so the scoreboard's windows still
+hold. A watch of the result port checks ``res_error`` against the rows the
+model holds bad, key by key: a key accepted after a flip is flagged exactly
+when it reads a bad row, and a key accepted after a repair's OK status is
+not flagged.
+
+The order in which a rule-table entry holds its fields is the engine's own,
+so a REBUILD_RULE whose spec disagrees with the rule's engine fields may end
+in OK or MISMATCH; with an agreeing spec the model is exact. The same holds
+for a REBUILD_LABEL whose prefix is not the label's.
+
 Limits of this plan
 -------------------
 
@@ -297,7 +380,12 @@ Limits of this plan
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
   running are only checked for the flipped entry.
-* The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
+* The fault paths in ``esn_fault_inject.sv`` and ``esn_fault_repair.svh``
+  are those of the reduced build.
+* The repair tests flip data bits only. The model handles a flipped parity
+  bit, and ``repair_model`` covers the one-bit rule by hand, but no test
+  flips a parity array.
+* No test repairs a MAC stride part or a DIP table.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
 Planned
