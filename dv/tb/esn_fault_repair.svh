@@ -127,7 +127,19 @@ function automatic int rep_vmap_entry(input int unsigned table_id, input int uns
   return -1;
 endfunction
 
+function automatic logic [AddrW-1:0] rep_stash_prefix(input int unsigned engine,
+                                                      input int unsigned entry);
+  if (engine == 0) return dut.g_engine[0].u_pfx.stash_q[entry].prefix;
+  return dut.g_engine[1].u_pfx.stash_q[entry].prefix;
+endfunction
+
 `else
+function automatic logic [AddrW-1:0] rep_stash_prefix(input int unsigned engine,
+                                                      input int unsigned entry);
+  $fatal(1, "repair fault injection is built for the reduced build only");
+  return '0;
+endfunction
+
 function automatic int rep_vmap_entry(input int unsigned table_id, input int unsigned value);
   $fatal(1, "repair fault injection is built for the reduced build only");
   return -1;

@@ -832,8 +832,10 @@ package esn_ref_pkg;
     endfunction
 
     function bit row_bad(int unsigned table_id, int unsigned row);
-      for (int unsigned p = 0; p < table_parts(table_id); p++)
-        if (part_bad(table_id, row, p)) return 1;
+      foreach (flips[i])
+        if (flips[i].table_id == table_id && flips[i].row == row &&
+            part_bad(table_id, row, flips[i].part))
+          return 1;
       return 0;
     endfunction
 

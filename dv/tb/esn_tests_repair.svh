@@ -32,6 +32,9 @@ longint unsigned rep_since;
 int unsigned     rep_flagged;
 int unsigned     rep_clean_readers;
 bit              rep_watch_on;
+bit              rep_loose;  // only readers of a bad row are checked, others may be flagged
+int unsigned     rep_bucket_length;  // prefix length of the group of a watched bucket
+int unsigned     rep_bucket_table;
 int unsigned     rep_codes_seen[32];
 
 function automatic bit rep_eth_held(input logic [EthTypeW-1:0] value);
@@ -95,7 +98,13 @@ function automatic bit rep_reads_row(input esn_key_t k, input int unsigned table
       return !rep_labelled(k, table_id - 1);
     end
     3, 4, 5, 6, 7: return int'(rep_key_slice(k, table_id - 3)) == row;
-    27, 28: return 1;
+    23: begin
+      logic [AddrW-1:0] masked;
+      if (k.key_type) return 0;
+      masked = {96'b0, k.sip[31:0]} & ipv4_mask(rep_bucket_length);
+      return int'(esn_pfx_pkg::pfx_hash(masked, 1'(rep_bucket_table % 2))) == int'(row % NumBuckets);
+    end
+    25, 26, 27, 28: return 1;
     29: begin
       ref_result_t r;
       r = model.classify(k);
@@ -136,7 +145,7 @@ task automatic rep_watch();
           end
         if (res_error) rep_flagged++;
         else if (reads) rep_clean_readers++;
-        if (rep_expect == ExpectReaders && res_error != bad)
+        if (rep_expect == ExpectReaders && res_error != bad && !(rep_loose && res_error))
           fail($sformatf("key accepted at cycle %0d %s a bad row but res_error is %0b\n  key %s",
                          accepted, bad ? "reads" : "does not read", res_error, key_text(k)));
         if (rep_expect == ExpectClean && res_error)
@@ -182,6 +191,7 @@ task automatic rep_setup();
   keys.gap_percent = 0;
   sink.ready_percent = 80;
   rep_rows.delete();
+  rep_loose = 0;
   rep_watch_on = 1;
   rep_expect = ExpectNone;
   fork
@@ -1188,6 +1198,158 @@ task automatic test_way_back_action();
   pass();
 endtask
 
+// BUCKET SLOT
+// A labelled /16 source prefix shared by two rules has a prefix bit of its
+// bucket slot flipped. The keys inside the prefix hash to that bucket and
+// must be flagged; other keys whose hash meets the bucket may be too. Once
+// both rules are deleted no label-table location points at the slot, so it
+// is zeroed, and no key is flagged again.
+task automatic test_way_back_bucket();
+  esn_spec_t        specs[$];
+  int unsigned      indices[$];
+  logic [31:0]      address;
+  logic [AddrW-1:0] stored;
+  int               where_table;
+  int               where_bucket;
+  int               where_slot;
+  int unsigned      row;
+  esn_key_t         k;
+  logic [31:0]      entries[$];
+  logic [31:0]      none[$];
+
+  rep_setup();
+  keys.gap_percent = 20;
+  address = {8'($urandom_range(223, 1)), 8'($urandom), 16'd0};
+  for (int i = 0; i < 2; i++) specs.push_back(ipv4_spec(address, 16, 0, 0));
+  specs[1].dport_lo = 16'd1024;
+
+  // a third /16 keeps the group, so the keys of the released prefix still
+  // read the bucket
+  specs.push_back(ipv4_spec(address ^ 32'h0001_0000, 16, 0, 0));
+  for (int i = 0; i < 20; i++) specs.push_back(rep_spec(60));
+  rep_load(specs, indices);
+  stored = {96'b0, address};
+  where_table = -1;
+`ifdef ESN_FAULT_INJECT
+  fault.snap_buckets();
+  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
+    for (int b = 0; b < NumBuckets; b++)
+      for (int s = 0; s < SlotsPerBucket; s++)
+        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
+            slot_of(fault.bucket_image[0][t][b], s).prefix == stored) begin
+          where_table = t;
+          where_bucket = b;
+          where_slot = s;
+        end
+`endif
+  require(where_table >= 0, "the /16 source prefix is in no bucket slot");
+  row = (where_table / 2) << 6 | (where_table % 2) << 5 | where_bucket;
+  rep_bucket_length = 16;
+  rep_bucket_table = where_table;
+  for (int i = 0; i < 3000; i++) begin
+    k = rep_key_for(30);
+    if (chance(40)) k = gen.key_for_spec(specs[pick(2)]);
+    key_list.push_back(k);
+  end
+  start_traffic(KeysList);
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
+
+  rep_rows.push_back('{23, row});
+  rep_loose = 1;
+  rep_expect_from_now(ExpectReaders);
+  model.note_flip(23, row, -1, where_slot);
+  fault.inject_bucket(0, where_table, where_bucket, where_slot, 10 + $urandom_range(15, 0) + 16);
+  rep_run(1000, "bucket slot flipped");
+
+  rep_expect_from_now(ExpectNone);
+  for (int i = 0; i < 2; i++) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
+  wait_commands();
+  run_cycles(3000);
+  model.clear_entry_flips(23, row);
+  rep_loose = 0;
+  rep_expect_from_now(ExpectClean);
+  rep_run(2000, "prefix released");
+
+  // a slot left bad would be reported again after the pop
+  read_log(entries);
+  run_cycles(4000);
+  expect_log(none, "after the release");
+  pass();
+endtask
+
+// STASH ENTRY
+// Nine /24 source prefixes on one bucket pair push one into the stash, and
+// a prefix bit of that stash entry is flipped. Every key compares the stash,
+// so every key is flagged until the rule of that prefix is deleted, which
+// leaves no label-table location pointing at the entry.
+task automatic test_way_back_stash();
+  logic [31:0]      found[int][$];
+  logic [31:0]      address;
+  logic [31:0]      crowd[$];
+  logic [AddrW-1:0] masked;
+  logic [AddrW-1:0] in_stash;
+  int               pair;
+  int               chosen;
+  bit               repeated;
+  esn_spec_t        specs[$];
+  int unsigned      indices[$];
+  int               entry;
+  logic [31:0]      entries[$];
+  logic [31:0]      none[$];
+
+  rep_setup();
+  keys.gap_percent = 20;
+  chosen = -1;
+  while (chosen < 0) begin
+    address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
+    masked = {96'b0, address};
+    pair = int'({esn_pfx_pkg::pfx_hash(masked, 1'b0), esn_pfx_pkg::pfx_hash(masked, 1'b1)});
+    if (!found.exists(pair)) found[pair] = {};
+    crowd = found[pair];
+    repeated = 0;
+    foreach (crowd[i]) if (crowd[i] == address) repeated = 1;
+    if (repeated) continue;
+    crowd.push_back(address);
+    found[pair] = crowd;
+    if (crowd.size() > 2 * SlotsPerBucket) chosen = pair;
+  end
+  foreach (crowd[i]) specs.push_back(ipv4_spec(crowd[i], 24, 0, 0));
+  rep_load(specs, indices);
+  entry = -1;
+`ifdef ESN_FAULT_INJECT
+  for (int i = 0; i < StashDepth; i++) if (fault.stash_label(0, i) != 0 && entry < 0) entry = i;
+`endif
+  require(entry >= 0, "no stash entry in use");
+  in_stash = rep_stash_prefix(0, entry);
+  for (int i = 0; i < 3000; i++) key_list.push_back(rep_key_for(30));
+  start_traffic(KeysList);
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
+
+  rep_rows.push_back('{25, entry});
+  rep_expect_from_now(ExpectReaders);
+  model.note_flip(25, entry, 0);
+`ifdef ESN_FAULT_INJECT
+  fault.inject_stash(0, entry, $urandom_range(31, 8));
+`endif
+  rep_run(1000, "stash entry flipped");
+  rep_expect_head(err_word(25, entry, 0), "stash entry flipped");
+
+  rep_expect_from_now(ExpectNone);
+  foreach (specs[i])
+    if (specs[i].sip_value == in_stash) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
+  wait_commands();
+  run_cycles(3000);
+  model.clear_entry_flips(25, entry);
+  rep_expect_from_now(ExpectClean);
+  rep_run(2000, "stash prefix released");
+  read_log(entries);
+  run_cycles(4000);
+  expect_log(none, "after the release");
+  pass();
+endtask
+
 // THE MODEL ON ITS OWN
 // Hand-worked cases of part geometry, column bits and repair statuses, from
 // the interface document's Part layout and Repair of a row part.
@@ -1389,6 +1551,8 @@ task automatic run_repair_test(input string name, output bit found);
     "rebuild_label": test_rebuild_label();
     "way_back_vmap": test_way_back_vmap();
     "way_back_action": test_way_back_action();
+    "way_back_bucket": test_way_back_bucket();
+    "way_back_stash": test_way_back_stash();
     default: found = 0;
   endcase
 `else
