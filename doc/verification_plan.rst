@@ -263,6 +263,13 @@ Tests
      - a bad action entry flags the keys whose best rule sits in its column,
        a move keeps it bad, a modify clears it, and the freed entries stop
        reporting
+   * - way_back_bucket
+     - a flipped prefix bit in the bucket slot of a /16 shared by two rules
+       flags the keys inside the prefix; once both rules are deleted, with a
+       third /16 keeping the group, no key is flagged and nothing reports
+   * - way_back_stash
+     - a flipped prefix bit in a stash entry flags every key until the rule
+       of that prefix is deleted, after which nothing reports
 
 Cover points
 ------------
