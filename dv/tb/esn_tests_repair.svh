@@ -910,6 +910,7 @@ task automatic test_rebuild_rule();
   int unsigned indices[$];
   int unsigned rule_a;
   int unsigned rule_b;
+  int unsigned flip_bit;
   logic [31:0] address;
   esn_spec_t   shared;
   esn_status_e code;
@@ -944,12 +945,17 @@ task automatic test_rebuild_rule();
   run_cycles(300);
 
   // the scrub reads the entry and logs it; lookups never read it
+  // lookups never read the entry; commands and the scrub do
   model.note_rule_entry_flip(rule_a);
-  rep_flip_rule_entry(rule_a, $urandom_range(RepRuleEntryW - 1, 0));
-  rep_wait_head(err_word(RuleTable, rule_a, 0), 20000, "rule entry flipped");
+  flip_bit = $urandom_range(RepRuleEntryW - 1, 0);
+  $display("%s: rule %0d entry bit %0d flipped, rule %0d shares its prefix", test_name, rule_a,
+           flip_bit, rule_b);
+  rep_flip_rule_entry(rule_a, flip_bit);
+  run_cycles(500);
   require(error_results == 0, "a lookup was flagged for a rule-table entry");
 
   rep_plain_cmd(make_cmd(OpDelete, rule_a, 0, 0, any_spec()), StTableError, "delete of A");
+  rep_wait_head(err_word(RuleTable, rule_a, 0), 20000, "rule entry flipped");
   repair_cmd(rep_cmd(OpRepairRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)), code);
   require(code == StTableError, $sformatf("REPAIR_RULE of A returned %0d", code));
   repair_cmd(rep_cmd(OpRebuildRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)), code);
@@ -976,6 +982,7 @@ task automatic test_rebuild_label();
   esn_spec_t   shared;
   esn_spec_t   third;
   int          label;
+  int unsigned flip_bit;
   esn_status_e code;
   esn_key_t    k;
 
@@ -1015,14 +1022,17 @@ task automatic test_rebuild_label();
   run_cycles(300);
 
   model.note_label_entry_flip(0, label);
-  rep_flip_label_entry(0, label, $urandom_range(RepLabelEntryW - 1, 0));
-  rep_wait_head(err_word(SipLabelTable, label, 0), 20000, "label entry flipped");
+  flip_bit = $urandom_range(RepLabelEntryW - 1, 0);
+  $display("%s: label %0d entry bit %0d flipped", test_name, label, flip_bit);
+  rep_flip_label_entry(0, label, flip_bit);
+  run_cycles(500);
   require(error_results == 0, "a lookup was flagged for a label-table entry");
 
   rep_plain_cmd(make_cmd(OpInsert, unused_index(), random_prio(), 32'hA0A0_0002, third),
                 StTableError, "insert taking the bad label");
   rep_plain_cmd(make_cmd(OpDelete, indices[0], 0, 0, any_spec()), StTableError,
                 "delete releasing the bad label");
+  rep_wait_head(err_word(SipLabelTable, label, 0), 20000, "label entry flipped");
   repair_cmd(rep_cmd(OpRebuildLabel, 0, shared, rep_target(SipLabelTable, 0, 0)), code);
   require(code == StBadIndex, $sformatf("REBUILD_LABEL of label 0 returned %0d", code));
   repair_cmd(rep_cmd(OpRebuildLabel, 0, any_spec(), rep_target(SipLabelTable, 0, label)), code);
