@@ -386,8 +386,8 @@ unless given.
    * - 0x128
      - ERR_OVERFLOW
      - RW1C
-     - 15:0 reports dropped because the log was full (saturates); writing
-       any value with bit 0 set clears it
+     - 15:0 reports dropped because the log was full or because they lost
+       arbitration (saturates); writing any value with bit 0 set clears it
    * - 0x130
      - COLUMN_SELECT
      - RW
@@ -447,6 +447,14 @@ and wrap at 2^16.
 Commands execute one at a time, in push order. A command is dequeued only when
 the status queue has room, and each command posts exactly one status entry, in
 command order.
+
+CMD_DEQUEUED counts the commands that the command engine has dequeued. A
+command is dequeued on the rising edge that removes it from the command
+queue, and the count includes it from the cycle after that edge, the same
+cycle in which STATUS bits 11:8 fall. A read of CMD_DEQUEUED accepted in cycle
+*r* returns the number *N* (modulo 2^16) of commands dequeued on edges before
+cycle *r*. The commands with sequence numbers from *N* on were still queued
+in cycle *r*, so every key accepted in or before cycle *r* sees none of them.
 
 Insert makes a new rule. Modify replaces the priority, action and spec of an
 existing rule and keeps its counters. Delete removes a rule. Move gives a rule
@@ -556,18 +564,32 @@ Interrupt and error log
 
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Bit 0 is set
 whenever a status entry is posted, bit 1 when an entry is added to the error
-log, bit 2 when a push is dropped, bit 3 when a report is dropped because the
-log is full.
+log, bit 2 when a push is dropped, bit 3 when ERR_OVERFLOW changes to a
+nonzero value.
 
 Every table entry a lookup reads carries parity. A stride or range row is
 read whole, so a key that reads a row with any bad part, or any other entry
 with bad parity, gets ``res_error`` (see Results). The block also reads every
 table entry in turn in cycles with no key and no command work (scrub). Each
 error found by a key or by the scrub is reported to the error log with the
-table, row and part, unless it repeats the entry most recently added to the
-log. The log holds 16 entries; a report that finds it full is counted in
-ERR_OVERFLOW. A parity error never stops or fails a command except TABLE_ERROR
-above. Table numbers:
+table, row and part. The log holds 16 entries and ERR_INFO shows the oldest.
+
+A report that equals an entry in the log, or a report still waiting to enter
+it, is a repeat and is dropped without being counted. So the log never holds
+the same table, part and row twice, and a row that is read by every key
+cannot keep a rarely read bad row out of the log. Once the host has popped an
+entry, the next report of that row is logged again. Every other report is
+logged unless one of these drops it, and each such drop adds one to
+ERR_OVERFLOW:
+
+* the log is full when the report reaches it;
+* the report loses arbitration, which happens when the unit that found it
+  still has a different report waiting for the log. Up to nine reports can
+  arrive in one cycle and the log takes one per cycle.
+
+A dropped report is not lost for good, because the next key or scrub read of
+that row reports it again. A parity error never stops or fails a command
+except TABLE_ERROR above. Table numbers:
 
 .. list-table::
    :header-rows: 1
@@ -611,6 +633,84 @@ as zeros with fresh parity by the next command that writes that row, which
 clears a bad bit there. Otherwise every write flips the parity bit of a part
 only for the bits it changes, so a bad bit stays flagged until every rule of
 its part has been deleted, modified or moved out and the part is rewritten.
+
+Ways back to good parity
+------------------------
+
+Every entry that can read bad has a way back to good parity through commands,
+or the block rewrites it on its own, so no bad entry is left that only a
+reset clears. The host learns of a bad entry from ERR_INFO and knows it is
+gone when the scrub stops reporting it. The table gives the way back for each
+table, by its number in ERR_INFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - what the host does
+     - what the block does
+     - what the host sees
+   * - stride and range row parts (0 to 22), free columns only
+     - nothing
+     - rewrites the free columns of the part as zeros, flipping parity for
+       each bit it clears
+     - the entry is not logged again
+   * - stride and range row parts (0 to 22), committed columns
+     - REPAIR_OPEN (6) with CMD_TARGET from ERR_INFO, then REPAIR_RULE (7)
+       with the spec of each committed rule of the part; or delete, modify or
+       move every rule of the part
+     - rebuilds the part and writes it only if it differs from the part as
+       read in exactly one bit
+     - OK when the part is written; REPAIR_OWED (14), NO_REPAIR (13) or
+       MISMATCH (15) otherwise
+   * - SIP and DIP buckets (23, 24), stash entries (25, 26)
+     - deletes or modifies every rule whose prefix is stored in the entry
+       (the prefix of the logged group that hashes to the logged bucket)
+     - never chooses, moves or overwrites a bad entry, and zeroes it once no
+       label-table location points at it, which the release of the prefix's
+       last rule does
+     - OK for each release
+   * - rule table (30)
+     - REBUILD_RULE (8) with the rule index and its spec, or delete of the
+       rule
+     - derives the entry from the spec and the engine's own tables and
+       writes it only if it differs from the stored entry in exactly one bit
+     - OK, or MISMATCH (15)
+   * - SIP and DIP label tables (31, 32)
+     - REBUILD_LABEL (9) with CMD_TARGET naming the table and the label
+     - rebuilds the reference count from the rule table and the location by
+       a probe, and writes the entry only if it differs from the stored entry
+       in exactly one bit
+     - OK, or MISMATCH (15)
+   * - EtherType and protocol maps (27, 28), entry no rule refers to
+     - nothing
+     - zeroes the entry on the advance that reports it
+     - the entry is logged once
+   * - EtherType and protocol maps (27, 28), entry rules refer to
+     - modifies, or deletes and inserts again, every rule with an exact
+       match on that field
+     - never hits or reuses a bad entry when a rule takes a value, so each
+       modify moves its rule to a good entry, and zeroes the bad entry at its
+       last release
+     - OK; MAP_FULL when no good entry is free for the value, in which case
+       the rules are deleted first and inserted again
+   * - action store (29), column without a committed rule
+     - nothing
+     - zeroes the entry in the next idle cycle after the scrub reports it
+     - the entry is logged once
+   * - action store (29), committed column
+     - modifies the rule (the column is found with COLUMN_SELECT and
+       COLUMN_INFO), or deletes it
+     - writes the action into a new column; the old column is freed and then
+       zeroed as above. A move copies the entry with its bad parity.
+     - OK
+
+While a value-map entry is bad every key gets ``res_error``, because a damaged
+value could give any key a wrong code. A value whose entry is bad takes a
+second entry when a rule is inserted with it, so MAP_FULL can come earlier
+than the rule set alone would give until the bad entry is released. The
+column metadata (priority and rule index of each column) carries no parity;
+it is rewritten whenever a rule takes the column.
 
 Reset
 -----
