@@ -261,8 +261,8 @@ Tests
        deleted, and a bad unreferenced entry is cleared by its first report
    * - way_back_action
      - a bad action entry flags the keys whose best rule sits in its column,
-       a move keeps it bad, a modify clears it, and the freed entries stop
-       reporting
+       a move keeps it bad, a modify clears it, and after two scrub rounds
+       the freed entries are logged at most once and then stop reporting
    * - way_back_bucket
      - a flipped prefix bit in the bucket slot of a /16 shared by two rules
        flags the keys inside the prefix; once both rules are deleted, with a
@@ -270,6 +270,11 @@ Tests
    * - way_back_stash
      - a flipped prefix bit in a stash entry flags every key until the rule
        of that prefix is deleted, after which nothing reports
+   * - way_back_meta
+     - with keys stopped, a flipped rule-index bit in the metadata of the
+       best rule's column shows in COLUMN_INFO; a modify moves the rule to a
+       column with fresh metadata and keys then flow with every result
+       checked
 
 Cover points
 ------------

@@ -114,6 +114,13 @@ task automatic rep_flip_action(input int unsigned column, input int unsigned bit
       .mem[column][bit_index] ^= 1'b1;
 endtask
 
+// One bit of the rule index in a column's metadata, a flop array.
+task automatic rep_flip_meta_rule(input int unsigned column, input int unsigned bit_index);
+  @(negedge clk);
+  if (rep_faults_off()) return;
+  dut.u_resolve.meta_rule_q[column][bit_index] ^= 1'b1;
+endtask
+
 // The value-map entry that holds a value, or -1.
 function automatic int rep_vmap_entry(input int unsigned table_id, input int unsigned value);
   if (table_id == 27) begin
@@ -134,6 +141,10 @@ function automatic logic [AddrW-1:0] rep_stash_prefix(input int unsigned engine,
 endfunction
 
 `else
+task automatic rep_flip_meta_rule(input int unsigned column, input int unsigned bit_index);
+  $fatal(1, "repair fault injection is built for the reduced build only");
+endtask
+
 function automatic logic [AddrW-1:0] rep_stash_prefix(input int unsigned engine,
                                                       input int unsigned entry);
   $fatal(1, "repair fault injection is built for the reduced build only");

@@ -1194,15 +1194,14 @@ task automatic test_way_back_action();
   rep_expect_from_now(ExpectClean);
   rep_run(1500, "rule modified");
 
-  // The freed bad entries are zeroed after a report, which may be the one
-  // that follows the pop of their log entries, but not after that.
-  read_log(entries);
-  require(entries.size() > 0, "no log entry for the action store");
+  // Each freed bad entry is zeroed in the idle cycle after the scrub reports
+  // it. After two scrub rounds the log is read, and nothing reports again.
   run_cycles(6000);
   read_log(entries);
+  require(entries.size() > 0, "no log entry for the action store");
   foreach (entries[i])
     require(entries[i] == err_word(29, first_column, 0) || entries[i] == err_word(29, column, 0),
-            $sformatf("log entry 0x%08h after the pop", entries[i]));
+            $sformatf("log entry 0x%08h", entries[i]));
   run_cycles(6000);
   expect_log(none, "after the freed entries were zeroed");
   pass();
@@ -1357,6 +1356,58 @@ task automatic test_way_back_stash();
   read_log(entries);
   run_cycles(4000);
   expect_log(none, "after the release");
+  pass();
+endtask
+
+// COLUMN METADATA
+// The metadata carries no parity and is rewritten whenever a rule takes the
+// column. With keys stopped, a bit of the rule index of the best rule's
+// column is flipped, which COLUMN_INFO shows; a modify moves the rule to a
+// new column with fresh metadata, and keys then flow with every result
+// checked.
+task automatic test_way_back_meta();
+  int unsigned      indices[$];
+  int unsigned      rule;
+  int               column;
+  int unsigned      bit_index;
+  logic [PrioW-1:0] top;
+  logic [31:0]      value;
+  esn_key_t         k;
+
+  rep_setup();
+  rep_load_plain(30, 60, indices);
+  sync_columns();
+  rule = indices[0];
+  top = 0;
+  foreach (indices[i])
+    if (model.rules[indices[i]].prio > top) begin
+      top = model.rules[indices[i]].prio;
+      rule = indices[i];
+    end
+  for (int i = 0; i < 3000; i++) begin
+    k = chance(50) ? gen.key_for_spec(model.rules[rule].spec) : rep_key_for(30);
+    key_list.push_back(k);
+  end
+  start_traffic(KeysList);
+  run_cycles(500);
+  drain();
+
+  column = model.column_of(rule);
+  bit_index = $urandom_range(RuleW - 1, 0);
+  rep_flip_meta_rule(column, bit_index);
+  host.write(RegColumnSelect, 32'(column));
+  host.read(RegColumnInfo, value);
+  require(value[31] && value[25:16] == RuleW'(rule ^ (1 << bit_index)) && value[15:0] == top,
+          $sformatf("COLUMN_INFO 0x%08h of column %0d after flipping bit %0d of rule %0d", value,
+                    column, bit_index, rule));
+
+  rep_plain_cmd(make_cmd(OpModify, rule, top, 32'hA0A0_0006, model.rules[rule].spec), StOk,
+                "modify");
+  sync_columns();
+  require(model.column_of(rule) != column, "the modify left the rule in its column");
+  sink.ready_percent = 80;
+  start_traffic(KeysList);
+  run_cycles(2000);
   pass();
 endtask
 
@@ -1563,6 +1614,7 @@ task automatic run_repair_test(input string name, output bit found);
     "way_back_action": test_way_back_action();
     "way_back_bucket": test_way_back_bucket();
     "way_back_stash": test_way_back_stash();
+    "way_back_meta": test_way_back_meta();
     default: found = 0;
   endcase
 `else
