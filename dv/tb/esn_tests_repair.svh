@@ -1553,6 +1553,23 @@ task automatic test_repair_model();
   rep_model_expect(m, rep_cmd(OpRepairRule, 10, a, t), StOk, "A right");
   require(!m.repair_open && !m.part_bad(19, 4, 1), "OK closes and cleans the part");
 
+  // a flipped parity bit is one bit of difference with the right specs
+  m.note_flip(19, 4, -1, 1);
+  require(m.part_bad(19, 4, 1), "a parity flip makes the part bad");
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StRepairOwed, "open, parity flip");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, a, t), StRepairOwed, "A, parity flip");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 20, b, t), StOk, "B, parity flip");
+
+  // a stale B that changes exactly the bad bit (code 010 to 000 at row 4)
+  // passes as well: the stored data is kept and given fresh parity
+  m.note_flip(19, 4, HighCodeW * 65 + 1);
+  stale = b;
+  stale.sport_lo = 16'h0500;
+  stale.sport_hi = 16'h05FF;
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StRepairOwed, "open, B stale");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, a, t), StRepairOwed, "A before a stale B");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 20, stale, t), StOk, "a stale B equal to the bad bit");
+
   // an empty part goes to the write step at once
   t = rep_target(19, 5, 4);
   rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StMismatch, "good empty part");
