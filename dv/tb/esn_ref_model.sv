@@ -333,6 +333,7 @@ package esn_ref_pkg;
     // is the engine's choice. Flips are what the test put into the tables.
     int          column_rule[NumCols];  // rule committed in each column, -1 when free
     bit          columns_known;  // cleared by every command that can place a rule
+    bit          stale_column[NumCols];  // freed since the last column pass
     bit          repair_open;
     esn_target_t repair_target;
     int unsigned repair_columns[$];  // committed columns of the open part, ascending
@@ -359,6 +360,7 @@ package esn_ref_pkg;
       default_action = '0;
       version = 0;
       foreach (column_rule[i]) column_rule[i] = -1;
+      foreach (stale_column[i]) stale_column[i] = 0;
       foreach (rule_entry_bad[i]) rule_entry_bad[i] = 0;
       columns_known = 1;
       repair_open = 0;
@@ -839,53 +841,83 @@ package esn_ref_pkg;
       return 0;
     endfunction
 
-    // The clear of a logged part's free columns: each data flip in a free
-    // column is undone and the parity follows it.
-    // A part with no committed rule is written as zeros with parity 0.
-    function void heal_part(int unsigned table_id, int unsigned row, int unsigned part);
-      ref_flip_t kept[$];
-      int unsigned width;
+    // A free column either has been free since the last column pass, and
+    // holds zeros unless a bit flipped there, or was freed after it and may
+    // still hold its rule's bits. A flip in the second kind can never be told
+    // from the rule's bits, so the engine counts it into the parity of the
+    // part, and the model turns it into a parity flip.
+    function bit flip_column(ref_flip_t f, output int unsigned column);
+      column = (f.bit_index >= 0) ? f.bit_index / table_column_width(f.table_id) : 0;
+      return f.table_id <= LastRowTable && f.bit_index >= 0;
+    endfunction
+
+    function bit part_empty(int unsigned table_id, int unsigned part);
       int unsigned columns[$];
-      bit          empty;
-      width = table_column_width(table_id);
       part_columns(table_id, part, columns);
-      empty = 1;
-      foreach (columns[j]) if (column_committed(columns[j])) empty = 0;
+      foreach (columns[j]) if (column_committed(columns[j])) return 0;
+      return 1;
+    endfunction
+
+    // The clear of a logged part's free columns. A part with no committed
+    // rule is written as zeros with parity 0. Otherwise a flip in a column
+    // free since the last pass is cleared with the parity left alone, which
+    // heals it, and a column freed after the last pass is cleared with a
+    // parity flip per bit, which keeps its flip bad.
+    function void heal_part(int unsigned table_id, int unsigned row, int unsigned part);
+      ref_flip_t   kept[$];
+      ref_flip_t   f;
+      int unsigned column;
+      bit          empty;
+      empty = part_empty(table_id, part);
       foreach (flips[i]) begin
-        if (flips[i].table_id == table_id && flips[i].row == row && flips[i].part == part &&
-            (empty || (flips[i].bit_index >= 0 && !column_committed(flips[i].bit_index / width))))
-          continue;
-        kept.push_back(flips[i]);
+        f = flips[i];
+        if (f.table_id == table_id && f.row == row && f.part == part) begin
+          if (empty) continue;
+          if (flip_column(f, column) && !column_committed(column)) begin
+            if (!stale_column[column]) continue;
+            f.bit_index = -1;
+          end
+        end
+        kept.push_back(f);
       end
       flips = kept;
     endfunction
 
-    // Insert, modify and move run a column pass over every row table, which
-    // zeroes free columns with parity flipped per changed bit, and rewrites a
-    // part that holds no committed column as zeros with fresh parity. A
-    // delete is one valid-bit slot and writes no row.
+    // Insert, modify and move run a column pass over every row table. It
+    // zeroes every free column with a parity flip per changed bit, so a flip
+    // there stays bad as a parity flip, and rewrites a part that holds no
+    // committed column as zeros with fresh parity. The model does not know
+    // the target column and treats a part without committed columns as
+    // rewritten. A delete is one valid-bit slot and writes no row; its column
+    // and the old column of a modify or move are then freed after the pass.
     function void column_effects(esn_cmd_t c);
-      ref_flip_t kept[$];
-      int unsigned width;
-      int unsigned columns[$];
-      bit          empty;
-      int          column;
+      ref_flip_t   kept[$];
+      ref_flip_t   f;
+      int unsigned column;
+      int          old_column;
+      if (c.opcode == OpCounters) return;
+      old_column = column_of(c.rule);
       if (c.opcode == OpDelete) begin
-        column = column_of(c.rule);
-        if (column >= 0) column_rule[column] = -1;
+        if (old_column >= 0) begin
+          column_rule[old_column] = -1;
+          stale_column[old_column] = 1;
+        end
         return;
       end
-      if (c.opcode == OpCounters) return;
       foreach (flips[i]) begin
-        width = table_column_width(flips[i].table_id);
-        part_columns(flips[i].table_id, flips[i].part, columns);
-        empty = 1;
-        foreach (columns[j]) if (column_committed(columns[j])) empty = 0;
-        if (empty) continue;
-        if (flips[i].bit_index >= 0 && !column_committed(flips[i].bit_index / width)) continue;
-        kept.push_back(flips[i]);
+        f = flips[i];
+        if (f.table_id <= LastRowTable) begin
+          if (part_empty(f.table_id, f.part)) continue;
+          if (flip_column(f, column) && !column_committed(column)) f.bit_index = -1;
+        end
+        kept.push_back(f);
       end
       flips = kept;
+      foreach (stale_column[i]) stale_column[i] = 0;
+      if (c.opcode != OpInsert && old_column >= 0) begin
+        column_rule[old_column] = -1;
+        stale_column[old_column] = 1;
+      end
       columns_known = 0;
     endfunction
 
@@ -930,11 +962,14 @@ package esn_ref_pkg;
                     given_known);
         if (right_known && given_known) d[i] = right_bits[bit_in_column] ^ given_bits[bit_in_column];
       end
+      // columns freed after the last pass are left out of the data compare
+      // and their bits as read go into the parity of the part as read
       foreach (flips[i]) begin
         if (flips[i].table_id != repair_target.table_id || flips[i].row != repair_target.row ||
             flips[i].part != repair_target.part)
           continue;
         if (flips[i].bit_index < 0) parity_flip ^= 1'b1;
+        else if (stale_column[flips[i].bit_index / width]) parity_flip ^= 1'b1;
         else f[flips[i].bit_index % PartBits] ^= 1'b1;
       end
       count = 0;

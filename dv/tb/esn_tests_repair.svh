@@ -1608,6 +1608,36 @@ task automatic test_repair_model();
   rep_model_expect(m, rep_cmd(OpRebuildLabel, 0, b, rep_target(SipLabelTable, 0, 3)), StOk,
                    "label rebuild");
   rep_model_expect(m, make_cmd(OpInsert, 41, 60, 4, b), StOk, "insert after the label rebuild", 0);
+  // a flip in a column freed after the last pass survives the heal and
+  // the next pass, and then counts as a parity flip in the repair
+  m = new();
+  m.reset();
+  a = any_spec();
+  a.sport_lo = 16'h0310;
+  a.sport_hi = 16'h05FF;
+  b = any_spec();
+  b.sport_lo = 16'h0400;
+  b.sport_hi = 16'h04FF;
+  rep_model_expect(m, make_cmd(OpInsert, 10, 100, 1, a), StOk, "insert A again");
+  rep_model_expect(m, make_cmd(OpInsert, 20, 90, 2, b), StOk, "insert B again");
+  m.set_column(64, 1, 10);
+  m.set_column(65, 1, 20);
+  require(m.check_columns() == "", "column map of A and B again");
+  m.note_flip(19, 4, HighCodeW * 65 + 2);
+  m.note_flip(19, 4, HighCodeW * 66);
+  rep_model_expect(m, make_cmd(OpDelete, 20, 0, 0, any_spec()), StOk, "delete B");
+  m.heal_part(19, 4, 1);
+  require(m.part_bad(19, 4, 1), "a flip in a column freed after the pass was healed");
+  require(m.flips.size() == 1 && m.flips[0].bit_index == -1, "the heal kept one parity flip");
+  rep_model_expect(m, make_cmd(OpInsert, 30, 50, 3, b), StOk, "insert C");
+  m.set_column(66, 1, 30);
+  require(m.check_columns() == "", "column map of A and C");
+  require(m.part_bad(19, 4, 1), "the pass healed the part");
+  t = rep_target(19, 1, 4);
+  rep_model_expect(m, rep_cmd(OpRepairOpen, 0, any_spec(), t), StRepairOwed, "open after the pass");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 10, a, t), StRepairOwed, "A after the pass");
+  rep_model_expect(m, rep_cmd(OpRepairRule, 30, b, t), StOk, "C after the pass");
+
   $display("repair_model: every case agrees");
   $display("TEST PASSED");
   $finish;
