@@ -1235,7 +1235,15 @@ task automatic test_way_back_bucket();
   // a third /16 keeps the group, so the keys of the released prefix still
   // read the bucket
   specs.push_back(ipv4_spec(address ^ 32'h0001_0000, 16, 0, 0));
-  for (int i = 0; i < 20; i++) specs.push_back(rep_spec(60));
+
+  // the other rules hold no source prefix, so the /16 always finds a group
+  for (int i = 0; i < 20; i++) begin
+    esn_spec_t s;
+    s = rep_spec(60);
+    s.sip_mask = '0;
+    s.sip_value = '0;
+    specs.push_back(s);
+  end
   rep_load(specs, indices);
   stored = {96'b0, address};
   where_table = -1;
