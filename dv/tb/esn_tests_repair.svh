@@ -756,6 +756,13 @@ task automatic test_repair_open_close();
   require(code == StOk, $sformatf("repair after the insert ended with %0d", code));
   rep_expect_from_now(ExpectClean);
   rep_run(1500, "code row repaired");
+
+  // a part that reads good differs in no bit, so it is never written
+  rep_expect_from_now(ExpectNone);
+  repair_part(t, code);
+  require(code == StMismatch, $sformatf("repair of a good part ended with %0d", code));
+  rep_expect_from_now(ExpectClean);
+  rep_run(1000, "good part after MISMATCH");
   pass();
 endtask
 
