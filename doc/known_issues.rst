@@ -50,6 +50,35 @@ Behaviour to note
   are not in the macro-bit figure; the flops are counted in the synthesis
   cell area instead.
 
+Repair and rebuild verification
+-------------------------------
+
+* rebuild_rule fails at seed 1: with bit 56 of a committed rule's rule-table
+  entry flipped, a delete of that rule returns ABSENT and an insert on its
+  index returns TABLE_ERROR. The interface document asks for TABLE_ERROR on
+  the delete, and its status order puts EXISTS ahead of TABLE_ERROR for the
+  insert. Either the order must say that a bad entry of the rule itself is
+  checked first, or the engine must keep the rule's existence apart from its
+  entry. With other flipped bits (seeds 2 and 3) the test passes.
+* rebuild_label fails: a delete whose release reads a label-table entry with
+  bad parity returns OK, where the interface document says the label tables
+  are read before a command changes anything, so the command must fail with
+  TABLE_ERROR. Without that delete, REBUILD_LABEL returns OK but leaves the
+  entry bad, because the prefix manager's side of the rebuild is not yet in
+  that build.
+* The repair tests flip data bits only. Flipped parity bits and flips in
+  columns freed after the last column pass are covered by the model's own
+  hand-worked cases (repair_model), not against the engine.
+* No top-level test repairs a MAC stride part, a DIP label row or a dport
+  table, and none shows that a heal waiting behind four others is dropped.
+* The bucket and stash way-back tests show the zeroing of a released bad
+  entry only by the absence of later errors and reports. No engine that
+  leaves the entry bad was run against them.
+* repair_straddle uses the right specs only, so it checks the owed columns
+  and the bits of a straddling column but not the one-bit refusal; the
+  refusal is checked on a sport high part without a straddling rule in
+  repair_stale_spec.
+
 Not measured or not run
 -----------------------
 
