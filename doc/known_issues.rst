@@ -75,9 +75,8 @@ Repair and rebuild verification
   entry only by the absence of later errors and reports. No engine that
   leaves the entry bad was run against them.
 * repair_straddle uses the right specs only, so it checks the owed columns
-  and the bits of a straddling column but not the one-bit refusal; the
-  refusal is checked on a sport high part without a straddling rule in
-  repair_stale_spec.
+  and the bits of a straddling column but not the one-bit refusal, which
+  repair_stale_spec checks on one sport high part.
 
 Not measured or not run
 -----------------------
