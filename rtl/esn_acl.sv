@@ -115,6 +115,11 @@ module esn_acl
   logic                          host_scrub_overflow_clear;
   logic                          scrub_host_logged;
   esn_err_rpt_t                  scrub_update_logged;
+  esn_target_t                   update_repair_target;
+  logic [NumCols-1:0]            update_written;
+  logic                          update_repair_clear;
+  logic                          bvmem_update_repair_ok;
+  logic                          range_update_repair_ok;
 
   // INTAKE
   esn_intake u_intake (
@@ -211,6 +216,10 @@ module esn_acl
     .pfxmgr_bvmem_sip_cover  (pfxmgr_bvmem_cover[0]),
     .pfxmgr_bvmem_dip_cover  (pfxmgr_bvmem_cover[1]),
     .resolve_valid           (resolve_valid),
+    .update_written          (update_written),
+    .update_repair_target    (update_repair_target),
+    .update_repair_clear     (update_repair_clear),
+    .bvmem_update_repair_ok  (bvmem_update_repair_ok),
     .bvmem_resolve_match_s6  (bvmem_resolve_match_s6),
     .bvmem_resolve_error_s6  (bvmem_resolve_error_s6),
     .bvmem_scrub_err         (units_scrub_err[ErrSrcBvmem])
@@ -225,6 +234,10 @@ module esn_acl
     .intake_key_s0         (intake_key_s0),
     .update_pass           (update_pass),
     .resolve_valid         (resolve_valid),
+    .update_written        (update_written),
+    .update_repair_target  (update_repair_target),
+    .update_repair_clear   (update_repair_clear),
+    .range_update_repair_ok(range_update_repair_ok),
     .range_resolve_match_s6(range_resolve_match_s6),
     .range_resolve_error_s6(range_resolve_error_s6),
     .range_scrub_err       (units_scrub_err[ErrSrcRange])
@@ -304,7 +317,13 @@ module esn_acl
     .resolve_update_block_info(resolve_update_block_info),
     .action_update_act_rsp    (action_update_act_rsp),
     .action_update_count_rsp  (action_update_count_rsp),
-    .update_scrub_err         (units_scrub_err[ErrSrcUpdate])
+    .update_scrub_err         (units_scrub_err[ErrSrcUpdate]),
+    .scrub_update_logged      (scrub_update_logged),
+    .update_repair_target     (update_repair_target),
+    .update_written           (update_written),
+    .update_repair_clear      (update_repair_clear),
+    .bvmem_update_repair_ok   (bvmem_update_repair_ok),
+    .range_update_repair_ok   (range_update_repair_ok)
   );
 
   // SCRUB AND ERROR LOG

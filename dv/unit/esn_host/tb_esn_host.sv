@@ -21,6 +21,7 @@ module tb_esn_host;
   localparam logic [11:0] RegCmdPush = 12'h04C;
   localparam logic [11:0] RegSpecPolicy = 12'h050;
   localparam logic [11:0] RegSpecLast = 12'h0D0;
+  localparam logic [11:0] RegCmdTarget = 12'h0D4;
   localparam logic [11:0] RegStsInfo = 12'h100;
   localparam logic [11:0] RegStsSeq = 12'h104;
   localparam logic [11:0] RegStsPacketsLo = 12'h108;
@@ -28,6 +29,7 @@ module tb_esn_host;
   localparam logic [11:0] RegStsBytesLo = 12'h110;
   localparam logic [11:0] RegStsBytesHi = 12'h114;
   localparam logic [11:0] RegStsPop = 12'h118;
+  localparam logic [11:0] RegStsColumn = 12'h11C;
   localparam logic [11:0] RegErrInfo = 12'h120;
   localparam logic [11:0] RegErrPop = 12'h124;
   localparam logic [11:0] RegErrOverflow = 12'h128;
@@ -344,8 +346,12 @@ module tb_esn_host;
         writable = 32'h0000_FFFF;
       end
       RegStsInfo, RegStsSeq, RegStsPacketsLo, RegStsPacketsHi, RegStsBytesLo, RegStsBytesHi,
-      RegErrInfo, RegColumnInfo, RegCmdDequeued:
+      RegStsColumn, RegErrInfo, RegColumnInfo, RegCmdDequeued:
       ;
+      RegCmdTarget: begin
+        access   = AccRw;
+        writable = 32'h3F1F_0FFF;
+      end
       RegErrOverflow: access = AccRw1c;
       RegColumnSelect: begin
         access   = AccRw;
@@ -469,11 +475,14 @@ module tb_esn_host;
       cmd.spec.dip_value[32*word+:32] = staged[12'h0B4+12'(4*word)];
       cmd.spec.dip_mask[32*word+:32]  = staged[12'h0C4+12'(4*word)];
     end
+    cmd.target.table_id = staged[RegCmdTarget][29:24];
+    cmd.target.part = staged[RegCmdTarget][20:16];
+    cmd.target.row = staged[RegCmdTarget][11:0];
     return cmd;
   endfunction
 
   task automatic stage_random();
-    for (logic [11:0] addr = RegCmdOp; addr <= RegSpecLast; addr += 12'h4) begin
+    for (logic [11:0] addr = RegCmdOp; addr <= RegCmdTarget; addr += 12'h4) begin
       access_e        access;
       logic    [31:0] reset_value;
       logic    [31:0] writable;
@@ -679,7 +688,7 @@ module tb_esn_host;
     intake_init_done = 1'b1;
     expect_reg(RegStatus, 32'h1, "init done");
     staged.delete();
-    for (logic [11:0] addr = RegCmdOp; addr <= RegSpecLast; addr += 12'h4) staged[addr] = '0;
+    for (logic [11:0] addr = RegCmdOp; addr <= RegCmdTarget; addr += 12'h4) staged[addr] = '0;
     begin
       esn_cmd_t expected[$];
       logic [15:0] seq;
@@ -995,6 +1004,27 @@ module tb_esn_host;
         end
         write_reg(RegIrqStatus, 32'hF);
       end
+
+      // ONE ENTRY FROM SEVERAL SOURCES
+      // Two sources report the same entry in one cycle and a third while the
+      // first copy waits in its holding register: one copy is logged and
+      // nothing is counted.
+      update_logged_seen.delete();
+      units_scrub_err[2] <= make_report(TblRule, 4, 1000);
+      units_scrub_err[6] <= make_report(TblRule, 4, 1000);
+      @(posedge clk);
+      units_scrub_err[2] <= '0;
+      units_scrub_err[6] <= '0;
+      units_scrub_err[5] <= make_report(TblRule, 4, 1000);
+      @(posedge clk);
+      units_scrub_err <= '0;
+      repeat (20) @(posedge clk);
+      expect_reg(RegErrInfo, err_info_word(make_report(TblRule, 4, 1000)), "shared entry");
+      write_reg(RegErrPop, 32'h1);
+      expect_reg(RegErrInfo, 32'h0, "shared entry logged once");
+      expect_reg(RegErrOverflow, 32'h0, "shared entry not counted");
+      if (update_logged_seen.size() != 1) fail("shared entry announced more than once");
+      write_reg(RegIrqStatus, 32'hF);
 
       // OVERFLOW SATURATION
       // One new report per cycle against a full log drops one report a cycle,
