@@ -87,21 +87,21 @@ task automatic rep_flip_label_entry(input int unsigned engine, input int unsigne
   @(negedge clk);
   if (rep_faults_off()) return;
   case ({engine[0], 2'(bit_index / 8)})
-    {1'b0, 2'd0}: dut.g_engine[0].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile
+    {1'b0, 2'd0}: dut.g_engine[0].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    {1'b0, 2'd1}: dut.g_engine[0].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile
+    {1'b0, 2'd1}: dut.g_engine[0].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    {1'b0, 2'd2}: dut.g_engine[0].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile
+    {1'b0, 2'd2}: dut.g_engine[0].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    {1'b0, 2'd3}: dut.g_engine[0].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile
+    {1'b0, 2'd3}: dut.g_engine[0].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    {1'b1, 2'd0}: dut.g_engine[1].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile
+    {1'b1, 2'd0}: dut.g_engine[1].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[0].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    {1'b1, 2'd1}: dut.g_engine[1].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile
+    {1'b1, 2'd1}: dut.g_engine[1].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[1].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    {1'b1, 2'd2}: dut.g_engine[1].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile
+    {1'b1, 2'd2}: dut.g_engine[1].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[2].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
-    default: dut.g_engine[1].u_pfxmgr.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile
+    default: dut.g_engine[1].u_pfxmgr.u_label.u_label_ram.g_row.u_row.g_tile[3].g_macro.u_tile
         .g_512x8.u_macro.mem[label][bit_index%8] ^= 1'b1;
   endcase
 endtask
