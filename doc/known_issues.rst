@@ -121,9 +121,10 @@ Repair and rebuild verification
 * rebuild_label fails: a delete whose release reads a label-table entry with
   bad parity returns OK, where the interface document says the label tables
   are read before a command changes anything, so the command must fail with
-  TABLE_ERROR. Without that delete, REBUILD_LABEL returns OK but leaves the
-  entry bad, because the prefix manager's side of the rebuild is not yet in
-  that build.
+  TABLE_ERROR. After that delete, REBUILD_LABEL returns OK, an insert taking
+  the same prefix still gets TABLE_ERROR, and once every rule is deleted one
+  prefix group stays taken (GROUPS_FULL one length early). Without the delete
+  the rebuild and the exact limits pass at seeds 1 to 3.
 * The repair tests flip data bits only. Flipped parity bits and flips in
   columns freed after the last column pass are covered by the model's own
   hand-worked cases (repair_model), not against the engine.
