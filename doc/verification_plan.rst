@@ -373,6 +373,40 @@ model holds bad, key by key: a key accepted after a flip is flagged exactly
 when it reads a bad row, and a key accepted after a repair's OK status is
 not flagged.
 
+Each new check was run once against a broken copy of the design, outside
+the repository, and failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - broken copy
+     - seen
+   * - repair_stale_spec
+     - the range tables' one-bit compare result tied to pass
+     - OK where MISMATCH is due
+   * - repair_open_close
+     - the stride tables' one-bit compare result tied to pass
+     - OK for the repair of a good part
+   * - repair_hot_rows
+     - the stride tables' one-bit compare result tied to fail
+     - MISMATCH with the right specs
+   * - repair_straddle
+     - the range tables given the part after the logged one
+     - MISMATCH with the right specs
+   * - heal_free_column
+     - the new-log-entry signal to the update engine tied low
+     - a key flagged after the heal was due
+   * - log_hot_cold
+     - the design before the repeat filter (repeats of the last entry only)
+     - 16 alternating entries for two rows
+   * - way_back_vmap, way_back_action
+     - the design before these ways back
+     - a key flagged after the last release; no flag for a bad action
+   * - way_back_bucket, way_back_stash, way_back_meta, repair_model
+     - ``+fault_off``, or the model's upper-byte range code changed
+     - no key flagged; a hand-worked case refused
+
 The order in which a rule-table entry holds its fields is the engine's own,
 so a REBUILD_RULE whose spec disagrees with the rule's engine fields may end
 in OK or MISMATCH; with an agreeing spec the model is exact. The same holds
