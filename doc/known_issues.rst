@@ -125,9 +125,8 @@ Repair and rebuild verification
   the same prefix still gets TABLE_ERROR, and once every rule is deleted one
   prefix group stays taken (GROUPS_FULL one length early). Without the delete
   the rebuild and the exact limits pass at seeds 1 to 3.
-* The repair tests flip data bits only. Flipped parity bits and flips in
-  columns freed after the last column pass are covered by the model's own
-  hand-worked cases (repair_model), not against the engine.
+* The repair tests flip data bits only. A flipped parity bit is covered by
+  the model's own hand-worked cases (repair_model), not against the engine.
 * No top-level test repairs a MAC stride part, a DIP label row or a dport
   table, and none shows that a heal waiting behind four others is dropped.
 * The bucket and stash way-back tests show the zeroing of a released bad

@@ -244,6 +244,10 @@ Tests
      - a flipped free-column bit in a part that holds rules, in small stride
        0 and in the low sport table, cleared by the heal with no command
        pushed (CMD_DEQUEUED unchanged)
+   * - heal_freed_column
+     - a flipped bit in the column of a deleted rule, in small stride 0: the
+       heal and the next insert's column pass leave the part flagged, and a
+       repair with the right specs writes it
    * - log_hot_cold
      - a bad row that nearly every key reads and one that one key in fifty
        reads: each is logged exactly once over 6,000 cycles

@@ -835,6 +835,67 @@ task automatic test_heal_free_column();
   pass();
 endtask
 
+// COLUMN FREED AFTER THE LAST PASS
+// A rule of block 1 is deleted and a bit of its column flips in a small
+// stride row. That column may still hold the rule's bits, so the heal
+// clears it with a parity flip and the part stays flagged, as it does after
+// the next insert's column pass. A repair with the right specs then counts
+// the bad bit as the part's parity bit and writes the part.
+task automatic test_heal_freed_column();
+  int unsigned indices[$];
+  int unsigned columns[$];
+  int unsigned row;
+  int unsigned freed;
+  int unsigned added;
+  esn_status_e code;
+  esn_key_t    k;
+  logic [31:0] wanted[$];
+
+  rep_setup();
+  rep_load_plain(40, 60, indices);
+  sync_columns();
+  rep_committed(3, 0, columns);
+  freed = columns[columns.size() / 2];
+  row = $urandom_range(511, 0);
+  for (int i = 0; i < 3000; i++) begin
+    k = rep_key_for(30);
+    if (chance(25)) k = with_small0(k, row);
+    key_list.push_back(k);
+  end
+  start_traffic(KeysList);
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
+
+  rep_plain_cmd(make_cmd(OpDelete, model.column_rule[freed], 0, 0, any_spec()), StOk,
+                "delete of the rule in the middle column");
+  rep_rows.push_back('{3, row});
+  rep_expect_from_now(ExpectReaders);
+  rep_flip_row_bit(3, row, freed);
+  run_cycles(300);
+  model.heal_part(3, row, 0);
+  require(model.part_bad(3, row, 0), "the model healed a column freed after the pass");
+  rep_expect_from_now(ExpectReaders);
+  rep_run(1000, "freed column flipped and healed");
+
+  // the next column pass keeps the part flagged
+  rep_expect_from_now(ExpectNone);
+  added = unused_index();
+  rep_plain_cmd(make_cmd(OpInsert, added, 16'd1, 32'hA0A0_0007, rep_spec(60)), StOk, "insert");
+  sync_columns();
+  require(model.column_of(added) != int'(freed), "the insert took the freed column");
+  rep_expect_from_now(ExpectReaders);
+  rep_run(1000, "after the next column pass");
+
+  rep_expect_from_now(ExpectNone);
+  repair_part(rep_target(3, 0, row), code);
+  require(code == StOk, $sformatf("repair ended with %0d", code));
+  rep_expect_from_now(ExpectClean);
+  rep_run(1500, "part repaired");
+  wanted = '{err_word(3, row, 0)};
+  expect_log(wanted, "after the repair");
+  pass();
+endtask
+
 // HOT AND COLD ROWS
 // Nearly every key reads the code row of the 'anything else' codes and
 // about one in fifty reads a low sport row. Both go bad in columns of block
@@ -1669,6 +1730,7 @@ task automatic run_repair_test(input string name, output bit found);
     "repair_straddle": test_repair_straddle();
     "repair_open_close": test_repair_open_close();
     "heal_free_column": test_heal_free_column();
+    "heal_freed_column": test_heal_freed_column();
     "log_hot_cold": test_log_hot_cold();
     "rebuild_rule": test_rebuild_rule();
     "rebuild_label": test_rebuild_label();
