@@ -35,7 +35,6 @@ bit              rep_watch_on;
 bit              rep_loose;  // only readers of a bad row are checked, others may be flagged
 int unsigned     rep_bucket_length;  // prefix length of the group of a watched bucket
 int unsigned     rep_bucket_table;
-int unsigned     rep_codes_seen[32];
 
 function automatic bit rep_eth_held(input logic [EthTypeW-1:0] value);
   foreach (model.rules[i])
@@ -322,7 +321,6 @@ task automatic repair_cmd(input esn_cmd_t c, output esn_status_e code);
   end
   last_code = code;
   last_status_cycle = cycle;
-  rep_codes_seen[info[4:0]]++;
   poller_on = 1;
 endtask
 
