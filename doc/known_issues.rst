@@ -111,13 +111,14 @@ Behaviour to note
 Repair and rebuild verification
 -------------------------------
 
-* rebuild_rule fails at seed 1: with bit 56 of a committed rule's rule-table
-  entry flipped, a delete of that rule returns ABSENT and an insert on its
-  index returns TABLE_ERROR. The interface document asks for TABLE_ERROR on
-  the delete, and its status order puts EXISTS ahead of TABLE_ERROR for the
-  insert. Either the order must say that a bad entry of the rule itself is
-  checked first, or the engine must keep the rule's existence apart from its
-  entry. With other flipped bits (seeds 2 and 3) the test passes.
+* rebuild_rule fails: with bit 56 of a committed rule's rule-table entry
+  flipped, a delete of that rule returns ABSENT, and an insert on its index
+  was seen to return TABLE_ERROR. The interface document asks for
+  TABLE_ERROR on the delete, and its status order puts EXISTS ahead of
+  TABLE_ERROR for the insert. Either the order must say that a bad entry of
+  the rule itself is checked first, or the engine must keep the rule's
+  existence apart from its entry. The test flips each of the 58 entry bits
+  in turn; the other 57 pass.
 * rebuild_label fails: a delete whose release reads a label-table entry with
   bad parity returns OK, where the interface document says the label tables
   are read before a command changes anything, so the command must fail with

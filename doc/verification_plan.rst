@@ -252,8 +252,9 @@ Tests
      - a bad row that nearly every key reads and one that one key in fifty
        reads: each is logged exactly once over 6,000 cycles
    * - rebuild_rule
-     - a flipped rule-table entry of a rule that shares its prefix: delete
-       and REPAIR_RULE get TABLE_ERROR, REBUILD_RULE rebuilds it, the delete
+     - each of the 58 bits of the rule-table entry of a rule that shares its
+       prefix flipped in turn: a delete gets TABLE_ERROR and REBUILD_RULE
+       rebuilds the entry (REPAIR_RULE gets TABLE_ERROR too); the delete
        then leaves the other rule's prefix, and after deleting everything
        the group and value-map limits are exact
    * - rebuild_label

@@ -976,7 +976,6 @@ task automatic test_rebuild_rule();
   int unsigned indices[$];
   int unsigned rule_a;
   int unsigned rule_b;
-  int unsigned flip_bit;
   logic [31:0] address;
   esn_spec_t   shared;
   esn_status_e code;
@@ -1011,21 +1010,26 @@ task automatic test_rebuild_rule();
   run_cycles(300);
 
   // the scrub reads the entry and logs it; lookups never read it
-  // lookups never read the entry; commands and the scrub do
-  model.note_rule_entry_flip(rule_a);
-  flip_bit = $urandom_range(RepRuleEntryW - 1, 0);
-  $display("%s: rule %0d entry bit %0d flipped, rule %0d shares its prefix", test_name, rule_a,
-           flip_bit, rule_b);
-  rep_flip_rule_entry(rule_a, flip_bit);
-  run_cycles(500);
+  // Lookups never read the entry; commands and the scrub do. Every bit of
+  // the entry is flipped in turn, and each time a delete must fail and a
+  // rebuild must put it right.
+  for (int unsigned flip_bit = 0; flip_bit < RepRuleEntryW; flip_bit++) begin
+    model.note_rule_entry_flip(rule_a);
+    rep_flip_rule_entry(rule_a, flip_bit);
+    run_cycles(50);
+    rep_plain_cmd(make_cmd(OpDelete, rule_a, 0, 0, any_spec()), StTableError,
+                  $sformatf("delete of A with entry bit %0d flipped", flip_bit));
+    if (flip_bit == 0) begin
+      rep_wait_head(err_word(RuleTable, rule_a, 0), 20000, "rule entry flipped");
+      repair_cmd(rep_cmd(OpRepairRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)),
+                 code);
+      require(code == StTableError, $sformatf("REPAIR_RULE of A returned %0d", code));
+    end
+    repair_cmd(rep_cmd(OpRebuildRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)), code);
+    require(code == StOk, $sformatf("REBUILD_RULE of A with entry bit %0d flipped returned %0d",
+                                    flip_bit, code));
+  end
   require(error_results == 0, "a lookup was flagged for a rule-table entry");
-
-  rep_plain_cmd(make_cmd(OpDelete, rule_a, 0, 0, any_spec()), StTableError, "delete of A");
-  rep_wait_head(err_word(RuleTable, rule_a, 0), 20000, "rule entry flipped");
-  repair_cmd(rep_cmd(OpRepairRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)), code);
-  require(code == StTableError, $sformatf("REPAIR_RULE of A returned %0d", code));
-  repair_cmd(rep_cmd(OpRebuildRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)), code);
-  require(code == StOk, $sformatf("REBUILD_RULE of A returned %0d", code));
   repair_cmd(rep_cmd(OpRebuildRule, rule_a, model.rules[rule_a].spec, rep_target(0, 0, 0)), code);
   require(code == StMismatch, $sformatf("REBUILD_RULE of a good entry returned %0d", code));
   rep_plain_cmd(make_cmd(OpDelete, rule_a, 0, 0, any_spec()), StOk, "delete of A after the rebuild");
