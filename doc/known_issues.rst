@@ -20,8 +20,6 @@ Features not built
 * The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
   until it is in, the manager ends the op without rewriting the label-table
   entry and the command reports its status.
-* No top-level test drives part repair or the entry rebuilds yet; they are
-  covered by the update-engine and bit-vector unit tests only.
 
 Protection gaps
 ---------------
