@@ -16,13 +16,17 @@ localparam int unsigned RepRuleEntryW = 58;
 localparam int unsigned RepLabelEntryW = 28;
 
 // WATCH OF FLAGGED RESULTS
-// Keys accepted after rep_since are checked. With ExpectReaders a key must
+// Keys accepted after rep_since are checked. With RepExpectReaders a key must
 // get res_error exactly when it reads one of rep_rows that the model holds
-// bad; with ExpectClean no key may get res_error.
+// bad; with RepExpectClean no key may get res_error.
 typedef struct {
   int unsigned table_id;
   int unsigned row;
 } rep_row_t;
+
+localparam int unsigned RepExpectNone = 0;
+localparam int unsigned RepExpectReaders = 1;
+localparam int unsigned RepExpectClean = 2;
 
 rep_row_t        rep_rows[$];
 esn_key_t        rep_key[$];
@@ -134,7 +138,7 @@ task automatic rep_watch();
       if (rep_key.size() == 0) fail("repair watch: result with no key");
       k = rep_key.pop_front();
       accepted = rep_key_cycle.pop_front();
-      if (accepted > rep_since && rep_expect != ExpectNone) begin
+      if (accepted > rep_since && rep_expect != RepExpectNone) begin
         reads = 0;
         bad = 0;
         foreach (rep_rows[i])
@@ -144,10 +148,10 @@ task automatic rep_watch();
           end
         if (res_error) rep_flagged++;
         else if (reads) rep_clean_readers++;
-        if (rep_expect == ExpectReaders && res_error != bad && !(rep_loose && res_error))
+        if (rep_expect == RepExpectReaders && res_error != bad && !(rep_loose && res_error))
           fail($sformatf("key accepted at cycle %0d %s a bad row but res_error is %0b\n  key %s",
                          accepted, bad ? "reads" : "does not read", res_error, key_text(k)));
-        if (rep_expect == ExpectClean && res_error)
+        if (rep_expect == RepExpectClean && res_error)
           fail($sformatf("key accepted at cycle %0d flagged after its rows were repaired\n  key %s",
                          accepted, key_text(k)));
       end
@@ -171,9 +175,9 @@ task automatic rep_run(input int unsigned cycles, input string what);
   run_cycles(cycles);
   any_bad = 0;
   foreach (rep_rows[i]) if (model.row_bad(rep_rows[i].table_id, rep_rows[i].row)) any_bad = 1;
-  if (rep_expect == ExpectReaders && any_bad)
+  if (rep_expect == RepExpectReaders && any_bad)
     require(rep_flagged > 0, $sformatf("%s: no key was flagged", what));
-  if (rep_expect != ExpectNone && rep_rows.size() > 0 && !(rep_expect == ExpectReaders && any_bad))
+  if (rep_expect != RepExpectNone && rep_rows.size() > 0 && !(rep_expect == RepExpectReaders && any_bad))
     require(rep_clean_readers > 0, $sformatf("%s: no key read a watched row", what));
   $display("%s: %s, %0d flagged, %0d clean readers", test_name, what, rep_flagged,
            rep_clean_readers);
@@ -192,7 +196,7 @@ task automatic rep_setup();
   rep_rows.delete();
   rep_loose = 0;
   rep_watch_on = 1;
-  rep_expect = ExpectNone;
+  rep_expect = RepExpectNone;
   fork
     rep_watch();
   join_none
@@ -470,26 +474,26 @@ task automatic test_repair_hot_rows();
   rep_rows.push_back('{0, RepOtherRow});
   rep_rows.push_back('{1, 0});
 
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(0, RepOtherRow, code_column);
   rep_run(1500, "code row flipped");
   expect_irq_logged();
   rep_expect_head(err_word(0, RepOtherRow, code_part.part), "code row flipped");
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(1, 0, label_column);
   rep_run(1500, "label row flipped");
 
   // keys keep flowing through both repairs
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_part(code_part, code);
   require(code == StOk, $sformatf("code row repair ended with %0d", code));
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_run(1500, "code row repaired");
 
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_part(label_part, code);
   require(code == StOk, $sformatf("label row repair ended with %0d", code));
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "both rows repaired");
 
   wanted = '{err_word(0, RepOtherRow, code_part.part), err_word(1, 0, label_part.part)};
@@ -574,7 +578,7 @@ task automatic test_repair_stale_spec();
   // a bit of the flip column that lies in the part
   t = rep_target(19, part, row);
   rep_rows.push_back('{19, row});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   begin
     int unsigned bit_index;
     do bit_index = HighCodeW * flip_column + $urandom_range(HighCodeW - 1, 0);
@@ -584,7 +588,7 @@ task automatic test_repair_stale_spec();
   rep_run(1000, "sport high row flipped");
 
   // SPEC_DIFFER, then the stale range
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_cmd(rep_cmd(OpRepairOpen, 0, any_spec(), t), code);
   require(code == StRepairOwed, $sformatf("REPAIR_OPEN returned %0d", code));
   repair_cmd(rep_cmd(OpRepairRule, stale_rule, differ, t), code);
@@ -598,12 +602,12 @@ task automatic test_repair_stale_spec();
   require(code == StMismatch, $sformatf("the stale range returned %0d", code));
 
   // nothing was written and the repair is still open
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_run(1000, "after MISMATCH");
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_cmd(rep_cmd(OpRepairRule, stale_rule, model.rules[stale_rule].spec, t), code);
   require(code == StOk, $sformatf("the right spec after MISMATCH returned %0d", code));
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "sport high row repaired");
   wanted = '{err_word(19, row, part)};
   expect_log(wanted, "after the repair");
@@ -656,22 +660,22 @@ task automatic test_repair_straddle();
 
   // the straddling column's own bits, one on each side of the boundary
   rep_rows.push_back('{19, row});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(19, row, HighCodeW * straddle);
   rep_flip_row_bit(19, row, HighCodeW * straddle + HighCodeW - 1);
   require(model.part_bad(19, row, low_part) && model.part_bad(19, row, low_part + 1),
           "the two flips do not land in two parts");
   rep_run(1000, "straddling column flipped");
 
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_part(rep_target(19, low_part, row), code);
   require(code == StOk, $sformatf("repair of part %0d ended with %0d", low_part, code));
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_run(1000, "lower part repaired");
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_part(rep_target(19, low_part + 1, row), code);
   require(code == StOk, $sformatf("repair of part %0d ended with %0d", low_part + 1, code));
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "both parts repaired");
   wanted = '{err_word(19, row, low_part), err_word(19, row, low_part + 1)};
   expect_log(wanted, "after both repairs");
@@ -704,10 +708,10 @@ task automatic test_repair_open_close();
   column = columns[pick(columns.size())];
   t = rep_target(0, 0, RepOtherRow);
   rep_rows.push_back('{0, RepOtherRow});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(0, RepOtherRow, column);
   rep_run(1000, "code row flipped");
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
 
   // nothing open yet
   rule = model.column_rule[columns[0]];
@@ -752,14 +756,14 @@ task automatic test_repair_open_close();
   sync_columns();
   repair_part(t, code);
   require(code == StOk, $sformatf("repair after the insert ended with %0d", code));
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "code row repaired");
 
   // a part that reads good differs in no bit, so it is never written
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_part(t, code);
   require(code == StMismatch, $sformatf("repair of a good part ended with %0d", code));
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1000, "good part after MISMATCH");
   pass();
 endtask
@@ -802,12 +806,12 @@ task automatic test_heal_free_column();
   require(columns.size() > 0, "part 0 holds no rule");
   do free_column = $urandom_range(PartBits - 1, 0); while (model.column_committed(free_column));
   rep_rows.push_back('{3, small_row});
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   rep_flip_row_bit(3, small_row, free_column);
   run_cycles(200);
   model.heal_part(3, small_row, 0);
   require(!model.part_bad(3, small_row, 0), "the model does not heal the part");
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "small stride part healed");
   wanted = '{err_word(3, small_row, 0)};
   expect_log(wanted, "small stride part healed");
@@ -819,11 +823,11 @@ task automatic test_heal_free_column();
   require(!model.column_committed(free_column), $sformatf("column %0d holds a rule", free_column));
   bit_index = LowCodeW * free_column + $urandom_range(LowCodeW - 1, 0);
   rep_rows.push_back('{20, sport_row});
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   rep_flip_row_bit(20, sport_row, bit_index);
   run_cycles(200);
   model.heal_part(20, sport_row, 1);
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "low sport part healed");
   wanted = '{err_word(20, sport_row, 1)};
   expect_log(wanted, "low sport part healed");
@@ -867,27 +871,27 @@ task automatic test_heal_freed_column();
   rep_plain_cmd(make_cmd(OpDelete, model.column_rule[freed], 0, 0, any_spec()), StOk,
                 "delete of the rule in the middle column");
   rep_rows.push_back('{3, row});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(3, row, freed);
   run_cycles(300);
   model.heal_part(3, row, 0);
   require(model.part_bad(3, row, 0), "the model healed a column freed after the pass");
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_run(1000, "freed column flipped and healed");
 
   // the next column pass keeps the part flagged
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   added = unused_index();
   rep_plain_cmd(make_cmd(OpInsert, added, 16'd1, 32'hA0A0_0007, rep_spec(60)), StOk, "insert");
   sync_columns();
   require(model.column_of(added) != int'(freed), "the insert took the freed column");
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_run(1000, "after the next column pass");
 
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   repair_part(rep_target(3, 0, row), code);
   require(code == StOk, $sformatf("repair ended with %0d", code));
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "part repaired");
   wanted = '{err_word(3, row, 0)};
   expect_log(wanted, "after the repair");
@@ -939,17 +943,17 @@ task automatic test_log_hot_cold();
   cold = err_word(20, cold_row, cold_bit / PartBits);
   rep_rows.push_back('{0, RepOtherRow});
   rep_rows.push_back('{20, cold_row});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(0, RepOtherRow, hot_column);
   run_cycles(200);
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_flip_row_bit(20, cold_row, cold_bit);
   rep_run(6000, "hot and cold rows flipped");
   rep_expect_head(hot, "hot and cold rows flipped");
   host.read(RegErrOverflow, value);
   $display("%s: ERR_OVERFLOW %0d", test_name, value[15:0]);
 
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   foreach (columns[i])
     push_when_room(make_cmd(OpDelete, model.column_rule[columns[i]], 0, 0, any_spec()));
   wait_commands();
@@ -960,7 +964,7 @@ task automatic test_log_hot_cold();
                 "MAC insert after the deletes");
   require(!model.row_bad(0, RepOtherRow) && !model.row_bad(20, cold_row),
           "the model still holds a bad row after the insert");
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1000, "both rows cleared");
   wanted = '{hot, cold};
   expect_log(wanted, "hot and cold rows");
@@ -1161,18 +1165,18 @@ task automatic test_way_back_vmap();
   require(entry >= 0, "no value-map entry holds EtherType 0x0800");
   bit_index = $urandom_range(EthTypeW - 1, 0);
   rep_rows.push_back('{27, entry});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   model.note_value_flip(27, entry, 16'h0800, bit_index);
   fault.inject_vmap(27, entry, bit_index);
   rep_run(1000, "value-map entry flipped");
   rep_expect_head(err_word(27, entry, 0), "value-map entry flipped");
 
   // the last release zeroes it
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   for (int i = 0; i < 4; i++) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
   wait_commands();
   require(!model.row_bad(27, entry), "the model holds the entry bad after its last release");
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "entry released");
   wanted = '{err_word(27, entry, 0)};
   expect_log(wanted, "entry released");
@@ -1183,12 +1187,12 @@ task automatic test_way_back_vmap();
   require(unused >= 0, "no free value-map entry");
   rep_rows.delete();
   rep_rows.push_back('{27, unused});
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   model.note_flip(27, unused, 0);
   fault.inject_vmap(27, unused, $urandom_range(EthTypeW - 1, 0));
   run_cycles(300);
   model.clear_entry_flips(27, unused);
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "unreferenced entry after its report");
   wanted = '{err_word(27, unused, 0)};
   expect_log(wanted, "unreferenced entry");
@@ -1235,14 +1239,14 @@ task automatic test_way_back_action();
   first_column = column;
   bit_index = $urandom_range(ActionW, 0);
   rep_rows.push_back('{29, column});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   model.note_flip(29, column, bit_index);
   rep_flip_action(column, bit_index);
   rep_run(1000, "action entry flipped");
   rep_expect_head(err_word(29, column, 0), "action entry flipped");
 
   // a move keeps the bad parity in the new column
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   rep_plain_cmd(make_cmd(OpMove, rule, PrioW'(top) + 16'd1, 0, any_spec()), StOk, "move");
   sync_columns();
   model.clear_entry_flips(29, column);
@@ -1250,18 +1254,18 @@ task automatic test_way_back_action();
   model.note_flip(29, column, bit_index);
   rep_rows.delete();
   rep_rows.push_back('{29, column});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   rep_run(1000, "action entry moved");
 
   // a modify gives the rule a fresh action
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   rep_plain_cmd(make_cmd(OpModify, rule, model.rules[rule].prio, 32'hA0A0_0005,
                          model.rules[rule].spec), StOk, "modify");
   sync_columns();
   model.clear_entry_flips(29, column);
   rep_rows.delete();
   rep_rows.push_back('{29, model.column_of(rule)});
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(1500, "rule modified");
 
   // Each freed bad entry is zeroed in the idle cycle after the scrub reports
@@ -1344,18 +1348,18 @@ task automatic test_way_back_bucket();
 
   rep_rows.push_back('{23, row});
   rep_loose = 1;
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   model.note_flip(23, row, -1, where_slot);
   fault.inject_bucket(0, where_table, where_bucket, where_slot, 10 + $urandom_range(15, 0) + 16);
   rep_run(1000, "bucket slot flipped");
 
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   for (int i = 0; i < 2; i++) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
   wait_commands();
   run_cycles(3000);
   model.clear_entry_flips(23, row);
   rep_loose = 0;
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(2000, "prefix released");
 
   // a slot left bad would be reported again after the pop
@@ -1415,7 +1419,7 @@ task automatic test_way_back_stash();
   require(error_results == 0, "res_error before any flip");
 
   rep_rows.push_back('{25, entry});
-  rep_expect_from_now(ExpectReaders);
+  rep_expect_from_now(RepExpectReaders);
   model.note_flip(25, entry, 0);
 `ifdef ESN_FAULT_INJECT
   fault.inject_stash(0, entry, $urandom_range(31, 8));
@@ -1423,13 +1427,13 @@ task automatic test_way_back_stash();
   rep_run(1000, "stash entry flipped");
   rep_expect_head(err_word(25, entry, 0), "stash entry flipped");
 
-  rep_expect_from_now(ExpectNone);
+  rep_expect_from_now(RepExpectNone);
   foreach (specs[i])
     if (specs[i].sip_value == in_stash) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
   wait_commands();
   run_cycles(3000);
   model.clear_entry_flips(25, entry);
-  rep_expect_from_now(ExpectClean);
+  rep_expect_from_now(RepExpectClean);
   rep_run(2000, "stash prefix released");
   read_log(entries);
   run_cycles(4000);
