@@ -13,24 +13,21 @@ Features not built
   deleted, modified or moved out (design review R1).
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
-* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
-  of its two buckets, else a stash entry, else the command fails with
-  STASH_FULL. When they are built, the path search must treat a slot with bad
-  parity as occupied and immovable (design review R2).
-* The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
-  until it is in, the manager ends the op without rewriting the label-table
-  entry and the command reports its status.
 
 Protection gaps
 ---------------
 
-* The column metadata (priority and rule index of each column, in flops in
-  esn_resolve) carries no parity. A flipped bit silently changes which rule
-  wins or which rule index a result names. Adding parity needs a table
-  number, an error source and a check at metadata select.
-* The reference counts of the value maps are not covered by parity. A
-  flipped count bit frees an entry while rules still use it, or never frees
-  it.
+* Placement, shifts and evictions read the column metadata without a parity
+  check. A shift or eviction that moves a rule whose metadata entry is bad
+  writes the stored priority and rule index into the new column with fresh
+  parity, so the damage is sealed and no longer flagged. The update engine
+  would need a per-column error beside the block information it reads, to
+  refuse the command with TABLE_ERROR or to copy the entry with bad parity.
+  The rule-table rebuild also takes priority and rule index from that
+  unchecked metadata.
+* A value-map reference count with a flipped bit in both copies is lost. Its
+  entry is then never freed or zeroed and is reported at every read, and only
+  a reset clears it. One flipped bit is corrected. This case has no test.
 
 Behaviour to note
 -----------------
@@ -60,9 +57,10 @@ Behaviour to note
 * A report that loses arbitration (its unit still has a different report
   waiting) is dropped and counted in ERR_OVERFLOW although the log is not
   full. The next read of that row reports it again.
-* While any value-map entry reads bad, every key gets ``res_error``. The host
-  cannot read which value a bad entry held, so its way back is to modify, or
-  delete and insert again, every rule with an exact match on that field.
+* While the valid bit or value of any value-map entry reads bad, every key
+  gets ``res_error``. The host cannot read which value a bad entry held, so
+  its way back is to modify, or delete and insert again, every rule with an
+  exact match on that field.
 * The action store heals one free entry at a time. Another bad free entry
   found meanwhile waits for the next scrub pass over its row.
 * ``scrub_update_logged`` (a new error-log entry, for the clear of the free
@@ -71,6 +69,18 @@ Behaviour to note
   strides are small enough that the RAM wrapper builds them from flops. They
   are not in the macro-bit figure; the flops are counted in the synthesis
   cell area instead.
+* When several sources report errors faster than the log takes them, a
+  second different report from a source whose holding register is still full
+  is dropped and counted in ERR_OVERFLOW although the log is not full.
+* The parity arrays of the stride banks (2,048 bits each), of the MAC strides
+  and of the low range tables are small enough that the RAM wrapper builds
+  them from flops. With the stashes, value maps, committed-valid mask, column
+  metadata, group tables and label free map they make up 77,582 flop table
+  bits (75.8 per rule), which ``make synth`` adds to the 8,320.0 macro bits
+  per rule for 8,395.8 table bits per rule. Flop table bits are found by the
+  register names that ``syn/table_registers.list`` gives. A group that matches
+  nothing, or a flop-built RAM in no group, fails the count, but a new table
+  built from plain registers under a new name is missed until it is listed.
 
 * A bucket slot that reads bad and that no label in use points at (a flipped
   bit in a free slot) is zeroed only when its row is next written by a
@@ -140,6 +150,14 @@ Not measured or not run
   ``make synth`` has not been run since. The repair also adds a part select,
   freed-column masks and a rebuild input to every stride, whose cell area has
   not been measured either.
+* Timing is only from synthesis at the slow corner (``make synth``), with no
+  placement. The layout estimate meets 2,083 ps by 118 ps, on the pass-buffer
+  parity of the range tables. The netlist's own report, with its buffer trees
+  but before placement, has 361 endpoints under 150 ps and a worst slack of
+  -199 ps. The failing paths are the ancestor search of the prefix manager
+  (group table to ancestor label, -199 ps, also from the intake slot at
+  -114 ps), the host read data from the AXI read address with its 40% input
+  budget (-108 ps) and the placement masks of the update unit (-62 ps).
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
@@ -152,5 +170,18 @@ Not measured or not run
   top-level test reaches a wrap.
 * RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
   test are not reached by a test; their cover points are reported as not hit.
+* The parity of the column metadata and the second copy of the value-map
+  reference counts have not been through synthesis, so neither timing nor the
+  table-bit figure of ``make synth`` includes them. They add 1,024 parity
+  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per
+  rule. The metadata check sits in stage 9 beside the first tree level, and
+  the value-map take increments the count chosen from the good copy, off the
+  command path.
+* No top-level test flips a metadata bit or a reference-count bit yet; both
+  are exercised only by the resolve and value-map unit tests.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.
+* Verilator puts every top-level test into one coroutine of over 100,000
+  lines, which gcc did not compile within fifteen minutes at -O1. The model
+  builds compile that file at -O0 and the rest at -O2, so the test code
+  itself runs unoptimised.

@@ -302,10 +302,11 @@ Tests
      - a flipped prefix bit in a stash entry flags every key until the rule
        of that prefix is deleted, after which nothing reports
    * - way_back_meta
-     - with keys stopped, a flipped rule-index bit in the metadata of the
-       best rule's column shows in COLUMN_INFO; a modify moves the rule to a
-       column with fresh metadata and keys then flow with every result
-       checked
+     - a flipped rule-index bit in the metadata of the best rule's column
+       flags exactly the keys whose block reads that entry, is logged as
+       table 33 and shows in COLUMN_INFO; a modify moves the rule to a
+       column with fresh metadata, and the freed entry is logged at most
+       once more and then stops reporting
 
 Cover points
 ------------

@@ -114,11 +114,11 @@ task automatic rep_flip_action(input int unsigned column, input int unsigned bit
       .mem[column][bit_index] ^= 1'b1;
 endtask
 
-// One bit of the rule index in a column's metadata, a flop array.
+// One bit of the rule index in a column's metadata entry, in flops.
 task automatic rep_flip_meta_rule(input int unsigned column, input int unsigned bit_index);
   @(negedge clk);
   if (rep_faults_off()) return;
-  dut.u_resolve.meta_rule_q[column][bit_index] ^= 1'b1;
+  dut.u_resolve.meta_q[column].rule[bit_index] ^= 1'b1;
 endtask
 
 // The value-map entry that holds a value, or -1.

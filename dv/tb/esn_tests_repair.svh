@@ -108,6 +108,17 @@ function automatic bit rep_reads_row(input esn_key_t k, input int unsigned table
       return int'(esn_pfx_pkg::pfx_hash(masked, 1'(rep_bucket_table % 2))) == int'(row % NumBuckets);
     end
     25, 26, 27, 28: return 1;
+    33: begin
+      // the key reads the metadata of the first column of its block that
+      // matches it and holds a committed rule
+      int unsigned first;
+      first = (row / BlockCols) * BlockCols;
+      for (int unsigned c = first; c < row; c++)
+        if (model.column_committed(c) && rule_matches(model.rules[model.column_rule[c]].spec, k))
+          return 0;
+      return model.column_committed(row) &&
+             rule_matches(model.rules[model.column_rule[row]].spec, k);
+    end
     29: begin
       ref_result_t r;
       r = model.classify(k);
@@ -1442,11 +1453,11 @@ task automatic test_way_back_stash();
 endtask
 
 // COLUMN METADATA
-// The metadata carries no parity and is rewritten whenever a rule takes the
-// column. With keys stopped, a bit of the rule index of the best rule's
-// column is flipped, which COLUMN_INFO shows; a modify moves the rule to a
-// new column with fresh metadata, and keys then flow with every result
-// checked.
+// A rule-index bit of the metadata of the best rule's column is flipped.
+// Keys whose block reads that entry are flagged, the entry is logged as
+// table 33, and COLUMN_INFO shows the flipped index. A modify moves the rule
+// to a column with fresh metadata, the old entry is zeroed after its report,
+// and nothing reports again.
 task automatic test_way_back_meta();
   int unsigned      indices[$];
   int unsigned      rule;
@@ -1454,9 +1465,12 @@ task automatic test_way_back_meta();
   int unsigned      bit_index;
   logic [PrioW-1:0] top;
   logic [31:0]      value;
+  logic [31:0]      entries[$];
+  logic [31:0]      none[$];
   esn_key_t         k;
 
   rep_setup();
+  keys.gap_percent = 20;
   rep_load_plain(30, 60, indices);
   sync_columns();
   rule = indices[0];
@@ -1471,25 +1485,42 @@ task automatic test_way_back_meta();
     key_list.push_back(k);
   end
   start_traffic(KeysList);
-  run_cycles(500);
-  drain();
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
 
   column = model.column_of(rule);
   bit_index = $urandom_range(RuleW - 1, 0);
+  rep_rows.push_back('{33, column});
+  rep_expect_from_now(RepExpectReaders);
+  model.note_flip(33, column, bit_index);
   rep_flip_meta_rule(column, bit_index);
+  rep_run(1000, "metadata entry flipped");
+  rep_expect_head(err_word(33, column, 0), "metadata entry flipped");
   host.write(RegColumnSelect, 32'(column));
   host.read(RegColumnInfo, value);
   require(value[31] && value[25:16] == RuleW'(rule ^ (1 << bit_index)) && value[15:0] == top,
           $sformatf("COLUMN_INFO 0x%08h of column %0d after flipping bit %0d of rule %0d", value,
                     column, bit_index, rule));
 
+  // a modify gives the rule fresh metadata in a new column
+  rep_expect_from_now(RepExpectNone);
   rep_plain_cmd(make_cmd(OpModify, rule, top, 32'hA0A0_0006, model.rules[rule].spec), StOk,
                 "modify");
   sync_columns();
   require(model.column_of(rule) != column, "the modify left the rule in its column");
-  sink.ready_percent = 80;
-  start_traffic(KeysList);
-  run_cycles(2000);
+  model.clear_entry_flips(33, column);
+  rep_rows.delete();
+  rep_rows.push_back('{33, model.column_of(rule)});
+  rep_expect_from_now(RepExpectClean);
+  rep_run(1500, "rule modified");
+
+  // the freed entry is zeroed after a report and then stays quiet
+  run_cycles(6000);
+  read_log(entries);
+  foreach (entries[i])
+    require(entries[i] == err_word(33, column, 0), $sformatf("log entry 0x%08h", entries[i]));
+  run_cycles(6000);
+  expect_log(none, "after the freed entry was zeroed");
   pass();
 endtask
 
