@@ -115,6 +115,12 @@ Repair and rebuild verification
   the same prefix still gets TABLE_ERROR, and once every rule is deleted one
   prefix group stays taken (GROUPS_FULL one length early). Without the delete
   the rebuild and the exact limits pass at seeds 1 to 3.
+* way_back_meta fails in the simulator on a bound assertion: the action
+  checker's a_forward_match fires on the cycles right after a rule-index bit
+  of a committed column's metadata is flipped under traffic. Results, flags,
+  the log and counter reads (tried in a copy of the test) agree with the
+  model, so no port shows the fault; the checker and the counter pipe
+  disagree on what a key flagged for its metadata forwards.
 * The repair tests flip data bits only. A flipped parity bit is covered by
   the model's own hand-worked cases (repair_model), not against the engine.
 * No top-level test repairs a MAC stride part, a DIP label row or a dport
