@@ -39,6 +39,13 @@ Testbench
    * - ``dv/tb/esn_tests_cuckoo.svh``
      - the cuckoo tests: bucket hashes, bucket and stash images, the
        placement rule, bad-entry readers
+   * - ``dv/tb/esn_tests_repair.svh``
+     - the part repair, free-column heal, rebuild, way-back and error log
+       repeat tests
+   * - ``dv/tb/esn_fault_repair.svh``
+     - bit flips for those tests in code, label and small stride rows, high
+       and low range rows, rule-table, label-table and action-store entries,
+       reduced build only
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -281,6 +288,68 @@ Tests
    * - field_forms
      - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
        IPv6 DIP /64, each hit as the best rule
+   * - repair_model
+     - the repair part of the model against hand-worked cases: part layout,
+       straddling columns, range and slice bits, every repair and rebuild
+       status in its order, STS_COLUMN, what closes a repair
+   * - repair_hot_rows
+     - a flipped bit in a column holding a rule, in the code row of the two
+       'anything else' codes and in the SIP label-0 row, at full key load;
+       both parts repaired under traffic, each key flagged exactly while it
+       reads a bad row, the log holds each part once
+   * - repair_stale_spec
+     - a repair of a sport high part refused with SPEC_DIFFER for a spec with
+       a MAC mask the rule lacks and with MISMATCH for a stale port range,
+       the part still flagged after the refusal, then completed by the right
+       spec
+   * - repair_straddle
+     - both parts of a sport high column that straddles a part boundary
+       flipped and repaired, each repair owing that column
+   * - repair_open_close
+     - REPAIR_RULE with nothing open, a bad part index, counter reads, a bad
+       opcode and refused rules inside an open repair, an insert closing it,
+       then the whole repair
+   * - heal_free_column
+     - a flipped free-column bit in a part that holds rules, in small stride
+       0 and in the low sport table, cleared by the heal with no command
+       pushed (CMD_DEQUEUED unchanged)
+   * - heal_freed_column
+     - a flipped bit in the column of a deleted rule, in small stride 0: the
+       heal and the next insert's column pass leave the part flagged, and a
+       repair with the right specs writes it
+   * - log_hot_cold
+     - a bad row that nearly every key reads and one that one key in fifty
+       reads: each is logged exactly once over 6,000 cycles
+   * - rebuild_rule
+     - each of the 58 bits of the rule-table entry of a rule that shares its
+       prefix flipped in turn: a delete gets TABLE_ERROR and REBUILD_RULE
+       rebuilds the entry (REPAIR_RULE gets TABLE_ERROR too); the delete
+       then leaves the other rule's prefix, and after deleting everything
+       the group and value-map limits are exact
+   * - rebuild_label
+     - a flipped label-table entry of a shared source prefix: an insert
+       taking it and a delete releasing it get TABLE_ERROR until
+       REBUILD_LABEL, then exact limits as above
+   * - way_back_vmap
+     - a bad EtherType entry flags every key until the last rule using it is
+       deleted, and a bad unreferenced entry is cleared by its first report
+   * - way_back_action
+     - a bad action entry flags the keys whose best rule sits in its column,
+       a move keeps it bad, a modify clears it, and after two scrub rounds
+       the freed entries are logged at most once and then stop reporting
+   * - way_back_bucket
+     - a flipped prefix bit in the bucket slot of a /16 shared by two rules
+       flags the keys inside the prefix; once both rules are deleted, with a
+       third /16 keeping the group, no key is flagged and nothing reports
+   * - way_back_stash
+     - a flipped prefix bit in a stash entry flags every key until the rule
+       of that prefix is deleted, after which nothing reports
+   * - way_back_meta
+     - a flipped rule-index bit in the metadata of the best rule's column
+       flags exactly the keys whose block reads that entry, is logged as
+       table 33 and shows in COLUMN_INFO; a modify moves the rule to a
+       column with fresh metadata, and the freed entry is logged at most
+       once more and then stops reporting
 
 Cover points
 ------------
@@ -358,6 +427,72 @@ Acceptance corner cases
    * - Rejected commands leave the tables unchanged
      - rejects, cuckoo_reject
 
+Part repair and rebuilds
+------------------------
+
+The model follows the interface document (Part layout, Repair of a row part,
+Rebuild of rule and label entries). Placement is the engine's own, so a test
+reads COLUMN_INFO for every column before it repairs, and the model checks
+that map against its rule set (every valid rule in exactly one committed
+column, with its priority). The test tells the model which bit it flipped.
+The model then decides every status, including the one-bit rule, from three
+things:
+
+* the bits each supplied spec and each committed spec give the column in the
+  logged row, from the column pass rules of the architecture document;
+* the flipped bits and flipped parity bits that are still in the part;
+* for the code row of an engine code and a label row other than 0, whose
+  bits depend on codes and labels the engine chose, the rule that a spec
+  agreeing with the rule's engine fields gives the same bits.
+
+REPAIR_OPEN and REPAIR_RULE statuses are read with STS_COLUMN, which must
+name the model's lowest owed column. These commands are pushed and resolved
+by the repair tests themselves, because their codes go above 15. They count
+as versions of an unchanged rule set, so the scoreboard's windows still
+hold. A watch of the result port checks ``res_error`` against the rows the
+model holds bad, key by key: a key accepted after a flip is flagged exactly
+when it reads a bad row, and a key accepted after a repair's OK status is
+not flagged.
+
+Each new check was run once against a broken copy of the design, outside
+the repository, and failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - broken copy
+     - seen
+   * - repair_stale_spec
+     - the range tables' one-bit compare result tied to pass
+     - OK where MISMATCH is due
+   * - repair_open_close
+     - the stride tables' one-bit compare result tied to pass
+     - OK for the repair of a good part
+   * - repair_hot_rows
+     - the stride tables' one-bit compare result tied to fail
+     - MISMATCH with the right specs
+   * - repair_straddle
+     - the range tables given the part after the logged one
+     - MISMATCH with the right specs
+   * - heal_free_column
+     - the new-log-entry signal to the update engine tied low
+     - a key flagged after the heal was due
+   * - log_hot_cold
+     - the design before the repeat filter (repeats of the last entry only)
+     - 16 alternating entries for two rows
+   * - way_back_vmap, way_back_action
+     - the design before these ways back
+     - a key flagged after the last release; no flag for a bad action
+   * - way_back_bucket, way_back_stash, way_back_meta, repair_model
+     - ``+fault_off``, or the model's upper-byte range code changed
+     - no key flagged; a hand-worked case refused
+
+The order in which a rule-table entry holds its fields is the engine's own,
+so a REBUILD_RULE whose spec disagrees with the rule's engine fields may end
+in OK or MISMATCH; with an agreeing spec the model is exact. The same holds
+for a REBUILD_LABEL whose prefix is not the label's.
+
 Limits of this plan
 -------------------
 
@@ -377,10 +512,12 @@ Limits of this plan
 * The heal checks allow 64 cycles from the interrupt to the first key that
   must read the healed part. A heal slower than the specification's 40
   cycles but within that margin passes.
-* The stash and bucket entries are only checked for their flag and log
-  entry; their way back (deleting the rules of the prefix) is not driven by
-  a top-level test.
-* The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
+* The fault paths in ``esn_fault_inject.sv`` and ``esn_fault_repair.svh``
+  are those of the reduced build.
+* The repair tests flip data bits only. The model handles a flipped parity
+  bit, and ``repair_model`` covers the one-bit rule by hand, but no test
+  flips a parity array.
+* No test repairs a MAC stride part or a DIP table.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
 Cuckoo moves

@@ -15,7 +15,20 @@ package esn_ref_pkg;
   } ref_result_t;
 
   // bit n set when status code n is acceptable
-  typedef logic [15:0] ref_codes_t;
+  typedef logic [31:0] ref_codes_t;
+
+  // one bad bit put into a row part or a table entry by a test
+  typedef struct {
+    int unsigned table_id;
+    int unsigned row;
+    int unsigned part;
+    int          bit_index;  // bit of the row, or -1 for the parity bit of the part
+  } ref_flip_t;
+
+  localparam int unsigned LastRowTable = 22;  // stride and range tables are 0 to 22
+  localparam int unsigned RuleTable = 30;
+  localparam int unsigned SipLabelTable = 31;
+  localparam int unsigned DipLabelTable = 32;
 
   localparam int unsigned MaxEthValues = NumEthEntries;
   localparam int unsigned MaxProtoValues = NumProtoEntries;
@@ -135,6 +148,163 @@ package esn_ref_pkg;
     return $sformatf("hit %0d rule %0d action 0x%08h", r.hit, r.rule, r.action);
   endfunction
 
+
+  // ROW TABLES
+  // Geometry of the stride and range tables, numbered as in the error log.
+  // Column c of a table with w bits per column holds row bits w*c to w*c+w-1,
+  // and part p holds row bits 128*p to 128*p+127.
+  function automatic int unsigned table_column_width(int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id == 19 || table_id == 21) return HighCodeW;
+    if (table_id == 20 || table_id == 22) return LowCodeW;
+    return 1;
+  endfunction
+
+  function automatic int unsigned table_columns(int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id >= 8 && table_id <= 18) return NumMacCols;
+    return NumCols;
+  endfunction
+
+  function automatic int unsigned table_rows(int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id <= 4) return 512;
+    if (table_id <= 7) return 256;
+    if (table_id <= 15) return 512;
+    return 256;
+  endfunction
+
+  function automatic int unsigned table_parts(int unsigned table_id);
+    /* verilator no_inline_task */
+    return (table_columns(table_id) * table_column_width(table_id) + PartBits - 1) / PartBits;
+  endfunction
+
+  // Columns with at least one bit in the part, a straddling column included.
+  function automatic void part_columns(int unsigned table_id, int unsigned part,
+                                       output int unsigned columns[$]);
+    /* verilator no_inline_task */
+    int unsigned width;
+    columns.delete();
+    width = table_column_width(table_id);
+    for (int unsigned c = 0; c < table_columns(table_id); c++)
+      if (width * c + width - 1 >= PartBits * part && width * c < PartBits * (part + 1))
+        columns.push_back(c);
+  endfunction
+
+  // Small fields {policy, key_type, in_port, vlan, pcp, dscp} are cut 9, 9, 8,
+  // 8, 8 from the top; {DMAC, SMAC} eight times 9 and three times 8.
+  function automatic void small_slice(esn_spec_t s, int unsigned stride, output logic [8:0] value,
+                                      output logic [8:0] mask);
+    /* verilator no_inline_task */
+    logic [SmallW-1:0] all_value, all_mask;
+    int unsigned top, width;
+    all_value = {s.policy_value, s.key_type_value, s.in_port_value, s.vlan_value, s.pcp_value,
+                 s.dscp_value};
+    all_mask = {s.policy_mask, s.key_type_mask, s.in_port_mask, s.vlan_mask, s.pcp_mask,
+                s.dscp_mask};
+    top = (stride == 0) ? 41 : (stride == 1) ? 32 : 23 - 8 * (stride - 2);
+    width = (stride < 2) ? 9 : 8;
+    value = '0;
+    mask = '0;
+    for (int unsigned i = 0; i < width; i++) begin
+      value[width-1-i] = all_value[top-i];
+      mask[width-1-i] = all_mask[top-i];
+    end
+  endfunction
+
+  function automatic void mac_slice(esn_spec_t s, int unsigned stride, output logic [8:0] value,
+                                    output logic [8:0] mask);
+    /* verilator no_inline_task */
+    logic [MacW-1:0] all_value, all_mask;
+    int unsigned top, width;
+    all_value = {s.dmac_value, s.smac_value};
+    all_mask = {s.dmac_mask, s.smac_mask};
+    top = (stride < 8) ? 95 - 9 * stride : 23 - 8 * (stride - 8);
+    width = (stride < 8) ? 9 : 8;
+    value = '0;
+    mask = '0;
+    for (int unsigned i = 0; i < width; i++) begin
+      value[width-1-i] = all_value[top-i];
+      mask[width-1-i] = all_mask[top-i];
+    end
+  endfunction
+
+  function automatic logic [HighCodeW-1:0] high_code(logic [L4PortW-1:0] lo, logic [L4PortW-1:0] hi,
+                                                     int unsigned row);
+    /* verilator no_inline_task */
+    int unsigned lo_h, hi_h;
+    lo_h = lo[15:8];
+    hi_h = hi[15:8];
+    if (lo_h < row && row < hi_h) return HighInside;
+    if (row == hi_h && hi_h > lo_h) return HighAtUpper;
+    if (row == lo_h && lo_h < hi_h) return HighAtLower;
+    if (row == lo_h && lo_h == hi_h) return HighAtBoth;
+    return HighOutside;
+  endfunction
+
+  function automatic logic [LowCodeW-1:0] low_code(logic [L4PortW-1:0] lo, logic [L4PortW-1:0] hi,
+                                                   int unsigned row);
+    /* verilator no_inline_task */
+    return {1'(row <= int'(hi[7:0])), 1'(row >= int'(lo[7:0]))};
+  endfunction
+
+  // The bits of one rule's column in one row. known is 0 where the bits
+  // depend on a code or label that the engine chose: the code stride outside
+  // the 'anything else' codes and label rows other than 0.
+  function automatic void column_bits(int unsigned table_id, int unsigned row, esn_spec_t s,
+                                      output logic [2:0] bits, output bit known);
+    /* verilator no_inline_task */
+    logic [8:0] value, mask;
+    logic       eth_bit, proto_bit;
+    bit         eth_known, proto_known;
+    int unsigned length;
+    bits = '0;
+    known = 1;
+    case (table_id)
+      0: begin
+        eth_known = 1;
+        proto_known = 1;
+        if (s.ethertype_mask == 16'h0000) eth_bit = 1'b1;
+        else if (row[8:4] == EthCodeOther) eth_bit = 1'b0;
+        else begin
+          eth_bit = 1'b0;
+          eth_known = 0;
+        end
+        if (s.proto_mask == 8'h00) proto_bit = 1'b1;
+        else if (row[3:0] == ProtoCodeOther) proto_bit = 1'b0;
+        else begin
+          proto_bit = 1'b0;
+          proto_known = 0;
+        end
+        bits[0] = eth_bit & proto_bit;
+        known = (eth_known || (proto_known && !proto_bit)) && (proto_known || (eth_known && !eth_bit));
+      end
+      1, 2: begin
+        length = s.key_type_mask ? prefix_length(table_id == 1 ? s.sip_mask : s.dip_mask) : 0;
+        if (length == 0) bits[0] = 1'b1;
+        else if (row == 0) bits[0] = 1'b0;
+        else known = 0;
+      end
+      3, 4, 5, 6, 7: begin
+        small_slice(s, table_id - 3, value, mask);
+        bits[0] = ((9'(row) ^ value) & mask) == '0;
+      end
+      19: bits = 3'(high_code(s.sport_lo, s.sport_hi, row));
+      20: bits = 3'(low_code(s.sport_lo, s.sport_hi, row));
+      21: bits = 3'(high_code(s.dport_lo, s.dport_hi, row));
+      22: bits = 3'(low_code(s.dport_lo, s.dport_hi, row));
+      default: begin
+        mac_slice(s, table_id - 8, value, mask);
+        bits[0] = ((9'(row) ^ value) & mask) == '0;
+      end
+    endcase
+  endfunction
+
+  function automatic string target_text(esn_target_t t);
+    /* verilator no_inline_task */
+    return $sformatf("table %0d row %0d part %0d", t.table_id, t.row, t.part);
+  endfunction
+
   // MODEL
   class esn_ref_model;
     ref_rule_t   rules[NumRules];
@@ -158,6 +328,25 @@ package esn_ref_pkg;
     // placement-dependent outcomes seen
     int unsigned placement_rejects;
 
+    // PART REPAIR AND REBUILDS
+    // The column map is read from COLUMN_INFO by the test, because placement
+    // is the engine's choice. Flips are what the test put into the tables.
+    int          column_rule[NumCols];  // rule committed in each column, -1 when free
+    bit          columns_known;  // cleared by every command that can place a rule
+    bit          stale_column[NumCols];  // freed since the last column pass
+    bit          repair_open;
+    esn_target_t repair_target;
+    int unsigned repair_columns[$];  // committed columns of the open part, ascending
+    bit          repair_given[int];
+    esn_spec_t   repair_spec[int];
+    ref_flip_t   flips[$];  // bad bits not yet cleared
+    bit          rule_entry_bad[NumRules];
+    bit          label_entry_bad[string];  // by field and label number
+    int unsigned label_of[string];  // label numbers the test found, by prefix
+    int unsigned value_flip_table[$];  // value-map entries flipped, with the value they hold
+    int unsigned value_flip_entry[$];
+    int unsigned value_flip_value[$];
+
     // RESET
     function void reset();
       foreach (rules[i]) begin
@@ -170,6 +359,20 @@ package esn_ref_pkg;
       end
       default_action = '0;
       version = 0;
+      foreach (column_rule[i]) column_rule[i] = -1;
+      foreach (stale_column[i]) stale_column[i] = 0;
+      foreach (rule_entry_bad[i]) rule_entry_bad[i] = 0;
+      columns_known = 1;
+      repair_open = 0;
+      repair_columns.delete();
+      repair_given.delete();
+      repair_spec.delete();
+      flips.delete();
+      label_entry_bad.delete();
+      label_of.delete();
+      value_flip_table.delete();
+      value_flip_entry.delete();
+      value_flip_value.delete();
       delta_index.delete();
       delta_old.delete();
       placement_rejects = 0;
@@ -307,8 +510,12 @@ package esn_ref_pkg;
       bit exists, needs_column, full, mac_full, mac_rule, new_prefix;
       int unsigned eth_count, proto_count, sip_groups, dip_groups, sip_labels, dip_labels;
       codes = '0;
-      if (c.opcode < OpInsert || c.opcode > OpCounters) begin
+      if (c.opcode < OpInsert || c.opcode > OpRebuildLabel) begin
         codes[StBadOpcode] = 1;
+        return codes;
+      end
+      if (c.opcode >= OpRepairOpen) begin
+        repair_expect(c, codes);
         return codes;
       end
       if (c.rule >= NumRules) begin
@@ -329,6 +536,20 @@ package esn_ref_pkg;
         return codes;
       end
       if (table_error_allowed) codes[StTableError] = 1;
+      if (rule_entry_bad[c.rule]) begin
+        codes[StTableError] = 1;
+        if (c.opcode != OpCounters) return codes;
+      end
+      begin
+        bit must_fail, may_fail;
+        label_table_codes(c, must_fail, may_fail);
+        if (must_fail) begin
+          codes = '0;
+          codes[StTableError] = 1;
+          return codes;
+        end
+        if (may_fail) codes[StTableError] = 1;
+      end
       if (c.opcode == OpDelete || c.opcode == OpCounters) begin
         codes[StOk] = 1;
         return codes;
@@ -370,6 +591,16 @@ package esn_ref_pkg;
       int        index;
       index = -1;
       old = '0;
+      if (c.opcode >= OpRepairOpen && c.opcode <= OpRebuildLabel) begin
+        repair_apply(c, code);
+        delta_index.push_back(index);
+        delta_old.push_back(old);
+        version++;
+        return;
+      end
+      if (c.opcode >= OpInsert && c.opcode <= OpMove) close_repair();
+      if (code == StOk && c.rule < NumRules) column_effects(c);
+      if (code == StOk && (c.opcode == OpDelete || c.opcode == OpModify)) release_value_flips(c);
       if (code == StOk && c.rule < NumRules) begin
         old = rules[c.rule];
         case (c.opcode)
@@ -403,6 +634,524 @@ package esn_ref_pkg;
       delta_index.push_back(index);
       delta_old.push_back(old);
       version++;
+    endfunction
+
+
+    // COLUMN MAP AND FLIPS
+    function void set_column(int unsigned column, bit committed, int unsigned rule);
+      column_rule[column] = committed ? int'(rule) : -1;
+    endfunction
+
+    // Every committed column holds a valid rule, and every valid rule sits
+    // in exactly one column. Returns an empty string when the map agrees.
+    function string check_columns();
+      int seen[NumRules];
+      foreach (seen[i]) seen[i] = 0;
+      foreach (column_rule[c]) begin
+        if (column_rule[c] < 0) continue;
+        if (!rules[column_rule[c]].valid)
+          return $sformatf("column %0d holds rule %0d, which does not exist", c, column_rule[c]);
+        seen[column_rule[c]]++;
+      end
+      foreach (rules[i])
+        if (rules[i].valid && seen[i] != 1)
+          return $sformatf("rule %0d sits in %0d columns", i, seen[i]);
+      columns_known = 1;
+      return "";
+    endfunction
+
+    function int column_of(int unsigned rule);
+      foreach (column_rule[c]) if (column_rule[c] == int'(rule)) return c;
+      return -1;
+    endfunction
+
+    function void note_flip(int unsigned table_id, int unsigned row, int bit_index,
+                            int unsigned part = 0);
+      ref_flip_t f;
+      f.table_id = table_id;
+      f.row = row;
+      f.bit_index = bit_index;
+      f.part = (bit_index >= 0) ? bit_index / PartBits : part;
+      flips.push_back(f);
+    endfunction
+
+    function void note_rule_entry_flip(int unsigned rule);
+      rule_entry_bad[rule] = !rule_entry_bad[rule];
+    endfunction
+
+    // Label numbers are the prefix manager's choice, so the test tells the
+    // model which label a prefix took. Field 0 is SIP.
+    function void set_label(int unsigned field, esn_spec_t s, int unsigned label);
+      label_of[label_key(field, s)] = label;
+    endfunction
+
+    function void note_label_entry_flip(int unsigned field, int unsigned label);
+      string name;
+      name = $sformatf("%0d:%0d", field, label);
+      label_entry_bad[name] = !(label_entry_bad.exists(name) && label_entry_bad[name]);
+    endfunction
+
+    function bit label_bad(int unsigned field, int unsigned label);
+      string name;
+      name = $sformatf("%0d:%0d", field, label);
+      return label_entry_bad.exists(name) && label_entry_bad[name];
+    endfunction
+
+    function bit field_has_bad_label(int unsigned field);
+      foreach (label_entry_bad[name])
+        if (label_entry_bad[name] && name.substr(0, 0) == $sformatf("%0d", field)) return 1;
+      return 0;
+    endfunction
+
+    function string label_key(int unsigned field, esn_spec_t s);
+      int unsigned length;
+      length = prefix_length(field == 0 ? s.sip_mask : s.dip_mask);
+      if (!s.key_type_mask || length == 0) return "";
+      return $sformatf("%0d:%s", field, label_name(s.key_type_value, length,
+                                                   field == 0 ? s.sip_value : s.dip_value,
+                                                   field == 0 ? s.sip_mask : s.dip_mask));
+    endfunction
+
+    // A prefix is held while a valid rule uses it.
+    function bit prefix_held(int unsigned field, esn_spec_t s);
+      string name;
+      name = label_key(field, s);
+      if (name == "") return 0;
+      foreach (rules[i]) if (rules[i].valid && label_key(field, rules[i].spec) == name) return 1;
+      return 0;
+    endfunction
+
+    // TABLE_ERROR outcomes of the label table: a command that takes or
+    // releases a prefix whose entry reads bad must fail, and one that brings
+    // a new prefix into a field with a bad entry may fail, because the
+    // placement of a new label reads entries that the model does not track.
+    function void label_table_codes(esn_cmd_t c, output bit must_fail, output bit may_fail);
+      esn_spec_t specs[$];
+      string     name;
+      must_fail = 0;
+      may_fail = 0;
+      if (c.opcode == OpInsert || c.opcode == OpModify) specs.push_back(c.spec);
+      if ((c.opcode == OpModify || c.opcode == OpDelete) && rules[c.rule].valid)
+        specs.push_back(rules[c.rule].spec);
+      foreach (specs[i])
+        for (int unsigned field = 0; field < 2; field++) begin
+          name = label_key(field, specs[i]);
+          if (name == "") continue;
+          if (label_of.exists(name) && label_bad(field, label_of[name])) must_fail = 1;
+          else if (field_has_bad_label(field) && !prefix_held(field, specs[i])) may_fail = 1;
+        end
+    endfunction
+
+    // What the engine's own tables hold for a rule: both labels (a prefix the
+    // engine does not hold probes to label 0, as a /0 prefix does), both
+    // codes and the MAC flag. Two specs agree when they give the same.
+    function string engine_fields(esn_spec_t s);
+      string sip, dip, eth, proto;
+      bit    eth_held, proto_held;
+      sip = prefix_held(0, s) ? label_key(0, s) : "none";
+      dip = prefix_held(1, s) ? label_key(1, s) : "none";
+      eth_held = 0;
+      proto_held = 0;
+      foreach (rules[i]) begin
+        if (!rules[i].valid) continue;
+        if (rules[i].spec.ethertype_mask == 16'hFFFF && rules[i].spec.ethertype_value == s.ethertype_value)
+          eth_held = 1;
+        if (rules[i].spec.proto_mask == 8'hFF && rules[i].spec.proto_value == s.proto_value)
+          proto_held = 1;
+      end
+      eth = (s.ethertype_mask == 16'h0000) ? "any" :
+            eth_held ? $sformatf("%04h", s.ethertype_value) : "other";
+      proto = (s.proto_mask == 8'h00) ? "any" :
+              proto_held ? $sformatf("%02h", s.proto_value) : "other";
+      return $sformatf("sip %s dip %s eth %s proto %s mac %0d", sip, dip, eth, proto,
+                       spec_uses_mac(s));
+    endfunction
+
+    // A value-map entry that reads bad takes releases and is zeroed by the
+    // last one, so its flip goes when no rule other than the released one
+    // holds its value.
+    function void note_value_flip(int unsigned table_id, int unsigned entry, int unsigned value,
+                                  int unsigned bit_index);
+      note_flip(table_id, entry, bit_index);
+      value_flip_table.push_back(table_id);
+      value_flip_entry.push_back(entry);
+      value_flip_value.push_back(value);
+    endfunction
+
+    function void release_value_flips(esn_cmd_t c);
+      bit        held;
+      ref_flip_t kept[$];
+      for (int i = value_flip_table.size() - 1; i >= 0; i--) begin
+        held = 0;
+        if (c.opcode == OpModify) begin
+          if (value_flip_table[i] == 27 && c.spec.ethertype_mask == 16'hFFFF &&
+              c.spec.ethertype_value == 16'(value_flip_value[i]))
+            held = 1;
+          if (value_flip_table[i] == 28 && c.spec.proto_mask == 8'hFF &&
+              c.spec.proto_value == 8'(value_flip_value[i]))
+            held = 1;
+        end
+        foreach (rules[r]) begin
+          if (!rules[r].valid || r == int'(c.rule)) continue;
+          if (value_flip_table[i] == 27 && rules[r].spec.ethertype_mask == 16'hFFFF &&
+              rules[r].spec.ethertype_value == 16'(value_flip_value[i]))
+            held = 1;
+          if (value_flip_table[i] == 28 && rules[r].spec.proto_mask == 8'hFF &&
+              rules[r].spec.proto_value == 8'(value_flip_value[i]))
+            held = 1;
+        end
+        if (held) continue;
+        kept.delete();
+        foreach (flips[f])
+          if (!(flips[f].table_id == value_flip_table[i] && flips[f].row == value_flip_entry[i]))
+            kept.push_back(flips[f]);
+        flips = kept;
+        value_flip_table.delete(i);
+        value_flip_entry.delete(i);
+        value_flip_value.delete(i);
+      end
+    endfunction
+
+    function void clear_entry_flips(int unsigned table_id, int unsigned row);
+      ref_flip_t kept[$];
+      foreach (flips[f])
+        if (!(flips[f].table_id == table_id && flips[f].row == row)) kept.push_back(flips[f]);
+      flips = kept;
+    endfunction
+
+    function bit column_committed(int unsigned column);
+      return column < NumCols && column_rule[column] >= 0;
+    endfunction
+
+    // A part reads bad when its data flips and parity flip do not cancel.
+    function bit part_bad(int unsigned table_id, int unsigned row, int unsigned part);
+      bit bad;
+      bad = 0;
+      foreach (flips[i])
+        if (flips[i].table_id == table_id && flips[i].row == row && flips[i].part == part)
+          bad ^= 1'b1;
+      return bad;
+    endfunction
+
+    function bit row_bad(int unsigned table_id, int unsigned row);
+      foreach (flips[i])
+        if (flips[i].table_id == table_id && flips[i].row == row &&
+            part_bad(table_id, row, flips[i].part))
+          return 1;
+      return 0;
+    endfunction
+
+    // A free column either has been free since the last column pass, and
+    // holds zeros unless a bit flipped there, or was freed after it and may
+    // still hold its rule's bits. A flip in the second kind can never be told
+    // from the rule's bits, so the engine counts it into the parity of the
+    // part, and the model turns it into a parity flip.
+    function bit flip_column(ref_flip_t f, output int unsigned column);
+      column = (f.bit_index >= 0) ? f.bit_index / table_column_width(f.table_id) : 0;
+      return f.table_id <= LastRowTable && f.bit_index >= 0;
+    endfunction
+
+    function bit part_empty(int unsigned table_id, int unsigned part);
+      int unsigned columns[$];
+      part_columns(table_id, part, columns);
+      foreach (columns[j]) if (column_committed(columns[j])) return 0;
+      return 1;
+    endfunction
+
+    // The clear of a logged part's free columns. A part with no committed
+    // rule is written as zeros with parity 0. Otherwise a flip in a column
+    // free since the last pass is cleared with the parity left alone, which
+    // heals it, and a column freed after the last pass is cleared with a
+    // parity flip per bit, which keeps its flip bad.
+    function void heal_part(int unsigned table_id, int unsigned row, int unsigned part);
+      ref_flip_t   kept[$];
+      ref_flip_t   f;
+      int unsigned column;
+      bit          empty;
+      empty = part_empty(table_id, part);
+      foreach (flips[i]) begin
+        f = flips[i];
+        if (f.table_id == table_id && f.row == row && f.part == part) begin
+          if (empty) continue;
+          if (flip_column(f, column) && !column_committed(column)) begin
+            if (!stale_column[column]) continue;
+            f.bit_index = -1;
+          end
+        end
+        kept.push_back(f);
+      end
+      flips = kept;
+    endfunction
+
+    // Insert, modify and move run a column pass over every row table. It
+    // zeroes every free column with a parity flip per changed bit, so a flip
+    // there stays bad as a parity flip, and rewrites a part that holds no
+    // committed column as zeros with fresh parity. The model does not know
+    // the target column and treats a part without committed columns as
+    // rewritten. A delete is one valid-bit slot and writes no row; its column
+    // and the old column of a modify or move are then freed after the pass.
+    function void column_effects(esn_cmd_t c);
+      ref_flip_t   kept[$];
+      ref_flip_t   f;
+      int unsigned column;
+      int          old_column;
+      if (c.opcode == OpCounters) return;
+      old_column = column_of(c.rule);
+      if (c.opcode == OpDelete) begin
+        if (old_column >= 0) begin
+          column_rule[old_column] = -1;
+          stale_column[old_column] = 1;
+        end
+        return;
+      end
+      foreach (flips[i]) begin
+        f = flips[i];
+        if (f.table_id <= LastRowTable) begin
+          if (part_empty(f.table_id, f.part)) continue;
+          if (flip_column(f, column) && !column_committed(column)) f.bit_index = -1;
+        end
+        kept.push_back(f);
+      end
+      flips = kept;
+      foreach (stale_column[i]) stale_column[i] = 0;
+      if (c.opcode != OpInsert && old_column >= 0) begin
+        column_rule[old_column] = -1;
+        stale_column[old_column] = 1;
+      end
+      columns_known = 0;
+    endfunction
+
+    function void close_repair();
+      repair_open = 0;
+      repair_columns.delete();
+      repair_given.delete();
+      repair_spec.delete();
+    endfunction
+
+    // REPAIR STATUS
+    // The rebuilt part differs from the part as read in the bits that the
+    // supplied specs change (d) and the bad bits (f), and in parity where d
+    // and the parity flips disagree. Bits that the engine derives from its
+    // own codes and labels are equal whenever the engine fields agree, which
+    // REPAIR_RULE checks before it takes a column.
+    function int unsigned repair_difference();
+      int unsigned width;
+      int unsigned column;
+      int unsigned bit_in_column;
+      logic [2:0]  right_bits, given_bits;
+      bit          right_known, given_known;
+      bit          d[PartBits];
+      bit          f[PartBits];
+      bit          parity_flip;
+      bit          parity_d;
+      int unsigned count;
+      width = table_column_width(repair_target.table_id);
+      foreach (d[i]) begin
+        d[i] = 0;
+        f[i] = 0;
+      end
+      parity_flip = 0;
+      for (int unsigned i = 0; i < PartBits; i++) begin
+        column = (PartBits * repair_target.part + i) / width;
+        bit_in_column = (PartBits * repair_target.part + i) % width;
+        if (column >= table_columns(repair_target.table_id)) continue;
+        if (!column_committed(column) || !repair_given.exists(column)) continue;
+        column_bits(repair_target.table_id, repair_target.row, rules[column_rule[column]].spec,
+                    right_bits, right_known);
+        column_bits(repair_target.table_id, repair_target.row, repair_spec[column], given_bits,
+                    given_known);
+        if (right_known && given_known) d[i] = right_bits[bit_in_column] ^ given_bits[bit_in_column];
+      end
+      // columns freed after the last pass are left out of the data compare
+      // and their bits as read go into the parity of the part as read
+      foreach (flips[i]) begin
+        if (flips[i].table_id != repair_target.table_id || flips[i].row != repair_target.row ||
+            flips[i].part != repair_target.part)
+          continue;
+        if (flips[i].bit_index < 0) parity_flip ^= 1'b1;
+        else if (stale_column[flips[i].bit_index / width]) parity_flip ^= 1'b1;
+        else f[flips[i].bit_index % PartBits] ^= 1'b1;
+      end
+      count = 0;
+      parity_d = 0;
+      foreach (d[i]) begin
+        count += (d[i] ^ f[i]);
+        parity_d ^= d[i];
+      end
+      count += (parity_d ^ parity_flip);
+      return count;
+    endfunction
+
+    function bit repair_holds(int column);
+      foreach (repair_columns[i]) if (int'(repair_columns[i]) == column) return 1;
+      return 0;
+    endfunction
+
+    // Lowest column still owed, or -1.
+    function int next_owed();
+      foreach (repair_columns[i]) if (!repair_given.exists(repair_columns[i])) return repair_columns[i];
+      return -1;
+    endfunction
+
+    // STS_COLUMN after the last repair command: bit 31 while a repair is
+    // open and a column is owed, with the lowest owed column.
+    function bit owed_valid();
+      return repair_open && next_owed() >= 0;
+    endfunction
+
+    // Outcome of the write step with the current accumulator, as a code.
+    function esn_status_e write_step_code();
+      return (repair_difference() == 1) ? StOk : StMismatch;
+    endfunction
+
+    // Acceptable codes of a repair or rebuild command, in the order the
+    // interface document checks them.
+    function void repair_expect(esn_cmd_t c, output ref_codes_t codes);
+      esn_target_t t;
+      int          column;
+      int unsigned columns[$];
+      bit          others_owed;
+      codes = '0;
+      t = c.target;
+      case (c.opcode)
+        OpRepairOpen: begin
+          if (t.table_id > LastRowTable || t.row >= table_rows(t.table_id) ||
+              t.part >= table_parts(t.table_id)) begin
+            codes[StBadIndex] = 1;
+            return;
+          end
+          part_columns(t.table_id, t.part, columns);
+          foreach (columns[i])
+            if (column_committed(columns[i])) begin
+              codes[StRepairOwed] = 1;
+              return;
+            end
+          begin
+            esn_target_t saved_target;
+            bit          saved_open;
+            saved_target = repair_target;
+            saved_open = repair_open;
+            repair_target = t;
+            codes[write_step_code()] = 1;
+            repair_target = saved_target;
+            repair_open = saved_open;
+          end
+        end
+        OpRepairRule: begin
+          if (c.rule >= NumRules) codes[StBadIndex] = 1;
+          else if (!rules[c.rule].valid) codes[StAbsent] = 1;
+          else if (!spec_valid(c.spec)) codes[StBadSpec] = 1;
+          else if (rule_entry_bad[c.rule]) codes[StTableError] = 1;
+          else begin
+            column = column_of(c.rule);
+            if (!repair_open || column < 0 || !repair_holds(column)) codes[StNoRepair] = 1;
+            else if (engine_fields(c.spec) != engine_fields(rules[c.rule].spec))
+              codes[StSpecDiffer] = 1;
+            else begin
+              others_owed = 0;
+              foreach (repair_columns[i])
+                if (!repair_given.exists(repair_columns[i]) && int'(repair_columns[i]) != column)
+                  others_owed = 1;
+              if (others_owed) codes[StRepairOwed] = 1;
+              else begin
+                bit        had;
+                esn_spec_t earlier;
+                had = repair_given.exists(column);
+                if (had) earlier = repair_spec[column];
+                repair_given[column] = 1;
+                repair_spec[column] = c.spec;
+                codes[write_step_code()] = 1;
+                if (had) repair_spec[column] = earlier;
+                else begin
+                  repair_given.delete(column);
+                  repair_spec.delete(column);
+                end
+              end
+            end
+          end
+        end
+        OpRebuildRule: begin
+          // The entry layout is the engine's own, so a spec that disagrees
+          // with the rule's engine fields can land on either outcome.
+          if (c.rule >= NumRules) codes[StBadIndex] = 1;
+          else if (!spec_valid(c.spec)) codes[StBadSpec] = 1;
+          else if (rules[c.rule].valid &&
+                   engine_fields(c.spec) != engine_fields(rules[c.rule].spec)) begin
+            codes[StMismatch] = 1;
+            codes[StOk] = 1;
+          end else if (rule_entry_bad[c.rule]) codes[StOk] = 1;
+          else codes[StMismatch] = 1;
+        end
+        default: begin
+          string name;
+          int unsigned field;
+          bit any_bad_entry;
+          field = t.table_id - SipLabelTable;
+          any_bad_entry = 0;
+          foreach (rule_entry_bad[i]) any_bad_entry |= rule_entry_bad[i];
+          if ((t.table_id != SipLabelTable && t.table_id != DipLabelTable) || t.row == 0 ||
+              t.row >= NumLabels)
+            codes[StBadIndex] = 1;
+          else if (!spec_valid(c.spec) || label_key(field, c.spec) == "") codes[StBadSpec] = 1;
+          else if (any_bad_entry) codes[StTableError] = 1;
+          else begin
+            name = label_key(field, c.spec);
+            if (prefix_held(field, c.spec) && label_of.exists(name) && label_of[name] == t.row)
+              codes[label_bad(field, t.row) ? StOk : StMismatch] = 1;
+            else begin
+              codes[StMismatch] = 1;
+              codes[StOk] = 1;
+            end
+          end
+        end
+      endcase
+    endfunction
+
+    // Called with the status the design posted, once it is known to be
+    // acceptable.
+    function void repair_apply(esn_cmd_t c, esn_status_e code);
+      esn_target_t t;
+      int          column;
+      int unsigned columns[$];
+      t = c.target;
+      case (c.opcode)
+        OpRepairOpen: begin
+          close_repair();
+          if (code == StBadIndex) return;
+          repair_open = 1;
+          repair_target = t;
+          part_columns(t.table_id, t.part, columns);
+          foreach (columns[i]) if (column_committed(columns[i])) repair_columns.push_back(columns[i]);
+          if (code == StOk) seal_part();
+        end
+        OpRepairRule: begin
+          if (code != StOk && code != StRepairOwed && code != StMismatch) return;
+          column = column_of(c.rule);
+          repair_given[column] = 1;
+          repair_spec[column] = c.spec;
+          if (code == StOk) seal_part();
+        end
+        OpRebuildRule: begin
+          close_repair();
+          if (code == StOk) rule_entry_bad[c.rule] = 0;
+        end
+        default: begin
+          close_repair();
+          if (code == StOk) label_entry_bad[$sformatf("%0d:%0d", t.table_id - SipLabelTable, t.row)] = 0;
+        end
+      endcase
+    endfunction
+
+    // The written part holds the rebuilt bits with fresh parity, so every
+    // flip in it is gone, and the repair closes.
+    function void seal_part();
+      ref_flip_t kept[$];
+      foreach (flips[i])
+        if (!(flips[i].table_id == repair_target.table_id && flips[i].row == repair_target.row &&
+              flips[i].part == repair_target.part))
+          kept.push_back(flips[i]);
+      flips = kept;
+      close_repair();
     endfunction
 
     // COUNTERS
