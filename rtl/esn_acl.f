@@ -33,3 +33,4 @@ rtl/esn_pfxmgr_free.sv
 rtl/esn_pfxmgr_label.sv
 rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv
+rtl/esn_pfxmgr_group.sv

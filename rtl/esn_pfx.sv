@@ -317,6 +317,20 @@ module esn_pfx
     end
   end
 
+  // PROBE HITS
+  // Probe hits are held apart from the key hits so that a probe never drives
+  // the lookup label. The manager reads them with the stage 4 labels in the
+  // cycle after the probe response.
+  logic [NumGroups-1:0] probe_hit_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_hit_s4 <= '0;
+    end else if (intake_adv) begin
+      probe_hit_s4 <= probe_s3 ? group_hit_s3 : '0;
+    end
+  end
+
   always_comb begin
     label_s4 = '0;
     for (int group = 0; group < NumGroups; group++) begin
@@ -353,6 +367,8 @@ module esn_pfx
     pfx_pfxmgr_rsp.error = error_s3;
     pfx_pfxmgr_rsp.group_hit = group_hit_s3;
     pfx_pfxmgr_rsp.group_label = group_label_s3;
+    pfx_pfxmgr_rsp.probe_hit = probe_hit_s4;
+    pfx_pfxmgr_rsp.probe_label = group_label_s4;
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
       pfx_pfxmgr_rsp.bucket[table_sel] = bucket_s3[{group_s3, 1'(table_sel)}];
       pfx_pfxmgr_rsp.row[table_sel] = row_s3[{group_s3, 1'(table_sel)}];

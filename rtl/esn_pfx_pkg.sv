@@ -70,6 +70,8 @@ package esn_pfx_pkg;
     logic                              error;        // any parity error the op read
     logic [NumGroups-1:0]              group_hit;    // probe
     logic [NumGroups-1:0][LabelW-1:0]  group_label;  // probe
+    logic [NumGroups-1:0]              probe_hit;    // probe, the cycle after its response
+    logic [NumGroups-1:0][LabelW-1:0]  probe_label;  // probe, the cycle after its response
     logic [1:0][BucketW-1:0]           bucket;       // probe and read, chosen group
     esn_pfx_row_t [1:0]                row;          // probe and read, chosen group
     logic [NumEntries-1:0][LabelW-1:0] entry_label;  // scan, {group, table, slot}

@@ -94,29 +94,41 @@ module esn_pfxmgr
     end
   end
 
-  // GROUP LOOKUP
-  esn_pfx_group_t [NumGroups-1:0] group_cfg_q;
-  logic [NumGroups-1:0][GroupCountW-1:0] group_count_q;
+  // GROUP TABLE
+  logic [GroupW-1:0] group_sel_q;
+  esn_pfx_group_t [NumGroups-1:0] group_cfg;
   logic [GroupW-1:0] group_found, group_free;
   logic group_found_any, group_free_any;
+  logic group_open, group_add, group_remove;
+  logic [LabelW-1:0] ancestor_label;
 
-  always_comb begin
-    group_found = '0;
-    group_found_any = 1'b0;
-    group_free = '0;
-    group_free_any = 1'b0;
-    for (int group = NumGroups - 1; group >= 0; group--) begin
-      if (group_cfg_q[group].valid && (group_cfg_q[group].ipv6 == ipv6_q)
-          && (group_cfg_q[group].length == length_q)) begin
-        group_found = GroupW'(group);
-        group_found_any = 1'b1;
-      end
-      if (!group_cfg_q[group].valid) begin
-        group_free = GroupW'(group);
-        group_free_any = 1'b1;
-      end
-    end
-  end
+  esn_pfxmgr_group u_group (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pfxmgr_group_ipv6     (ipv6_q),
+      .pfxmgr_group_length   (length_q),
+      .pfxmgr_group_open     (group_open),
+      .pfxmgr_group_sel      (group_sel_q),
+      .pfxmgr_group_add      (group_add),
+      .pfxmgr_group_remove   (group_remove),
+      .pfx_group_hit         (pfx_pfxmgr_rsp.probe_hit),
+      .pfx_group_label       (pfx_pfxmgr_rsp.probe_label),
+      .group_pfxmgr_cfg      (group_cfg),
+      .group_pfxmgr_found    (group_found),
+      .group_pfxmgr_found_any(group_found_any),
+      .group_pfxmgr_free     (group_free),
+      .group_pfxmgr_free_any (group_free_any),
+      .group_pfxmgr_ancestor (ancestor_label)
+  );
+
+  // PROBE HIT OF THE GROUP
+  // Taken from the engine's stage 4 registers in the cycle after the probe
+  // response, so the group compare and the hit select fall in different cycles.
+  logic decide_hit;
+  logic [LabelW-1:0] decide_label;
+
+  assign decide_hit = pfx_pfxmgr_rsp.probe_hit[group_sel_q[GroupIndexW-1:0]];
+  assign decide_label = pfx_pfxmgr_rsp.probe_label[group_sel_q[GroupIndexW-1:0]];
 
   // LABEL FREE LIST
   logic [NumLabels-1:0] label_free;
@@ -151,7 +163,6 @@ module esn_pfxmgr
   assign label_move = (state_q == MgRelocStart);
 
   // WORKING REGISTERS
-  logic [GroupW-1:0] group_sel_q;
   logic table_q;
   logic [BucketW-1:0] bucket_q;
   logic [SlotW-1:0] slot_q;
@@ -168,9 +179,9 @@ module esn_pfxmgr
 
   // RESPONSE DECODE
   esn_pfx_row_t probe_row;
+  logic [1:0][SlotsPerBucket-1:0] probe_free;
   logic probe_room, probe_table;
   logic [SlotW-1:0] probe_slot;
-  logic [LabelW-1:0] ancestor_label;
   logic locate_found, locate_stash, locate_table;
   logic [SlotW-1:0] locate_slot;
   logic [StashW-1:0] locate_entry, stash_free;
@@ -179,9 +190,6 @@ module esn_pfxmgr
 
   esn_pfxmgr_probe u_probe (
       .pfx_pfxmgr_rsp          (pfx_pfxmgr_rsp),
-      .pfxmgr_probe_group_cfg  (group_cfg_q),
-      .pfxmgr_probe_ipv6       (ipv6_q),
-      .pfxmgr_probe_length     (length_q),
       .pfxmgr_probe_prefix     (prefix_q),
       .pfxmgr_probe_label      (label_q),
       .pfxmgr_probe_group      (group_sel_q),
@@ -190,10 +198,10 @@ module esn_pfxmgr
       .pfxmgr_probe_stash_used (stash_used_q),
       .pfxmgr_probe_stash_walk (stash_walk_q),
       .probe_pfxmgr_row        (probe_row),
+      .probe_pfxmgr_free       (probe_free),
       .probe_pfxmgr_room       (probe_room),
       .probe_pfxmgr_table      (probe_table),
       .probe_pfxmgr_slot       (probe_slot),
-      .probe_pfxmgr_ancestor   (ancestor_label),
       .probe_pfxmgr_found      (locate_found),
       .probe_pfxmgr_in_stash   (locate_stash),
       .probe_pfxmgr_at_table   (locate_table),
@@ -228,7 +236,7 @@ module esn_pfxmgr
   logic [SlotW-1:0] path_node_slot;
 
   assign path_root = (state_q == MgProbeWait) && rsp_probe;
-  assign path_start = (state_q == MgDecide) && !hit_q && label_any && !room_q;
+  assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !room_q;
   assign path_load = (state_q == MgSearchWait) && rsp_read;
   assign path_back = (state_q == MgMoveNext);
 
@@ -298,11 +306,17 @@ module esn_pfxmgr
       .label_pfxmgr_clear (label_clear)
   );
 
+  // GROUP OPEN AND COUNT
+  assign group_open = (state_q == MgStart) && (op_q == PmAcquire) && (length_q != '0)
+      && !group_found_any && group_free_any && label_any;
+  assign group_add = (state_q == MgDrain) && write_s4 && (op_q == PmAcquire);
+  assign group_remove = (state_q == MgDrain) && write_s4 && (op_q != PmAcquire);
+
   // LABEL TAKE AND GIVE
   logic search_ends;
 
   assign search_ends = (state_q == MgSearchReq) && path_done;
-  assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !hit_q && label_any
+  assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !decide_hit && label_any
       && room_q) || (search_ends && (path_found || !(&stash_used_q))));
   assign label_give = (state_q == MgDrain) && write_s4 && (op_q == PmRelease);
 
@@ -310,8 +324,6 @@ module esn_pfxmgr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= MgIdle;
-      group_cfg_q <= '0;
-      group_count_q <= '0;
       stash_used_q <= '0;
       status_q <= StOk;
       sts_label_q <= '0;
@@ -370,11 +382,6 @@ module esn_pfxmgr
               end else if (op_q == PmCheck) begin
                 fresh_q <= 1'b1;
               end else begin
-                group_cfg_q[group_free[GroupIndexW-1:0]] <= '{
-                    valid: 1'b1,
-                    ipv6: ipv6_q,
-                    length: length_q
-                };
                 group_sel_q <= group_free;
                 state_q <= MgProbeReq;
               end
@@ -424,9 +431,6 @@ module esn_pfxmgr
               entry_q <= locate_entry;
               state_q <= MgRebuildRead;
             end else begin
-              hit_q <= pfx_pfxmgr_rsp.group_hit[group_sel_q[GroupIndexW-1:0]];
-              label_q <= pfx_pfxmgr_rsp.group_label[group_sel_q[GroupIndexW-1:0]];
-              ancestor_q <= ancestor_label;
               table_q <= probe_table;
               bucket_q <= pfx_pfxmgr_rsp.bucket[probe_table];
               slot_q <= probe_slot;
@@ -438,9 +442,12 @@ module esn_pfxmgr
         end
 
         MgDecide: begin
+          hit_q <= decide_hit;
+          label_q <= decide_label;
+          ancestor_q <= ancestor_label;
           state_q <= MgDone;
-          if (hit_q) begin
-            sts_label_q <= label_q;
+          if (decide_hit) begin
+            sts_label_q <= decide_label;
             if (op_q == PmAcquire) begin
               state_q <= MgLabelRead;
             end
@@ -592,7 +599,6 @@ module esn_pfxmgr
           if (write_s4) begin
             state_q <= MgLabelWrite;
             if (op_q == PmAcquire) begin
-              group_count_q[group_sel_q[GroupIndexW-1:0]] <= group_count_q[group_sel_q[GroupIndexW-1:0]] + 1'b1;
               if (stash_sel_q) begin
                 stash_used_q[entry_q] <= 1'b1;
               end
@@ -600,10 +606,6 @@ module esn_pfxmgr
                   RefCountW'(1), stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
               );
             end else begin
-              group_count_q[group_sel_q[GroupIndexW-1:0]] <= group_count_q[group_sel_q[GroupIndexW-1:0]] - 1'b1;
-              if (group_count_q[group_sel_q[GroupIndexW-1:0]] == GroupCountW'(1)) begin
-                group_cfg_q[group_sel_q[GroupIndexW-1:0]].valid <= 1'b0;
-              end
               if (stash_sel_q) begin
                 stash_used_q[entry_q] <= 1'b0;
               end
@@ -706,7 +708,9 @@ module esn_pfxmgr
 
         MgBucketWait: begin
           if (rsp_read) begin
-            row_q <= row_cleaned(pfx_pfxmgr_rsp.row[table_q]);
+            for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+              row_q[slot] <= probe_free[table_q][slot] ? '0 : pfx_pfxmgr_rsp.row[table_q][slot];
+            end
             row_q[slot_q] <= '0;
             stash_walk_q <= '0;
             state_q <= MgStashWalk;
@@ -852,7 +856,7 @@ module esn_pfxmgr
   // A stash clear writes zeros to the entry it names.
   always_comb begin
     pfxmgr_pfx_req = '0;
-    pfxmgr_pfx_req.group_cfg = group_cfg_q;
+    pfxmgr_pfx_req.group_cfg = group_cfg;
     pfxmgr_pfx_req.ipv6 = ipv6_q;
     pfxmgr_pfx_req.length = length_q;
     pfxmgr_pfx_req.prefix = prefix_q;

@@ -4,9 +4,6 @@ module esn_pfxmgr_probe
   import esn_pfx_pkg::*;
 (
     input  esn_pfx_rsp_t                   pfx_pfxmgr_rsp,
-    input  esn_pfx_group_t [NumGroups-1:0] pfxmgr_probe_group_cfg,
-    input  logic                           pfxmgr_probe_ipv6,
-    input  logic           [  PfxLenW-1:0] pfxmgr_probe_length,
     input  logic           [    AddrW-1:0] pfxmgr_probe_prefix,
     input  logic           [   LabelW-1:0] pfxmgr_probe_label,
     input  logic           [   GroupW-1:0] pfxmgr_probe_group,
@@ -15,10 +12,10 @@ module esn_pfxmgr_probe
     input  logic           [StashDepth-1:0] pfxmgr_probe_stash_used,
     input  logic           [   StashW-1:0] pfxmgr_probe_stash_walk,
     output esn_pfx_row_t                   probe_pfxmgr_row,         // placement
+    output logic [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
     output logic                           probe_pfxmgr_room,
     output logic                           probe_pfxmgr_table,
     output logic           [    SlotW-1:0] probe_pfxmgr_slot,
-    output logic           [   LabelW-1:0] probe_pfxmgr_ancestor,
     output logic                           probe_pfxmgr_found,       // rebuild location
     output logic                           probe_pfxmgr_in_stash,
     output logic                           probe_pfxmgr_at_table,
@@ -29,9 +26,14 @@ module esn_pfxmgr_probe
     output logic                           probe_pfxmgr_walk_match
 );
 
+  localparam int unsigned GroupIndexW = $clog2(NumGroups);
+
   // PLACEMENT
   // A slot is free only with label 0 and good parity. Placement prefers the
   // bucket with more free slots, table 0 on a tie, and its lowest free slot.
+  // The free flags come from the engine's per-entry labels and parity, which
+  // are formed before the group select, to keep the parity trees off the
+  // select of the chosen group's rows.
   logic [1:0][SlotsPerBucket-1:0] probe_free;
   logic [1:0][SlotW:0] probe_free_count;
   logic probe_table;
@@ -40,8 +42,11 @@ module esn_pfxmgr_probe
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
       probe_free_count[table_sel] = '0;
       for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-        probe_free[table_sel][slot] = (pfx_pfxmgr_rsp.row[table_sel][slot].label == '0)
-            && !(^pfx_pfxmgr_rsp.row[table_sel][slot]);
+        int unsigned entry;
+        entry = (int'(pfxmgr_probe_group[GroupIndexW-1:0]) * 2 + table_sel) * SlotsPerBucket
+            + slot;
+        probe_free[table_sel][slot] = (pfx_pfxmgr_rsp.entry_label[entry] == '0)
+            && !pfx_pfxmgr_rsp.entry_error[entry];
         probe_free_count[table_sel] += (SlotW + 1)'(probe_free[table_sel][slot]);
       end
     end
@@ -55,32 +60,9 @@ module esn_pfxmgr_probe
   end
 
   assign probe_pfxmgr_row   = pfx_pfxmgr_rsp.row[probe_table];
+  assign probe_pfxmgr_free  = probe_free;
   assign probe_pfxmgr_room  = |probe_free;
   assign probe_pfxmgr_table = probe_table;
-
-  // ANCESTOR
-  // The longest hitting group that is shorter than the prefix.
-  logic [NumGroups-1:0] ancestor_hit, ancestor_win;
-
-  always_comb begin
-    probe_pfxmgr_ancestor = '0;
-    for (int group = 0; group < NumGroups; group++) begin
-      ancestor_hit[group] = pfx_pfxmgr_rsp.group_hit[group]
-          && pfxmgr_probe_group_cfg[group].valid
-          && (pfxmgr_probe_group_cfg[group].ipv6 == pfxmgr_probe_ipv6)
-          && (pfxmgr_probe_group_cfg[group].length < pfxmgr_probe_length);
-    end
-    for (int group = 0; group < NumGroups; group++) begin
-      ancestor_win[group] = ancestor_hit[group];
-      for (int other = 0; other < NumGroups; other++) begin
-        if ((other != group) && ancestor_hit[other]
-            && (pfxmgr_probe_group_cfg[other].length > pfxmgr_probe_group_cfg[group].length)) begin
-          ancestor_win[group] = 1'b0;
-        end
-      end
-      probe_pfxmgr_ancestor |= ancestor_win[group] ? pfx_pfxmgr_rsp.group_label[group] : '0;
-    end
-  end
 
   // REBUILD LOCATION
   // The first entry of the probed buckets, then of the used stash entries,
@@ -128,14 +110,23 @@ module esn_pfxmgr_probe
 
   // STASH RE-PLACEMENT
   // A used stash entry of the group with good parity whose bucket in the
-  // freed slot's table is the freed slot's bucket can move back.
-  esn_pfx_stash_t walk_entry;
+  // freed slot's table is the freed slot's bucket can move back. Every entry
+  // is checked from the stash registers and only the result is selected, so
+  // the walk index does not sit in front of the hash.
+  logic [StashDepth-1:0] walk_movable;
 
-  assign walk_entry = pfx_pfxmgr_rsp.stash[pfxmgr_probe_stash_walk];
-  assign probe_pfxmgr_walk_entry = walk_entry;
-  assign probe_pfxmgr_walk_match = pfxmgr_probe_stash_used[pfxmgr_probe_stash_walk]
-      && (walk_entry.group == pfxmgr_probe_group) && (walk_entry.label != '0) && !(^walk_entry)
-      && (pfx_hash(walk_entry.prefix, pfxmgr_probe_table) == pfxmgr_probe_bucket);
+  always_comb begin
+    for (int entry = 0; entry < StashDepth; entry++) begin
+      walk_movable[entry] = pfxmgr_probe_stash_used[entry]
+          && (pfx_pfxmgr_rsp.stash[entry].group == pfxmgr_probe_group)
+          && (pfx_pfxmgr_rsp.stash[entry].label != '0) && !(^pfx_pfxmgr_rsp.stash[entry])
+          && (pfx_hash(pfx_pfxmgr_rsp.stash[entry].prefix, pfxmgr_probe_table)
+          == pfxmgr_probe_bucket);
+    end
+  end
+
+  assign probe_pfxmgr_walk_entry = pfx_pfxmgr_rsp.stash[pfxmgr_probe_stash_walk];
+  assign probe_pfxmgr_walk_match = walk_movable[pfxmgr_probe_stash_walk];
 
   // The scan fields and the summary error are the manager's own.
   logic unused_rsp_bits;
