@@ -194,6 +194,40 @@ module esn_vmap
     end
   end
 
+  // TAKE REGISTER
+  // A take is written in the cycle after its pulse, from the registered
+  // select, so the value compare and the count write fall in different
+  // cycles. The update engine sends no take or drop, and reads no status, in
+  // the cycle after a take.
+  logic [NumEthEntries-1:0] eth_take_q;
+  logic eth_take_hit_q;
+  logic [EthTypeW-1:0] eth_take_value_q;
+  logic [NumProtoEntries-1:0] proto_take_q;
+  logic proto_take_hit_q;
+  logic [ProtoW-1:0] proto_take_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eth_take_q <= '0;
+      eth_take_hit_q <= 1'b0;
+      eth_take_value_q <= '0;
+      proto_take_q <= '0;
+      proto_take_hit_q <= 1'b0;
+      proto_take_value_q <= '0;
+    end else begin
+      eth_take_q <= eth_take_sel;
+      proto_take_q <= proto_take_sel;
+      if (update_vmap_eth_ctl.take) begin
+        eth_take_hit_q <= vmap_update_eth_sts.hit;
+        eth_take_value_q <= update_vmap_eth_ctl.value;
+      end
+      if (update_vmap_proto_ctl.take) begin
+        proto_take_hit_q <= vmap_update_proto_sts.hit;
+        proto_take_value_q <= update_vmap_proto_ctl.value;
+      end
+    end
+  end
+
   // ENTRY UPDATE
   // A release is taken by a bad entry too, and the last one zeroes it with
   // good parity. A bad entry that no rule references is zeroed on the advance
@@ -211,13 +245,13 @@ module esn_vmap
       eth_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumEthEntries; i++) begin
-        if (eth_take_sel[i] && !eth_count_lost[i]) begin
+        if (eth_take_q[i] && !eth_count_lost[i]) begin
           {eth_entry_q[i].count, eth_entry_q[i].count_parity, eth_entry_q[i].count_copy,
-           eth_entry_q[i].copy_parity} <= vmap_update_eth_sts.hit ? eth_count_up[i] :
+           eth_entry_q[i].copy_parity} <= eth_take_hit_q ? eth_count_up[i] :
               count_pair(RefCountW'(1));
           eth_entry_q[i].valid <= 1'b1;
-          eth_entry_q[i].value <= update_vmap_eth_ctl.value;
-          eth_entry_q[i].parity <= ~^update_vmap_eth_ctl.value;
+          eth_entry_q[i].value <= eth_take_value_q;
+          eth_entry_q[i].parity <= ~^eth_take_value_q;
         end else if (update_vmap_eth_ctl.drop && (update_vmap_eth_ctl.code == EthCodeW'(i)) &&
                      (eth_entry_q[i].valid || eth_entry_bad[i]) && !eth_count_lost[i]) begin
           {eth_entry_q[i].count, eth_entry_q[i].count_parity, eth_entry_q[i].count_copy,
@@ -245,13 +279,13 @@ module esn_vmap
       proto_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumProtoEntries; i++) begin
-        if (proto_take_sel[i] && !proto_count_lost[i]) begin
+        if (proto_take_q[i] && !proto_count_lost[i]) begin
           {proto_entry_q[i].count, proto_entry_q[i].count_parity, proto_entry_q[i].count_copy,
-           proto_entry_q[i].copy_parity} <= vmap_update_proto_sts.hit ? proto_count_up[i] :
+           proto_entry_q[i].copy_parity} <= proto_take_hit_q ? proto_count_up[i] :
               count_pair(RefCountW'(1));
           proto_entry_q[i].valid <= 1'b1;
-          proto_entry_q[i].value <= update_vmap_proto_ctl.value;
-          proto_entry_q[i].parity <= ~^update_vmap_proto_ctl.value;
+          proto_entry_q[i].value <= proto_take_value_q;
+          proto_entry_q[i].parity <= ~^proto_take_value_q;
         end else if (update_vmap_proto_ctl.drop &&
                      (update_vmap_proto_ctl.code == ProtoCodeW'(i)) &&
                      (proto_entry_q[i].valid || proto_entry_bad[i]) && !proto_count_lost[i]) begin

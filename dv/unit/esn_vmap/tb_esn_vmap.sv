@@ -70,6 +70,13 @@ module tb_esn_vmap;
   int unsigned                errors;
   int unsigned                checks;
   int unsigned                takes;
+  bit                         take_last;  // a take was driven in the last cycle
+  int                         pend_eth = -1;  // entry of a take not yet written
+  bit                         pend_eth_hit;
+  logic        [EthTypeW-1:0] pend_eth_value;
+  int                         pend_proto = -1;
+  bit                         pend_proto_hit;
+  logic        [  ProtoW-1:0] pend_proto_value;
   int unsigned                drops;
   int unsigned                full_seen;
   int unsigned                reports;
@@ -221,6 +228,9 @@ module tb_esn_vmap;
   // STIMULUS
   task automatic drive_random(input int unsigned stall_pct, input int unsigned op_pct);
     int unsigned pick;
+    int unsigned ops;
+    // the cycle after a take carries no take or drop, as the update engine does
+    ops = take_last ? 0 : op_pct;
     intake_adv = ($urandom_range(99) >= stall_pct);
     intake_slot[0].kind = esn_slot_kind_e'($urandom_range(3));
     intake_key_s0.ethertype = ($urandom_range(9) == 0) ? 16'($urandom()) :
@@ -231,7 +241,7 @@ module tb_esn_vmap;
     proto_ctl = '0;
     eth_ctl.value = eth_pool[$urandom_range(EthPool-1)];
     proto_ctl.value = proto_pool[$urandom_range(ProtoPool-1)];
-    if ($urandom_range(99) < op_pct) begin
+    if ($urandom_range(99) < ops) begin
       pick = $urandom_range(NumEthEntries - 1);
       if ((drain_eth >= 0) && ($urandom_range(1) == 0)) pick = drain_eth;
       if ((($urandom_range(1) == 0) || (eth_count[pick] == 0)) && !no_takes) begin
@@ -241,7 +251,7 @@ module tb_esn_vmap;
         eth_ctl.code = EthCodeW'(pick);
       end
     end
-    if ($urandom_range(99) < op_pct) begin
+    if ($urandom_range(99) < ops) begin
       pick = $urandom_range(NumProtoEntries - 1);
       if ((drain_proto >= 0) && ($urandom_range(1) == 0)) pick = drain_proto;
       if ((($urandom_range(1) == 0) || (proto_count[pick] == 0)) && !no_takes) begin
@@ -251,6 +261,7 @@ module tb_esn_vmap;
         proto_ctl.code = ProtoCodeW'(pick);
       end
     end
+    take_last = eth_ctl.take || proto_ctl.take;
   endtask
 
   // Model of one clock edge, from the inputs applied in this cycle.
@@ -297,19 +308,43 @@ module tb_esn_vmap;
       model_eth_s1 = intake_key_s0.ethertype;
       model_proto_s1 = intake_key_s0.proto;
     end
-    // a take or release writes both count copies
+    // a take or release writes both count copies, a take one edge after its
+    // pulse with the entry chosen at the pulse
+    if (pend_eth >= 0) begin
+      if (pend_eth_hit) begin
+        eth_count[pend_eth]++;
+        if (eth_count_flip[pend_eth]) count_by_update++;
+        eth_count_flip[pend_eth] = 1'b0;
+      end else begin
+        eth_count[pend_eth] = 1;
+        eth_value[pend_eth] = pend_eth_value;
+        eth_count_flip[pend_eth] = 1'b0;
+      end
+    end
+    if (pend_proto >= 0) begin
+      if (pend_proto_hit) begin
+        proto_count[pend_proto]++;
+        if (proto_count_flip[pend_proto]) count_by_update++;
+        proto_count_flip[pend_proto] = 1'b0;
+      end else begin
+        proto_count[pend_proto] = 1;
+        proto_value[pend_proto] = pend_proto_value;
+        proto_count_flip[pend_proto] = 1'b0;
+      end
+    end
+    pend_eth = -1;
+    pend_proto = -1;
     if (eth_ctl.take) begin
       hit  = eth_lookup(eth_ctl.value);
       free = eth_first_free();
       if (hit < NumEthEntries) begin
-        eth_count[hit]++;
-        if (eth_count_flip[hit]) count_by_update++;
-        eth_count_flip[hit] = 1'b0;
+        pend_eth = hit;
+        pend_eth_hit = 1'b1;
         takes++;
       end else if (free < NumEthEntries) begin
-        eth_count[free] = 1;
-        eth_value[free] = eth_ctl.value;
-        eth_count_flip[free] = 1'b0;
+        pend_eth = free;
+        pend_eth_hit = 1'b0;
+        pend_eth_value = eth_ctl.value;
         takes++;
       end else begin
         full_seen++;
@@ -329,13 +364,12 @@ module tb_esn_vmap;
       hit  = proto_lookup(proto_ctl.value);
       free = proto_first_free();
       if (hit < NumProtoEntries) begin
-        proto_count[hit]++;
-        if (proto_count_flip[hit]) count_by_update++;
-        proto_count_flip[hit] = 1'b0;
+        pend_proto = hit;
+        pend_proto_hit = 1'b1;
       end else if (free < NumProtoEntries) begin
-        proto_count[free] = 1;
-        proto_value[free] = proto_ctl.value;
-        proto_count_flip[free] = 1'b0;
+        pend_proto = free;
+        pend_proto_hit = 1'b0;
+        pend_proto_value = proto_ctl.value;
       end
     end else if (proto_ctl.drop && (proto_count[proto_ctl.code] != 0)) begin
       proto_count[proto_ctl.code]--;
@@ -474,6 +508,8 @@ module tb_esn_vmap;
     guard = 0;
     do begin
       cycle(10, 60);
+      // let a take land before the entry is picked and damaged
+      if (take_last) cycle(10, 0);
       entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
       guard++;
       if (guard > 5000) begin
@@ -550,6 +586,8 @@ module tb_esn_vmap;
     guard = 0;
     do begin
       cycle(10, 60);
+      // let a take land before the entry is picked and damaged
+      if (take_last) cycle(10, 0);
       entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
       guard++;
       if (guard > 5000) begin
@@ -613,6 +651,8 @@ module tb_esn_vmap;
     guard = 0;
     do begin
       cycle(10, 60);
+      // let a take land before the entry is picked and damaged
+      if (take_last) cycle(10, 0);
       entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
       guard++;
       if (guard > 5000) begin
