@@ -178,8 +178,8 @@ module esn_pfxmgr
   esn_pfxmgr_state_e own_next_q;
 
   // RESPONSE DECODE
-  esn_pfx_row_t probe_row;
-  logic [1:0][SlotsPerBucket-1:0] probe_free;
+  logic [1:0][SlotsPerBucket-1:0] probe_free, probe_free_q;
+  logic [BucketW-1:0] probe_bucket_q;  // table 1 bucket of the probe
   logic probe_room, probe_table;
   logic [SlotW-1:0] probe_slot;
   logic locate_found, locate_stash, locate_table;
@@ -197,7 +197,7 @@ module esn_pfxmgr
       .pfxmgr_probe_bucket     (bucket_q),
       .pfxmgr_probe_stash_used (stash_used_q),
       .pfxmgr_probe_stash_walk (stash_walk_q),
-      .probe_pfxmgr_row        (probe_row),
+      .pfxmgr_probe_held_free  (probe_free_q),
       .probe_pfxmgr_free       (probe_free),
       .probe_pfxmgr_room       (probe_room),
       .probe_pfxmgr_table      (probe_table),
@@ -236,7 +236,7 @@ module esn_pfxmgr
   logic [SlotW-1:0] path_node_slot;
 
   assign path_root = (state_q == MgProbeWait) && rsp_probe;
-  assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !room_q;
+  assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
   assign path_load = (state_q == MgSearchWait) && rsp_read;
   assign path_back = (state_q == MgMoveNext);
 
@@ -317,7 +317,7 @@ module esn_pfxmgr
 
   assign search_ends = (state_q == MgSearchReq) && path_done;
   assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !decide_hit && label_any
-      && room_q) || (search_ends && (path_found || !(&stash_used_q))));
+      && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
   assign label_give = (state_q == MgDrain) && write_s4 && (op_q == PmRelease);
 
   // CONTROL
@@ -343,6 +343,8 @@ module esn_pfxmgr
       ancestor_q <= '0;
       row_q <= '0;
       source_row_q <= '0;
+      probe_free_q <= '0;
+      probe_bucket_q <= '0;
       stash_data_q <= '0;
       stash_walk_q <= '0;
       own_next_q <= MgIdle;
@@ -431,11 +433,11 @@ module esn_pfxmgr
               entry_q <= locate_entry;
               state_q <= MgRebuildRead;
             end else begin
-              table_q <= probe_table;
-              bucket_q <= pfx_pfxmgr_rsp.bucket[probe_table];
-              slot_q <= probe_slot;
-              row_q <= probe_row;
-              room_q <= probe_room;
+              bucket_q <= pfx_pfxmgr_rsp.bucket[0];
+              probe_bucket_q <= pfx_pfxmgr_rsp.bucket[1];
+              row_q <= pfx_pfxmgr_rsp.row[0];
+              source_row_q <= pfx_pfxmgr_rsp.row[1];
+              probe_free_q <= probe_free;
               state_q <= MgDecide;
             end
           end
@@ -445,6 +447,13 @@ module esn_pfxmgr
           hit_q <= decide_hit;
           label_q <= decide_label;
           ancestor_q <= ancestor_label;
+          table_q <= probe_table;
+          slot_q <= probe_slot;
+          room_q <= probe_room;
+          if (probe_table) begin
+            bucket_q <= probe_bucket_q;
+            row_q <= source_row_q;
+          end
           state_q <= MgDone;
           if (decide_hit) begin
             sts_label_q <= decide_label;
@@ -453,7 +462,7 @@ module esn_pfxmgr
             end
           end else if (!label_any) begin
             status_q <= StLabelsFull;
-          end else if (!room_q) begin
+          end else if (!probe_room) begin
             state_q <= MgSearchReq;
           end else begin
             fresh_q <= 1'b1;

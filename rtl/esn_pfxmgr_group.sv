@@ -54,7 +54,27 @@ module esn_pfxmgr_group
   end
 
   // CONFIGURATION AND COUNTS
-  // A group is dropped when its last prefix leaves.
+  // A count changes in the cycle after its pulse, from a registered copy of
+  // the group index, to keep the count adders off the widely used group
+  // select. The next command starts later than that. A group is dropped when
+  // its last prefix leaves.
+  logic count_add_q, count_remove_q;
+  logic [GroupIndexW-1:0] count_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_add_q <= 1'b0;
+      count_remove_q <= 1'b0;
+      count_index_q <= '0;
+    end else begin
+      count_add_q <= pfxmgr_group_add;
+      count_remove_q <= pfxmgr_group_remove;
+      if (pfxmgr_group_add || pfxmgr_group_remove) begin
+        count_index_q <= sel_index;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_cfg_q <= '0;
@@ -67,12 +87,12 @@ module esn_pfxmgr_group
             length: pfxmgr_group_length
         };
       end
-      if (pfxmgr_group_add) begin
-        group_count_q[sel_index] <= group_count_q[sel_index] + 1'b1;
-      end else if (pfxmgr_group_remove) begin
-        group_count_q[sel_index] <= group_count_q[sel_index] - 1'b1;
-        if (group_count_q[sel_index] == GroupCountW'(1)) begin
-          group_cfg_q[sel_index].valid <= 1'b0;
+      if (count_add_q) begin
+        group_count_q[count_index_q] <= group_count_q[count_index_q] + 1'b1;
+      end else if (count_remove_q) begin
+        group_count_q[count_index_q] <= group_count_q[count_index_q] - 1'b1;
+        if (group_count_q[count_index_q] == GroupCountW'(1)) begin
+          group_cfg_q[count_index_q].valid <= 1'b0;
         end
       end
     end

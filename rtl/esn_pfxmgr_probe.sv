@@ -11,7 +11,7 @@ module esn_pfxmgr_probe
     input  logic           [  BucketW-1:0] pfxmgr_probe_bucket,
     input  logic           [StashDepth-1:0] pfxmgr_probe_stash_used,
     input  logic           [   StashW-1:0] pfxmgr_probe_stash_walk,
-    output esn_pfx_row_t                   probe_pfxmgr_row,         // placement
+    input  logic [1:0][SlotsPerBucket-1:0] pfxmgr_probe_held_free,   // placement
     output logic [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
     output logic                           probe_pfxmgr_room,
     output logic                           probe_pfxmgr_table,
@@ -28,13 +28,25 @@ module esn_pfxmgr_probe
 
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
 
+  // FREE SLOTS
+  // A slot is free only with label 0 and good parity. The flags come from the
+  // engine's per-entry labels and parity, which are formed before the group
+  // select, so no parity tree sits behind the select of the group's rows.
+  always_comb begin
+    for (int table_sel = 0; table_sel < 2; table_sel++) begin
+      for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+        int unsigned entry;
+        entry = (int'(pfxmgr_probe_group[GroupIndexW-1:0]) * 2 + table_sel) * SlotsPerBucket
+            + slot;
+        probe_pfxmgr_free[table_sel][slot] = (pfx_pfxmgr_rsp.entry_label[entry] == '0)
+            && !pfx_pfxmgr_rsp.entry_error[entry];
+      end
+    end
+  end
+
   // PLACEMENT
-  // A slot is free only with label 0 and good parity. Placement prefers the
+  // From the flags held since the probe response. Placement prefers the
   // bucket with more free slots, table 0 on a tie, and its lowest free slot.
-  // The free flags come from the engine's per-entry labels and parity, which
-  // are formed before the group select, to keep the parity trees off the
-  // select of the chosen group's rows.
-  logic [1:0][SlotsPerBucket-1:0] probe_free;
   logic [1:0][SlotW:0] probe_free_count;
   logic probe_table;
 
@@ -42,26 +54,19 @@ module esn_pfxmgr_probe
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
       probe_free_count[table_sel] = '0;
       for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-        int unsigned entry;
-        entry = (int'(pfxmgr_probe_group[GroupIndexW-1:0]) * 2 + table_sel) * SlotsPerBucket
-            + slot;
-        probe_free[table_sel][slot] = (pfx_pfxmgr_rsp.entry_label[entry] == '0)
-            && !pfx_pfxmgr_rsp.entry_error[entry];
-        probe_free_count[table_sel] += (SlotW + 1)'(probe_free[table_sel][slot]);
+        probe_free_count[table_sel] += (SlotW + 1)'(pfxmgr_probe_held_free[table_sel][slot]);
       end
     end
     probe_table = (probe_free_count[1] > probe_free_count[0]);
     probe_pfxmgr_slot = '0;
     for (int slot = SlotsPerBucket - 1; slot >= 0; slot--) begin
-      if (probe_free[probe_table][slot]) begin
+      if (pfxmgr_probe_held_free[probe_table][slot]) begin
         probe_pfxmgr_slot = SlotW'(slot);
       end
     end
   end
 
-  assign probe_pfxmgr_row   = pfx_pfxmgr_rsp.row[probe_table];
-  assign probe_pfxmgr_free  = probe_free;
-  assign probe_pfxmgr_room  = |probe_free;
+  assign probe_pfxmgr_room  = |pfxmgr_probe_held_free;
   assign probe_pfxmgr_table = probe_table;
 
   // REBUILD LOCATION

@@ -239,6 +239,8 @@ module esn_vmap
   logic                  proto_report;
   logic [  EthCodeW-1:0] eth_bad_row;
   logic [ProtoCodeW-1:0] proto_bad_row;
+  logic [NumEthEntries-1:0] eth_report_sel;
+  logic [NumProtoEntries-1:0] proto_report_sel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,7 +261,7 @@ module esn_vmap
           if (eth_count[i] == RefCountW'(1)) begin
             eth_entry_q[i] <= '0;
           end
-        end else if (eth_report && (eth_bad_row == EthCodeW'(i)) && !eth_count_lost[i]) begin
+        end else if (eth_report && eth_report_sel[i] && !eth_count_lost[i]) begin
           if (eth_entry_bad[i] && (eth_count[i] == '0)) begin
             eth_entry_q[i] <= '0;
           end else if (eth_count_bad[i]) begin
@@ -294,7 +296,7 @@ module esn_vmap
           if (proto_count[i] == RefCountW'(1)) begin
             proto_entry_q[i] <= '0;
           end
-        end else if (proto_report && (proto_bad_row == ProtoCodeW'(i)) &&
+        end else if (proto_report && proto_report_sel[i] &&
                      !proto_count_lost[i]) begin
           if (proto_entry_bad[i] && (proto_count[i] == '0)) begin
             proto_entry_q[i] <= '0;
@@ -391,6 +393,22 @@ module esn_vmap
 
   logic eth_count_part;
   logic proto_count_part;
+  // The reported entry is also picked one-hot, so its write enable does not
+  // wait for the row encoder.
+  always_comb begin
+    logic eth_error_below;
+    logic proto_error_below;
+    eth_error_below = 1'b0;
+    for (int i = 0; i < NumEthEntries; i++) begin
+      eth_report_sel[i] = eth_error_s1[i] && !eth_error_below;
+      eth_error_below = eth_error_below || eth_error_s1[i];
+    end
+    proto_error_below = 1'b0;
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      proto_report_sel[i] = proto_error_s1[i] && !proto_error_below;
+      proto_error_below = proto_error_below || proto_error_s1[i];
+    end
+  end
 
   always_comb begin
     eth_bad_row = '0;
