@@ -131,6 +131,17 @@ Not measured or not run
   (group table to ancestor label, -199 ps, also from the intake slot at
   -114 ps), the host read data from the AXI read address with its 40% input
   budget (-108 ps) and the placement masks of the update unit (-62 ps).
+* In a later ``make synth`` run, after the ancestor search, the probe
+  placement and the value-map take were split over two cycles, the netlist
+  report still has endpoints under 150 ps in the prefix engines and value
+  maps. The value-map entries reach -145 ps from their own registers, through
+  the entry parity, the scrub report select and the write enables of every
+  entry. The stage 3 group compare of the prefix engine, from the group table
+  to the stage 4 labels, reaches -3 ps. The stash walk of a release, from the
+  stash to the prefix manager's row register, reaches +31 ps.
+* A value-map take is written in the cycle after its pulse. The update
+  engine sends no take or drop, and reads no value-map status, in that
+  cycle, but no assertion checks this yet.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
