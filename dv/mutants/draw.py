@@ -167,6 +167,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--per-class", type=int, default=15)
+    parser.add_argument("--control", type=int, help="control rows to draw, in place of --per-class")
+    parser.add_argument("--data", type=int, help="data rows to draw, in place of --per-class")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     args = parser.parse_args()
 
@@ -186,13 +188,17 @@ def main():
     picked = []
     with tempfile.TemporaryDirectory() as folder:
         for kind in ("control", "data"):
+            count = getattr(args, kind)
+            count = args.per_class if count is None else count
+            if count == 0:
+                continue
             pool = [item for item in found[kind] if item not in taken]
             source = random_source(folder, f"{draw_number} {kind}")
-            result = subprocess.run(["shuf", "-n", str(args.per_class), f"--random-source={source}"],
+            result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                                     input="\n".join(pool) + "\n", capture_output=True, text=True,
                                     check=True)
             chosen = result.stdout.split()
-            if len(chosen) < args.per_class:
+            if len(chosen) < count:
                 sys.exit(f"draw: only {len(chosen)} {kind} lines to draw from")
             picked += [(item, kind) for item in chosen]
 
