@@ -1,11 +1,21 @@
-// Bit flips in the tables of the reduced build, for parity tests.
+// Bit flips in the tables of either build, for parity tests.
 module esn_fault_inject;
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 
   localparam int unsigned BucketTileW = 46;
   localparam int unsigned BucketTiles = BucketRowW / BucketTileW;
-  localparam int unsigned RangeTileW = 256;
+  localparam int unsigned MacroW = 256;  // stride and range rows are 256-bit macros
+  localparam int unsigned StrideTiles = NumCols / MacroW;
+  localparam int unsigned RangeLowTiles = NumCols * LowCodeW / MacroW;
+  localparam int unsigned NumFullStrides = 8;  // code, two label strides, five small strides
+  localparam int unsigned TwoBankStrides = 5;  // strides with 512 rows
+
+  typedef enum int {
+    FlipStride,
+    FlipRangeLow,
+    FlipBucket
+  } flip_kind_e;
 
   // With +fault_off every flip is skipped, which shows that a test fails
   // without its fault.
@@ -13,70 +23,87 @@ module esn_fault_inject;
 
   initial off = $test$plusargs("fault_off");
 
-  // TABLE PATHS
-  // The reduced build has 256 columns, so each bank of a stride is one
-  // 256x256 macro. Table numbers follow the error-log numbering.
+  // FLIP REQUEST
+  // A task fills in the request and raises flip_event on a falling edge,
+  // away from every RAM access. The one generate block that owns the macro
+  // does the flip in the same time step. The tile count of a row depends on
+  // the build, so the paths are generated rather than written out.
+  event        flip_event;
+  event        snap_event;
+  flip_kind_e  flip_kind;
+  int unsigned flip_table;
+  int unsigned flip_unit;  // bank of a stride, port of a range table, engine of a bucket
+  int unsigned flip_row;
+  int unsigned flip_bit;
+  int unsigned flips_done;
+
+  initial flips_done = 0;
+
+  task automatic raise_flip(input flip_kind_e kind, input int unsigned table_id,
+                            input int unsigned unit, input int unsigned row,
+                            input int unsigned bit_index);
+    int unsigned earlier;
+    @(negedge tb_esn_acl.clk);
+    if (off) return;
+    flip_kind  = kind;
+    flip_table = table_id;
+    flip_unit  = unit;
+    flip_row   = row;
+    flip_bit   = bit_index;
+    earlier    = flips_done;
+    ->flip_event;
+    wait (flips_done != earlier);
+  endtask
+
+  // STRIDES
+  // Table numbers follow the error-log numbering: 0 code stride, 1 and 2
+  // label strides, 3 to 7 small strides.
+  for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_stride
+    for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
+      for (genvar tile = 0; tile < StrideTiles; tile++) begin : gen_tile
+        always @(flip_event) begin
+          if (flip_kind == FlipStride && flip_table == stride && flip_unit == bank &&
+              flip_bit / MacroW == tile) begin
+            tb_esn_acl.dut.u_bvmem.gen_full[stride].u_stride.gen_bank[bank].u_data.g_row.u_row
+                .g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+            flips_done++;
+          end
+        end
+      end
+    end
+  end
+
   task automatic inject_flip(input int unsigned table_id, input int unsigned row,
                              input int unsigned column);
     int unsigned bank;
-    int unsigned index;
-    bank  = row / BankRows;
-    index = row % BankRows;
-    if (off) return;
-    case (table_id)
-      0: flip_full0(bank, index, column);
-      3: flip_full3(bank, index, column);
-      default: $fatal(1, "inject_flip: table %0d has no path here", table_id);
-    endcase
-  endtask
-
-  task automatic flip_full0(input int unsigned bank, input int unsigned index,
-                            input int unsigned column);
-    if (bank == 0) begin
-      tb_esn_acl.dut.u_bvmem.gen_full[0].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[index][column] ^= 1'b1;
-    end else begin
-      tb_esn_acl.dut.u_bvmem.gen_full[0].u_stride.gen_bank[1].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[index][column] ^= 1'b1;
-    end
-  endtask
-
-  task automatic flip_full3(input int unsigned bank, input int unsigned index,
-                            input int unsigned column);
-    if (bank == 0) begin
-      tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[index][column] ^= 1'b1;
-    end else begin
-      tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[1].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[index][column] ^= 1'b1;
-    end
+    bank = row / BankRows;
+    if (table_id >= NumFullStrides || column >= NumCols ||
+        bank >= ((table_id < TwoBankStrides) ? 2 : 1))
+      $fatal(1, "inject_flip: table %0d row %0d column %0d has no path", table_id, row, column);
+    raise_flip(FlipStride, table_id, bank, row % BankRows, column);
   endtask
 
   // LOW RANGE TABLES
-  // Two bits per column, so a 512-bit row spans two macros and a part of
-  // 128 bits is exactly one block of 64 columns.
+  // Two bits per column, so a part of 128 bits is exactly one block of 64
+  // columns.
+  for (genvar port = 0; port < 2; port++) begin : gen_port
+    for (genvar tile = 0; tile < RangeLowTiles; tile++) begin : gen_tile
+      always @(flip_event) begin
+        if (flip_kind == FlipRangeLow && flip_unit == port && flip_bit / MacroW == tile) begin
+          tb_esn_acl.dut.u_range.gen_port[port].u_low.gen_bank[0].u_data.g_row.u_row.g_tile[tile]
+              .g_macro.u_tile.g_256x256.u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+          flips_done++;
+        end
+      end
+    end
+  end
+
   task automatic inject_range_low(input int unsigned table_id, input int unsigned row,
                                   input int unsigned bit_index);
-    int unsigned tile;
-    int unsigned offset;
-    tile   = bit_index / RangeTileW;
-    offset = bit_index % RangeTileW;
-    if (off) return;
-    case ({table_id[7:0], tile[0]})
-      {8'd20, 1'b0}:
-      tb_esn_acl.dut.u_range.gen_port[0].u_low.gen_bank[0].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[row][offset] ^= 1'b1;
-      {8'd20, 1'b1}:
-      tb_esn_acl.dut.u_range.gen_port[0].u_low.gen_bank[0].u_data.g_row.u_row.g_tile[1]
-          .g_macro.u_tile.g_256x256.u_macro.mem[row][offset] ^= 1'b1;
-      {8'd22, 1'b0}:
-      tb_esn_acl.dut.u_range.gen_port[1].u_low.gen_bank[0].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[row][offset] ^= 1'b1;
-      {8'd22, 1'b1}:
-      tb_esn_acl.dut.u_range.gen_port[1].u_low.gen_bank[0].u_data.g_row.u_row.g_tile[1]
-          .g_macro.u_tile.g_256x256.u_macro.mem[row][offset] ^= 1'b1;
-      default: $fatal(1, "inject_range_low: table %0d is not a low range table", table_id);
-    endcase
+    if ((table_id != 20 && table_id != 22) || row >= BankRows || bit_index >= NumCols * LowCodeW)
+      $fatal(1, "inject_range_low: table %0d row %0d bit %0d has no path", table_id, row,
+             bit_index);
+    raise_flip(FlipRangeLow, table_id, (table_id == 20) ? 0 : 1, row, bit_index);
   endtask
 
   // VALUE MAPS
@@ -116,38 +143,31 @@ module esn_fault_inject;
   endtask
 
   // BUCKETS
-  // A bucket row is twelve 46-bit macros. The macros are reached from
-  // generate blocks, which act on the falling edge, away from every RAM
-  // access, while a request is up.
+  // A bucket row is twelve 46-bit macros.
   logic [BucketRowW-1:0] bucket_image[NumEngines][NumTables][NumBuckets];
-  bit           bucket_snap;
-  bit           bucket_flip;
-  int unsigned  flip_engine;
-  int unsigned  flip_table;
-  int unsigned  flip_bucket;
-  int unsigned  flip_bit;
+  int unsigned           snaps_done;
 
-  initial begin
-    bucket_snap = 0;
-    bucket_flip = 0;
-  end
+  initial snaps_done = 0;
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_engine
     for (genvar table_index = 0; table_index < NumTables; table_index++) begin : gen_table
       for (genvar tile = 0; tile < BucketTiles; tile++) begin : gen_tile
-        always @(negedge tb_esn_acl.clk) begin
-          if (bucket_snap) begin
-            for (int bucket = 0; bucket < NumBuckets; bucket++) begin
-              bucket_image[engine][table_index][bucket][tile*BucketTileW+:BucketTileW] =
-                  tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row
-                  .u_row.g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[bucket];
-            end
+        always @(snap_event) begin
+          for (int bucket = 0; bucket < NumBuckets; bucket++) begin
+            bucket_image[engine][table_index][bucket][tile*BucketTileW+:BucketTileW] =
+                tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row
+                .u_row.g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[bucket];
           end
-          if (bucket_flip && flip_engine == engine && flip_table == table_index &&
+          snaps_done++;
+        end
+
+        always @(flip_event) begin
+          if (flip_kind == FlipBucket && flip_unit == engine && flip_table == table_index &&
               flip_bit / BucketTileW == tile) begin
             tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row
-                .g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[flip_bucket][flip_bit%BucketTileW]
+                .g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[flip_row][flip_bit%BucketTileW]
                 ^= 1'b1;
+            flips_done++;
           end
         end
       end
@@ -155,10 +175,11 @@ module esn_fault_inject;
   end
 
   task automatic snap_buckets();
-    bucket_snap = 1;
+    int unsigned earlier;
     @(negedge tb_esn_acl.clk);
-    @(posedge tb_esn_acl.clk);
-    bucket_snap = 0;
+    earlier = snaps_done;
+    ->snap_event;
+    wait (snaps_done == earlier + NumEngines * NumTables * BucketTiles);
   endtask
 
   // Flips one bit of a slot: bit 0 is the parity, 9:1 the label and 137:10
@@ -166,14 +187,11 @@ module esn_fault_inject;
   task automatic inject_bucket(input int unsigned engine, input int unsigned table_index,
                                input int unsigned bucket, input int unsigned slot,
                                input int unsigned slot_bit);
-    flip_engine = engine;
-    flip_table  = table_index;
-    flip_bucket = bucket;
-    flip_bit    = slot * $bits(esn_pfx_slot_t) + slot_bit;
-    bucket_flip = !off;
-    @(negedge tb_esn_acl.clk);
-    @(posedge tb_esn_acl.clk);
-    bucket_flip = 0;
+    if (engine >= NumEngines || table_index >= NumTables || bucket >= NumBuckets ||
+        slot >= SlotsPerBucket)
+      $fatal(1, "inject_bucket: engine %0d table %0d bucket %0d slot %0d has no path", engine,
+             table_index, bucket, slot);
+    raise_flip(FlipBucket, table_index, engine, bucket, slot * $bits(esn_pfx_slot_t) + slot_bit);
   endtask
 
 endmodule

@@ -190,11 +190,12 @@ task automatic prot_setup();
 endtask
 
 // FREE PART HEALED BY A PASS
-// Plain rules go to block 1, so small stride part 1 (blocks 2 and 3) holds
-// none. Later plain inserts take priority 1, below every loaded rule, so
-// they are appended in block 1 and never open block 2. Low range parts are
-// one block each, so the second flip lands in a part that holds rules and
-// is freed by deleting them and inserting a MAC rule, which goes to block 0.
+// Plain rules go to the first block after the MAC blocks, so the upper half
+// of small stride 0 holds none. Later plain inserts take priority 1, below
+// every loaded rule, so they are appended in that block and never open the
+// next one. Low range parts are one block each, so the second flip lands in
+// a part that holds rules and is freed by deleting them and inserting a MAC
+// rule, which goes to block 0.
 task automatic test_heal_free();
 `ifdef ESN_FAULT_INJECT
   int unsigned indices[$];
@@ -202,6 +203,7 @@ task automatic test_heal_free();
   int unsigned column;
   int unsigned bit_index;
   int unsigned sport_row;
+  int unsigned held_column;
   logic [31:0] value;
   logic [31:0] wanted[$];
   esn_key_t    k;
@@ -244,11 +246,15 @@ task automatic test_heal_free();
   expect_log(wanted, "free part after a pass");
   prot_small_row = -1;
 
-  // part of low sport holding rules, column 127 is free in block 1
-  host.write(RegColumnSelect, 32'd127);
+  // part of low sport holding rules, the last column of the plain block is free
+  held_column = NumMacCols + BlockCols - 1;
+  host.write(RegColumnSelect, 32'(held_column));
   host.read(RegColumnInfo, value);
-  require(!value[31], "column 127 holds a rule");
-  bit_index = 127 * LowCodeW + $urandom_range(LowCodeW - 1, 0);
+  require(!value[31], $sformatf("column %0d holds a rule", held_column));
+  host.write(RegColumnSelect, 32'(NumMacCols));
+  host.read(RegColumnInfo, value);
+  require(value[31], $sformatf("column %0d holds no rule", NumMacCols));
+  bit_index = held_column * LowCodeW + $urandom_range(LowCodeW - 1, 0);
   prot_sport_row = sport_row;
   prot_expect_from_now(ExpectReaders);
   fault.inject_range_low(20, sport_row, bit_index);
@@ -263,7 +269,7 @@ task automatic test_heal_free();
   prot_expect_from_now(ExpectReaders);
   run_and_count(1000, "held part after a pass");
 
-  // empty block 1, then a MAC rule rewrites the part as free
+  // empty the plain block, then a MAC rule rewrites the part as free
   foreach (model.rules[i])
     if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
   wait_commands();
