@@ -42,9 +42,16 @@ module esn_axil_host
   localparam logic [11:0] RegStsPop = 12'h118;
 
   int unsigned max_delay;  // random delay per channel, 0 for none
-  bit          busy;
   bit          abort;  // ends a transaction waiting on a response, used around resets
   int unsigned bad_responses;
+  longint unsigned cycle;
+
+  // One write and one read may be in progress at once. Each direction
+  // serves its callers in the order they asked.
+  int unsigned write_ticket;
+  int unsigned write_serving;
+  int unsigned read_ticket;
+  int unsigned read_serving;
 
   // staged command shadow, so unchanged registers are not written again
   logic [AxiDataW-1:0] staged[64];
@@ -63,8 +70,12 @@ module esn_axil_host
     arprot = '0;
     rready = 1'b0;
     max_delay = 0;
-    busy = 0;
     abort = 0;
+    cycle = 0;
+    write_ticket = 0;
+    write_serving = 0;
+    read_ticket = 0;
+    read_serving = 0;
     bad_responses = 0;
     forget_staging();
   end
@@ -77,13 +88,18 @@ module esn_axil_host
     return (max_delay == 0) ? 0 : $urandom_range(max_delay, 0);
   endfunction
 
-  task automatic lock();
-    while (busy) @(posedge clk);
-    busy = 1;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic lock_write();
+    int unsigned ticket;
+    ticket = write_ticket++;
+    while (write_serving != ticket) @(posedge clk);
   endtask
 
-  task automatic unlock();
-    busy = 0;
+  task automatic lock_read();
+    int unsigned ticket;
+    ticket = read_ticket++;
+    while (read_serving != ticket) @(posedge clk);
   endtask
 
   // SINGLE WRITE
@@ -94,7 +110,7 @@ module esn_axil_host
     aw_delay = delay();
     w_delay = delay();
     b_delay = delay();
-    lock();
+    lock_write();
     fork
       begin
         repeat (aw_delay) @(posedge clk);
@@ -117,7 +133,7 @@ module esn_axil_host
     do @(posedge clk); while (!bvalid && !abort);
     resp = abort ? 2'b11 : bresp;
     bready <= 1'b0;
-    unlock();
+    write_serving++;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data);
@@ -130,16 +146,19 @@ module esn_axil_host
   endtask
 
   // SINGLE READ
-  task automatic read_resp(input logic [11:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp);
+  // ar_cycle is the edge of the AR handshake, counted from time zero like
+  // the cycle count of the testbench.
+  task automatic read_timed(input logic [11:0] addr, output logic [31:0] data,
+                            output logic [1:0] resp, output longint unsigned ar_cycle);
     int unsigned ar_delay, r_delay;
     ar_delay = delay();
     r_delay = delay();
-    lock();
+    lock_read();
     repeat (ar_delay) @(posedge clk);
     arvalid <= 1'b1;
     araddr <= addr;
     do @(posedge clk); while (!arready && !abort);
+    ar_cycle = cycle;
     arvalid <= 1'b0;
     repeat (r_delay) @(posedge clk);
     rready <= 1'b1;
@@ -147,7 +166,13 @@ module esn_axil_host
     data = rdata;
     resp = abort ? 2'b11 : rresp;
     rready <= 1'b0;
-    unlock();
+    read_serving++;
+  endtask
+
+  task automatic read_resp(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    longint unsigned ar_cycle;
+    read_timed(addr, data, resp, ar_cycle);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data);

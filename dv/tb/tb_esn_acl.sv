@@ -19,6 +19,7 @@ module tb_esn_acl;
   localparam logic [11:0] RegIrqStatus = 12'h014;
   localparam logic [11:0] RegIrqEnable = 12'h018;
   localparam logic [11:0] RegDefaultAction = 12'h01C;
+  localparam logic [11:0] RegCmdDequeued = 12'h020;
   localparam logic [11:0] RegStsInfo = 12'h100;
   localparam logic [11:0] RegErrInfo = 12'h120;
   localparam logic [11:0] RegErrPop = 12'h124;
@@ -168,7 +169,9 @@ module tb_esn_acl;
   esn_status_e     last_code;
   longint unsigned last_status_cycle;
   bit              poller_on;
-  bit              poller_idle;
+  bit              poller_idle;  // both pollers idle, safe to reset
+  bit              status_idle;
+  bit              dequeue_idle;
   esn_cmd_t        cmd_requests[$];
   int unsigned     cmd_requests_taken;
   int unsigned     cmd_requests_done;
@@ -201,6 +204,19 @@ module tb_esn_acl;
     logic [ByteCountW-1:0] bytes;
     bit                    clear;
   } counter_read_t;
+
+  // A read of CMD_DEQUEUED whose AR handshake is at edge c bounds from
+  // above the window of every key accepted at or before edge c.
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     count;
+  } dequeue_sample_t;
+
+  bit              dequeue_register;  // CMD_DEQUEUED answers OKAY in this design
+  bit              dequeue_polling;  // samples arrive, so keys wait for one
+  dequeue_sample_t dequeue_samples[$];
+  int unsigned     dequeue_reads;
+  int unsigned     dequeue_tightened;  // keys whose window the register shortened
 
   flight_t         flight[$];
   observed_t       to_check[$];
@@ -359,13 +375,29 @@ module tb_esn_acl;
   // A result is checked once every command that might be visible to its key
   // has a status, and must equal the model at one version of its window.
   function automatic void check_results();
-    while (to_check.size() > 0 && to_check[0].flight.high <= model.version) begin
+    while (to_check.size() > 0) begin
       observed_t   obs;
       ref_result_t seen;
       ref_result_t wanted;
       bit          matched;
       string       expected_text;
+      int unsigned high;
+
+      // the pushed count is the bound until a dequeue sample follows the key
+      high = to_check[0].flight.high;
+      while (dequeue_samples.size() > 0 && dequeue_samples[0].cycle < to_check[0].flight.cycle)
+        void'(dequeue_samples.pop_front());
+      if (dequeue_samples.size() > 0) begin
+        if (dequeue_samples[0].count < high) begin
+          high = dequeue_samples[0].count;
+          dequeue_tightened++;
+        end
+      end else if (dequeue_polling) begin
+        break;
+      end
+      if (high > model.version) break;
       obs = to_check.pop_front();
+      obs.flight.high = high;
       seen.hit = obs.hit;
       seen.rule = obs.rule;
       seen.action = obs.action;
@@ -525,10 +557,12 @@ module tb_esn_acl;
     bit       valid;
     forever begin
       if (!poller_on || cmd_pending.size() == 0) begin
-        poller_idle = 1;
+        status_idle = 1;
+        poller_idle = dequeue_idle;
         @(posedge clk);
         continue;
       end
+      status_idle = 0;
       poller_idle = 0;
       host.pop_status(valid, sts);
       if (!valid) begin
@@ -537,6 +571,41 @@ module tb_esn_acl;
       end
       status_seen++;
       resolve_status(sts, keys_accepted);
+    end
+  endtask
+
+  // Reads CMD_DEQUEUED over and over while poller_on is set. The count is
+  // unwrapped against the pushes, and can never lag the statuses popped
+  // before the read or run ahead of the pushes.
+  task automatic dequeue_poller();
+    logic [31:0]     value;
+    logic [1:0]      resp;
+    longint unsigned ar_cycle;
+    int unsigned     popped;
+    int unsigned     behind;
+    int unsigned     count;
+    forever begin
+      if (!poller_on || !dequeue_register) begin
+        dequeue_polling = 0;
+        dequeue_idle = 1;
+        poller_idle = status_idle;
+        @(posedge clk);
+        continue;
+      end
+      dequeue_idle = 0;
+      poller_idle = 0;
+      popped = status_seen;
+      host.read_timed(RegCmdDequeued, value, resp, ar_cycle);
+      if (resp != 2'b00) fail($sformatf("CMD_DEQUEUED read with response %0d", resp));
+      behind = int'(16'(cmds_pushed) - value[15:0]);
+      count = cmds_pushed - behind;
+      if (behind > CmdQueueDepth + 3 || count < popped)
+        fail($sformatf("CMD_DEQUEUED reads %0d with %0d commands pushed and %0d statuses popped",
+                       value[15:0], cmds_pushed, popped));
+      dequeue_samples.push_back('{ar_cycle, count});
+      dequeue_reads++;
+      dequeue_polling = 1;
+      @(posedge clk);
     end
   endtask
 
@@ -683,6 +752,8 @@ module tb_esn_acl;
     results_taken = 0;
     results_checked = 0;
     host.forget_staging();
+    dequeue_samples.delete();
+    dequeue_polling = 0;
     keys.clear_log();
     model.reset();
     foreach (code_count[i]) code_count[i] = 0;
@@ -698,6 +769,8 @@ module tb_esn_acl;
   // cycles from the rise of rst_n to the first key_ready.
   task automatic apply_reset(input int unsigned low_cycles, output int unsigned ready_after);
     longint unsigned rise;
+    poller_on = 0;
+    while (!poller_idle) @(posedge clk);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (low_cycles) @(posedge clk);
@@ -712,11 +785,21 @@ module tb_esn_acl;
     ready_after = int'(cycle - rise);
   endtask
 
+  // Without CMD_DEQUEUED (a read of it answers SLVERR) a window ends at the
+  // pushed commands.
   task automatic start_up();
     int unsigned ready_after;
+    logic [31:0] value;
+    logic [1:0]  resp;
     apply_reset(4, ready_after);
     if (ready_after > InitLimit)
       fail($sformatf("key_ready rose %0d cycles after reset, limit %0d", ready_after, InitLimit));
+    host.read_resp(RegCmdDequeued, value, resp);
+    dequeue_register = (resp == 2'b00);
+    if (dequeue_register && value != 0)
+      fail($sformatf("CMD_DEQUEUED reads %0d after reset", value));
+    if (!dequeue_register)
+      $display("%s: CMD_DEQUEUED answers SLVERR, key windows end at the pushed commands", test_name);
     host.max_delay = 2;
     poller_on = 1;
   endtask
@@ -732,6 +815,9 @@ module tb_esn_acl;
              keys_accepted, model_hits, model_misses, model.version);
     $display("%s: status codes ok %0d, rejected %0d, placement rejects %0d", test_name,
              code_count[StOk], code_count.sum() - code_count[StOk], model.placement_rejects);
+    if (dequeue_register)
+      $display("%s: %0d CMD_DEQUEUED reads shortened %0d key windows", test_name, dequeue_reads,
+               dequeue_tightened);
     if (latency >= 0)
       $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
     else $display("%s: latency not measured (no key with res_ready held high)", test_name);
@@ -766,6 +852,12 @@ module tb_esn_acl;
     next_seq = '0;
     poller_on = 0;
     poller_idle = 1;
+    status_idle = 1;
+    dequeue_idle = 1;
+    dequeue_register = 0;
+    dequeue_polling = 0;
+    dequeue_reads = 0;
+    dequeue_tightened = 0;
     cmd_requests_taken = 0;
     cmd_requests_done = 0;
     traffic_on = 0;
@@ -806,6 +898,7 @@ module tb_esn_acl;
 
     fork
       status_poller();
+      dequeue_poller();
       command_server();
       traffic();
     join_none
