@@ -97,12 +97,70 @@ package esn_rule_gen_pkg;
     return s;
   endfunction
 
+  // BUCKET HASHES
+  // Written from the table of the architecture document (Prefix engines),
+  // apart from the design's own functions. Bit j of a bucket address is the
+  // parity of the masked prefix ANDed with row j.
+  localparam logic [AddrW-1:0] HashRows[2][BucketW] = '{
+      '{128'h21084210842108421084210842108421, 128'h42108421084210842108421084210842,
+        128'h84210842108421084210842108421084, 128'h08421084210842108421084210842108,
+        128'h10842108421084210842108421084210},
+      '{128'hb0cd4432169853d7a16a23887144c48e, 128'h4d0ea21b30a122848f1684f6babc322f,
+        128'hc88b25f0910d485847a65b1a2911f8c8, 128'h0ee1150e4a1214254c2848598f2b2163,
+        128'h6750ba44a977f5c8fa1d3e8614278770}};
+
+  function automatic logic [BucketW-1:0] bucket_of(bit table_index, logic [AddrW-1:0] prefix);
+    /* verilator no_inline_task */
+    logic [BucketW-1:0] bucket;
+    for (int j = 0; j < BucketW; j++) bucket[j] = ^(prefix & HashRows[table_index][j]);
+    return bucket;
+  endfunction
+
+  // IPv4 prefixes of one length whose two buckets are those of the first,
+  // so they crowd one bucket pair of their group.
+  function automatic void crowd_prefixes(int unsigned length, int unsigned count,
+                                         output logic [31:0] crowd[$]);
+    /* verilator no_inline_task */
+    logic [AddrW-1:0]   first;
+    logic [AddrW-1:0]   next;
+    logic [BucketW-1:0] bucket0;
+    logic [BucketW-1:0] bucket1;
+    bit                 known;
+    crowd.delete();
+    first = {96'b0, 32'($urandom) & 32'(ipv4_mask(length))};
+    bucket0 = bucket_of(0, first);
+    bucket1 = bucket_of(1, first);
+    crowd.push_back(first[31:0]);
+    while (crowd.size() < count) begin
+      next = {96'b0, 32'($urandom) & 32'(ipv4_mask(length))};
+      known = 0;
+      foreach (crowd[i]) if (crowd[i] == next[31:0]) known = 1;
+      if (!known && bucket_of(0, next) == bucket0 && bucket_of(1, next) == bucket1)
+        crowd.push_back(next[31:0]);
+    end
+  endfunction
+
   // GENERATOR
   class esn_rule_gen;
     gen_group_t sip_palette[$];
     gen_group_t dip_palette[$];
     logic [31:0] ipv4_bases[$];  // shared /8 to /16 networks, so prefixes nest
     logic [AddrW-1:0] ipv6_bases[$];
+
+    // Prefix pools: when set, addresses are drawn from a fixed list per
+    // field, so a large set reuses its prefixes as real ACLs do and stays
+    // below the label limit.
+    logic [AddrW-1:0] sip_pool_value[$];
+    logic [AddrW-1:0] sip_pool_mask[$];
+    bit               sip_pool_ipv6[$];
+    logic [AddrW-1:0] dip_pool_value[$];
+    logic [AddrW-1:0] dip_pool_mask[$];
+    bit               dip_pool_ipv6[$];
+    int unsigned      mac_percent;  // chance of a DMAC or SMAC match, 0 for the default
+
+    function new();
+      mac_percent = 0;
+    endfunction
 
     // PALETTE SETUP
     function void new_palette(int unsigned groups);
@@ -133,6 +191,51 @@ package esn_rule_gen_pkg;
         if (field == 0) sip_palette = palette;
         else dip_palette = palette;
       end
+    endfunction
+
+    // Draws count distinct prefixes per field from the palette.
+    function void new_pools(int unsigned count);
+      logic [AddrW-1:0] value, mask;
+      bit seen[string];
+      sip_pool_value.delete();
+      sip_pool_mask.delete();
+      sip_pool_ipv6.delete();
+      dip_pool_value.delete();
+      dip_pool_mask.delete();
+      dip_pool_ipv6.delete();
+      for (int field = 0; field < 2; field++) begin
+        int unsigned tries;
+        seen.delete();
+        tries = 0;
+        while (seen.num() < count && tries < 20 * count) begin
+          gen_group_t g;
+          string name;
+          tries++;
+          g = (field == 0) ? sip_palette[pick(sip_palette.size())] : dip_palette[pick(dip_palette.size())];
+          set_prefix(g.ipv6, g.length, value, mask);
+          name = $sformatf("%0d/%0d/%032h", g.ipv6, g.length, value);
+          if (seen.exists(name)) continue;
+          seen[name] = 1;
+          if (field == 0) begin
+            sip_pool_value.push_back(value);
+            sip_pool_mask.push_back(mask);
+            sip_pool_ipv6.push_back(g.ipv6);
+          end else begin
+            dip_pool_value.push_back(value);
+            dip_pool_mask.push_back(mask);
+            dip_pool_ipv6.push_back(g.ipv6);
+          end
+        end
+      end
+    endfunction
+
+    function void drop_pools();
+      sip_pool_value.delete();
+      sip_pool_mask.delete();
+      sip_pool_ipv6.delete();
+      dip_pool_value.delete();
+      dip_pool_mask.delete();
+      dip_pool_ipv6.delete();
     endfunction
 
     function void set_prefix(bit ipv6, int unsigned length, ref logic [AddrW-1:0] value,
@@ -168,11 +271,11 @@ package esn_rule_gen_pkg;
         s.in_port_value = 16'($urandom_range(47, 0));
         s.in_port_mask = 16'hFFFF;
       end
-      if (chance(8)) begin
+      if (chance(mac_percent > 0 ? mac_percent : 8)) begin
         s.dmac_value = random_mac();
         s.dmac_mask = chance(80) ? 48'hFFFF_FFFF_FFFF : 48'hFFFF_FF00_0000;
       end
-      if (chance(6)) begin
+      if (mac_percent == 0 && chance(6)) begin
         s.smac_value = random_mac();
         s.smac_mask = 48'hFFFF_FFFF_FFFF;
       end
@@ -222,6 +325,24 @@ package esn_rule_gen_pkg;
         for (int field = 0; field < 2; field++) begin
           gen_group_t choices[$];
           logic [AddrW-1:0] value, mask;
+          int unsigned pooled[$];
+          int unsigned chosen;
+          if (field == 0 && sip_pool_value.size() > 0) begin
+            pooled = sip_pool_ipv6.find_index(x) with (x == ipv6);
+            if (pooled.size() == 0 || chance(30)) continue;
+            chosen = pooled[pick(pooled.size())];
+            s.sip_value = sip_pool_value[chosen];
+            s.sip_mask = sip_pool_mask[chosen];
+            continue;
+          end
+          if (field == 1 && dip_pool_value.size() > 0) begin
+            pooled = dip_pool_ipv6.find_index(x) with (x == ipv6);
+            if (pooled.size() == 0 || chance(30)) continue;
+            chosen = pooled[pick(pooled.size())];
+            s.dip_value = dip_pool_value[chosen];
+            s.dip_mask = dip_pool_mask[chosen];
+            continue;
+          end
           if (field == 0) choices = sip_palette.find(x) with (x.ipv6 == ipv6);
           else choices = dip_palette.find(x) with (x.ipv6 == ipv6);
           if (choices.size() == 0 || chance(30)) continue;

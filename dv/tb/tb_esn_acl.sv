@@ -658,9 +658,13 @@ module tb_esn_acl;
   endfunction
 
   // TRAFFIC
+  // The live rules are listed again only when the model changes, which
+  // keeps a key cheap at 1,024 rules.
+  int unsigned live_rules[$];
+  int          live_version;
+
   function automatic esn_key_t next_key();
     esn_key_t k;
-    int unsigned live[$];
     case (key_mode)
       KeysHot: k = gen.key_for_spec(hot_spec);
       KeysList: begin
@@ -668,10 +672,13 @@ module tb_esn_acl;
         key_list_next = (key_list_next + 1) % key_list.size();
       end
       default: begin
-        if (chance(hit_percent)) begin
-          foreach (model.rules[i]) if (model.rules[i].valid) live.push_back(i);
+        if (live_version != int'(model.version)) begin
+          live_rules.delete();
+          foreach (model.rules[i]) if (model.rules[i].valid) live_rules.push_back(i);
+          live_version = int'(model.version);
         end
-        if (live.size() > 0) k = gen.key_for_spec(model.rules[live[pick(live.size())]].spec);
+        if (live_rules.size() > 0 && chance(hit_percent))
+          k = gen.key_for_spec(model.rules[live_rules[pick(live_rules.size())]].spec);
         else k = gen.random_key();
       end
     endcase
@@ -752,6 +759,7 @@ module tb_esn_acl;
     results_taken = 0;
     results_checked = 0;
     host.forget_staging();
+    live_version = -1;
     dequeue_samples.delete();
     dequeue_polling = 0;
     keys.clear_log();
