@@ -1,11 +1,24 @@
 Esens-ACL verification plan
 ===========================
 
-The top-level testbench drives the reduced build (256 rules, 4 prefix groups
-per engine, 1 MAC block) through its ports only. Every expected value comes
-from a transaction-level reference model written from the interface
-specification. The testbench is module-based SystemVerilog with tasks and runs
-in the simulator and in Verilator, which also gives line and branch coverage.
+The top-level testbench drives the block through its ports only. Every
+expected value comes from a transaction-level reference model written from
+the interface specification. The testbench is module-based SystemVerilog with
+tasks and runs in the simulator and in Verilator, which also gives line and
+branch coverage.
+
+The same testbench compiles against both builds:
+
+* ``dv/tb/tb.f``, the reduced build (256 rules, 4 prefix groups per engine,
+  1 MAC block), runs most tests, because a test there is short.
+* ``dv/tb/tb_full.f``, the full build (1,024 rules, 16 groups, 4 MAC blocks),
+  runs the full-size tests. The requirements state their rule sets and
+  targets at 1,024 rules, so every target figure is taken from this build.
+
+Every test of the reduced list also runs in the full build. We ran each of
+them once in the simulator on ``tb_full.f``; only mac_evict is listed there,
+because the others add little at full size and each full-size run costs
+minutes.
 
 Testbench
 ---------
@@ -33,9 +46,12 @@ Testbench
    * - ``dv/tb/esn_fault_inject.sv``
      - bit flips in stride rows, low range rows, value-map entries, stash
        entries and bucket slots, and reads of the entries in use, included
-       while ``tb.f`` defines ``ESN_FAULT_INJECT``
+       while the file list defines ``ESN_FAULT_INJECT``. The macro paths are
+       generated from ``NumCols``, so they fit either build.
    * - ``dv/tb/esn_tests_prot.svh``
      - the parity, error log and default action tests
+   * - ``dv/tb/esn_tests_full.svh``
+     - the full-size tests, the column mirror and the target measurements
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -80,8 +96,14 @@ happened in the cycle ending at *c*.
 
 * Each accepted key gets a window of rule-set versions. The low end is the
   number of commands whose status had been popped when the key was accepted.
-  The high end is the number of commands whose staging had started. Both
-  bounds err on the wide side of the specification's window.
+  The high end is the number of commands the engine had dequeued. A poller
+  reads CMD_DEQUEUED over and over, and a read whose AR handshake is on the
+  edge that accepts the key or a later one bounds that key from above
+  (interface document, Commands). A key is checked only once such a read has
+  returned. Each read must lie between the statuses popped before it and the
+  commands pushed. Where CMD_DEQUEUED answers SLVERR, or while the pollers
+  are stopped, the high end is the number of commands whose staging had
+  started. Both ends err on the wide side of the specification's window.
 * Results must come back in key order with the key's tag. A result with no
   key in flight fails.
 * A result is checked once every command in its window has a status. It must
@@ -212,6 +234,127 @@ Tests
    * - field_forms
      - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
        IPv6 DIP /64, each hit as the best rule
+   * - full_openflow
+     - full build: see Full-size tests
+   * - full_adversarial
+     - full build: see Full-size tests
+
+Full-size tests
+---------------
+
+Both tests run on ``tb_full.f`` and are in the test list as
+full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
+also runs there as full_mac_evict, which fills all 1,024 columns.
+
+full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
+wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
+protocol values, ranged ports, and addresses drawn from a pool of 320
+prefixes per field over 16 (family, length) pairs. The rules are inserted in
+priority order with no keys, and a rejected index gets a new spec until the
+table is full. Then:
+
+* a modify and a move on the full table must return RULES_FULL;
+* every column is read through COLUMN_SELECT and COLUMN_INFO into a mirror,
+  which must hold each committed rule of the model once, with its priority,
+  rules matching a MAC address only in the MAC blocks, and the columns of
+  each block in rank order;
+* 2,000 cycles of keys with no command must all be accepted;
+* 24 rules outside the MAC blocks are deleted;
+* at full key load (a key offered in every cycle, ``res_ready`` high) ten
+  commands of every kind, counter reads included, run back to back, and
+  every 8-cycle window must accept at least 7 keys;
+* eight inserts and modifies, one at a time, are given a priority between the
+  neighbours of a free column. From the mirror and the placement rule of the
+  architecture document (Update order) the test knows that a free column is
+  in place. Afterwards the rule must sit in that gap and a modify's old
+  column must be free. None may take more than 8,192 cycles from the start
+  of staging to the status pop;
+* two updates aimed a few columns from a free column, so that placement
+  finds no gap, and one MAC insert while the MAC blocks are full and hold
+  rules without MAC match, are timed and reported;
+* twelve random inserts, modifies, moves, counter reads and deletes run back
+  to back with 70 % ``res_ready``, and the mirror is read and checked again.
+
+full_adversarial builds a set that the hashes and limits find hard:
+
+* two nested IPv4 chains per address field with one rule per length, using
+  every one of the 16 groups of both fields, then GROUPS_FULL for a 17th
+  (family, length) pair on each field, IPv4 and IPv6;
+* new SIP prefixes of /12 to /32 up to 511 labels, then LABELS_FULL;
+* DIP /32 prefixes that share both buckets, found with the two hashes of
+  the architecture document, computed in the testbench. At most 8 fit the
+  two buckets and 8 the stash, so the 17th must get STASH_FULL at the
+  latest;
+* the table filled with rules that reuse these prefixes, until the last of
+  them sit in the MAC blocks, then MAC rules into the MAC blocks' last free
+  columns;
+* three rules outside the MAC blocks deleted and two MAC rules inserted at
+  full key load, each of which must first evict a rule without MAC match;
+* RULES_FULL for a modify and a move, and MAC_FULL or RULES_FULL for a modify
+  to a MAC spec, on the full table;
+* 4,000 keys along the chains, on the crowded prefixes and on live rules
+  with 75 % ``res_ready``.
+
+Run size
+~~~~~~~~
+
+The figures below are from one run of each test in the simulator. Loading
+1,024 rules takes about 2 million cycles without keys, which is most of a
+full-size run; every key is checked against the 1,024-rule model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - keys
+     - commands
+   * - full_openflow (seed 1 and 2)
+     - about 2.6 to 2.9 million
+     - about 0.6 to 0.9 million
+     - about 1,090
+   * - full_adversarial
+     - about 1.8 million
+     - about 0.46 million
+     - about 1,040
+
+Most keys are those offered in every cycle while timed commands run. The
+plusargs ``+timed``, ``+moves``, ``+evictions``, ``+commands``, ``+rounds``,
+``+frees``, ``+prefixes``, ``+spare`` and ``+keys`` scale the phases.
+
+Targets
+~~~~~~~
+
+full_openflow prints each figure in one line that starts with ``TARGET``,
+followed by ``name=value`` pairs. The figures in the README come from
+full_openflow_s1 under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - figure
+     - check
+   * - ``TARGET idle_throughput``
+     - ``key_ready`` cycles out of 2,000 with no command, full table
+     - fails below 2,000
+   * - ``TARGET busy_throughput``
+     - worst 8-cycle window while commands of every kind run back to back
+     - fails below 7
+   * - ``TARGET latency``
+     - the fixed latency, keys measured
+     - fails when it changes or exceeds 24 cycles (scoreboard)
+   * - ``TARGET update_in_place``
+     - count, worst and mean cycles of inserts and modifies with a free
+       column in place at full key load
+     - fails when the worst exceeds 8,192
+   * - ``TARGET update_moved``
+     - count, worst and mean of updates that need neighbour shifts or an
+       eviction
+     - reported
+   * - ``TARGET update_evicted``
+     - the evictions alone (also printed by full_adversarial)
+     - reported
 
 Cover points
 ------------
@@ -239,8 +382,9 @@ The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
 ``make coverage`` prints every cover point that no test hits. LABELS_FULL
-cannot occur in the reduced build (see Limits of this plan), and RULES_FULL
-and MAC_FULL need every column or every MAC-block column taken.
+cannot occur in the reduced build (see Limits of this plan). RULES_FULL,
+LABELS_FULL and GROUPS_FULL are reached in the full build by the full-size
+tests.
 
 Acceptance corner cases
 -----------------------
@@ -251,11 +395,15 @@ Acceptance corner cases
    * - case
      - tests
    * - Throughput, every cycle without commands and 7 of 8 with commands
-     - throughput
+     - full_openflow (full build), throughput
    * - Latency fixed and at most 24 cycles
-     - every test (scoreboard)
+     - every test (scoreboard), printed by full_openflow
    * - Update time within 8,192 cycles at full load, worst and mean
-     - insert_time
+     - full_openflow (full build), insert_time
+   * - 1,024-rule OpenFlow-shaped and adversarial sets
+     - full_openflow, full_adversarial
+   * - Deeply nested prefixes, crowded hash groups, crowded MAC blocks
+     - full_adversarial, full_mac_evict
    * - Consistency windows of commands and keys
      - updates, modify_hot, delete_hot, nested_prefix, zero_address
    * - Every accepted key yields one result, in order
@@ -287,9 +435,8 @@ Limits of this plan
 -------------------
 
 * LABELS_FULL needs 512 distinct prefixes in one address field, which the
-  reduced build cannot hold. The model computes it and ``ref_model`` checks
-  the count only in a build of 512 rules or more. The rejects test prints
-  that it was not run.
+  reduced build cannot hold. It is reached by full_adversarial in the full
+  build only.
 * The specification gives no bound for STASH_FULL below the full table, so
   the model accepts it for any new prefix. Its count is printed at the end
   of each test.
@@ -297,7 +444,12 @@ Limits of this plan
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
   running are only checked for the flipped entry.
-* The fault paths in ``esn_fault_inject.sv`` are those of the reduced build.
+* The protection tests run in the reduced build in CI. We ran each of them
+  once on ``tb_full.f`` in the simulator, where they pass.
+* Placement is not part of the interface specification. The full-size
+  tests take the placement rule of the architecture document to decide
+  which updates have a free column in place, and fail when the design puts
+  such a rule anywhere but that gap.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
 Planned
