@@ -64,13 +64,26 @@ Not measured or not run
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
   updates with a free column in place, which stay under it.
-* The top-level tests run on the reduced build only (256 rules, 4 groups).
-  LABELS_FULL needs more distinct prefixes than the reduced build holds and is
-  only reached in the prefix unit test.
+* In the full build such updates take far longer than the distance to the
+  nearest free column suggests. full_openflow aims them two to five columns
+  from a free column, and they took 12,600 to 137,000 cycles at full key
+  load. A MAC insert that evicts a rule took 92,000 to 225,000 cycles in
+  full_openflow and full_adversarial. In full_mac_evict an eviction whose
+  evicted rule has a free column in place, which should need no shift, took
+  306,000 cycles (under 70 % ``res_ready``), against about 9,500 in the
+  reduced build. The cause is not known.
+* The full-size tests run in the simulator in a few minutes each, most of
+  it the 2 million cycles of loading 1,024 rules. The Verilator model of
+  the full build ran at about 750 cycles a second at -O0, so these tests
+  cannot finish inside the test time-out there.
+* The reduced-build tests also pass on the full build in the simulator
+  (run once by hand); only mac_evict is in the test list at full size.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models; no
   top-level test reaches a wrap.
-* RULES_FULL at the top level and LABELS_FULL anywhere but the prefix unit
-  test are not reached by a test; their cover points are reported as not hit.
+* RULES_FULL, LABELS_FULL and GROUPS_FULL are reached at the top level only
+  in the full build, by full_openflow and full_adversarial. The coverage run
+  uses the reduced build, so their cover points are reported as not hit
+  there.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.

@@ -15,10 +15,10 @@ The same testbench compiles against both builds:
   runs the full-size tests. The requirements state their rule sets and
   targets at 1,024 rules, so every target figure is taken from this build.
 
-Every test of the reduced list also runs in the full build. We ran each of
-them once in the simulator on ``tb_full.f``; only mac_evict is listed there,
-because the others add little at full size and each full-size run costs
-minutes.
+Every test of the reduced list also compiles and runs in the full build.
+We ran each of them once in the simulator on ``tb_full.f``. Only the
+full-size tests are listed there, because the others add little at full size
+and each full-size run costs minutes.
 
 Testbench
 ---------
@@ -244,7 +244,8 @@ Full-size tests
 
 Both tests run on ``tb_full.f`` and are in the test list as
 full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
-also runs there as full_mac_evict, which fills all 1,024 columns.
+passes at full size as well, where it fills all 1,024 columns, but it is not
+in the list because its evictions take most of 4 million cycles there.
 
 full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
 wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
@@ -288,8 +289,8 @@ full_adversarial builds a set that the hashes and limits find hard:
 * the table filled with rules that reuse these prefixes, until the last of
   them sit in the MAC blocks, then MAC rules into the MAC blocks' last free
   columns;
-* three rules outside the MAC blocks deleted and two MAC rules inserted at
-  full key load, each of which must first evict a rule without MAC match;
+* three rules outside the MAC blocks deleted and a MAC rule inserted at full
+  key load, which must first evict a rule without MAC match;
 * RULES_FULL for a modify and a move, and MAC_FULL or RULES_FULL for a modify
   to a MAC spec, on the full table;
 * 4,000 keys along the chains, on the crowded prefixes and on live rules

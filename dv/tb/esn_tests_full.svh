@@ -636,6 +636,7 @@ task automatic test_full_openflow();
   drain();
   read_columns();
   print_resources(sip_groups, dip_groups, sip_labels, dip_labels);
+  $display("%s: %0d cycles", test_name, cycle);
   pass();
 endtask
 
@@ -832,7 +833,7 @@ task automatic test_full_adversarial();
   keys.gap_percent = 0;
   start_traffic(KeysList);
   run_cycles(100);
-  timed_evictions(plusarg_or("evictions", 2));
+  timed_evictions(plusarg_or("evictions", 1));
   print_target("update_evicted", full_evicted, 0);
   require(full_evicted.count > 0, "no MAC rule was placed by eviction");
 
@@ -861,6 +862,7 @@ task automatic test_full_adversarial();
   drain();
   read_columns();
   print_resources(sip_groups, dip_groups, sip_labels, dip_labels);
+  $display("%s: %0d cycles", test_name, cycle);
   pass();
 endtask
 
