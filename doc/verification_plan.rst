@@ -327,7 +327,7 @@ Targets
 ~~~~~~~
 
 full_openflow prints each figure in one line that starts with ``TARGET``,
-followed by ``name=value`` pairs. The figures in the README come from
+followed by ``name=value`` pairs. A published figure is taken from
 full_openflow_s1 under ``make test``.
 
 .. list-table::
