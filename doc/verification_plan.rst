@@ -311,15 +311,16 @@ full-size run; every key is checked against the 1,024-rule model.
      - keys
      - commands
    * - full_openflow (seed 1 and 2)
-     - about 2.6 to 2.9 million
-     - about 0.6 to 0.9 million
-     - about 1,090
+     - about 2.5 million
+     - 0.46 to 0.58 million
+     - about 1,080
    * - full_adversarial
-     - about 1.8 million
-     - about 0.46 million
+     - about 2.2 million
+     - about 0.2 million
      - about 1,040
 
-Most keys are those offered in every cycle while timed commands run. The
+Most keys are those offered in every cycle while timed commands run, and
+the updates that need moves take most of those cycles. The
 plusargs ``+timed``, ``+moves``, ``+evictions``, ``+commands``, ``+rounds``,
 ``+frees``, ``+prefixes``, ``+spare`` and ``+keys`` scale the phases.
 

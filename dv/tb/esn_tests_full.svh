@@ -838,11 +838,17 @@ task automatic test_full_adversarial();
   require(full_evicted.count > 0, "no MAC rule was placed by eviction");
 
   // RULES_FULL
-  wait_commands();
+  // The last free columns are filled without keys, each aimed at a gap.
+  stop_traffic();
   while (model.rules_held() < NumRules) begin
+    bit          taken[NumCols];
+    int unsigned gap[$];
+    logic [PrioW-1:0] prio;
+    foreach (taken[i]) taken[i] = 0;
+    read_columns();
     rule = unused_rule();
-    insert_rule(rule, fill_prio, action_of(rule), reuse[pick(reuse.size())]);
-    fill_prio -= 16'd1;
+    if (!in_place_prio(rule, 0, taken, prio, gap)) prio = fill_prio;
+    insert_rule(rule, prio, action_of(rule), reuse[pick(reuse.size())]);
     wait_commands();
   end
   rule = plain_rule_from(0);
