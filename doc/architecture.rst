@@ -31,8 +31,8 @@ Units
      - per engine: 16 groups of two 32-bucket tables, 8-entry stash, hashing,
        compare, longest hit
    * - esn_pfxmgr (x2)
-     - group configuration, label table, label free list, placement, ancestor
-       search, cover vectors
+     - group configuration, label table, label free list, placement, path
+       search and moves, ancestor search, cover vectors, label-table rebuild
    * - esn_bvmem
      - code, label, small and MAC strides with parity and the column pass
    * - esn_range
@@ -163,6 +163,18 @@ Update operations (``esn_uop_e``) and where they act:
      - 12
      - action, bank of the slot parity
      - ``arg`` {clear, rule}
+   * - UopRepAcc
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``update_repair_target``, ``update_pass``, cover vectors
+   * - UopRepWrite
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``arg`` bit 0: 0 read and compare, 1 write
+   * - UopHeal
+     - 5, 6
+     - bvmem or range, table of ``update_repair_target``
+     - ``arg`` bit 0: 0 read, 1 write; ``update_written``, valid mask
 
 Posted operands stay stable from the request of the first slot that uses
 them until the last such slot has passed its stage. Responses
@@ -271,6 +283,58 @@ and writes it whole, parity included, to another row.
 A rule matches the ports when its high code is 111, or 100 with the first low
 bit, or 001 with the second, or 010 with both (reference paper, section 3.5).
 
+The parity of a loaded part is kept in the pass buffer as a base bit and one
+partial sum per 32 changed bits, and the copy-source check keeps the part
+syndromes; both are folded into the parity bit when the buffer is written.
+This keeps the 128-bit parity trees and the source-column select out of the
+cycle that sees the macro read.
+
+Part repair and heal
+--------------------
+
+The engine keeps ``update_written``, one bit per column that may hold data in
+a stride or range row. At the last slot of every column pass it is set to the
+valid mask plus the pass target, because the pass has zeroed every other
+column; a column freed later stays in the set until the next pass. Columns
+outside the set and outside the valid mask are known zeros.
+
+Each of esn_bvmem and esn_range has one 128-bit part accumulator, cleared by
+``update_repair_clear``. A UopRepAcc slot reads the target row of the target
+table only, and on the advance that moves it out of stage 6 writes the code
+bits of column ``update_pass.column`` into the accumulator, computed by the
+same descriptor logic as a pass step. Bits of a range column that fall outside
+the target part are dropped.
+
+UopRepWrite with ``arg`` bit 0 clear reads the target row. On the advance out
+of stage 6 the stride loads its pass buffer with the row as read, the target
+part replaced by the accumulator with its fresh parity, and the unit registers
+the difference between the accumulator and the part as read (129 bits). The
+freed bits (written but not valid) are masked out of the data difference and
+folded into the parity bit as read. The next cycle registers whether exactly
+one bit differs, and that flag gates the write of the UopRepWrite slot with
+``arg`` bit 0 set. esn_update asks for that slot only after the read slot has
+reached stage 8, so the flag has settled.
+
+UopHeal works the same way with the pass modification: the target part is
+loaded with its free columns cleared and no target column, and the parity
+chunks count only the cleared bits of freed columns. A part without a valid
+column takes zeros and parity 0. The write slot always writes.
+
+Heals are queued (four entries) from ``scrub_update_logged`` for tables 0 to
+22, and run between commands. A heal goes ahead of a waiting command, but not
+twice in a row while a command waits.
+
+The owed columns of an open repair are the valid columns of the part at
+REPAIR_OPEN, kept as a 128-bit window at the part's first column with a
+bit per supplied column. A high range part starts at column floor(128p / 3),
+taken from a constant table. Commands that change the valid mask close the
+repair when they are dequeued, so the window stays true while it is open.
+
+REBUILD_RULE finds the rule's column by reading the column metadata one block
+per cycle, derives the entry and writes it through the normal rule-table
+write. REBUILD_LABEL reads the rule table one entry per cycle, counts the
+valid entries holding the label and starts PmRebuild with the count.
+
 Prefix engines
 --------------
 
@@ -309,15 +373,133 @@ hash:
      - ``21084210842108421084210842108421``
      - ``b0cd4432169853d7a16a23887144c48e``
 
-The manager keeps, per label, a reference count and the entry's location. A
-new prefix takes a free slot in either bucket, else a stash entry, else the
-command fails with STASH_FULL. Before a new entry becomes visible, the row of
-its longest labelled ancestor (label 0 when none) is copied to the new label's
+The manager keeps, per label, a reference count and the entry's location in
+a 512-entry label table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - value
+   * - count
+     - 27:17
+     - references held by rules
+   * - in_stash
+     - 16
+     - the entry is in the stash
+   * - group
+     - 15:12
+     - group of the prefix
+   * - table, bucket, slot
+     - 11, 10:6, 5:4
+     - bucket location, zero for a stash entry
+   * - entry
+     - 3:1
+     - stash entry, zero for a bucket location
+   * - parity
+     - 0
+     - even over the entry
+
+A new prefix goes to the bucket with more free slots (table 0 on a tie), in
+its lowest free slot. Before a new entry becomes visible, the row of its
+longest labelled ancestor (label 0 when none) is copied to the new label's
 row, so adding a label changes no result.
 
-Cuckoo moves are not built yet. When they are, the path search must treat a
-slot with bad parity as occupied and immovable, so a damaged entry stays in a
-bucket that its own keys read.
+Free slots and parity
+~~~~~~~~~~~~~~~~~~~~~
+
+One rule holds for every writer of buckets and stash: placement, search,
+moves, release and re-placement. A slot is free only when its label is 0 and
+its parity is good. A slot with bad parity is never chosen, moved or
+overwritten, and every row write carries it as read, so a damaged entry stays
+where its own keys read it and keeps flagging them. A free slot with good
+parity is written as zeros.
+
+A slot that reads bad is zeroed only when no label in use points at it.
+Before each bucket write the manager reads, for every bad slot of the row, the
+label-table entries of the stored label and of the nine labels one bit away
+from it that are in use (the command's own label excepted). The slot is zeroed
+when none of them has that slot as its location, and kept when one has or when
+one reads bad. The release of a label zeroes its own slot whatever the slot
+reads. Stash occupancy is kept in flops, so a free stash entry is taken
+whatever it reads, which heals a bad bit in it.
+
+Cuckoo path search
+~~~~~~~~~~~~~~~~~~
+
+When both buckets of a new prefix have no free slot, the manager searches for
+a path of moves breadth-first. The search tree is held in registers, one node
+per bucket (table, bucket, parent node, slot of the moving entry in the
+parent):
+
+* Nodes 0 and 1 are the prefix's buckets in tables 0 and 1, read by the
+  probe.
+* Expanding a node walks its slots 0 to 3. A slot with a nonzero label and
+  good parity adds a child node for the entry's bucket in the other table
+  (the other table's hash of its stored prefix), unless that bucket is already
+  in the tree. Node 0 is expanded before node 1.
+* Nodes 2 onwards are read in the order they were added, one update slot each.
+  The first node read with a free slot ends the search, with its lowest free
+  slot as the free end. Otherwise the node is expanded.
+* The tree holds at most 18 nodes, so a search reads at most 16 buckets and
+  never one bucket twice. A search that runs out of nodes or reaches the
+  bound has found no path.
+
+The result is a shortest path within the bound. The search only reads. It
+runs in the check step of an insert or modify, and again in the take step,
+where it finds the same path because only the running command writes the
+tables. A prefix with no path goes to the lowest free stash entry, and with the
+stash full the check step fails the command with STASH_FULL before anything
+has changed.
+
+Filled with random /32 prefixes, a group held 251 of its 256 bucket slots
+(98.0%) when the first STASH_FULL came, with 16 placements of one move and 5
+of two (prefix unit test ``pfx_fill``, seed 1, run by ``make test``).
+
+Moves
+~~~~~
+
+A path is executed from its free end back to the prefix's bucket. Each move
+reads the source bucket, writes the destination row with the moving entry in
+its free slot, as stored and parity included, and then rewrites the moving
+label's location. The location update flips the parity bit by the parity of
+the bits it changes, so a label-table entry that read bad stays bad for a
+later rebuild. For a while the entry sits in both buckets with the same
+label, which gives the same lookup result. The next move, or finally the new
+prefix, overwrites the source slot. At every advance each labelled prefix is
+therefore present in one of its buckets or the stash.
+
+A move costs two update slots (source read and destination write), so a
+prefix whose buckets are full costs up to 16 read slots in each of the check
+and take steps plus two slots per move.
+
+Release and re-placement
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a label's last reference goes, its bucket row is read and written back
+with its slot cleared, or its stash entry is written as zeros. A freed bucket
+slot is taken in the same write by the lowest used stash entry of the group
+that has good parity and whose bucket in that table it is. The stash entry's
+stored parity is kept, with the parity of its group bits taken out for the
+slot format. The label's location is then rewritten, and only after that the
+stash entry is cleared, so the stash stays free for collisions. A stash entry
+with bad parity stays where it is.
+
+Label-table rebuild
+~~~~~~~~~~~~~~~~~~~
+
+A label-table entry that reads bad is rebuilt from a count supplied by the
+update engine (from its rule table) and a location found by probing the
+engine with the label's prefix. The location is the lowest slot of the
+probed table-0 bucket, else of the table-1 bucket, else the lowest used stash
+entry of the group, that holds the label with that prefix, whatever its
+parity. The rebuilt entry (with fresh
+parity) is written only when the probe finds the label and the entry differs
+from the stored one (as read, parity included) in exactly one bit. Otherwise
+the status is MISMATCH and nothing is written, so a stale count or a wrong
+prefix is never sealed under good parity. A good entry is left alone with
+MISMATCH.
 
 The cover vector of prefix *P* marks every label whose stored prefix *P*
 covers: same family, at least as long, equal to *P* in *P*'s length. A /0
@@ -334,7 +516,8 @@ An insert or modify:
 1. checks opcode, index, rule state, spec, the rule table parity, value-map
    room, both prefixes (check op) and a column;
 2. takes the value-map entries;
-3. takes both prefixes (acquire op), which may copy rows and place entries;
+3. takes both prefixes (acquire op), which may move entries, copy rows and
+   place entries;
 4. builds both cover vectors (cover op); a TABLE_ERROR here releases what
    steps 2 and 3 took;
 5. runs the column pass in write mode;
@@ -390,10 +573,10 @@ way. A unit reports at most one error per slot (the lowest table number), on
 the advance that moves the slot out of its check stage, as an
 ``esn_err_rpt_t``. Key and idle slots report; update and init slots do not.
 
-esn_scrub registers each report, then compares it with its own unit's holding
-register, the candidate register and every valid log entry. A match is a
-repeat and is dropped uncounted. Every table is reported by exactly one unit,
-so the other holding registers cannot match. A fresh report waits in its
+esn_scrub registers each report, then compares it with every holding
+register, the candidate register, every valid log entry and the reports of
+lower-numbered units that arrive in the same cycle. A match is a repeat and
+is dropped uncounted. A fresh report waits in its
 unit's holding register, and the waiting registers are served round-robin
 into the candidate register, one per cycle, so a unit that reports every
 cycle cannot hold back another. A fresh report that finds its unit's register
@@ -416,7 +599,7 @@ parity.
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update
-engine reads an action only to copy it (moves and shifts), so a copied bad
+engine reads an action only to copy it (moves, shifts and evictions), so a copied bad
 action stays flagged. When an idle slot reports a bad entry whose column is
 not in the valid mask, esn_action arms a heal of that column, and the next
 idle slot writes the entry to zero with good parity in its piece instead of
