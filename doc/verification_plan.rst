@@ -103,7 +103,8 @@ happened in the cycle ending at *c*.
   returned. Each read must lie between the statuses popped before it and the
   commands pushed. Where CMD_DEQUEUED answers SLVERR, or while the pollers
   are stopped, the high end is the number of commands whose staging had
-  started. Both ends err on the wide side of the specification's window.
+  started. The low end and that fallback err on the wide side of the
+  specification's window.
 * Results must come back in key order with the key's tag. A result with no
   key in flight fails.
 * A result is checked once every command in its window has a status. It must
