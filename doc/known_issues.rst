@@ -125,12 +125,14 @@ Not measured or not run
   evicted rule has a free column in place, which should need no shift, took
   306,000 cycles (under 70 % ``res_ready``), against about 9,500 in the
   reduced build. The cause is not known.
-* The full-size tests run in the simulator in a few minutes each, most of
-  it the 2 million cycles of loading 1,024 rules. The Verilator model of
-  the full build ran at about 750 cycles a second at -O0, so these tests
-  cannot finish inside the test time-out there.
+* The full-size tests run 2 to 2.5 million cycles, most of it the 2
+  million cycles of loading 1,024 rules at about 1,950 cycles per insert.
+  In the simulator one took 200 to 480 seconds, depending on the load of
+  the machine, which can exceed the 300-second test time-out of
+  ``make test``. The Verilator model of the full build ran at about 750
+  cycles a second at -O0, so the test list runs them in the simulator only.
 * The reduced-build tests also pass on the full build in the simulator
-  (run once by hand); only mac_evict is in the test list at full size.
+  (run once by hand); they are not in the test list at full size.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models; no
   top-level test reaches a wrap.

@@ -270,7 +270,10 @@ Full-size tests
 ---------------
 
 Both tests run on ``tb_full.f`` and are in the test list as
-full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
+full_openflow_s1, full_openflow_s2 and full_adversarial, in the simulator
+only. Their 2 to 2.5 million cycles are far too many for the Verilator model
+of the full build, so the full build adds nothing to line and branch
+coverage. The mac_evict test
 passes at full size as well, where it fills all 1,024 columns, but it is not
 in the list because its evictions take most of 4 million cycles there.
 
