@@ -121,11 +121,8 @@ Not measured or not run
   nearest free column suggests. full_openflow aims them two to five columns
   from a free column, and they took 12,600 to 254,000 cycles at full key
   load. A MAC insert that evicts a rule took 33,000 to 225,000 cycles in
-  full_openflow and full_adversarial. The mac_evict test, run once on the
-  full build, has an eviction whose evicted rule finds a free column in
-  place, which should need no shift. It took 306,000 cycles there (under
-  70 % ``res_ready``), against about 9,500 in the reduced build. The cause
-  is not known.
+  full_openflow and full_adversarial. We have not found out how many
+  columns these updates move.
 * The full-size tests run 2 to 2.5 million cycles, most of it the 2
   million cycles of loading 1,024 rules at about 1,950 cycles per insert.
   In the simulator one took 200 to 480 seconds, depending on the load of

@@ -22,7 +22,7 @@ endfunction
 
 // Rule i of the fill has this priority, so the fill runs without shifts.
 function automatic logic [PrioW-1:0] fill_prio(int unsigned rule);
-  return 16'(3000 - 4 * rule);
+  return 16'(5000 - 4 * rule);
 endfunction
 
 task automatic mac_step(input esn_cmd_t c, input esn_status_e want, inout duration_t stats);
