@@ -123,11 +123,11 @@ Not measured or not run
   load. A MAC insert that evicts a rule took 33,000 to 225,000 cycles in
   full_openflow and full_adversarial. We have not found out how many
   columns these updates move.
-* The full-size tests run 2 to 2.5 million cycles, most of it the 2
-  million cycles of loading 1,024 rules at about 1,950 cycles per insert.
-  In the simulator one took 200 to 480 seconds, depending on the load of
-  the machine, which can exceed the 300-second test time-out of
-  ``make test``. The Verilator model of the full build ran at about 750
+* The full-size tests run 1 to 2.5 million cycles, most of it loading
+  1,024 rules at about 1,000 cycles per insert for port-only rules and
+  1,950 for OpenFlow-shaped ones. In the simulator one took 200 to 480
+  seconds, depending on the load of the machine, which can exceed the
+  300-second test time-out of ``make test``. The Verilator model of the full build ran at about 750
   cycles a second at -O0, so the test list runs them in the simulator only.
 * The reduced-build tests also pass on the full build in the simulator
   (run once by hand); they are not in the test list at full size.

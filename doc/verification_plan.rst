@@ -270,12 +270,11 @@ Full-size tests
 ---------------
 
 Both tests run on ``tb_full.f`` and are in the test list as
-full_openflow_s1, full_openflow_s2 and full_adversarial, in the simulator
-only. Their 2 to 2.5 million cycles are far too many for the Verilator model
-of the full build, so the full build adds nothing to line and branch
-coverage. The mac_evict test
-passes at full size as well, where it fills all 1,024 columns, but it is not
-in the list because its evictions take most of 4 million cycles there.
+full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
+runs there as well, as full_mac_evict, where it fills all 1,024 columns and
+evicts from four MAC blocks. These run in the simulator only: their 1 to 2.5
+million cycles are far too many for the Verilator model of the full build,
+so the full build adds nothing to line and branch coverage.
 
 full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
 wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
@@ -348,6 +347,10 @@ full-size run; every key is checked against the 1,024-rule model.
      - about 2.2 million
      - about 0.2 million
      - about 1,040
+   * - full_mac_evict
+     - about 1.2 million
+     - about 40,000
+     - about 1,035
 
 Most keys are those offered in every cycle while timed commands run, and
 the updates that need moves take most of those cycles. The
