@@ -130,7 +130,7 @@ Not measured or not run
   300-second test time-out of ``make test``. The Verilator model of the full build ran at about 750
   cycles a second at -O0, so the test list runs them in the simulator only.
 * The reduced-build tests also pass on the full build in the simulator
-  (run once by hand); they are not in the test list at full size.
+  (run once by hand); only mac_evict is in the test list at full size.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models; no
   top-level test reaches a wrap.

@@ -16,9 +16,9 @@ The same testbench compiles against both builds:
   targets at 1,024 rules, so every target figure is taken from this build.
 
 Every test of the reduced list also compiles and runs in the full build.
-We ran each of them once in the simulator on ``tb_full.f``. Only the
-full-size tests are listed there, because the others add little at full size
-and each full-size run costs minutes.
+We ran each of them once in the simulator on ``tb_full.f``. Besides the
+full-size tests only mac_evict is listed there, because the others add little
+at full size and each full-size run costs minutes.
 
 Testbench
 ---------
@@ -272,7 +272,7 @@ Full-size tests
 Both tests run on ``tb_full.f`` and are in the test list as
 full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
 runs there as well, as full_mac_evict, where it fills all 1,024 columns and
-evicts from four MAC blocks. These run in the simulator only: their 1 to 2.5
+evicts rules from full MAC blocks. These run in the simulator only: their 1 to 2.5
 million cycles are far too many for the Verilator model of the full build,
 so the full build adds nothing to line and branch coverage.
 
