@@ -128,7 +128,9 @@ Not measured or not run
   1,950 for OpenFlow-shaped ones. In the simulator one took 200 to 480
   seconds, depending on the load of the machine, which can exceed the
   300-second test time-out of ``make test``. The Verilator model of the full build ran at about 750
-  cycles a second at -O0, so the test list runs them in the simulator only.
+  cycles a second at -O0, and the model that ``make test`` builds ran
+  full_adversarial for over 17 minutes of processor time without finishing,
+  so the test list runs the full-size tests in the simulator only.
 * The reduced-build tests also pass on the full build in the simulator
   (run once by hand); only mac_evict is in the test list at full size.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
