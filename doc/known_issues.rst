@@ -13,26 +13,23 @@ Features not built
   deleted, modified or moved out (design review R1).
 * The clear of a logged row's free columns right after the error is logged is
   not built. The next command's column pass zeroes free columns instead.
-* Bounded cuckoo moves are not built. A new prefix takes a free slot in either
-  of its two buckets, else a stash entry, else the command fails with
-  STASH_FULL. When they are built, the path search must treat a slot with bad
-  parity as occupied and immovable (design review R2).
-* The prefix manager's side of REBUILD_LABEL (PmRebuild) is built separately;
-  until it is in, the manager ends the op without rewriting the label-table
-  entry and the command reports its status.
 * No top-level test drives part repair or the entry rebuilds yet; they are
   covered by the update-engine and bit-vector unit tests only.
 
 Protection gaps
 ---------------
 
-* The column metadata (priority and rule index of each column, in flops in
-  esn_resolve) carries no parity. A flipped bit silently changes which rule
-  wins or which rule index a result names. Adding parity needs a table
-  number, an error source and a check at metadata select.
-* The reference counts of the value maps are not covered by parity. A
-  flipped count bit frees an entry while rules still use it, or never frees
-  it.
+* Placement, shifts and evictions read the column metadata without a parity
+  check. A shift or eviction that moves a rule whose metadata entry is bad
+  writes the stored priority and rule index into the new column with fresh
+  parity, so the damage is sealed and no longer flagged. The update engine
+  would need a per-column error beside the block information it reads, to
+  refuse the command with TABLE_ERROR or to copy the entry with bad parity.
+  The rule-table rebuild also takes priority and rule index from that
+  unchecked metadata.
+* A value-map reference count with a flipped bit in both copies is lost. Its
+  entry is then never freed or zeroed and is reported at every read, and only
+  a reset clears it. One flipped bit is corrected. This case has no test.
 
 Behaviour to note
 -----------------
@@ -62,9 +59,10 @@ Behaviour to note
 * A report that loses arbitration (its unit still has a different report
   waiting) is dropped and counted in ERR_OVERFLOW although the log is not
   full. The next read of that row reports it again.
-* While any value-map entry reads bad, every key gets ``res_error``. The host
-  cannot read which value a bad entry held, so its way back is to modify, or
-  delete and insert again, every rule with an exact match on that field.
+* While the valid bit or value of any value-map entry reads bad, every key
+  gets ``res_error``. The host cannot read which value a bad entry held, so
+  its way back is to modify, or delete and insert again, every rule with an
+  exact match on that field.
 * The action store heals one free entry at a time. Another bad free entry
   found meanwhile waits for the next scrub pass over its row.
 * ``scrub_update_logged`` (a new error-log entry, for the clear of the free
@@ -73,6 +71,18 @@ Behaviour to note
   strides are small enough that the RAM wrapper builds them from flops. They
   are not in the macro-bit figure; the flops are counted in the synthesis
   cell area instead.
+* When several sources report errors faster than the log takes them, a
+  second different report from a source whose holding register is still full
+  is dropped and counted in ERR_OVERFLOW although the log is not full.
+* The parity arrays of the stride banks (2,048 bits each), of the MAC strides
+  and of the low range tables are small enough that the RAM wrapper builds
+  them from flops. With the stashes, value maps, committed-valid mask, column
+  metadata, group tables and label free map they make up 77,582 flop table
+  bits (75.8 per rule), which ``make synth`` adds to the 8,320.0 macro bits
+  per rule for 8,395.8 table bits per rule. Flop table bits are found by the
+  register names that ``syn/table_registers.list`` gives. A group that matches
+  nothing, or a flop-built RAM in no group, fails the count, but a new table
+  built from plain registers under a new name is missed until it is listed.
 
 * A bucket slot that reads bad and that no label in use points at (a flipped
   bit in a free slot) is zeroed only when its row is next written by a
@@ -95,24 +105,18 @@ Not measured or not run
 * ``make pnr`` does not exist yet: no layout, no routed timing at the slow and
   fast corners, no equivalence check of a routed netlist and no gate-level
   simulation from unknown state.
-* Timing is only the synthesis estimate of ``make synth`` at the slow corner,
-  which meets 2,083 ps by 114 ps. The tightest paths are the pass-buffer
-  parity of the strides. A synthesis run with the settings of ``make synth``
-  and a path report, which the target does not print, gave these slacks
-  before fanout repair and layout buffers: the counter increments +138 ps,
-  a register read from ``s_axi_araddr`` +140 ps, and a value-map take from
-  the update engine's command register -48 ps (its reference count is
-  incremented after the entry select). The forward select of the counter
-  pipe was registered, and the error-log repeat filter widened to every
-  holding register, after that run; neither has been synthesized since.
-  which met 2,083 ps by 62 ps before the part repair was added. Its tightest
-  paths were the pass-buffer parity of the strides and range tables and the
-  48-bit add of the counter loop; a host-to-scrub path showed -8.6 ps in a
-  netlist report without layout buffers. The pass-buffer parity now keeps
-  partial sums in registers and the repair compare is registered, but
-  ``make synth`` has not been run since. The repair also adds a part select,
-  freed-column masks and a rebuild input to every stride, whose cell area has
-  not been measured either.
+* Timing is only the synthesis estimate of ``make synth`` at the slow corner.
+  The last run missed 2,083 ps by 279 ps, in the prefix managers' ancestor
+  search, and left 560 endpoints under the 150 ps that layout is expected to
+  take. In the update engine, the bit-vector memory and the range tables only
+  two paths were left under 150 ps, both through the value map's entry-code
+  search from the command register: the registered spec check of a part
+  repair (+67 ps) and the entry code written into the new rule entry at a
+  take (+95 ps). The map answers have been registered since, which moves the
+  first onto that register with about the slack of the second; this has not
+  been synthesized. Both can only gain further inside the value map, whose
+  take path from the same register missed by 105 ps. A register read from
+  ``s_axi_araddr`` showed +70 ps.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction takes
   one extra column pass per move, about 4,100 to 4,700 cycles each at full key
   load, so it can exceed 8,192 cycles. The specification's figure only bounds
@@ -126,11 +130,11 @@ Not measured or not run
 * The full-size tests run 1 to 2.5 million cycles, most of it loading
   1,024 rules at about 1,000 cycles per insert for port-only rules and
   1,950 for OpenFlow-shaped ones. In the simulator one took 200 to 480
-  seconds, depending on the load of the machine, which can exceed the
-  300-second test time-out of ``make test``. The Verilator model of the full build ran at about 750
-  cycles a second at -O0, and the model that ``make test`` builds ran
-  full_adversarial for over 17 minutes of processor time without finishing,
-  so the test list runs the full-size tests in the simulator only.
+  seconds, depending on the load of the machine. The Verilator model of the
+  full build ran at about 750 cycles a second at -O0, and the model that
+  ``make test`` builds ran full_adversarial for over 17 minutes of
+  processor time without finishing, so the test list runs the full-size
+  tests in the simulator only.
 * The reduced-build tests also pass on the full build in the simulator
   (run once by hand); only mac_evict is in the test list at full size.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
@@ -140,5 +144,23 @@ Not measured or not run
   in the full build, by full_openflow and full_adversarial. The coverage run
   uses the reduced build, so their cover points are reported as not hit
   there.
+* The parity of the column metadata and the second copy of the value-map
+  reference counts have not been through synthesis, so neither timing nor the
+  table-bit figure of ``make synth`` includes them. They add 1,024 parity
+  flops and 552 count flops (46 entries of 12 bits), about 1.5 bits per
+  rule. The metadata check sits in stage 9 beside the first tree level, and
+  the value-map take increments the count chosen from the good copy, off the
+  command path.
+* No top-level test flips a metadata bit or a reference-count bit yet; both
+  are exercised only by the resolve and value-map unit tests.
 * The coverage build of the top-level testbench is slow: its main C++ file
   took over fifteen minutes to compile on a heavily loaded machine.
+* Verilator puts every top-level test into one coroutine of over 100,000
+  lines, which gcc did not compile within fifteen minutes at -O1. The model
+  builds compile that file at -O0 and the rest at -O2, so the test code
+  itself runs unoptimised.
+* The top-level cuckoo tests reach paths of one or two moves only; no
+  top-level test reaches the 16-bucket bound of the path search.
+* The interface document does not say whether a key reads the buckets of a
+  group of the other address family. The cuckoo parity tests therefore judge
+  ``res_error`` only for keys of the damaged group's family.

@@ -50,6 +50,9 @@ Testbench
        generated from ``NumCols``, so they fit either build.
    * - ``dv/tb/esn_tests_prot.svh``
      - the parity, error log and default action tests
+   * - ``dv/tb/esn_tests_cuckoo.svh``
+     - the cuckoo tests: bucket hashes, bucket and stash images, the
+       placement rule, bad-entry readers
    * - ``dv/tb/esn_tests_full.svh``
      - the full-size tests, the column mirror and the target measurements
 
@@ -203,9 +206,13 @@ Tests
    * - throughput
      - ``key_ready`` with no command and with commands back to back, printed
    * - insert_time
-     - push-to-status time of inserts, modifies and moves at full key load,
-       worst and mean printed, failing above 8,192 cycles for an insert or
-       modify with a free column in place
+     - push-to-status time at full key load, worst and mean printed apart
+       for inserts and modifies with a free column in place that moved
+       nothing, those that moved prefix entries (SIP /24 prefixes further
+       down the order, inserted into two full shared buckets after untimed
+       fillers), and every update that needed moves of any kind; fails
+       above 8,192 cycles for an insert or modify with a free column in
+       place, prefix moves included, and when no insert moved a prefix entry
    * - parity_flip
      - a flipped bit in a free column of small stride 0 row 0 under traffic,
        logged and then healed without a command; then a flipped bit in a
@@ -254,10 +261,46 @@ Tests
      - twelve writes of DEFAULT_ACTION while keys flow, each miss checked
        against the window of the interface document (Results)
    * - stash_full
-     - sixteen SIP /32 prefixes on one bucket pair fill both buckets and the
-       stash, then a new prefix by insert and by modify must get STASH_FULL;
-       a stash entry and a bucket slot are freed and taken again, with pops
-       of the empty status queue and error log first
+     - crowd X of SIP /32 prefixes on one bucket pair fills both buckets and
+       the stash, crowd Y on another pair of the same group fills its two
+       buckets; new X and Y prefixes by insert and modify get STASH_FULL.
+       Releasing a bucket entry of one crowd must bring a stashed entry back
+       into that bucket, which lets the other crowd take the stash entry.
+       Pops of the empty status queue and error log come first
+   * - cuckoo_crowd
+     - prefixes on random pairs of three buckets in table 0 and two in
+       table 1 of one group (``+engine=0``: SIP IPv4 /24, ``+engine=1``: DIP
+       IPv6 /64), 26 loaded into the 20 slots and 8 stash entries, then 10
+       inserts, modifies, shared prefixes and deletes one at a time and 10
+       back to back, keys every cycle with 90 %, 75 % and 60 % ``res_ready``
+   * - cuckoo_hot
+     - four B and four D prefixes, then A prefixes until every further A
+       insert must move a B or D entry out of the shared buckets; keys of
+       the entries that can move are offered every cycle through each such
+       insert, and every entry that moved must have been hit while it moved;
+       source engine with ``res_ready`` high, destination engine at 70 %
+   * - cuckoo_path_parity
+     - the shared buckets full, the stash full, and every B and D entry a
+       path would move damaged (one with a label bit that reads 0, the others
+       with a prefix bit): an A insert gets STASH_FULL, both buckets and the
+       stash stay as they were, readers of the bad buckets are flagged and
+       every other key is exact; then a release and an insert into the freed
+       slot; both engines
+   * - cuckoo_label_zero
+     - eight A entries in the shared buckets, a ninth in the stash, Z
+       prefixes filling the rest: an A entry with a one-bit label gets it
+       flipped to read 0, an A insert and a Z insert get STASH_FULL, and
+       releasing a neighbour brings the stashed A prefix back into the freed
+       slot, never the bad one, so a Z insert is then not refused
+   * - cuckoo_stash_skip
+     - as cuckoo_label_zero, but the stashed A prefix gets a flipped prefix
+       bit: a release in its bucket leaves the bad stash entry where it is
+       and the freed slot free, and every key stays flagged
+   * - cuckoo_reject
+     - shared buckets and stash full; refused insert, insert with a DIP
+       prefix that would fit, and modify to a prefix with no path: the same
+       key sweep gives the same results before and after, and the buckets
+       and stashes of both engines are unchanged; later inserts still work
    * - field_forms
      - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
        IPv6 DIP /64, each hit as the best rule
@@ -458,7 +501,10 @@ Acceptance corner cases
      - parity_flip, heal_free
    * - Parity of value-map, stash and bucket entries, and the value-map way
        back
-     - vmap_parity, stash_parity, cover_parity
+     - vmap_parity, stash_parity, cover_parity, cuckoo_path_parity,
+       cuckoo_label_zero, cuckoo_stash_skip
+   * - Crowded hash groups, bounded cuckoo moves under traffic
+     - cuckoo_crowd, cuckoo_hot, stash_full
    * - One report per key under a long result stall, a popped entry logged
        again, repeats not counted in ERR_OVERFLOW
      - log_stall, parity_flip, heal_free
@@ -467,7 +513,7 @@ Acceptance corner cases
    * - Reset in mid-traffic, access in the first cycle after reset
      - reset_traffic
    * - Rejected commands leave the tables unchanged
-     - rejects
+     - rejects, cuckoo_reject
 
 Limits of this plan
 -------------------
@@ -475,9 +521,11 @@ Limits of this plan
 * LABELS_FULL needs 512 distinct prefixes in one address field, which the
   reduced build cannot hold. It is reached by full_adversarial in the full
   build only.
-* The specification gives no bound for STASH_FULL below the full table, so
-  the model accepts it for any new prefix. Its count is printed at the end
-  of each test.
+* The interface specification gives no bound for STASH_FULL below the full
+  table, so the model accepts it for any new prefix and prints its count.
+  The cuckoo tests and insert_time apply the placement rule of the
+  architecture document (Prefix engines) instead, described below, and
+  stash_full expects exact codes from crowds that have no path.
 * The scrub order is not specified, so log_stall keeps a key on offer in
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
@@ -496,11 +544,46 @@ Limits of this plan
   a top-level test.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
-Planned
--------
+Cuckoo moves
+------------
 
-* Bounded cuckoo moves are not built yet. When they are, a directed test puts
-  a labelled prefix in a full bucket, flips one bit of its stored prefix, and
-  inserts another prefix of the same length whose only path would evict it.
-  The damaged entry must stay where its own keys read it, so those keys stay
-  flagged with ``res_error`` and never turn into silent misses.
+The cuckoo tests compute bucket numbers with their own copy of the two
+hashes of the architecture document (Prefix engines), never with the
+design's. Where entries sit is read from the bucket macro models and the
+stash flops by hierarchy, as the fault injection does, and bits are flipped
+there.
+
+Most of them use one group with two shared buckets, a0 in table 0 and a1 in
+table 1. A prefixes hash to both, B prefixes to a0 and another table-1
+bucket, D prefixes to a1 and another table-0 bucket, and Z prefixes to a
+pair of their own, which they fill together with the stash. A path for a new
+A prefix can then run only through a B entry in a0 or a D entry in a1.
+
+Around every command they run alone, the tests check:
+
+* The placement rule. A new prefix must be placed when either of its buckets
+  has a free slot (label 0 and good parity), when the stash has a free entry,
+  or when a breadth-first search finds a displacement path within 16
+  buckets, counting every bucket up to the level where the free slot turns
+  up. It must be refused with STASH_FULL when no path exists at all and the
+  stash is full. A path that only a longer search finds allows both.
+  Entries with bad parity are never moved, so the search does not pass
+  through them. A prefix placed by a free slot or a path must end in one of
+  its buckets, and one inserted with no path at all must end in the stash.
+* The tables after the command. Every good entry sits in the bucket its own
+  hash gives, no label is stored twice, every prefix of the model is stored
+  once, nothing else is stored, and a damaged entry still holds exactly the
+  bits it was left with.
+* Which entries changed place, which gives the moves each command made.
+
+A key reads a bucket of a group when its address, masked to the group's
+length, hashes to that bucket; a bad stash entry is read by every key. While
+entries are damaged, every key that reads one must be flagged and every other
+key must not be, and the scoreboard checks the results of the keys that are
+not flagged. Keys of the other address family than a damaged group's are not
+judged, because the specification does not say whether they read its
+buckets. A bucket report in the log may name any slot of a damaged bucket.
+
+The image is taken on the falling edge between commands and checks nothing
+while a command runs. The paths it reads are the same in both builds, and
+the test list runs the cuckoo tests in the reduced build only.
