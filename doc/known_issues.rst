@@ -129,8 +129,9 @@ Not measured or not run
   columns these updates move.
 * The full-size tests run 1 to 2.5 million cycles, most of it loading
   1,024 rules at about 1,000 cycles per insert for port-only rules and
-  1,950 for OpenFlow-shaped ones. In the simulator one took 200 to 480
-  seconds, depending on the load of the machine. The Verilator model of the
+  1,950 for OpenFlow-shaped ones. In the simulator one took 200 to 990
+  seconds, depending on the load of the machine, against the 1,200-second
+  test time-out of ``make test``. The Verilator model of the
   full build ran at about 750 cycles a second at -O0, and the model that
   ``make test`` builds ran full_adversarial for over 17 minutes of
   processor time without finishing, so the test list runs the full-size
