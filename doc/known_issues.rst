@@ -137,7 +137,9 @@ Not measured or not run
   processor time without finishing, so the test list runs the full-size
   tests in the simulator only.
 * The reduced-build tests also pass on the full build in the simulator
-  (run once by hand); only mac_evict is in the test list at full size.
+  (run once by hand, apart from the cuckoo tests, of which only
+  cuckoo_reject was run there); only mac_evict is in the test list at full
+  size.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models; no
   top-level test reaches a wrap.

@@ -16,7 +16,8 @@ The same testbench compiles against both builds:
   targets at 1,024 rules, so every target figure is taken from this build.
 
 Every test of the reduced list also compiles and runs in the full build.
-We ran each of them once in the simulator on ``tb_full.f``. Besides the
+We ran each of them once in the simulator on ``tb_full.f``, apart from the
+cuckoo tests, of which only cuckoo_reject was run there. Besides the
 full-size tests only mac_evict is listed there, because the others add little
 at full size and each full-size run costs minutes.
 
