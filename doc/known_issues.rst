@@ -84,12 +84,30 @@ Behaviour to note
   takes one extra column pass per move, about 4,100 to 4,700 cycles each at
   full key load, so it can exceed 8,192 cycles. The specification's figure
   only bounds updates with a free column in place.
+* In the full build, updates that need moves take far longer than the
+  distance to the nearest free column suggests. ``full_openflow`` aims them
+  two to five columns from a free column, and they took 12,600 to 254,000
+  cycles at full key load. A MAC insert that evicts a rule took 33,000 to
+  225,000 cycles in ``full_openflow`` and ``full_adversarial``. How many
+  columns these updates move has not been found out.
 * A value-map take is written in the cycle after its pulse. The update
   engine sends no take or drop in that cycle, but no assertion checks this.
 
 Verification
 ------------
 
+* The full-size tests run in the simulator only. The Verilator model of the
+  full build ran ``full_adversarial`` for over 17 minutes of processor time
+  without finishing. They run 1 to 2.5 million cycles each, most of it
+  loading 1,024 rules, and took 200 to 990 seconds in the simulator depending
+  on the load of the machine, against the 1,200-second time-out of
+  ``make test``.
+* Of the reduced-build top-level tests only ``mac_evict`` is in the test list
+  at full size. The others were run once by hand on the full build in the
+  simulator and passed, apart from the cuckoo tests, of which only
+  ``cuckoo_reject`` was run there.
+* RULES_FULL, LABELS_FULL and GROUPS_FULL are reached at the top level only
+  in the full build, by ``full_openflow`` and ``full_adversarial``.
 * Coverage (``make coverage``) leaves out the tests on the full-size file
   list, because the full-size Verilator model takes about 15 CPU minutes to
   build. The figure comes from the unit tests and the reduced build, which

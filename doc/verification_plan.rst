@@ -1,11 +1,25 @@
 Esens-ACL verification plan
 ===========================
 
-The top-level testbench drives the reduced build (256 rules, 4 prefix groups
-per engine, 1 MAC block) through its ports only. Every expected value comes
-from a transaction-level reference model written from the interface
-specification. The testbench is module-based SystemVerilog with tasks and runs
-in the simulator and in Verilator, which also gives line and branch coverage.
+The top-level testbench drives the block through its ports only. Every
+expected value comes from a transaction-level reference model written from
+the interface specification. The testbench is module-based SystemVerilog with
+tasks and runs in the simulator and in Verilator, which also gives line and
+branch coverage.
+
+The same testbench compiles against both builds:
+
+* ``dv/tb/tb.f``, the reduced build (256 rules, 4 prefix groups per engine,
+  1 MAC block), runs most tests, because a test there is short.
+* ``dv/tb/tb_full.f``, the full build (1,024 rules, 16 groups, 4 MAC blocks),
+  runs the full-size tests. The requirements state their rule sets and
+  targets at 1,024 rules, so every target figure is taken from this build.
+
+Every test of the reduced list also compiles and runs in the full build.
+We ran each of them once in the simulator on ``tb_full.f``, apart from the
+cuckoo tests, of which only cuckoo_reject was run there. Besides the
+full-size tests only mac_evict is listed there, because the others add little
+at full size and each full-size run costs minutes.
 
 Testbench
 ---------
@@ -33,7 +47,8 @@ Testbench
    * - ``dv/tb/esn_fault_inject.sv``
      - bit flips in stride rows, low range rows, value-map entries, stash
        entries and bucket slots, and reads of the entries in use, included
-       while ``tb.f`` defines ``ESN_FAULT_INJECT``
+       while the file list defines ``ESN_FAULT_INJECT``. The macro paths are
+       generated from ``NumCols``, so they fit either build.
    * - ``dv/tb/esn_tests_prot.svh``
      - the parity, error log and default action tests
    * - ``dv/tb/esn_tests_cuckoo.svh``
@@ -46,6 +61,8 @@ Testbench
      - bit flips for those tests in code, label and small stride rows, high
        and low range rows, rule-table, label-table and action-store entries,
        reduced build only
+   * - ``dv/tb/esn_tests_full.svh``
+     - the full-size tests, the column mirror and the target measurements
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -90,8 +107,15 @@ happened in the cycle ending at *c*.
 
 * Each accepted key gets a window of rule-set versions. The low end is the
   number of commands whose status had been popped when the key was accepted.
-  The high end is the number of commands whose staging had started. Both
-  bounds err on the wide side of the specification's window.
+  The high end is the number of commands the engine had dequeued. A poller
+  reads CMD_DEQUEUED over and over, and a read whose AR handshake is on the
+  edge that accepts the key or a later one bounds that key from above
+  (interface document, Commands). A key is checked only once such a read has
+  returned. Each read must lie between the statuses popped before it and the
+  commands pushed. Where CMD_DEQUEUED answers SLVERR, or while the pollers
+  are stopped, the high end is the number of commands whose staging had
+  started. The low end and that fallback err on the wide side of the
+  specification's window.
 * Results must come back in key order with the key's tag. A result with no
   key in flight fails.
 * A result is checked once every command in its window has a status. It must
@@ -350,6 +374,135 @@ Tests
        table 33 and shows in COLUMN_INFO; a modify moves the rule to a
        column with fresh metadata, and the freed entry is logged at most
        once more and then stops reporting
+   * - full_openflow
+     - full build: see Full-size tests
+   * - full_adversarial
+     - full build: see Full-size tests
+
+Full-size tests
+---------------
+
+Both tests run on ``tb_full.f`` and are in the test list as
+full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
+runs there as well, as full_mac_evict, where it fills all 1,024 columns and
+evicts rules from full MAC blocks. These run in the simulator only: their 1 to 2.5
+million cycles are far too many for the Verilator model of the full build,
+so the full build adds nothing to line and branch coverage.
+
+full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
+wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
+protocol values, ranged ports, and addresses drawn from a pool of 320
+prefixes per field over 16 (family, length) pairs. The rules are inserted in
+priority order with no keys, and a rejected index gets a new spec until the
+table is full. Then:
+
+* a modify and a move on the full table must return RULES_FULL;
+* every column is read through COLUMN_SELECT and COLUMN_INFO into a mirror,
+  which must hold each committed rule of the model once, with its priority,
+  rules matching a MAC address only in the MAC blocks, and the columns of
+  each block in rank order;
+* 2,000 cycles of keys with no command must all be accepted;
+* 24 rules outside the MAC blocks are deleted;
+* at full key load (a key offered in every cycle, ``res_ready`` high) ten
+  commands of every kind, counter reads included, run back to back, and
+  every 8-cycle window must accept at least 7 keys;
+* eight inserts and modifies, one at a time, are given a priority between the
+  neighbours of a free column. From the mirror and the placement rule of the
+  architecture document (Update order) the test knows that a free column is
+  in place. Afterwards the rule must sit in that gap and a modify's old
+  column must be free. None may take more than 8,192 cycles from the start
+  of staging to the status pop;
+* two updates aimed a few columns from a free column, so that placement
+  finds no gap, and one MAC insert while the MAC blocks are full and hold
+  rules without MAC match, are timed and reported;
+* twelve random inserts, modifies, moves, counter reads and deletes run back
+  to back with 70 % ``res_ready``, and the mirror is read and checked again.
+
+full_adversarial builds a set that the hashes and limits find hard:
+
+* two nested IPv4 chains per address field with one rule per length, using
+  every one of the 16 groups of both fields, then GROUPS_FULL for a 17th
+  (family, length) pair on each field, IPv4 and IPv6;
+* new SIP prefixes of /12 to /32 up to 511 labels, then LABELS_FULL;
+* DIP /32 prefixes that share both buckets, found with the two hashes of
+  the architecture document, computed in the testbench. At most 8 fit the
+  two buckets and 8 the stash, so the 17th must get STASH_FULL at the
+  latest;
+* the table filled with rules that reuse these prefixes, until the last of
+  them sit in the MAC blocks, then MAC rules into the MAC blocks' last free
+  columns;
+* three rules outside the MAC blocks deleted and a MAC rule inserted at full
+  key load, which must first evict a rule without MAC match;
+* RULES_FULL for a modify and a move, and MAC_FULL or RULES_FULL for a modify
+  to a MAC spec, on the full table;
+* 4,000 keys along the chains, on the crowded prefixes and on live rules
+  with 75 % ``res_ready``.
+
+Run size
+~~~~~~~~
+
+The figures below are from one run of each test in the simulator. Loading
+1,024 rules takes about 2 million cycles without keys, which is most of a
+full-size run; every key is checked against the 1,024-rule model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - keys
+     - commands
+   * - full_openflow (seed 1 and 2)
+     - about 2.5 million
+     - 0.46 to 0.58 million
+     - about 1,080
+   * - full_adversarial
+     - about 2.2 million
+     - about 0.2 million
+     - about 1,040
+   * - full_mac_evict
+     - about 1.2 million
+     - about 40,000
+     - about 1,035
+
+Most keys are those offered in every cycle while timed commands run, and
+the updates that need moves take most of those cycles. The
+plusargs ``+timed``, ``+moves``, ``+evictions``, ``+commands``, ``+rounds``,
+``+frees``, ``+prefixes``, ``+spare`` and ``+keys`` scale the phases.
+
+Targets
+~~~~~~~
+
+full_openflow prints each figure in one line that starts with ``TARGET``,
+followed by ``name=value`` pairs. A published figure is taken from
+full_openflow_s1 under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - figure
+     - check
+   * - ``TARGET idle_throughput``
+     - ``key_ready`` cycles out of 2,000 with no command, full table
+     - fails below 2,000
+   * - ``TARGET busy_throughput``
+     - worst 8-cycle window while commands of every kind run back to back
+     - fails below 7
+   * - ``TARGET latency``
+     - the fixed latency, keys measured
+     - fails when it changes or exceeds 24 cycles (scoreboard)
+   * - ``TARGET update_in_place``
+     - count, worst and mean cycles of inserts and modifies with a free
+       column in place at full key load
+     - fails when the worst exceeds 8,192
+   * - ``TARGET update_moved``
+     - count, worst and mean of updates that need neighbour shifts or an
+       eviction
+     - reported
+   * - ``TARGET update_evicted``
+     - the evictions alone (also printed by full_adversarial)
+     - reported
 
 Cover points
 ------------
@@ -377,8 +530,9 @@ The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
 ``make coverage`` prints every cover point that no test hits. LABELS_FULL
-cannot occur in the reduced build (see Limits of this plan), and RULES_FULL
-and MAC_FULL need every column or every MAC-block column taken.
+cannot occur in the reduced build (see Limits of this plan). RULES_FULL,
+LABELS_FULL and GROUPS_FULL are reached in the full build by the full-size
+tests.
 
 Acceptance corner cases
 -----------------------
@@ -389,11 +543,15 @@ Acceptance corner cases
    * - case
      - tests
    * - Throughput, every cycle without commands and 7 of 8 with commands
-     - throughput
+     - full_openflow (full build), throughput
    * - Latency fixed and at most 24 cycles
-     - every test (scoreboard)
+     - every test (scoreboard), printed by full_openflow
    * - Update time within 8,192 cycles at full load, worst and mean
-     - insert_time
+     - full_openflow (full build), insert_time
+   * - 1,024-rule OpenFlow-shaped and adversarial sets
+     - full_openflow, full_adversarial
+   * - Deeply nested prefixes, crowded hash groups, crowded MAC blocks
+     - full_adversarial, full_mac_evict
    * - Consistency windows of commands and keys
      - updates, modify_hot, delete_hot, nested_prefix, zero_address
    * - Every accepted key yields one result, in order
@@ -497,9 +655,8 @@ Limits of this plan
 -------------------
 
 * LABELS_FULL needs 512 distinct prefixes in one address field, which the
-  reduced build cannot hold. The model computes it and ``ref_model`` checks
-  the count only in a build of 512 rules or more. The rejects test prints
-  that it was not run.
+  reduced build cannot hold. It is reached by full_adversarial in the full
+  build only.
 * The interface specification gives no bound for STASH_FULL below the full
   table, so the model accepts it for any new prefix and prints its count.
   The cuckoo tests and insert_time apply the placement rule of the
@@ -509,6 +666,12 @@ Limits of this plan
   every cycle from the flips until the log is read. The block then has no
   idle slot and the scrub adds no report. Log contents with the scrub
   running are only checked for the flipped entry.
+* The protection tests run in the reduced build in CI. We ran each of them
+  once on ``tb_full.f`` in the simulator (see Full-size tests).
+* Placement is not part of the interface specification. The full-size
+  tests take the placement rule of the architecture document to decide
+  which updates have a free column in place, and fail when the design puts
+  such a rule anywhere but that gap.
 * The heal checks allow 64 cycles from the interrupt to the first key that
   must read the healed part. A heal slower than the specification's 40
   cycles but within that margin passes.
@@ -518,6 +681,9 @@ Limits of this plan
   bit, and ``repair_model`` covers the one-bit rule by hand, but no test
   flips a parity array.
 * No test repairs a MAC stride part or a DIP table.
+* The stash and bucket entries are only checked for their flag and log
+  entry; their way back (deleting the rules of the prefix) is not driven by
+  a top-level test.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
 Cuckoo moves
