@@ -45,8 +45,17 @@ through AXI4-Lite commands while keys keep flowing.
   two-choice hashed buckets and a stash, two-stage 8-bit port range codes.
 - Hitless insert, modify, move and delete; each command posts one status.
 - Per-rule 36-bit packet and 48-bit byte counters with read and read-and-clear.
-- Parity on every table entry read by a lookup, flagged results, background
-  scrub, an error log and one interrupt.
+- Bounded cuckoo moves: a new prefix whose two buckets are full takes a
+  breadth-first displacement path of at most 16 bucket reads, executed
+  make-before-break, before it falls back to the stash.
+- Parity on every table entry read by a lookup, column metadata and value-map
+  counts included, flagged results, background scrub, an error log that drops
+  repeats of any logged entry, and one interrupt.
+- A way back to good parity for every table: free columns of a logged part
+  are healed without a command, a part that holds rules is rebuilt from the
+  rule specs the host supplies (REPAIR_OPEN, REPAIR_RULE), and rule-table and
+  label-table entries are rebuilt under a one-bit rule (REBUILD_RULE,
+  REBUILD_LABEL).
 
 The design follows the mapping-encoding bit-vector scheme of the reference
 paper (MEBV: Resource Optimization for Packet Classification Based on Mapping
@@ -57,19 +66,22 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | `make test`, top_throughput |
-| cycles taking keys while commands run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window, about 88% overall | `make test`, top_throughput |
-| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | `make test`, every top-level test |
-| SRAM macro bits per rule at 1,024 rules | at most 8,500 | 8,320 | `make synth` |
-| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,242, mean about 4,860 | `make test`, top_insert_time |
-| clock | 480 MHz (2,083 ps) | met by 62 ps in the synthesis estimate; no layout yet | `make synth` |
+| figure | target | measured | build | make target |
+|---|---|---|---|---|
+| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | full | `make test`, full_openflow |
+| cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full | `make test`, full_openflow |
+| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | both | `make test`, every top-level test |
+| table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
+| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,913, mean 5,102 to 5,496 | full | `make test`, full_openflow |
+| the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
+| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 91 ps; the netlist report misses by 180 ps; no layout yet | full | `make synth` |
+| prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
-The latency, throughput and update figures come from the reduced build.
-Updates that need moves take longer and are reported, not bounded: a modify
-that shifts neighbours took up to about 21,800 cycles and an insert that first
-evicts a rule from a MAC block about 9,500 cycles.
+Updates that need moves are reported, not bounded. In the full build they
+took 12,600 to 254,000 cycles at full key load (neighbour shifts and MAC-block
+evictions, `full_openflow`), in the reduced build up to about 8,400 cycles
+(`top_insert_time`). The timing misses and the slow moves are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Building and testing
 
@@ -89,13 +101,16 @@ It runs, in this order and without stopping at the first failure:
 - `mutants`: 30 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst));
 - `coverage`: line and branch coverage of the RTL in Verilator, at least 90%
-  each;
-- `test`: the unit and top-level tests in the simulator and in Verilator. A
-  test listed in `dv/known_failing.list` is run and reported but does not fail
-  the target.
+  each, from the unit tests and the reduced-build top-level tests;
+- `test`: the unit and top-level tests in the simulator and in Verilator, on
+  the reduced build and, for the 1,024-rule tests, on the full build. The
+  full-size tests run in the simulator only (the test list says so with
+  `runs=simulator`). A test listed in `dv/known_failing.list` is run and
+  reported but does not fail the target.
 
-`make synth` synthesizes the full-size design
-and counts the macro bits per rule. The tools behind each step, and their
+`make synth` synthesizes the full-size design, counts its table bits per rule
+(macros and flop-built tables, `syn/table_registers.list`) and writes a timing
+report that names the worst endpoints of every unit. The tools behind each step, and their
 versions, are listed in [tools/README.rst](tools/README.rst).
 
 The file lists are `rtl/esn_acl.f` (full size) and `rtl/esn_acl_small.f`
