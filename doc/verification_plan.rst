@@ -520,8 +520,10 @@ The cover groups sit in the testbench top.
        protocol, DSCP, sport, dport) combined with its form (wildcard, exact
        or full length, partial mask, prefix or range), 45 bins
    * - ``cg_command``
-     - opcode 1 to 5 and a bad opcode, status codes 0 to 12, and whether
-       ``res_ready`` was low while a command was pending
+     - opcode 1 to 9 and a bad opcode, status codes 0 to 16, and whether
+       ``res_ready`` was low while a command was pending; the repair tests
+       push their own commands outside the command server, so their opcodes
+       and codes are sampled only where they pass through it
    * - ``cg_result``
      - hit, error, and whether ``res_ready`` was low while the key was in
        flight

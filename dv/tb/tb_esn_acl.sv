@@ -268,10 +268,10 @@ module tb_esn_acl;
 
   covergroup cg_command with function sample (int opcode, int code, bit stalled);
     command_op: coverpoint opcode {
-      bins ops[] = {[1 : 5]};
-      bins bad_op = {0, [6 : 15]};
+      bins ops[] = {[1 : 9]};
+      bins bad_op = {0, [10 : 15]};
     }
-    status_code: coverpoint code {bins codes[] = {[0 : 12]};}
+    status_code: coverpoint code {bins codes[] = {[0 : 16]};}
     stall_during: coverpoint stalled;
   endgroup
 
