@@ -493,6 +493,9 @@ order for opcodes 6 to 9 is given with those commands):
    * - 2
      - BAD_INDEX
      - rule index not below ``NumRules``
+   * - 12
+     - TABLE_ERROR
+     - the rule's own rule-table entry reads with bad parity
    * - 4
      - EXISTS
      - insert on a rule that exists
@@ -504,7 +507,7 @@ order for opcodes 6 to 9 is given with those commands):
      - insert or modify with a spec rejected as above
    * - 12
      - TABLE_ERROR
-     - a parity error in an internal rule or label table the command read
+     - a parity error in a label table the command read
    * - 8
      - MAP_FULL
      - a 32nd distinct exact EtherType value or a 16th distinct exact
@@ -531,6 +534,10 @@ order for opcodes 6 to 9 is given with those commands):
    * - 0
      - OK
      - done
+
+The rule's own rule-table entry is checked before EXISTS and ABSENT because
+the existence of a rule is read from that entry, and a bad entry cannot say
+whether the rule exists.
 
 Four more codes belong to the repair and rebuild commands:
 
@@ -864,12 +871,12 @@ Status codes of REPAIR_RULE, in the order in which they are checked:
      - when
    * - BAD_INDEX
      - rule index not below ``NumRules``
+   * - TABLE_ERROR
+     - the rule's rule-table entry reads with bad parity
    * - ABSENT
      - the rule does not exist
    * - BAD_SPEC
      - the spec is rejected as for an insert
-   * - TABLE_ERROR
-     - the rule's rule-table entry reads with bad parity
    * - NO_REPAIR
      - no repair is open, or the rule's column is not one of the part's
        columns holding a committed rule, or that column's metadata does not

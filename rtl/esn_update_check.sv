@@ -108,6 +108,8 @@ module esn_update_check
   // Which checks apply to each opcode. A rebuild reads an entry that may be
   // bad, so it skips the state and parity checks; the repair-open and
   // label-rebuild targets are checked by the repair logic.
+  // Parity of the rule's own entry is checked ahead of EXISTS and ABSENT
+  // because a bad entry's valid bit cannot be trusted.
   logic spec_bad_q;
   logic is_insert;
   logic uses_rule;
@@ -159,14 +161,14 @@ module esn_update_check
       check_code = StBadOpcode;
     end else if (uses_rule && check_index_bad) begin
       check_code = StBadIndex;
+    end else if (reads_entry && rtab_error) begin
+      check_code = StTableError;
     end else if (is_insert && rtab_valid) begin
       check_code = StExists;
     end else if (needs_rule && !rtab_valid) begin
       check_code = StAbsent;
     end else if (uses_spec && spec_bad_q) begin
       check_code = StBadSpec;
-    end else if (reads_entry && rtab_error) begin
-      check_code = StTableError;
     end else begin
       check_fail = 1'b0;
     end

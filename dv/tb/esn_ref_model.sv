@@ -523,6 +523,10 @@ package esn_ref_pkg;
         return codes;
       end
       exists = rules[c.rule].valid;
+      if (rule_entry_bad[c.rule]) begin
+        codes[StTableError] = 1;
+        if (c.opcode != OpCounters) return codes;
+      end
       if (c.opcode == OpInsert && exists) begin
         codes[StExists] = 1;
         return codes;
@@ -536,10 +540,6 @@ package esn_ref_pkg;
         return codes;
       end
       if (table_error_allowed) codes[StTableError] = 1;
-      if (rule_entry_bad[c.rule]) begin
-        codes[StTableError] = 1;
-        if (c.opcode != OpCounters) return codes;
-      end
       begin
         bit must_fail, may_fail;
         label_table_codes(c, must_fail, may_fail);
@@ -1039,9 +1039,9 @@ package esn_ref_pkg;
         end
         OpRepairRule: begin
           if (c.rule >= NumRules) codes[StBadIndex] = 1;
+          else if (rule_entry_bad[c.rule]) codes[StTableError] = 1;
           else if (!rules[c.rule].valid) codes[StAbsent] = 1;
           else if (!spec_valid(c.spec)) codes[StBadSpec] = 1;
-          else if (rule_entry_bad[c.rule]) codes[StTableError] = 1;
           else begin
             column = column_of(c.rule);
             if (!repair_open || column < 0 || !repair_holds(column)) codes[StNoRepair] = 1;
