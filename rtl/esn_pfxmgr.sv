@@ -386,7 +386,7 @@ module esn_pfxmgr
                 state_q <= MgScanReq;
               end
             end
-            PmRelease: begin
+            PmRelease, PmReleaseCheck: begin
               label_q <= cmd_label_q;
               if ((cmd_label_q != '0) && !label_free[cmd_label_q]) begin
                 state_q <= MgLabelRead;
@@ -628,6 +628,8 @@ module esn_pfxmgr
                 part: '0,
                 row: ErrRowW'(label_q)
             };
+          end else if (op_q == PmReleaseCheck) begin
+            state_q <= MgDone;
           end else if (op_q == PmAcquire) begin
             label_ram_wdata_q <= label_entry(
                 label_ram_rdata.count + 1'b1,

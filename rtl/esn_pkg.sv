@@ -408,12 +408,13 @@ package esn_pkg;
 
   // PREFIX MANAGER CONTROL
   typedef enum logic [2:0] {
-    PmIdle    = 3'd0,
-    PmCheck   = 3'd1,  // can this prefix get a label; nothing changes
-    PmAcquire = 3'd2,  // take a reference, placing a new label if needed
-    PmCover   = 3'd3,  // build the cover vector of this prefix
-    PmRelease = 3'd4,  // drop one reference of label
-    PmRebuild = 3'd5   // rewrite the label-table entry of label from count and a probe
+    PmIdle         = 3'd0,
+    PmCheck        = 3'd1,  // can this prefix get a label; nothing changes
+    PmAcquire      = 3'd2,  // take a reference, placing a new label if needed
+    PmCover        = 3'd3,  // build the cover vector of this prefix
+    PmRelease      = 3'd4,  // drop one reference of label
+    PmRebuild      = 3'd5,  // rewrite the label-table entry of label from count and a probe
+    PmReleaseCheck = 3'd6   // read the entry a release of label reads; nothing changes
   } esn_pm_op_e;
 
   typedef struct packed {

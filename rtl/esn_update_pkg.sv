@@ -22,6 +22,7 @@ package esn_update_pkg;
     SeqVerify,
     SeqMap,
     SeqPmCheck,
+    SeqPmReleaseCheck,
     SeqPlace,
     SeqEvictPlace,
     SeqTake,

@@ -40,7 +40,8 @@ module esn_update_pm
   logic       [NumEngines-1:0]         pm_skip;
   logic       [NumEngines-1:0][LabelW-1:0] pm_label;
 
-  assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmAcquire) ||
+  assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmReleaseCheck) ||
+      (state_q == SeqPmAcquire) ||
       (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease) ||
       (state_q == SeqRlRebuild);
 
@@ -48,7 +49,8 @@ module esn_update_pm
     pm_op   = PmIdle;
     pm_skip = '0;
     for (int engine = 0; engine < NumEngines; engine++) begin
-      pm_label[engine] = (state_q == SeqPmRelease) ? old_label[engine] : new_label[engine];
+      pm_label[engine] = ((state_q == SeqPmRelease) || (state_q == SeqPmReleaseCheck)) ?
+          old_label[engine] : new_label[engine];
       if (state_q == SeqRlRebuild) begin
         pm_label[engine] = rebuild_label;
       end
@@ -56,6 +58,10 @@ module esn_update_pm
         SeqPmCheck: begin
           pm_op = PmCheck;
           pm_skip[engine] = (pm_length[engine] == '0);
+        end
+        SeqPmReleaseCheck: begin
+          pm_op = PmReleaseCheck;
+          pm_skip[engine] = (old_label[engine] == '0);
         end
         SeqPmAcquire: begin
           pm_op = PmAcquire;

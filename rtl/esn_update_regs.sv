@@ -105,6 +105,11 @@ module esn_update_regs
             code_q <= pm_status;
           end
         end
+        SeqPmReleaseCheck: begin
+          if (pm_done && !pm_skipped) begin
+            code_q <= pm_status;
+          end
+        end
         SeqRepNext: begin
           if (owed_valid) begin
             code_q <= StRepairOwed;

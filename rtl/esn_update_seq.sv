@@ -61,12 +61,12 @@ module esn_update_seq
   always_comb begin
     if (check_fail) begin
       verify_next = SeqStatus;
-    end else if (is_insert || is_modify) begin
+    end else if (is_modify || is_delete) begin
+      verify_next = SeqPmReleaseCheck;
+    end else if (is_insert) begin
       verify_next = SeqMap;
     end else if (is_move) begin
       verify_next = SeqPlace;
-    end else if (is_delete) begin
-      verify_next = SeqCommit;
     end else if (is_repair_open) begin
       verify_next = SeqRepOpen;
     end else if (is_repair_rule) begin
@@ -117,6 +117,15 @@ module esn_update_seq
           end else begin
             state_next = SeqPlace;
           end
+        end
+      end
+      // The labels a modify or delete will release are read before any
+      // change, because a release that finds its entry bad cannot be undone.
+      SeqPmReleaseCheck: begin
+        if (pm_done && !pm_skipped && (pm_status != StOk)) begin
+          state_next = SeqStatus;
+        end else if (pm_done && pm_engine) begin
+          state_next = is_delete ? SeqCommit : SeqMap;
         end
       end
       SeqPlace: begin
