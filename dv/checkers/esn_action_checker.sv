@@ -8,6 +8,7 @@ module esn_action_checker (
     input logic       count_rsp_valid,
     input logic       act_rsp_valid,
     input logic       forward,
+    input logic       read_valid,
     input logic       sum_valid,
     input logic       sum_bank,
     input logic       read_bank,
@@ -35,9 +36,13 @@ module esn_action_checker (
   // FORWARDING
   // The forward select is registered one advance early and must equal the
   // match of the sum and read registers it stands for.
+  // The match is checked only while the read register holds an operation.
+  // A key flagged by a metadata error is no operation and may carry a rule
+  // index at or above NumRules, which the design compares in full width and
+  // the counter address here sees truncated; its select is never used.
   a_forward_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-    forward == (sum_valid && (sum_bank == read_bank) && (sum_rule == read_rule)));
+    read_valid |-> forward == (sum_valid && (sum_bank == read_bank) && (sum_rule == read_rule)));
 
   // FREE ENTRY HEAL
   a_heal_armed :
@@ -57,6 +62,7 @@ bind esn_action esn_action_checker u_action_checker (
     .count_rsp_valid(action_update_count_rsp.valid),
     .act_rsp_valid  (action_update_act_rsp.valid),
     .forward        (forward_q),
+    .read_valid     (read_valid_q),
     .sum_valid      (sum_valid_q),
     .sum_bank       (sum_bank_q),
     .read_bank      (read_bank_q),
