@@ -516,8 +516,9 @@ Update order
 
 An insert or modify:
 
-1. checks opcode, index, rule state, spec, the rule table parity, value-map
-   room, both prefixes (check op) and a column;
+1. checks opcode, index, the rule table parity, rule state, spec, on modify
+   the label-table entries of the labels the old version holds (release
+   check op), value-map room, both prefixes (check op) and a column;
 2. takes the value-map entries;
 3. takes both prefixes (acquire op), which may move entries, copy rows and
    place entries;
@@ -530,8 +531,10 @@ An insert or modify:
 8. waits until that slot has left stage 12, releases what the old version
    held and posts the status.
 
-A delete is one UopValid slot that clears the column, the wait, the release
-and the status. A move copies the column (pass in copy mode, metadata with the
+A delete is the release check of the labels the rule holds, one UopValid
+slot that clears the column, the wait, the release and the status. A release
+that found its label-table entry bad after the commit could not be undone, so
+the check comes before any change. A move copies the column (pass in copy mode, metadata with the
 new priority, action read and write) and commits like a modify. A counter read
 issues one UopCount slot of each parity and sums the two partial counts.
 
