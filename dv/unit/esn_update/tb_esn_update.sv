@@ -1339,6 +1339,25 @@ module tb_esn_update;
     expect_code(cmd, StGroupsFull, "modify with SIP groups full");
     check_maps();
     check_columns();
+
+    // RELEASE OF A BAD LABEL
+    begin
+      int unsigned refs[NumEngines];
+      insert_ok(50, 1, spec, 1'b0);
+      for (int e = 0; e < NumEngines; e++) refs[e] = pm_total_refs(e);
+      pm_inject[1][PmReleaseCheck] = StTableError;
+      expect_code(make_cmd(OpDelete, 50, 0, '0), StTableError, "delete releasing a bad DIP label");
+      check_maps();
+      check_columns();
+      pm_inject[0][PmReleaseCheck] = StTableError;
+      expect_code(make_cmd(OpModify, 50, 2, spec), StTableError, "modify releasing a bad SIP label");
+      check_maps();
+      check_columns();
+      for (int e = 0; e < NumEngines; e++) begin
+        if (pm_total_refs(e) != refs[e]) fail($sformatf("engine %0d references changed", e));
+      end
+      delete_ok(50);
+    end
     for (int e = 0; e < NumEngines; e++) begin
       for (int o = 0; o < 8; o++) begin
         if (pm_inject[e][o] != StOk)
@@ -1483,12 +1502,12 @@ module tb_esn_update;
 
     // RULE TABLE PARITY
     // Rule 60 is written with a flipped parity bit; the rule stays in place
-    // but every command that reads it gets TABLE_ERROR after the state check.
+    // but every command that reads it gets TABLE_ERROR ahead of the state check.
     for (int b = 1; b < NumBlocks; b++) clear_block(b);
     force dut.u_rtab.piece_wdata = {~(^dut.new_q), dut.new_q};
     insert_ok(60, 77, wildcard_spec(), 1'b0);
     release dut.u_rtab.piece_wdata;
-    expect_code(make_cmd(OpInsert, 60, 1, wildcard_spec()), StExists, "insert on a bad entry");
+    expect_code(make_cmd(OpInsert, 60, 1, wildcard_spec()), StTableError, "insert on a bad entry");
     expect_code(make_cmd(OpModify, 60, 1, wildcard_spec()), StTableError, "modify a bad entry");
     expect_code(make_cmd(OpMove, 60, 1, '0), StTableError, "move a bad entry");
     expect_code(make_cmd(OpDelete, 60, 1, '0), StTableError, "delete a bad entry");
