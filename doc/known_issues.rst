@@ -95,27 +95,6 @@ Behaviour to note
 Repair and rebuild verification
 -------------------------------
 
-* rebuild_rule fails: with bit 56 of a committed rule's rule-table entry
-  flipped, a delete of that rule returns ABSENT, and an insert on its index
-  was seen to return TABLE_ERROR. The interface document asks for
-  TABLE_ERROR on the delete, and its status order puts EXISTS ahead of
-  TABLE_ERROR for the insert. Either the order must say that a bad entry of
-  the rule itself is checked first, or the engine must keep the rule's
-  existence apart from its entry. The test flips each of the 58 entry bits
-  in turn; the other 57 pass.
-* rebuild_label fails: a delete whose release reads a label-table entry with
-  bad parity returns OK, where the interface document says the label tables
-  are read before a command changes anything, so the command must fail with
-  TABLE_ERROR. After that delete, REBUILD_LABEL returns OK, an insert taking
-  the same prefix still gets TABLE_ERROR, and once every rule is deleted one
-  prefix group stays taken (GROUPS_FULL one length early). Without the delete
-  the rebuild and the exact limits pass at seeds 1 to 3.
-* way_back_meta fails in the simulator on a bound assertion: the action
-  checker's a_forward_match fires on the cycles right after a rule-index bit
-  of a committed column's metadata is flipped under traffic. Results, flags,
-  the log and counter reads (tried in a copy of the test) agree with the
-  model, so no port shows the fault; the checker and the counter pipe
-  disagree on what a key flagged for its metadata forwards.
 * The repair tests flip data bits only. A flipped parity bit is covered by
   the model's own hand-worked cases (repair_model), not against the engine.
 * No top-level test repairs a MAC stride part, a DIP label row or a dport
