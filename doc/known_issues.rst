@@ -131,6 +131,12 @@ Verification
   entry only by the absence of later errors and reports.
 * No top-level test flips a reference-count bit. It is exercised only by the
   value-map unit test.
+* A modify whose new prefix has a bad label-table entry can get MAP_FULL
+  before TABLE_ERROR, because the value-map check runs before the prefix
+  check.
+* The prefix manager's release check (the read-only op that a delete or modify
+  runs before any change) has no case in the prefix unit test. It is covered
+  by the update unit test and the top-level ``rebuild_label`` test.
 * Flop table bits in the area figure are found by the register names in
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
