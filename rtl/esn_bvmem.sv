@@ -381,25 +381,6 @@ module esn_bvmem
     end
   end
 
-  // EXACTLY ONE BIT
-  // A pairwise tree of any and many flags, instead of a borrow chain.
-  localparam int unsigned DiffLevels = $clog2(PartBits + 1);
-  localparam int unsigned DiffPad = 1 << DiffLevels;
-
-  function automatic logic one_bit(input logic [PartBits:0] bits);
-    logic [DiffPad-1:0] any;
-    logic [DiffPad-1:0] many;
-    any  = DiffPad'(bits);
-    many = '0;
-    for (int level = 0; level < DiffLevels; level++) begin
-      for (int node = 0; node < (DiffPad >> (level + 1)); node++) begin
-        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
-        any[node]  = any[2*node] || any[2*node+1];
-      end
-    end
-    return any[0] && !many[0];
-  endfunction
-
   // PART ACCUMULATOR
   // A repair builds its part here one column at a time, from the same
   // descriptor logic as a pass step at the logged row.
@@ -447,7 +428,7 @@ module esn_bvmem
       if (intake_adv && repair_read_s6 && target_here) begin
         repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
       end
-      repair_ok_q <= one_bit(repair_diff_q);
+      repair_ok_q <= exactly_one(FlagTreeW'(repair_diff_q));
     end
   end
 

@@ -457,6 +457,37 @@ package esn_pkg;
   localparam int unsigned StsQueueDepth = 4;
 
   // HELPERS
+  // Bit-count flags by a pairwise tree of "any set" and "more than one set",
+  // in place of a popcount or a borrow chain. Inputs are zero-extended.
+  localparam int unsigned FlagTreeLevels = 8;
+  localparam int unsigned FlagTreeW = 1 << FlagTreeLevels;
+
+  function automatic logic [1:0] bit_flags(input logic [FlagTreeW-1:0] bits);
+    logic [FlagTreeW-1:0] any;
+    logic [FlagTreeW-1:0] many;
+    any  = bits;
+    many = '0;
+    for (int level = 0; level < FlagTreeLevels; level++) begin
+      for (int node = 0; node < (FlagTreeW >> (level + 1)); node++) begin
+        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
+        any[node]  = any[2*node] || any[2*node+1];
+      end
+    end
+    return {many[0], any[0]};
+  endfunction
+
+  function automatic logic exactly_one(input logic [FlagTreeW-1:0] bits);
+    logic [1:0] flags;
+    flags = bit_flags(bits);
+    return flags[0] && !flags[1];
+  endfunction
+
+  function automatic logic at_most_one(input logic [FlagTreeW-1:0] bits);
+    logic [1:0] flags;
+    flags = bit_flags(bits);
+    return !flags[1];
+  endfunction
+
   function automatic logic [SmallW-1:0] small_bits(input esn_key_t key);
     return {key.policy, key.key_type, key.in_port, key.vlan, key.pcp, key.dscp};
   endfunction

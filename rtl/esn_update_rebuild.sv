@@ -214,27 +214,8 @@ module esn_update_rebuild
   // The stored parity bit differs from fresh parity exactly when the entry
   // reads bad, so one differing bit in all means a bad read and at most one
   // differing data bit.
-  localparam int unsigned EntryW = $bits(rule_entry_t);
-  localparam int unsigned DiffLevels = $clog2(EntryW);
-  localparam int unsigned DiffPad = 1 << DiffLevels;
-
-  // At most one bit set, by a pairwise tree of any and many flags.
-  function automatic logic one_or_none(input logic [EntryW-1:0] bits);
-    logic [DiffPad-1:0] any;
-    logic [DiffPad-1:0] many;
-    any  = DiffPad'(bits);
-    many = '0;
-    for (int level = 0; level < DiffLevels; level++) begin
-      for (int node = 0; node < (DiffPad >> (level + 1)); node++) begin
-        many[node] = many[2*node] || many[2*node+1] || (any[2*node] && any[2*node+1]);
-        any[node]  = any[2*node] || any[2*node+1];
-      end
-    end
-    return !many[0];
-  endfunction
-
   assign rebuild_diff = rebuild_entry ^ old_entry;
-  assign rebuild_accept = old_error_q && one_or_none(rebuild_diff);
+  assign rebuild_accept = old_error_q && at_most_one(FlagTreeW'(rebuild_diff));
 
   // LABEL COUNT
   // The rule table is read one entry per cycle; each entry is checked in the
