@@ -677,15 +677,15 @@ Limits of this plan
 * The heal checks allow 64 cycles from the interrupt to the first key that
   must read the healed part. A heal slower than the specification's 40
   cycles but within that margin passes.
-* The fault paths in ``esn_fault_inject.sv`` and ``esn_fault_repair.svh``
-  are those of the reduced build.
+* The fault paths in ``esn_fault_repair.svh`` are those of the reduced
+  build. Those in ``esn_fault_inject.sv`` follow the build.
 * The repair tests flip data bits only. The model handles a flipped parity
   bit, and ``repair_model`` covers the one-bit rule by hand, but no test
   flips a parity array.
 * No test repairs a MAC stride part or a DIP table.
-* The stash and bucket entries are only checked for their flag and log
-  entry; their way back (deleting the rules of the prefix) is not driven by
-  a top-level test.
+* The stash and bucket way-back tests (way_back_bucket, way_back_stash)
+  show the zeroing of a released bad entry only by the absence of later
+  errors and log entries.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
 Cuckoo moves
