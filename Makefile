@@ -42,6 +42,7 @@ TIMING_SLACK_LIMIT = 150
 
 MUTANTS ?= dv/mutants/mutants.tsv
 MUTANT_WAIVERS ?= dv/mutants/waivers.list
+MUTANT_PROOFS ?= dv/mutants/equivalent.list
 MUTANT_TIMEOUT ?= 300
 
 export SIM_RUN SIM_CHECK
@@ -98,7 +99,7 @@ synth:
 # MUTANTS
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list dv/tests.list \
-	  --waivers $(MUTANT_WAIVERS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --waivers $(MUTANT_WAIVERS) --equivalent $(MUTANT_PROOFS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 check-tools:
 	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys; do \

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import shutil
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -86,6 +87,58 @@ def read_waivers(path, rows):
     return waivers
 
 
+def read_equivalents(path, rows):
+    jobs = {}
+    ids = {row["id"] for row in rows}
+    if not Path(path).is_file():
+        sys.exit(f"mutants: no equivalence list {path}")
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            sys.exit(f"mutants: {path}:{number}: expected a row id, a proof job and a reason")
+        if fields[0] not in ids:
+            sys.exit(f"mutants: {path}:{number}: {fields[0]} is not in the table")
+        if not Path(fields[1]).is_file():
+            sys.exit(f"mutants: {path}:{number}: no proof job {fields[1]}")
+        jobs[fields[0]] = fields[1]
+    return jobs
+
+
+# EQUIVALENCE PROOF
+# The job reads gold.sv, the design's module renamed with _gold, and gate.sv,
+# the mutated module renamed with _gate. Its other files are named from the
+# repository root. Only a finished proof counts.
+def prove_equivalent(row, job, root, out, timeout):
+    folder = out / f"{row['id']}_equiv"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    module = Path(row["file"]).stem
+    header = re.compile(rf"^module {module}\b", re.MULTILINE)
+    for name, source in (("gold", root / row["file"]), ("gate", out / row["id"] / row["file"])):
+        text, count = header.subn(f"module {module}_{name}", source.read_text())
+        if count != 1:
+            return f"proof not run (module {module} not found once in {name})"
+        (folder / f"{name}.sv").write_text(text)
+    lines = []
+    in_files = False
+    for raw in (root / job).read_text().splitlines():
+        stripped = raw.strip()
+        if stripped.startswith("["):
+            in_files = stripped == "[files]"
+        elif in_files and stripped and not stripped.startswith("#"):
+            raw = str(root / stripped)
+        lines.append(raw)
+    if not any(line.strip() == "[files]" for line in lines):
+        lines.append("[files]")
+    lines += [f"gold.sv {folder / 'gold.sv'}", f"gate.sv {folder / 'gate.sv'}"]
+    (folder / "job.sby").write_text("\n".join(lines) + "\n")
+    outcome, _ = run_command(["sby", "-f", "job.sby"], folder / "sby.log", folder, timeout)
+    return "proof failed or undecided" if outcome else "equivalent"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -94,6 +147,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--waivers", help="rows that may survive, each with a reason")
+    parser.add_argument("--equivalent", help="rows proved equivalent, each with its proof job")
+    parser.add_argument("--proof-timeout", type=int, default=900)
     args = parser.parse_args()
 
     for variable in ("SIM_RUN", "SIM_CHECK"):
@@ -112,6 +167,7 @@ def main():
     if not rows:
         sys.exit(f"mutants: no rows in {args.table}")
     waivers = read_waivers(args.waivers, rows) if args.waivers else {}
+    proofs = read_equivalents(args.equivalent, rows) if args.equivalent else {}
 
     # BASELINE
     # Every test used by a row must pass on the unmutated tree first.
@@ -125,9 +181,24 @@ def main():
         futures = [pool.submit(run_mutant, row, tests, baseline, root, out, args.timeout) for row in rows]
         results = [future.result() for future in futures]
 
-    # Only a survivor can be waived. A waived row that is killed keeps its kill.
-    results = [("survived, waived" if result == "survived" and row["id"] in waivers else result,
-                seconds, line) for row, (result, seconds, line) in zip(rows, results)]
+        # A survivor with a proof job is proved equal to the design or stays a survivor.
+        futures = {row["id"]: pool.submit(prove_equivalent, row, proofs[row["id"]], root, out,
+                                          args.proof_timeout)
+                   for row, (result, _, _) in zip(rows, results)
+                   if result == "survived" and row["id"] in proofs}
+        proved = {name: future.result() for name, future in futures.items()}
+
+    def settle(row, result):
+        if result != "survived":
+            return result
+        if proved.get(row["id"]) == "equivalent":
+            return "survived, equivalent"
+        if row["id"] in proved:
+            return f"survived, {proved[row['id']]}"
+        # Only a survivor can be waived. A waived row that is killed keeps its kill.
+        return "survived, waived" if row["id"] in waivers else result
+
+    results = [(settle(row, result), seconds, line) for row, (result, seconds, line) in zip(rows, results)]
 
     # REPORT
     print(f"{'id':5} {'unit':18} {'class':8} {'line':14} {'test':24} {'result':24} seconds")
@@ -137,10 +208,12 @@ def main():
               f"{result:24} {seconds:.1f}")
     killed = sum(result == "killed" for result, _, _ in results)
     waived = sum(result == "survived, waived" for result, _, _ in results)
-    survived = sum(result == "survived" for result, _, _ in results)
-    undecided = len(results) - killed - waived - survived
-    print(f"{killed} killed, {waived} waived, {survived} survived, {undecided} not decided")
-    return 0 if killed + waived == len(results) else 1
+    equivalent = sum(result == "survived, equivalent" for result, _, _ in results)
+    survived = sum(result.startswith("survived") for result, _, _ in results) - waived - equivalent
+    undecided = len(results) - killed - waived - equivalent - survived
+    print(f"{killed} killed, {equivalent} proved equivalent, {waived} waived, {survived} survived, "
+          f"{undecided} not decided")
+    return 0 if killed + waived + equivalent == len(results) else 1
 
 
 if __name__ == "__main__":
