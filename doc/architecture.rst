@@ -597,6 +597,13 @@ can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
 ``scrub_update_logged`` (the entry, valid for one cycle) rise in the next
 cycle, when the entry is visible in the log.
 
+A value-map take is written one cycle after its pulse, from a registered
+one-hot entry select, to keep the reference-count increment off the update
+engine's command path. The update engine sends no take or drop in that cycle.
+In the same way the prefix manager updates a group's reference count one
+cycle after it picks the group, and decides a probe placement one cycle after
+the probe response, from registered rows and free flags.
+
 A value-map entry with bad parity is neither hit nor free for a take, so a
 take never seals a damaged value under fresh parity and never reuses an entry
 that rules may still reference. Releases still count it down, and the last
