@@ -1324,11 +1324,14 @@ task automatic test_parity_flip();
   column = held[pick(held.size())];
   wanted = err_word(3, row, column / PartBits);
   errors_before = error_results;
-  error_first_key = keys_accepted;
-  error_slice = row;
+  error_slice = -1;
   model.table_error_allowed = 1;
   clear_logged_irq();
   fault.inject_flip(3, row, column);
+  // Keys are held to the flag only from the flip on. The host access above
+  // takes a number of cycles that depends on other host traffic.
+  error_first_key = keys_accepted;
+  error_slice = row;
   wait_logged(2000, "committed column flipped", logged_at);
   require(irq, "irq low after a parity error with bit 1 enabled");
   host.read(RegIrqStatus, value);
