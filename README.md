@@ -72,7 +72,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full | `make test`, full_openflow |
 | latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | both | `make test`, every top-level test |
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
-| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,913, mean 5,102 to 5,496 | full | `make test`, full_openflow |
+| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,918, mean 5,108 to 5,500 | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 91 ps; the netlist report misses by 180 ps; no layout yet | full | `make synth` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
