@@ -389,6 +389,11 @@ unless given.
      - RW1C
      - 15:0 reports dropped because the log was full or because they lost
        arbitration (saturates); writing any value with bit 0 set clears it
+   * - 0x12C
+     - STS_PASSES
+     - RO
+     - head of the status queue: 15:0 column passes the command ran, 16 an
+       eviction ran (Placement)
    * - 0x130
      - COLUMN_SELECT
      - RW
@@ -523,6 +528,11 @@ order for opcodes 6 to 9 is given with those commands):
      - STASH_FULL
      - a new prefix finds no free slot in its two buckets, no path of moves
        to one within a search of 16 bucket reads, and the stash full
+   * - 12
+     - TABLE_ERROR
+     - insert, modify or move: no block that may take the rule can take it,
+       and a block was passed over because a column metadata entry of a
+       committed column reads bad (Placement)
    * - 7
      - MAC_FULL
      - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds
@@ -534,6 +544,10 @@ order for opcodes 6 to 9 is given with those commands):
    * - 0
      - OK
      - done
+
+When a command meets two of these refusals, the first in the table is
+posted. So a modify whose new prefix reads a bad label-table entry gets
+TABLE_ERROR even when its EtherType would also find the map full.
 
 The rule's own rule-table entry is checked before EXISTS and ABSENT because
 the existence of a rule is read from that entry, and a bad entry cannot say
@@ -586,6 +600,68 @@ path search in each of the check and take steps, plus two update slots for
 every entry it moves (at most 16 cycles each at full key load). Moves change
 no lookup result.
 
+Placement
+---------
+
+Block *b* holds columns 64\ *b* to 64\ *b* + 63, and blocks 0 to
+``NumMacBlocks`` - 1 are the MAC blocks (four in the full build, one in the
+reduced build). Below, a column number is its place in its block, 0 to 63.
+Within a block the committed columns are kept in rank order: a rule outranks
+another when its priority is higher, or equal with a lower rule index, and a
+committed column outranks every committed column above it in the block. Free
+columns can lie anywhere between them. For a modify or move the rule's old
+column counts as a committed column with its old priority.
+
+To place rule R in block *b*, let *a* be the highest column of *b* whose
+committed rule outranks R (-1 when there is none) and *z* the lowest column
+whose committed rule R outranks (64 when there is none). The columns *a* + 1
+to *z* - 1 are R's gap. The cost of *b* for R is:
+
+* 0 when a free column lies in the gap. R takes the lowest free column of the
+  gap.
+* Otherwise the least of *u* - *a* - 1, where *u* is the lowest free column
+  above *a*, and *a* - *d*, where *d* is the highest free column below
+  *a* + 1. A side without a free column does not count, and on a tie the
+  upper side is taken. For the upper side the columns *a* + 1 to *u* - 1 each
+  move one column up, from the top down, and R takes column *a* + 1. For the
+  lower side the columns *d* + 1 to *a* each move one column down, from the
+  bottom up, and R takes column *a*.
+* A block without a free column cannot take R.
+
+Each one-column move is a shift: a column pass that copies the column, a
+metadata and action copy, and a commit, so keys see the rule in one of its
+two columns at every cycle. R is placed in the block of least cost, ties going
+to the earlier block in the search order:
+
+* a rule matching a MAC address: blocks 0 to ``NumMacBlocks`` - 1;
+* any other rule: blocks ``NumMacBlocks`` to ``NumBlocks`` - 1, then 0 to
+  ``NumMacBlocks`` - 1;
+* a rule being evicted (below): blocks ``NumMacBlocks`` to ``NumBlocks`` - 1
+  only.
+
+When a rule matching a MAC address finds no free column in the MAC blocks,
+and a MAC-block column holds a committed rule that matches no MAC address,
+one such rule E is evicted. For each candidate column *e* the cost is
+computed as above for R in the block of *e*, as if *e* were that block's only
+free column, and the candidate of least cost is taken, ties going to the
+earlier block and then to the upper side. E is placed by the rule above in
+the blocks without MAC strides, with its own priority and index, and moved
+there like a move, after any shifts that its place needs. R is then placed in
+the column freed. When E finds no column, the command ends with MAC_FULL.
+
+A command posts in STS_PASSES the number of column passes it ran: for an
+insert, modify or move with cost *k* this is *k* + 1, and with an eviction
+*k*\ :sub:`E` + 1 + *k*\ :sub:`R` + 1, where *k*\ :sub:`E` is E's cost in
+its new block and *k*\ :sub:`R` R's cost once E has left. Bit 16 tells that
+an eviction ran. Other commands post 0. Every check of a command runs before
+its first shift, so a refused command posts 0 and changes nothing.
+
+A block in which a committed column's metadata entry (table 33) reads bad is
+passed over: no rule is placed in it, no column of it is shifted, and no rule
+is evicted from it. The placement reports the entry to the error log like a
+lookup does. When no other block can take the rule, the command ends with
+TABLE_ERROR before any change, whether or not the passed-over block had room.
+
 Consistency with traffic
 ------------------------
 
@@ -632,6 +708,12 @@ block also reads every table entry in turn in cycles with no key and no
 command work (scrub). Each error found by a key or by the scrub is reported to
 the error log with the table, row and part. The log holds 16 entries and
 ERR_INFO shows the oldest.
+
+Every key reads, in every group of both prefix engines, the two buckets
+that its address selects under that group's length, whatever the group's
+family and whether or not the group is in use, and it reads every stash
+entry. A bad slot in any bucket or stash entry that a key reads therefore
+flags the key, also when the group belongs to the other family.
 
 A report that equals an entry in the log, or a report still waiting to enter
 it, is a repeat and is dropped without being counted. So the log never holds
@@ -1115,11 +1197,10 @@ step that places a rule in the column (insert, modify, move, and the shifts
 and evictions they cause). A column that gets metadata is committed by the
 same command, and a heal of a free column waits from the metadata write until
 that commit, so a heal never zeroes a column that is about to hold a rule.
-Note that placement reads the metadata without a parity check. A shift or
-eviction that moves a rule whose entry is bad copies its priority and rule
-index as stored and writes them with fresh parity, so the damage is no longer
-flagged. The host should therefore modify or move a rule whose column is
-logged with table 33 before it inserts further rules.
+Placement passes over a block with a bad metadata entry in a committed
+column (Placement), so a shift or eviction never copies a bad entry under
+fresh parity. REBUILD_RULE ends with TABLE_ERROR and writes nothing when the
+metadata entry of the rule's column reads bad.
 
 Reset
 -----
