@@ -14,3 +14,9 @@ SYNTH = tools/synth.sh
 # TOOLS THAT CI NEEDS
 CI_TOOLS = poppy gatesyn
 ALL_TOOLS = gatesyn laypnr poppy eqcheck
+
+# LAYOUT
+# The stock flow runs with the router in place of openroad.
+PNR_EXE = $(shell command -v laypnr)
+EQUIV = tools/equiv.sh
+GLS_SIM = poppy sim --threads 1 -nospecify --seed 1 +seed=1
