@@ -138,3 +138,54 @@ coverage:
 	  --exclusions dv/coverage_exclusions --out $(BUILD)/coverage --min $(COVERAGE_MIN) \
 	  $(COVERAGE_SKIP:%=--skip-file-list %) \
 	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+
+# LAYOUT
+# The reduced build is some 400,000 cells, far past what the flow takes
+# whole, so each unit is laid out on its own at reduced size, from one config
+# and SDC. The reset synchronizer (two registers) is not laid out, and the
+# destination prefix engine is the source engine with another parameter.
+PNR_UNITS ?= esn_intake esn_vmap esn_range esn_scrub esn_resolve esn_action esn_host \
+             esn_pfxmgr esn_update esn_bvmem esn_pfx
+PNR_DIR = $(abspath $(BUILD)/pnr)
+PNR_CONFIG = $(abspath syn/pnr/config.mk)
+PNR_SDC = syn/pnr/esn_acl.sdc
+PNR_JOBS ?= 1
+PNR_CORES ?= $(JOBS)
+PNR_RESULTS = results/asap7/$*/base
+PNR_STD_LIBS = $(filter-out %/fakeram%,$(SYNTH_LIBS))
+GLS_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GLS_TOP = tb_esn_gls
+
+.PHONY: pnr pnr-gls $(PNR_UNITS:%=pnr-%)
+
+# Every unit is tried, and the table is printed, even where one fails.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_UNITS:%=pnr-%) pnr-gls || status=1; \
+	$(PYTHON) syn/pnr_report.py --flow-reports results/asap7 $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)) \
+	  -o $(PNR_DIR)/layout.txt || status=1; \
+	exit $$status
+
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
+	  $(SYNTH) $(PNR_DIR)/$*/synth $* $(FILELIST_small) $(PNR_SDC) > $(PNR_DIR)/$*/synth.log 2>&1
+	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  finish > $(PNR_DIR)/$*/flow.log 2>&1
+	EQUIV_LIBS="$(PNR_STD_LIBS)" EQUIV_BLACKBOXES="$(MACRO_NAMES)" \
+	  $(EQUIV) $(PNR_DIR)/$*/equiv $* $(FILELIST_small) $(PNR_DIR)/$*/$(PNR_RESULTS)/6_final.v
+
+# The testbench of the verification plan reads inner signals that a netlist
+# does not keep, so the netlist runs its own top-level test.
+pnr-gls:
+	@mkdir -p $(PNR_DIR)/gls
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  $(SYNTH) $(PNR_DIR)/gls/synth $(TOP) $(FILELIST_small) syn/esn_acl.sdc > $(PNR_DIR)/gls/synth.log 2>&1
+	printf '%s\n' +define+ESN_BUILD_SMALL rtl/esn_pkg.sv $(PNR_DIR)/gls/synth/$(TOP).v \
+	  -f $(MACRO_LIST) $(GLS_MODELS) syn/gls/$(GLS_TOP).sv > $(PNR_DIR)/gls/gls.f
+	$(GLS_SIM) -f $(PNR_DIR)/gls/gls.f --top $(GLS_TOP) > $(PNR_DIR)/gls/sim.log 2>&1 || \
+	  { tail -n 20 $(PNR_DIR)/gls/sim.log; exit 1; }
+	@grep 'gate-level test passed' $(PNR_DIR)/gls/sim.log
