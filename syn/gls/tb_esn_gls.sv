@@ -21,74 +21,74 @@ module tb_esn_gls;
   localparam logic [31:0] MissAction = 32'hDEF0_5A17;
 
   // PORTS
-  logic                  clk;
-  logic                  rst_n;
-  logic                  key_valid;
-  logic                  key_ready;
-  logic [TagW-1:0]       key_tag;
-  esn_key_t              key;
-  logic                  res_valid;
-  logic                  res_ready;
-  logic [TagW-1:0]       res_tag;
-  logic                  res_hit;
-  logic [RuleW-1:0]      res_rule;
-  logic [ActionW-1:0]    res_action;
-  logic                  res_error;
-  logic                  awvalid;
-  logic                  awready;
-  logic [AxiAddrW-1:0]   awaddr;
-  logic                  wvalid;
-  logic                  wready;
-  logic [AxiDataW-1:0]   wdata;
-  logic                  bvalid;
-  logic                  bready;
-  logic [1:0]            bresp;
-  logic                  arvalid;
-  logic                  arready;
-  logic [AxiAddrW-1:0]   araddr;
-  logic                  rvalid;
-  logic                  rready;
-  logic [AxiDataW-1:0]   rdata;
-  logic [1:0]            rresp;
-  logic                  irq;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       key_valid;
+  logic                       key_ready;
+  logic        [    TagW-1:0] key_tag;
+  esn_key_t                   key;
+  logic                       res_valid;
+  logic                       res_ready;
+  logic        [    TagW-1:0] res_tag;
+  logic                       res_hit;
+  logic        [   RuleW-1:0] res_rule;
+  logic        [ ActionW-1:0] res_action;
+  logic                       res_error;
+  logic                       awvalid;
+  logic                       awready;
+  logic        [AxiAddrW-1:0] awaddr;
+  logic                       wvalid;
+  logic                       wready;
+  logic        [AxiDataW-1:0] wdata;
+  logic                       bvalid;
+  logic                       bready;
+  logic        [         1:0] bresp;
+  logic                       arvalid;
+  logic                       arready;
+  logic        [AxiAddrW-1:0] araddr;
+  logic                       rvalid;
+  logic                       rready;
+  logic        [AxiDataW-1:0] rdata;
+  logic        [         1:0] rresp;
+  logic                       irq;
 
-  int unsigned           error_count;
-  logic                  out_of_reset;
+  int unsigned                error_count;
+  logic                       out_of_reset;
 
   esn_acl dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .key_valid    (key_valid),
-    .key_ready    (key_ready),
-    .key_tag      (key_tag),
-    .key          (key),
-    .res_valid    (res_valid),
-    .res_ready    (res_ready),
-    .res_tag      (res_tag),
-    .res_hit      (res_hit),
-    .res_rule     (res_rule),
-    .res_action   (res_action),
-    .res_error    (res_error),
-    .s_axi_awvalid(awvalid),
-    .s_axi_awready(awready),
-    .s_axi_awaddr (awaddr),
-    .s_axi_awprot (3'b000),
-    .s_axi_wvalid (wvalid),
-    .s_axi_wready (wready),
-    .s_axi_wdata  (wdata),
-    .s_axi_wstrb  ('1),
-    .s_axi_bvalid (bvalid),
-    .s_axi_bready (bready),
-    .s_axi_bresp  (bresp),
-    .s_axi_arvalid(arvalid),
-    .s_axi_arready(arready),
-    .s_axi_araddr (araddr),
-    .s_axi_arprot (3'b000),
-    .s_axi_rvalid (rvalid),
-    .s_axi_rready (rready),
-    .s_axi_rdata  (rdata),
-    .s_axi_rresp  (rresp),
-    .irq          (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .key_valid    (key_valid),
+      .key_ready    (key_ready),
+      .key_tag      (key_tag),
+      .key          (key),
+      .res_valid    (res_valid),
+      .res_ready    (res_ready),
+      .res_tag      (res_tag),
+      .res_hit      (res_hit),
+      .res_rule     (res_rule),
+      .res_action   (res_action),
+      .res_error    (res_error),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_awaddr (awaddr),
+      .s_axi_awprot (3'b000),
+      .s_axi_wvalid (wvalid),
+      .s_axi_wready (wready),
+      .s_axi_wdata  (wdata),
+      .s_axi_wstrb  ('1),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .s_axi_bresp  (bresp),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_araddr (araddr),
+      .s_axi_arprot (3'b000),
+      .s_axi_rvalid (rvalid),
+      .s_axi_rready (rready),
+      .s_axi_rdata  (rdata),
+      .s_axi_rresp  (rresp),
+      .irq          (irq)
   );
 
   initial begin
@@ -109,7 +109,15 @@ module tb_esn_gls;
         )) begin
       fail($sformatf(
            "control output unknown: key_ready %b res_valid %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
-           key_ready, res_valid, awready, wready, bvalid, arready, rvalid, irq));
+           key_ready,
+           res_valid,
+           awready,
+           wready,
+           bvalid,
+           arready,
+           rvalid,
+           irq
+           ));
     end
   end
 
@@ -213,8 +221,15 @@ module tb_esn_gls;
     end while (!res_valid);
     if (res_tag !== tag || res_hit !== 1'b0 || res_rule !== '0 || res_action !== MissAction ||
         res_error !== 1'b0) begin
-      fail($sformatf("key %0d: result tag %0d hit %b rule %0d action 0x%08h error %b", tag,
-                     res_tag, res_hit, res_rule, res_action, res_error));
+      fail($sformatf(
+           "key %0d: result tag %0d hit %b rule %0d action 0x%08h error %b",
+           tag,
+           res_tag,
+           res_hit,
+           res_rule,
+           res_action,
+           res_error
+           ));
     end
   endtask
 
@@ -240,7 +255,7 @@ module tb_esn_gls;
     rready       = 1'b0;
 
     // RESET FROM UNKNOWN
-    rst_n = 1'bx;
+    rst_n        = 1'bx;
     repeat (2) @(posedge clk);
     rst_n = 1'b0;
     repeat (ResetCycles) @(posedge clk);
