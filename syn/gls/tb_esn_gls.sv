@@ -53,6 +53,7 @@ module tb_esn_gls;
   logic                       irq;
 
   int unsigned                error_count;
+  logic                       in_reset;
   logic                       out_of_reset;
 
   esn_acl dut (
@@ -102,8 +103,22 @@ module tb_esn_gls;
   endtask
 
   // CONTROL OUTPUTS
-  // Checked on every falling edge once the block has left reset.
+  // Checked on every falling edge from the first one with rst_n low: held low
+  // in reset, known after it.
   always @(negedge clk) begin
+    if (in_reset && {key_ready, res_valid, awready, wready, bvalid, arready, rvalid, irq} !== '0) begin
+      fail($sformatf(
+           "control output not low in reset: key_ready %b res_valid %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
+           key_ready,
+           res_valid,
+           awready,
+           wready,
+           bvalid,
+           arready,
+           rvalid,
+           irq
+           ));
+    end
     if (out_of_reset && $isunknown(
             {key_ready, res_valid, awready, wready, bvalid, arready, rvalid, irq}
         )) begin
@@ -240,6 +255,7 @@ module tb_esn_gls;
     esn_key_t    value;
 
     error_count  = 0;
+    in_reset     = 1'b0;
     out_of_reset = 1'b0;
     key_valid    = 1'b0;
     key_tag      = '0;
@@ -258,8 +274,10 @@ module tb_esn_gls;
     rst_n        = 1'bx;
     repeat (2) @(posedge clk);
     rst_n = 1'b0;
+    #(ClockHalf / 2) in_reset = 1'b1;
     repeat (ResetCycles) @(posedge clk);
     #(ClockHalf / 2) rst_n = 1'b1;
+    in_reset = 1'b0;
     repeat (3) @(posedge clk);
     out_of_reset = 1'b1;
 
