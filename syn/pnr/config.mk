@@ -23,6 +23,8 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
 # TIMING
+# The virtual clock of the port delays follows the clock tree.
+export PNR_ALIGN_VIRTUAL_CLOCKS = 1
 export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 0
 

@@ -2,8 +2,14 @@
 # ASAP7 libraries time in picoseconds.
 set clock_period 2083
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# The neighbouring units are clocked by the same tree, so port delays are
+# given against a virtual copy of clk that the layout keeps at the latency of
+# this unit's registers. Against the ideal edge every registered input would
+# miss hold at the fast corner by the whole tree latency.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_ports}]
 
 # PORT BUDGETS
 # Each unit is laid out on its own, with the neighbouring units assumed to use
@@ -15,10 +21,10 @@ set output_delay_max [expr {0.4 * $clock_period}]
 set output_delay_min -20
 
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $input_delay_max $inputs
-set_input_delay -clock clk -min $input_delay_min $inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay -clock clk_ports -max $input_delay_max $inputs
+set_input_delay -clock clk_ports -min $input_delay_min $inputs
+set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
 
 # RESET BEFORE PLACEMENT
 # The reset reaches every register of a unit on one unbuffered net until
