@@ -21,6 +21,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY_LB_ADDON = 0.20
+# Units with several thousand ports need every track of the die edge for pins.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING
 # The virtual clock of the port delays follows the clock tree.
