@@ -167,10 +167,14 @@ pnr:
 	  -o $(PNR_DIR)/layout.txt || status=1; \
 	exit $$status
 
-$(PNR_UNITS:%=pnr-%): pnr-%:
+PNR_SOURCES = $(FILELIST_small) $(FILELIST_full) $(shell grep -v -E '^\s*(//|\#|[-+]|$$)' $(FILELIST_full))
+
+$(PNR_DIR)/%/synth/timing.txt: $(PNR_SOURCES) $(PNR_SDC)
 	@mkdir -p $(PNR_DIR)/$*
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
 	  $(SYNTH) $(PNR_DIR)/$*/synth $* $(FILELIST_small) $(PNR_SDC) > $(PNR_DIR)/$*/synth.log 2>&1
+
+$(PNR_UNITS:%=pnr-%): pnr-%: $(PNR_DIR)/%/synth/timing.txt
 	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
