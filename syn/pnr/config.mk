@@ -25,11 +25,10 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING
-# The virtual clock of the port delays follows the clock tree.
-export PNR_ALIGN_VIRTUAL_CLOCKS = 1
 export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 0
 
 # HOOKS
+export PRE_CTS_TCL = $(LAYOUT_DIR)port_clock.tcl
 export POST_RESIZE_TCL = $(LAYOUT_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)summary.tcl
