@@ -118,14 +118,30 @@ def drop_term(code):
 OPERATORS = [invert, eq_ne, lt_le, and_or, constant, off_by_one, drop_term]
 
 
-def candidates(root):
+# LINES CHANGED SINCE A REVISION
+# git blame marks a line that is older than the revision as a boundary line.
+def changed_lines(root, path, since):
+    result = subprocess.run(["git", "blame", "-s", f"{since}..", "--", str(path.relative_to(root))],
+                            cwd=root, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"draw: git blame of {path} failed: {result.stderr.strip()}")
+    lines = result.stdout.splitlines()
+    if len(lines) != len(path.read_text().splitlines()):
+        sys.exit(f"draw: git blame of {path} does not match the file; commit it first")
+    return {number for number, line in enumerate(lines, 1) if not line.startswith("^")}
+
+
+def candidates(root, since=None):
     found = {"control": [], "data": []}
     for path in sorted((root / "rtl").glob("*.sv")):
         if path.name.endswith("_pkg.sv"):
             continue
+        recent = changed_lines(root, path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0].rstrip()
             if not code.strip() or "\t" in text or SKIP.search(code):
+                continue
+            if recent is not None and number not in recent:
                 continue
             faults = [operator(code) for operator in OPERATORS]
             if any(faults):
@@ -170,6 +186,7 @@ def main():
     parser.add_argument("--control", type=int, help="control rows to draw, in place of --per-class")
     parser.add_argument("--data", type=int, help="data rows to draw, in place of --per-class")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--since", help="draw only from lines changed after this revision")
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -184,7 +201,7 @@ def main():
     taken = {f"{row['file']}:{row['line']}" for row in rows}
     draw_number = len(rows)
 
-    found = candidates(root)
+    found = candidates(root, args.since)
     picked = []
     with tempfile.TemporaryDirectory() as folder:
         for kind in ("control", "data"):
