@@ -8,15 +8,64 @@ with its reason. Tests listed in ``dv/known_failing.list`` are run by
 Timing
 ------
 
-* Timing is only the synthesis estimate of ``make synth`` at the slow corner;
-  ``make pnr`` does not exist yet, so there is no layout, no routed timing at
-  the slow and fast corners, no equivalence check of a routed netlist and no
-  gate-level simulation from unknown state.
-* The synthesis layout estimate meets 2,083 ps, its worst path being the
-  repair compare of a MAC stride at +91 ps. The report of the netlist as
-  written (buffer trees, wires estimated from cell area, no placement) misses
-  by 180 ps and has 1,090 endpoints under the 150 ps that layout is expected
-  to take. These paths were worked on twice and are still short:
+* ``make pnr`` lays out the reduced build one unit at a time, because the
+  reduced build is 395,506 cells. The full-size design has no layout, only
+  the ``make synth`` figures below. Each unit is timed with port budgets of
+  40 percent of the cycle on each side, so a path that runs from an input
+  port to an output port keeps 20 percent of it. At the top level these
+  paths run between registers of neighbouring units, so the unit figures
+  below are a bound, not the figure of the whole block.
+* ``make pnr``, last run: esn_intake, esn_action, esn_scrub, esn_host and
+  esn_pfxmgr have every net routed, no router DRC violation and no negative
+  setup or hold slack at WC and BC. Their routed netlists were proved equal
+  to the RTL, except esn_pfxmgr, whose proof had not ended when this was
+  written.
+* ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
+  ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
+  path through the value map from port to port.
+* ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
+  ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
+  more port-to-port paths.
+* ``make pnr``, esn_range: the clock-tree step ends 33.4 ps short at WC, at
+  the output ``range_scrub_err[7]``. That path runs from a range-table macro
+  through the row parity and the report priority to the port, and at the top
+  level ends straight on a report register of the scrubber. It was not
+  changed in the RTL, because a routed figure did not exist in time to
+  check a change against.
+* ``make pnr``, esn_pfx: global routing ends 614 ps short at WC, from the
+  request input ``pfxmgr_pfx_req`` to a bucket macro and to the response
+  output ``pfx_pfxmgr_rsp``.
+* ``make pnr``, esn_resolve: not finished in the last run.
+* ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
+  size, past the 40,000 that one layout takes, and was stopped for lack of
+  time and memory on a shared machine. Its synthesis estimate at unit level
+  is 168 ps short, from ``row_s6`` of a stride to ``bvmem_scrub_err``, the
+  same kind of path as in esn_range.
+* One latency of the port clock spans both corners (the earliest tree
+  arrival, from BC, for launches and the latest, from WC, for captures), so
+  hold checks at ports read some 60 ps worse at BC than the tree gives. The
+  hold repair of the clock-tree step hit its buffer limit in esn_intake and
+  esn_update. A second hold repair with a larger allowance runs after it
+  (a layout hook), and esn_update still misses hold at BC on feed-through
+  paths. A timing mode for each corner would give each its own latency and
+  was not tried.
+* The macros have one timing view, read by both corners.
+* ``make pnr`` runs a short top-level test of its own on the synthesized
+  reduced build (395,506 cells), from unknown state: the control outputs low
+  in reset and known after it, the identification registers, a write and
+  read of DEFAULT_ACTION and eight keys that miss. The testbench of the
+  verification plan reads inner signals that a netlist does not keep, so its
+  smoke test cannot run on the netlist. The routed netlists of the units are
+  not simulated.
+* ``make pnr`` figures come from one run of each unit on a machine shared
+  with other jobs. The units action, scrub, host and vmap ran twice, first
+  without the second hold repair, with the same pass or fail.
+* ``make synth``: the synthesis layout estimate meets 2,083 ps, its worst
+  path being the repair compare of a MAC stride at +91 ps. The report of the
+  netlist as written (buffer trees, wires estimated from cell area, no
+  placement) misses by 180 ps and has 1,090 endpoints under the 150 ps that
+  layout is expected to take. These paths were worked on twice and are still
+  short:
 
   * value-map entries to value-map entries, -180 ps (702 endpoints), through
     the entry parity, the scrub report select and the write enables of every

@@ -74,7 +74,8 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,918, mean 5,108 to 5,500 | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
-| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 91 ps; the netlist report misses by 180 ps; no layout yet | full | `make synth` |
+| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 91 ps; the netlist report misses by 180 ps | full | `make synth` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 5 of 11 units met with every net routed and no DRC violation; 2 miss, 4 not finished (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. In the full build they
@@ -117,3 +118,39 @@ The file lists are `rtl/esn_acl.f` (full size) and `rtl/esn_acl_small.f`
 (reduced: 4 blocks, 1 MAC block, 4 prefix groups, 256 rules). Simulation also
 needs the macro models in `rtl/mem/sim/models.f`. The register header is
 `sw/esn_acl_regs.h`.
+
+## Layout
+
+`make pnr` runs outside CI. The reduced build synthesizes to 395,506 cells,
+far past the 40,000 that one layout takes in reasonable time, so each unit of
+the reduced build is synthesized and laid out on its own, from one config and
+one SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow (WC) and fast
+(BC) ASAP7 corners and a 2,083 ps clock. Every port has separate minimum and
+maximum delays, 40 percent of the cycle for the neighbouring unit, against a
+virtual clock that follows the unit's clock tree. Each routed netlist is then
+proved equal to its RTL, and the synthesized netlist of the whole reduced
+build runs a top-level test in the simulator from unknown state. The table
+that `make pnr` prints comes from `syn/pnr_report.py`.
+
+| unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
+|---|---|---|---|---|---|---|---|---|
+| esn_intake | 10,285 | 0 | 59.7 | 20.2 | 188.5 | 17.8 | all nets, 0, equal | pass |
+| esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
+| esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
+| esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
+| esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, proof not ended | open |
+| esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
+| esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
+| esn_range | 57,428 synthesized | | -33.4 after the clock tree | | | | not finished | open |
+| esn_pfx | 33,627 synthesized | | -614 after global routing | | | | not finished | open |
+| esn_resolve | 37,391 synthesized | | | | | | not finished | open |
+| esn_bvmem | 104,344 synthesized | | | | | | not laid out | open |
+
+The synthesized netlist of the whole reduced build (395,506 cells) passes
+its top-level test in the simulator from unknown state, with every control
+output low in reset and known after it.
+
+The destination prefix engine differs from the source engine only in a
+parameter and is not laid out again, and the reset synchronizer (two
+registers) is not laid out. What fails or was not run is in
+[doc/known_issues.rst](doc/known_issues.rst).
