@@ -75,7 +75,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,918, mean 5,108 to 5,500 | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 91 ps; the netlist report misses by 180 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 5 of 11 units met with every net routed and no DRC violation; 2 miss, 4 not finished (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 5 of 11 units meet at both corners with every net routed and no DRC violation, 4 of them proved equal to the RTL; 2 miss; 4 not finished (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. In the full build they
