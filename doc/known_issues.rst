@@ -32,10 +32,17 @@ Timing
   level ends straight on a report register of the scrubber. It was not
   changed in the RTL, because a routed figure did not exist in time to
   check a change against.
-* ``make pnr``, esn_pfx: global routing ends 614 ps short at WC, from the
-  request input ``pfxmgr_pfx_req`` to a bucket macro and to the response
-  output ``pfx_pfxmgr_rsp``.
-* ``make pnr``, esn_resolve: not finished in the last run.
+* ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
+  misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
+  ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
+  ``pfx_pfxmgr_rsp``, through the unit from port to port. Paths that end on
+  its registers meet (56.5 ps at WC).
+* ``make pnr``, esn_resolve: every net routed and no DRC violation, but
+  setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
+  ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
+  through the unit from port to port. Paths that end on its registers meet.
+* ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
+  esn_resolve belong to those units and were not changed here.
 * ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
   size, past the 40,000 that one layout takes, and was stopped for lack of
   time and memory on a shared machine. Its synthesis estimate at unit level
