@@ -141,9 +141,9 @@ that `make pnr` prints comes from `syn/pnr_report.py`.
 | esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, proof not ended | open |
 | esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
-| esn_range | 57,428 synthesized | | -33.4 after the clock tree | | | | not finished | open |
+| esn_range | 57,428 synthesized | | -43.3 after global routing | | | -193 after global routing | not finished | open |
 | esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, proof not ended | fails setup |
-| esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, proof not ended | fails setup |
+| esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
 | esn_bvmem | 104,344 synthesized | | | | | | not laid out | open |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
