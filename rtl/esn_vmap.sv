@@ -230,9 +230,10 @@ module esn_vmap
 
   // ENTRY UPDATE
   // A release is taken by a bad entry too, and the last one zeroes it with
-  // good parity. A bad entry that no rule references is zeroed on the advance
-  // that reports it. A take or release writes both count copies from the good
-  // one, and the advance that reports a bad copy rewrites it from the other.
+  // good parity. A bad entry that no rule references is zeroed in the cycle
+  // after the advance that reports it. A take or release writes both count
+  // copies from the good one, and a reported bad copy is rewritten from the
+  // other in the cycle after its report.
   // A lost count is left as it is: takes and releases do not change it and
   // its entry is never zeroed, so no rule loses its code.
   logic                  eth_report;
@@ -241,6 +242,24 @@ module esn_vmap
   logic [ProtoCodeW-1:0] proto_bad_row;
   logic [NumEthEntries-1:0] eth_report_sel;
   logic [NumProtoEntries-1:0] proto_report_sel;
+
+  // CORRECTION REGISTER
+  // A reported entry is corrected in the cycle after its report, from a
+  // registered one-hot select, so the entry parity and the report select do
+  // not reach the entry write enables. The correction is decided from the
+  // entry as it reads then, and a take or release of that cycle comes first.
+  logic [NumEthEntries-1:0] eth_fix_q;
+  logic [NumProtoEntries-1:0] proto_fix_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eth_fix_q <= '0;
+      proto_fix_q <= '0;
+    end else begin
+      eth_fix_q <= eth_report_sel & {NumEthEntries{eth_report}};
+      proto_fix_q <= proto_report_sel & {NumProtoEntries{proto_report}};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +280,7 @@ module esn_vmap
           if (eth_count[i] == RefCountW'(1)) begin
             eth_entry_q[i] <= '0;
           end
-        end else if (eth_report && eth_report_sel[i] && !eth_count_lost[i]) begin
+        end else if (eth_fix_q[i] && !eth_count_lost[i]) begin
           if (eth_entry_bad[i] && (eth_count[i] == '0)) begin
             eth_entry_q[i] <= '0;
           end else if (eth_count_bad[i]) begin
@@ -296,8 +315,7 @@ module esn_vmap
           if (proto_count[i] == RefCountW'(1)) begin
             proto_entry_q[i] <= '0;
           end
-        end else if (proto_report && proto_report_sel[i] &&
-                     !proto_count_lost[i]) begin
+        end else if (proto_fix_q[i] && !proto_count_lost[i]) begin
           if (proto_entry_bad[i] && (proto_count[i] == '0)) begin
             proto_entry_q[i] <= '0;
           end else if (proto_count_bad[i]) begin

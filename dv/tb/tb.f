@@ -14,6 +14,7 @@ dv/checkers/esn_pfxmgr_checker.sv
 dv/checkers/esn_resolve_checker.sv
 dv/checkers/esn_scrub_checker.sv
 dv/checkers/esn_update_checker.sv
+dv/checkers/esn_vmap_checker.sv
 dv/tb/esn_ref_model.sv
 dv/tb/esn_rule_gen.sv
 dv/tb/esn_key_source.sv

@@ -1,3 +1,4 @@
 rtl/esn_pkg.sv
 rtl/esn_vmap.sv
+dv/checkers/esn_vmap_checker.sv
 dv/unit/esn_vmap/tb_esn_vmap.sv

@@ -77,6 +77,8 @@ module tb_esn_vmap;
   int                         pend_proto = -1;
   bit                         pend_proto_hit;
   logic        [  ProtoW-1:0] pend_proto_value;
+  int                         report_eth = -1;  // entry reported on the last edge
+  int                         report_proto = -1;
   int unsigned                drops;
   int unsigned                full_seen;
   int unsigned                reports;
@@ -272,30 +274,36 @@ module tb_esn_vmap;
     int          zero_proto;
     int          fix_eth;
     int          fix_proto;
-    // the entry reported on this edge is zeroed if no rule references it and
-    // its value is bad, or has its bad count copy rewritten
+    // the entry reported on the last edge is zeroed on this one if no rule
+    // references it and its value is bad, or has its bad count copy
+    // rewritten, judged as it reads now
     zero_eth   = -1;
     zero_proto = -1;
     fix_eth    = -1;
     fix_proto  = -1;
+    if (report_eth >= 0) begin
+      if (eth_bad[report_eth] && (eth_count[report_eth] == 0)) begin
+        zero_eth = report_eth;
+      end else if (eth_count_flip[report_eth]) begin
+        fix_eth = report_eth;
+      end
+    end
+    if (report_proto >= 0) begin
+      if (proto_bad[report_proto] && (proto_count[report_proto] == 0)) begin
+        zero_proto = report_proto;
+      end else if (proto_count_flip[report_proto]) begin
+        fix_proto = report_proto;
+      end
+    end
+    report_eth   = -1;
+    report_proto = -1;
     if (intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle})) begin
       if (any_eth_error()) begin
-        zero_eth = 0;
-        while (!eth_error(zero_eth)) zero_eth++;
-        if (eth_bad[zero_eth] && eth_count[zero_eth] == 0) begin
-          // zeroed below
-        end else begin
-          if (eth_count_flip[zero_eth]) fix_eth = zero_eth;
-          zero_eth = -1;
-        end
+        report_eth = 0;
+        while (!eth_error(report_eth)) report_eth++;
       end else if (any_proto_error()) begin
-        zero_proto = 0;
-        while (!proto_error(zero_proto)) zero_proto++;
-        if (proto_bad[zero_proto] && proto_count[zero_proto] == 0) begin
-        end else begin
-          if (proto_count_flip[zero_proto]) fix_proto = zero_proto;
-          zero_proto = -1;
-        end
+        report_proto = 0;
+        while (!proto_error(report_proto)) report_proto++;
       end
     end
     if (intake_adv) begin
