@@ -1145,8 +1145,10 @@ table, by its number in ERR_INFO.
      - OK, or MISMATCH (15)
    * - EtherType and protocol maps (27, 28), entry no rule refers to
      - nothing
-     - zeroes the entry on the advance that reports it
-     - the entry is not reported again
+     - zeroes the entry in the cycle after the advance that reports it, so
+       the key of the next advance can still get ``res_error`` and the entry
+       can be reported once more, as a repeat
+     - the entry is not reported after that
    * - EtherType and protocol maps (27, 28), entry rules refer to
      - modifies, or deletes and inserts again, every rule with an exact
        match on that field
@@ -1158,9 +1160,10 @@ table, by its number in ERR_INFO.
    * - EtherType and protocol maps (27, 28), part 1
      - nothing
      - keeps each reference count twice, each copy with a parity bit, and
-       rewrites the bad copy from the other when a key or the scrub reports
-       it; a take or release of the entry rewrites both copies first
-     - the entry is not reported again
+       rewrites the bad copy from the other in the cycle after a key or the
+       scrub reports it; a take or release of the entry rewrites both copies
+       first
+     - the entry is not reported after the rewrite
    * - action store (29), column without a committed rule
      - nothing
      - zeroes the entry in an idle cycle soon after the scrub reports it
