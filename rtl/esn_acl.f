@@ -36,3 +36,4 @@ rtl/esn_pfxmgr_label.sv
 rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv
 rtl/esn_pfxmgr_group.sv
+rtl/esn_pfxmgr_release.sv

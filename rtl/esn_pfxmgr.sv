@@ -22,7 +22,6 @@ module esn_pfxmgr
   localparam logic EngineBit = Engine[0];
   localparam esn_table_e LabelTable = (Engine == 0) ? TblSipLabelTab : TblDipLabelTab;
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
-  localparam int unsigned StashWalkW = $clog2(StashDepth);
 
   typedef enum logic [5:0] {
     MgIdle,
@@ -43,9 +42,7 @@ module esn_pfxmgr
     MgEntryReq,
     MgEntryWait,
     MgDrain,
-    MgBucketReq,
-    MgBucketWait,
-    MgStashWalk,
+    MgRelease,
     MgLabelRead,
     MgLabelCheck,
     MgLabelWrite,
@@ -53,13 +50,9 @@ module esn_pfxmgr
     MgOwnWait,
     MgRelocStart,
     MgRelocWait,
-    MgClearReq,
-    MgClearWait,
     MgRebuildRead,
     MgRebuildCheck,
-    MgScanReq,
-    MgScanWait,
-    MgScanWalk,
+    MgScan,
     MgDone
   } esn_pfxmgr_state_e;
 
@@ -94,8 +87,26 @@ module esn_pfxmgr
     end
   end
 
+  // RELEASE SEQUENCE OUTPUTS
+  // While a release runs, its own location drives the group table, the
+  // label table and the engine operands.
+  logic release_start, release_busy, release_done, release_table, release_stash;
+  logic release_row_load, release_label_ce, release_label_we, release_own, release_move;
+  logic release_stash_free, release_give;
+  esn_status_e release_status;
+  esn_slot_req_t release_req;
+  logic [GroupW-1:0] release_group;
+  logic [BucketW-1:0] release_bucket;
+  logic [SlotW-1:0] release_slot;
+  logic [StashW-1:0] release_entry;
+  logic [LabelW-1:0] release_moved;
+  esn_pfx_row_t release_row;
+  esn_pfx_label_t release_label_wdata;
+
+  assign release_busy = (state_q == MgRelease);
+
   // GROUP TABLE
-  logic [GroupW-1:0] group_sel_q;
+  logic [GroupW-1:0] group_sel_q, group_sel;
   esn_pfx_group_t [NumGroups-1:0] group_cfg;
   logic [GroupW-1:0] group_found, group_free;
   logic group_found_any, group_free_any;
@@ -108,7 +119,7 @@ module esn_pfxmgr
       .pfxmgr_group_ipv6     (ipv6_q),
       .pfxmgr_group_length   (length_q),
       .pfxmgr_group_open     (group_open),
-      .pfxmgr_group_sel      (group_sel_q),
+      .pfxmgr_group_sel      (group_sel),
       .pfxmgr_group_add      (group_add),
       .pfxmgr_group_remove   (group_remove),
       .pfx_group_hit         (pfx_pfxmgr_rsp.probe_hit),
@@ -157,16 +168,16 @@ module esn_pfxmgr
   esn_pfx_label_t label_ram_wdata_q, label_ram_rdata;
 
   assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite)
-      || (state_q == MgRebuildRead);
-  assign label_ram_we = (state_q == MgLabelWrite);
-  assign label_own = (state_q == MgOwnStart);
-  assign label_move = (state_q == MgRelocStart);
+      || (state_q == MgRebuildRead) || release_label_ce;
+  assign label_ram_we = (state_q == MgLabelWrite) || release_label_we;
+  assign label_own = (state_q == MgOwnStart) || release_own;
+  assign label_move = (state_q == MgRelocStart) || release_move;
 
   // WORKING REGISTERS
   logic table_q;
   logic [BucketW-1:0] bucket_q;
   logic [SlotW-1:0] slot_q;
-  logic room_q, hit_q, stash_sel_q, fresh_q, reloc_q;
+  logic room_q, hit_q, stash_sel_q, fresh_q;
   logic [StashW-1:0] entry_q;
   logic [LabelW-1:0] ancestor_q;
   esn_pfx_row_t row_q, source_row_q;
@@ -174,7 +185,6 @@ module esn_pfxmgr
   esn_status_e status_q;
   logic [LabelW-1:0] sts_label_q;
   esn_err_rpt_t scrub_err_q;
-  logic [StashWalkW-1:0] stash_walk_q;
   esn_pfxmgr_state_e own_next_q;
 
   // RESPONSE DECODE
@@ -185,18 +195,13 @@ module esn_pfxmgr
   logic locate_found, locate_stash, locate_table;
   logic [SlotW-1:0] locate_slot;
   logic [StashW-1:0] locate_entry, stash_free;
-  esn_pfx_stash_t stash_walk_entry;
-  logic stash_walk_match;
 
   esn_pfxmgr_probe u_probe (
       .pfx_pfxmgr_rsp          (pfx_pfxmgr_rsp),
       .pfxmgr_probe_prefix     (prefix_q),
       .pfxmgr_probe_label      (label_q),
-      .pfxmgr_probe_group      (group_sel_q),
-      .pfxmgr_probe_table      (table_q),
-      .pfxmgr_probe_bucket     (bucket_q),
+      .pfxmgr_probe_group      (group_sel),
       .pfxmgr_probe_stash_used (stash_used_q),
-      .pfxmgr_probe_stash_walk (stash_walk_q),
       .pfxmgr_probe_held_free  (probe_free_q),
       .probe_pfxmgr_free       (probe_free),
       .probe_pfxmgr_room       (probe_room),
@@ -207,13 +212,11 @@ module esn_pfxmgr
       .probe_pfxmgr_at_table   (locate_table),
       .probe_pfxmgr_at_slot    (locate_slot),
       .probe_pfxmgr_at_entry   (locate_entry),
-      .probe_pfxmgr_stash_free (stash_free),
-      .probe_pfxmgr_walk_entry (stash_walk_entry),
-      .probe_pfxmgr_walk_match (stash_walk_match)
+      .probe_pfxmgr_stash_free (stash_free)
   );
 
   logic row_write_s5, write_s4;
-  logic rsp_probe, rsp_write, rsp_read, rsp_scan;
+  logic rsp_probe, rsp_write, rsp_read;
 
   assign row_write_s5 = intake_adv && (intake_slot[StageStrideRead].kind == SlotUpdate)
       && (intake_slot[StageStrideRead].uop == UopRowWrite)
@@ -224,7 +227,6 @@ module esn_pfxmgr
   assign rsp_probe = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe);
   assign rsp_write = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxWrite);
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
-  assign rsp_scan = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxScan);
 
   // PATH SEARCH
   logic path_root, path_start, path_load, path_back;
@@ -264,22 +266,22 @@ module esn_pfxmgr
   );
 
   // COVER SCAN
-  logic [BucketW-1:0] scan_bucket_q;
-  logic scan_error_q;
-  logic pfxmgr_cover_clear, pfxmgr_cover_fill, pfxmgr_cover_load, cover_pfxmgr_done;
+  logic cover_clear, cover_fill, cover_done, cover_error;
+  esn_slot_req_t cover_req;
 
-  assign pfxmgr_cover_clear = (state_q == MgStart) && (op_q == PmCover) && (length_q != '0);
-  assign pfxmgr_cover_fill = (state_q == MgStart) && (op_q == PmCover) && (length_q == '0);
-  assign pfxmgr_cover_load = (state_q == MgScanWait) && rsp_scan;
+  assign cover_clear = (state_q == MgStart) && (op_q == PmCover) && (length_q != '0);
+  assign cover_fill = (state_q == MgStart) && (op_q == PmCover) && (length_q == '0);
 
   esn_pfxmgr_cover u_cover (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pfxmgr_cover_clear (pfxmgr_cover_clear),
-      .pfxmgr_cover_fill  (pfxmgr_cover_fill),
-      .pfxmgr_cover_load  (pfxmgr_cover_load),
+      .pfxmgr_cover_clear (cover_clear),
+      .pfxmgr_cover_fill  (cover_fill),
       .pfx_pfxmgr_rsp     (pfx_pfxmgr_rsp),
-      .cover_pfxmgr_done  (cover_pfxmgr_done),
+      .update_pfxmgr_grant(update_pfxmgr_grant),
+      .cover_pfxmgr_req   (cover_req),
+      .cover_pfxmgr_done  (cover_done),
+      .cover_pfxmgr_error (cover_error),
       .cover_pfxmgr_vector(pfxmgr_bvmem_cover)
   );
 
@@ -290,27 +292,67 @@ module esn_pfxmgr
       .pfxmgr_label_ce    (label_ram_ce),
       .pfxmgr_label_we    (label_ram_we),
       .pfxmgr_label_addr  (label_q),
-      .pfxmgr_label_wdata (label_ram_wdata_q),
+      .pfxmgr_label_wdata (release_busy ? release_label_wdata : label_ram_wdata_q),
       .pfxmgr_label_own   (label_own),
       .pfxmgr_label_move  (label_move),
       .pfxmgr_label_row   (row_q),
-      .pfxmgr_label_moved (reloc_label_q),
+      .pfxmgr_label_moved (release_busy ? release_moved : reloc_label_q),
       .pfxmgr_label_skip  (label_q),
       .pfxmgr_label_free  (label_free),
-      .pfxmgr_label_group (group_sel_q),
-      .pfxmgr_label_table (table_q),
-      .pfxmgr_label_bucket(bucket_q),
-      .pfxmgr_label_slot  (slot_q),
+      .pfxmgr_label_group (group_sel),
+      .pfxmgr_label_table (release_busy ? release_table : table_q),
+      .pfxmgr_label_bucket(release_busy ? release_bucket : bucket_q),
+      .pfxmgr_label_slot  (release_busy ? release_slot : slot_q),
       .label_pfxmgr_rdata (label_ram_rdata),
       .label_pfxmgr_done  (label_done),
       .label_pfxmgr_clear (label_clear)
   );
 
+  // RELEASE SEQUENCE
+  assign release_start = (state_q == MgStart) && ((op_q == PmRelease) || (op_q == PmReleaseCheck))
+      && (cmd_label_q != '0) && !label_free[cmd_label_q];
+  assign group_sel = release_busy ? release_group : group_sel_q;
+
+  esn_pfxmgr_release u_release (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .pfxmgr_release_start      (release_start),
+      .pfxmgr_release_check      (op_q == PmReleaseCheck),
+      .pfxmgr_release_row        (row_q),
+      .pfxmgr_release_stash_used (stash_used_q),
+      .pfxmgr_release_write_s4   (write_s4),
+      .pfx_pfxmgr_rsp            (pfx_pfxmgr_rsp),
+      .update_pfxmgr_grant       (update_pfxmgr_grant),
+      .probe_pfxmgr_free         (probe_free),
+      .label_pfxmgr_rdata        (label_ram_rdata),
+      .label_pfxmgr_done         (label_done),
+      .label_pfxmgr_clear        (label_clear),
+      .release_pfxmgr_done       (release_done),
+      .release_pfxmgr_status     (release_status),
+      .release_pfxmgr_req        (release_req),
+      .release_pfxmgr_group      (release_group),
+      .release_pfxmgr_table      (release_table),
+      .release_pfxmgr_bucket     (release_bucket),
+      .release_pfxmgr_slot       (release_slot),
+      .release_pfxmgr_stash      (release_stash),
+      .release_pfxmgr_entry      (release_entry),
+      .release_pfxmgr_row_load   (release_row_load),
+      .release_pfxmgr_row        (release_row),
+      .release_pfxmgr_label_ce   (release_label_ce),
+      .release_pfxmgr_label_we   (release_label_we),
+      .release_pfxmgr_label_wdata(release_label_wdata),
+      .release_pfxmgr_own        (release_own),
+      .release_pfxmgr_move       (release_move),
+      .release_pfxmgr_moved      (release_moved),
+      .release_pfxmgr_stash_free (release_stash_free),
+      .release_pfxmgr_give       (release_give)
+  );
+
   // GROUP OPEN AND COUNT
   assign group_open = (state_q == MgStart) && (op_q == PmAcquire) && (length_q != '0)
       && !group_found_any && group_free_any && label_any;
-  assign group_add = (state_q == MgDrain) && write_s4 && (op_q == PmAcquire);
-  assign group_remove = (state_q == MgDrain) && write_s4 && (op_q != PmAcquire);
+  assign group_add = (state_q == MgDrain) && write_s4;
+  assign group_remove = release_give;
 
   // LABEL TAKE AND GIVE
   logic search_ends;
@@ -318,9 +360,13 @@ module esn_pfxmgr
   assign search_ends = (state_q == MgSearchReq) && path_done;
   assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !decide_hit && label_any
       && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
-  assign label_give = (state_q == MgDrain) && write_s4 && (op_q == PmRelease);
+  assign label_give = release_give;
 
   // CONTROL
+  esn_err_rpt_t label_error;
+
+  assign label_error = '{valid: 1'b1, table_id: LabelTable, part: '0, row: ErrRowW'(label_q)};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= MgIdle;
@@ -337,7 +383,6 @@ module esn_pfxmgr
       slot_q <= '0;
       room_q <= 1'b0;
       hit_q <= 1'b0;
-      reloc_q <= 1'b0;
       stash_sel_q <= 1'b0;
       entry_q <= '0;
       ancestor_q <= '0;
@@ -346,11 +391,8 @@ module esn_pfxmgr
       probe_free_q <= '0;
       probe_bucket_q <= '0;
       stash_data_q <= '0;
-      stash_walk_q <= '0;
       own_next_q <= MgIdle;
       label_ram_wdata_q <= '0;
-      scan_bucket_q <= '0;
-      scan_error_q <= 1'b0;
     end else begin
       if (intake_adv) begin
         scrub_err_q.valid <= 1'b0;
@@ -367,8 +409,7 @@ module esn_pfxmgr
           status_q <= StOk;
           sts_label_q <= '0;
           fresh_q <= 1'b0;
-              reloc_q <= 1'b0;
-          stash_sel_q <= 1'b0;
+                  stash_sel_q <= 1'b0;
           state_q <= MgDone;
           unique case (op_q)
             PmCheck, PmAcquire: begin
@@ -390,15 +431,13 @@ module esn_pfxmgr
             end
             PmCover: begin
               if (length_q != '0) begin
-                scan_bucket_q <= '0;
-                scan_error_q <= 1'b0;
-                state_q <= MgScanReq;
+                state_q <= MgScan;
               end
             end
             PmRelease, PmReleaseCheck: begin
               label_q <= cmd_label_q;
-              if ((cmd_label_q != '0) && !label_free[cmd_label_q]) begin
-                state_q <= MgLabelRead;
+              if (release_start) begin
+                state_q <= MgRelease;
               end
             end
             PmRebuild: begin
@@ -607,19 +646,12 @@ module esn_pfxmgr
         MgDrain: begin
           if (write_s4) begin
             state_q <= MgLabelWrite;
-            if (op_q == PmAcquire) begin
-              if (stash_sel_q) begin
-                stash_used_q[entry_q] <= 1'b1;
-              end
-              label_ram_wdata_q <= label_entry(
-                  RefCountW'(1), stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
-              );
-            end else begin
-              if (stash_sel_q) begin
-                stash_used_q[entry_q] <= 1'b0;
-              end
-              label_ram_wdata_q <= '0;
+            if (stash_sel_q) begin
+              stash_used_q[entry_q] <= 1'b1;
             end
+            label_ram_wdata_q <= label_entry(
+                RefCountW'(1), stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
+            );
           end
         end
 
@@ -633,15 +665,8 @@ module esn_pfxmgr
           state_q <= MgDone;
           if (^label_ram_rdata) begin
             status_q <= StTableError;
-            scrub_err_q <= '{
-                valid: 1'b1,
-                table_id: LabelTable,
-                part: '0,
-                row: ErrRowW'(label_q)
-            };
-          end else if (op_q == PmReleaseCheck) begin
-            state_q <= MgDone;
-          end else if (op_q == PmAcquire) begin
+            scrub_err_q <= label_error;
+          end else begin
             label_ram_wdata_q <= label_entry(
                 label_ram_rdata.count + 1'b1,
                 label_ram_rdata.in_stash,
@@ -652,32 +677,12 @@ module esn_pfxmgr
                 label_ram_rdata.entry
             );
             state_q <= MgLabelWrite;
-          end else if (label_ram_rdata.count > RefCountW'(1)) begin
-            label_ram_wdata_q <= label_entry(
-                label_ram_rdata.count - 1'b1,
-                label_ram_rdata.in_stash,
-                label_ram_rdata.group,
-                label_ram_rdata.table_sel,
-                label_ram_rdata.bucket,
-                label_ram_rdata.slot,
-                label_ram_rdata.entry
-            );
-            state_q <= MgLabelWrite;
-          end else if (label_ram_rdata.count == RefCountW'(1)) begin
-            group_sel_q <= label_ram_rdata.group;
-            table_q <= label_ram_rdata.table_sel;
-            bucket_q <= label_ram_rdata.bucket;
-            slot_q <= label_ram_rdata.slot;
-            stash_sel_q <= label_ram_rdata.in_stash;
-            entry_q <= label_ram_rdata.entry;
-            stash_data_q <= '0;
-            state_q <= label_ram_rdata.in_stash ? MgEntryReq : MgBucketReq;
           end
         end
 
         MgLabelWrite: begin
           sts_label_q <= label_q;
-          state_q <= reloc_q ? MgRelocStart : MgDone;
+          state_q <= MgDone;
         end
 
         // SLOT OWNERSHIP
@@ -704,55 +709,24 @@ module esn_pfxmgr
 
         MgRelocWait: begin
           if (label_done) begin
-            state_q <= (op_q == PmRelease) ? MgClearReq : MgMoveNext;
+            state_q <= MgMoveNext;
           end
         end
 
-        // RELEASE READ-MODIFY-WRITE
-        // The released slot is zeroed whatever it reads, because its own
-        // label points at it. Other slots go through the clean-up.
-        MgBucketReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgBucketWait;
+        // RELEASE
+        MgRelease: begin
+          if (release_row_load) begin
+            row_q <= release_row;
           end
-        end
-
-        MgBucketWait: begin
-          if (rsp_read) begin
-            for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-              row_q[slot] <= probe_free[table_q][slot] ? '0 : pfx_pfxmgr_rsp.row[table_q][slot];
+          if (release_stash_free) begin
+            stash_used_q[release_entry] <= 1'b0;
+          end
+          if (release_done) begin
+            status_q <= release_status;
+            sts_label_q <= label_q;
+            if (release_status == StTableError) begin
+              scrub_err_q <= label_error;
             end
-            row_q[slot_q] <= '0;
-            stash_walk_q <= '0;
-            state_q <= MgStashWalk;
-          end
-        end
-
-        MgStashWalk: begin
-          stash_walk_q <= stash_walk_q + 1'b1;
-          if (stash_walk_match && !reloc_q) begin
-            reloc_q <= 1'b1;
-            reloc_label_q <= stash_walk_entry.label;
-            entry_q <= stash_walk_q;
-            row_q[slot_q] <= slot_of_stash(stash_walk_entry);
-          end
-          if (stash_walk_q == StashWalkW'(StashDepth - 1)) begin
-            own_next_q <= MgEntryReq;
-            state_q <= MgOwnStart;
-          end
-        end
-
-        // The stash copy is cleared only after the bucket copy is written and
-        // its label points at it.
-        MgClearReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgClearWait;
-          end
-        end
-
-        MgClearWait: begin
-          if (rsp_write) begin
-            stash_used_q[entry_q] <= 1'b0;
             state_q <= MgDone;
           end
         end
@@ -778,28 +752,10 @@ module esn_pfxmgr
         end
 
         // COVER SCAN
-        MgScanReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgScanWait;
-          end
-        end
-
-        MgScanWait: begin
-          if (rsp_scan) begin
-            scan_error_q <= scan_error_q || pfx_pfxmgr_rsp.error;
-            state_q <= MgScanWalk;
-          end
-        end
-
-        MgScanWalk: begin
-          if (cover_pfxmgr_done) begin
-            if (scan_bucket_q == BucketW'(NumBuckets - 1)) begin
-              status_q <= scan_error_q ? StTableError : StOk;
-              state_q  <= MgDone;
-            end else begin
-              scan_bucket_q <= scan_bucket_q + 1'b1;
-              state_q <= MgScanReq;
-            end
+        MgScan: begin
+          if (cover_done) begin
+            status_q <= cover_error ? StTableError : StOk;
+            state_q  <= MgDone;
           end
         end
 
@@ -843,20 +799,18 @@ module esn_pfxmgr
         pfxmgr_update_req.uop   = UopRowWrite;
         pfxmgr_update_req.arg   = SlotArgW'(label_q);
       end
-      MgEntryReq, MgMoveWriteReq, MgClearReq: begin
+      MgEntryReq, MgMoveWriteReq: begin
         pfxmgr_update_req.valid = 1'b1;
         pfxmgr_update_req.uop   = UopPfxWrite;
         pfxmgr_update_req.arg   = SlotArgW'(bucket_q);
       end
-      MgBucketReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopPfxRead;
-        pfxmgr_update_req.arg   = SlotArgW'(bucket_q);
+      MgRelease: begin
+        pfxmgr_update_req = release_req;
+        pfxmgr_update_req.engine = EngineBit;
       end
-      MgScanReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopPfxScan;
-        pfxmgr_update_req.arg   = SlotArgW'(scan_bucket_q);
+      MgScan: begin
+        pfxmgr_update_req = cover_req;
+        pfxmgr_update_req.engine = EngineBit;
       end
       default: begin
       end
@@ -864,20 +818,19 @@ module esn_pfxmgr
   end
 
   // ENGINE OPERANDS
-  // A stash clear writes zeros to the entry it names.
+  // A release writes zeros to the stash entry it names.
   always_comb begin
     pfxmgr_pfx_req = '0;
     pfxmgr_pfx_req.group_cfg = group_cfg;
     pfxmgr_pfx_req.ipv6 = ipv6_q;
     pfxmgr_pfx_req.length = length_q;
     pfxmgr_pfx_req.prefix = prefix_q;
-    pfxmgr_pfx_req.group = group_sel_q;
-    pfxmgr_pfx_req.table_sel = table_q;
-    pfxmgr_pfx_req.stash = stash_sel_q || (state_q == MgClearReq) || (state_q == MgClearWait);
-    pfxmgr_pfx_req.entry = entry_q;
+    pfxmgr_pfx_req.group = group_sel;
+    pfxmgr_pfx_req.table_sel = release_busy ? release_table : table_q;
+    pfxmgr_pfx_req.stash = release_busy ? release_stash : stash_sel_q;
+    pfxmgr_pfx_req.entry = release_busy ? release_entry : entry_q;
     pfxmgr_pfx_req.row = row_q;
-    pfxmgr_pfx_req.stash_data = ((state_q == MgClearReq) || (state_q == MgClearWait)) ? '0
-        : stash_data_q;
+    pfxmgr_pfx_req.stash_data = release_busy ? '0 : stash_data_q;
   end
 
   // STATUS

@@ -7,10 +7,7 @@ module esn_pfxmgr_probe
     input  logic           [    AddrW-1:0] pfxmgr_probe_prefix,
     input  logic           [   LabelW-1:0] pfxmgr_probe_label,
     input  logic           [   GroupW-1:0] pfxmgr_probe_group,
-    input  logic                           pfxmgr_probe_table,
-    input  logic           [  BucketW-1:0] pfxmgr_probe_bucket,
     input  logic           [StashDepth-1:0] pfxmgr_probe_stash_used,
-    input  logic           [   StashW-1:0] pfxmgr_probe_stash_walk,
     input  logic [1:0][SlotsPerBucket-1:0] pfxmgr_probe_held_free,   // placement
     output logic [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
     output logic                           probe_pfxmgr_room,
@@ -21,9 +18,7 @@ module esn_pfxmgr_probe
     output logic                           probe_pfxmgr_at_table,
     output logic           [    SlotW-1:0] probe_pfxmgr_at_slot,
     output logic           [   StashW-1:0] probe_pfxmgr_at_entry,
-    output logic           [   StashW-1:0] probe_pfxmgr_stash_free,
-    output esn_pfx_stash_t                 probe_pfxmgr_walk_entry,  // re-placement
-    output logic                           probe_pfxmgr_walk_match
+    output logic           [   StashW-1:0] probe_pfxmgr_stash_free
 );
 
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
@@ -112,26 +107,6 @@ module esn_pfxmgr_probe
       end
     end
   end
-
-  // STASH RE-PLACEMENT
-  // A used stash entry of the group with good parity whose bucket in the
-  // freed slot's table is the freed slot's bucket can move back. Every entry
-  // is checked from the stash registers and only the result is selected, so
-  // the walk index does not sit in front of the hash.
-  logic [StashDepth-1:0] walk_movable;
-
-  always_comb begin
-    for (int entry = 0; entry < StashDepth; entry++) begin
-      walk_movable[entry] = pfxmgr_probe_stash_used[entry]
-          && (pfx_pfxmgr_rsp.stash[entry].group == pfxmgr_probe_group)
-          && (pfx_pfxmgr_rsp.stash[entry].label != '0) && !(^pfx_pfxmgr_rsp.stash[entry])
-          && (pfx_hash(pfx_pfxmgr_rsp.stash[entry].prefix, pfxmgr_probe_table)
-          == pfxmgr_probe_bucket);
-    end
-  end
-
-  assign probe_pfxmgr_walk_entry = pfx_pfxmgr_rsp.stash[pfxmgr_probe_stash_walk];
-  assign probe_pfxmgr_walk_match = walk_movable[pfxmgr_probe_stash_walk];
 
   // The scan fields and the summary error are the manager's own.
   logic unused_rsp_bits;

@@ -14,6 +14,7 @@ rtl/esn_pfxmgr_label.sv
 rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv
 rtl/esn_pfxmgr_group.sv
+rtl/esn_pfxmgr_release.sv
 rtl/esn_pfxmgr.sv
 dv/checkers/esn_pfx_checker.sv
 dv/checkers/esn_pfxmgr_checker.sv
