@@ -209,4 +209,16 @@ package esn_pfx_pkg;
     return result;
   endfunction
 
+  // SLOT REQUESTS
+  // The engine bit is the manager's own and is set by it.
+  function automatic esn_slot_req_t slot_req(input logic valid, input esn_uop_e uop,
+                                             input logic [SlotArgW-1:0] arg);
+    esn_slot_req_t req;
+    req = '0;
+    req.valid = valid;
+    req.uop = uop;
+    req.arg = arg;
+    return req;
+  endfunction
+
 endpackage

@@ -409,7 +409,7 @@ module esn_pfxmgr
           status_q <= StOk;
           sts_label_q <= '0;
           fresh_q <= 1'b0;
-                  stash_sel_q <= 1'b0;
+          stash_sel_q <= 1'b0;
           state_q <= MgDone;
           unique case (op_q)
             PmCheck, PmAcquire: begin
@@ -772,49 +772,20 @@ module esn_pfxmgr
 
   // SLOT REQUESTS
   always_comb begin
-    pfxmgr_update_req = '0;
-    pfxmgr_update_req.engine = EngineBit;
     unique case (state_q)
-      MgProbeReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopPfxProbe;
-      end
-      MgSearchReq: begin
-        pfxmgr_update_req.valid = path_read;
-        pfxmgr_update_req.uop   = UopPfxRead;
-        pfxmgr_update_req.arg   = SlotArgW'(path_read_bucket);
-      end
-      MgMoveReadReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopPfxRead;
-        pfxmgr_update_req.arg   = SlotArgW'(path_parent_bucket);
-      end
-      MgRowReadReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopRowRead;
-        pfxmgr_update_req.arg   = SlotArgW'(ancestor_q);
-      end
-      MgRowWriteReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopRowWrite;
-        pfxmgr_update_req.arg   = SlotArgW'(label_q);
-      end
+      MgProbeReq: pfxmgr_update_req = slot_req(1'b1, UopPfxProbe, '0);
+      MgSearchReq: pfxmgr_update_req = slot_req(path_read, UopPfxRead, SlotArgW'(path_read_bucket));
+      MgMoveReadReq: pfxmgr_update_req = slot_req(1'b1, UopPfxRead, SlotArgW'(path_parent_bucket));
+      MgRowReadReq: pfxmgr_update_req = slot_req(1'b1, UopRowRead, SlotArgW'(ancestor_q));
+      MgRowWriteReq: pfxmgr_update_req = slot_req(1'b1, UopRowWrite, SlotArgW'(label_q));
       MgEntryReq, MgMoveWriteReq: begin
-        pfxmgr_update_req.valid = 1'b1;
-        pfxmgr_update_req.uop   = UopPfxWrite;
-        pfxmgr_update_req.arg   = SlotArgW'(bucket_q);
+        pfxmgr_update_req = slot_req(1'b1, UopPfxWrite, SlotArgW'(bucket_q));
       end
-      MgRelease: begin
-        pfxmgr_update_req = release_req;
-        pfxmgr_update_req.engine = EngineBit;
-      end
-      MgScan: begin
-        pfxmgr_update_req = cover_req;
-        pfxmgr_update_req.engine = EngineBit;
-      end
-      default: begin
-      end
+      MgRelease: pfxmgr_update_req = release_req;
+      MgScan: pfxmgr_update_req = cover_req;
+      default: pfxmgr_update_req = '0;
     endcase
+    pfxmgr_update_req.engine = EngineBit;
   end
 
   // ENGINE OPERANDS

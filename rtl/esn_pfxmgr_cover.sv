@@ -75,12 +75,7 @@ module esn_pfxmgr_cover
     end
   end
 
-  always_comb begin
-    cover_pfxmgr_req = '0;
-    cover_pfxmgr_req.valid = (state_q == CvReq);
-    cover_pfxmgr_req.uop = UopPfxScan;
-    cover_pfxmgr_req.arg = SlotArgW'(bucket_q);
-  end
+  assign cover_pfxmgr_req = slot_req(state_q == CvReq, UopPfxScan, SlotArgW'(bucket_q));
 
   // SCAN BUFFER
   logic [ScanEntries-1:0][LabelW-1:0] scan_label_q;

@@ -3,38 +3,38 @@ module esn_pfxmgr_release
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 pfxmgr_release_start,
-    input  logic                                 pfxmgr_release_check,      // label check only
-    input  esn_pfx_row_t                         pfxmgr_release_row,
-    input  logic              [StashDepth-1:0]   pfxmgr_release_stash_used,
-    input  logic                                 pfxmgr_release_write_s4,
-    input  esn_pfx_rsp_t                         pfx_pfxmgr_rsp,
-    input  logic                                 update_pfxmgr_grant,
-    input  logic         [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
-    input  esn_pfx_label_t                       label_pfxmgr_rdata,
-    input  logic                                 label_pfxmgr_done,
-    input  logic              [SlotsPerBucket-1:0] label_pfxmgr_clear,
-    output logic                                 release_pfxmgr_done,
-    output esn_status_e                          release_pfxmgr_status,
-    output esn_slot_req_t                        release_pfxmgr_req,
-    output logic              [GroupW-1:0]       release_pfxmgr_group,
-    output logic                                 release_pfxmgr_table,
-    output logic              [BucketW-1:0]      release_pfxmgr_bucket,
-    output logic              [SlotW-1:0]        release_pfxmgr_slot,
-    output logic                                 release_pfxmgr_stash,      // write goes to the stash
-    output logic              [StashW-1:0]       release_pfxmgr_entry,
-    output logic                                 release_pfxmgr_row_load,
-    output esn_pfx_row_t                         release_pfxmgr_row,
-    output logic                                 release_pfxmgr_label_ce,
-    output logic                                 release_pfxmgr_label_we,
-    output esn_pfx_label_t                       release_pfxmgr_label_wdata,
-    output logic                                 release_pfxmgr_own,
-    output logic                                 release_pfxmgr_move,
-    output logic              [LabelW-1:0]       release_pfxmgr_moved,
-    output logic                                 release_pfxmgr_stash_free,
-    output logic                                 release_pfxmgr_give         // label and group
+    input logic clk,
+    input logic rst_n,
+    input logic pfxmgr_release_start,
+    input logic pfxmgr_release_check,  // label check only
+    input esn_pfx_row_t pfxmgr_release_row,
+    input logic [StashDepth-1:0] pfxmgr_release_stash_used,
+    input logic pfxmgr_release_write_s4,
+    input esn_pfx_rsp_t pfx_pfxmgr_rsp,
+    input logic update_pfxmgr_grant,
+    input logic [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
+    input esn_pfx_label_t label_pfxmgr_rdata,
+    input logic label_pfxmgr_done,
+    input logic [SlotsPerBucket-1:0] label_pfxmgr_clear,
+    output logic release_pfxmgr_done,
+    output esn_status_e release_pfxmgr_status,
+    output esn_slot_req_t release_pfxmgr_req,
+    output logic [GroupW-1:0] release_pfxmgr_group,
+    output logic release_pfxmgr_table,
+    output logic [BucketW-1:0] release_pfxmgr_bucket,
+    output logic [SlotW-1:0] release_pfxmgr_slot,
+    output logic release_pfxmgr_stash,  // write goes to the stash
+    output logic [StashW-1:0] release_pfxmgr_entry,
+    output logic release_pfxmgr_row_load,
+    output esn_pfx_row_t release_pfxmgr_row,
+    output logic release_pfxmgr_label_ce,
+    output logic release_pfxmgr_label_we,
+    output esn_pfx_label_t release_pfxmgr_label_wdata,
+    output logic release_pfxmgr_own,
+    output logic release_pfxmgr_move,
+    output logic [LabelW-1:0] release_pfxmgr_moved,
+    output logic release_pfxmgr_stash_free,
+    output logic release_pfxmgr_give  // label and group
 );
 
   typedef enum logic [3:0] {
@@ -72,7 +72,7 @@ module esn_pfxmgr_release
 
   logic rsp_read, rsp_write;
 
-  assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
+  assign rsp_read  = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
   assign rsp_write = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxWrite);
 
   // STASH RE-PLACEMENT
@@ -101,7 +101,7 @@ module esn_pfxmgr_release
     pick_entry = '0;
     pick_index = '0;
     for (int entry = 0; entry < StashDepth; entry++) begin
-      pick[entry] = movable_q[entry] && !movable_below;
+      pick[entry]   = movable_q[entry] && !movable_below;
       movable_below = movable_below || movable_q[entry];
       if (pick[entry]) begin
         pick_entry = pick_entry | pfx_pfxmgr_rsp.stash[entry];
@@ -303,20 +303,10 @@ module esn_pfxmgr_release
 
   // SLOT REQUESTS
   always_comb begin
-    release_pfxmgr_req = '0;
     unique case (state_q)
-      RlBucketReq: begin
-        release_pfxmgr_req.valid = 1'b1;
-        release_pfxmgr_req.uop   = UopPfxRead;
-        release_pfxmgr_req.arg   = SlotArgW'(bucket_q);
-      end
-      RlEntryReq, RlClearReq: begin
-        release_pfxmgr_req.valid = 1'b1;
-        release_pfxmgr_req.uop   = UopPfxWrite;
-        release_pfxmgr_req.arg   = SlotArgW'(bucket_q);
-      end
-      default: begin
-      end
+      RlBucketReq: release_pfxmgr_req = slot_req(1'b1, UopPfxRead, SlotArgW'(bucket_q));
+      RlEntryReq, RlClearReq: release_pfxmgr_req = slot_req(1'b1, UopPfxWrite, SlotArgW'(bucket_q));
+      default: release_pfxmgr_req = '0;
     endcase
   end
 
