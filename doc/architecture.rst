@@ -486,6 +486,16 @@ slot format. The label's location is then rewritten, and only after that the
 stash entry is cleared, so the stash stays free for collisions. A stash entry
 with bad parity stays where it is.
 
+The release sequence (label read, bucket read-modify-write, stash pick, label
+write, location update and clear) runs in esn_pfxmgr_release. While it runs,
+its own location registers drive the group table, the label table and the
+engine operands, and it loads the manager's row register. The stash entries
+that may move back are flagged from the stash registers and the hash in every
+cycle of the bucket read, and the flags are registered. The cycle after the
+response picks the lowest flagged entry from that register, so the hash and
+the row register are in different cycles. The stash does not change in
+between, because only the running command writes it.
+
 Label-table rebuild
 ~~~~~~~~~~~~~~~~~~~
 
@@ -599,7 +609,8 @@ cycle, when the entry is visible in the log.
 
 A value-map take is written one cycle after its pulse, from a registered
 one-hot entry select, to keep the reference-count increment off the update
-engine's command path. The update engine sends no take or drop in that cycle.
+engine's command path. The update engine sends no take or drop in that cycle,
+and the value-map checker asserts this.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.
@@ -608,15 +619,25 @@ A value-map entry with bad parity is neither hit nor free for a take, so a
 take never seals a damaged value under fresh parity and never reuses an entry
 that rules may still reference. Releases still count it down, and the last
 one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
-on the advance that reports it.
+in the cycle after the advance that reports it.
+
+A reported entry is corrected (zeroed, or its bad count copy rewritten) one
+cycle after its report, from a registered one-hot select, to keep the entry
+parity and the report select off the write enables of every entry. The
+correction is decided again from the entry as it reads in that cycle, and a
+take or release of the same entry in that cycle wins, because it writes both
+count copies from the good one. In the cycle between, the entry still reads
+bad. A key slot that advances through stage 1 then is flagged, a take does
+not pick the entry, and a key or idle slot can report it once more, which
+the scrub drops as a repeat. The value-map checker asserts the first two.
 
 The reference count of a value-map entry is kept twice, each copy with its own
 parity bit (``count`` with ``count_parity`` and ``count_copy`` with
 ``copy_parity`` in ``eth_entry_q`` and ``proto_entry_q``). Parity alone would
 detect a flipped count bit but leave no safe release: a count that reads low
 frees an entry that rules still use, and one that reads high never frees it. A
-take or release computes from the good copy and writes both, and the advance
-that reports a bad copy (part 1) rewrites it from the other. Keys are not
+take or release computes from the good copy and writes both, and a bad copy
+(part 1) is rewritten from the other in the cycle after its report. Keys are not
 flagged for a count error. A count with both copies bad is lost: the entry is
 still hit by takes of its value, is never free and is never zeroed, and takes
 and releases leave it as it is.
