@@ -20,7 +20,14 @@ module esn_pfxmgr_checker
     input esn_pm_op_e                    op_q,
     input logic          [ LabelW-1:0]   label_q,
     input logic                          path_start,
-    input logic                          path_load
+    input logic                          path_load,
+    input logic                          release_start,
+    input logic                          release_busy,
+    input logic                          release_done,
+    input logic                          release_req_valid,
+    input logic                          release_stash_free,
+    input logic          [ StashW-1:0]   release_entry,
+    input logic          [StashDepth-1:0] stash_used
 );
 
   localparam int unsigned MaxSearchReads = 16;
@@ -54,6 +61,25 @@ module esn_pfxmgr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pfxmgr_update_sts.done |-> !pfxmgr_update_sts.busy)
   else $fatal(1, "done while busy");
+
+  // RELEASE HANDSHAKE
+  a_release_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) release_start |-> !release_busy)
+  else $fatal(1, "release started while one runs");
+
+  a_release_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) release_done |-> release_busy)
+  else $fatal(1, "release done outside a release");
+
+  a_release_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) release_req_valid |-> release_busy)
+  else $fatal(1, "release slot request outside a release");
+
+  // A release frees only a stash entry that a label points at.
+  a_release_frees_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_stash_free |-> stash_used[release_entry])
+  else $fatal(1, "release freed stash entry %0d, which was not in use", release_entry);
 
   // SEARCH BOUND
   logic [4:0] search_reads_q;
@@ -198,5 +224,12 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .op_q               (op_q),
     .label_q            (label_q),
     .path_start         (path_start),
-    .path_load          (path_load)
+    .path_load          (path_load),
+    .release_start      (release_start),
+    .release_busy       (release_busy),
+    .release_done       (release_done),
+    .release_req_valid  (release_req.valid),
+    .release_stash_free (release_stash_free),
+    .release_entry      (release_entry),
+    .stash_used         (stash_used_q)
 );
