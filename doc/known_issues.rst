@@ -16,14 +16,13 @@ Timing
   repair compare of a MAC stride at +91 ps. The report of the netlist as
   written (buffer trees, wires estimated from cell area, no placement) misses
   by 180 ps and has 1,090 endpoints under the 150 ps that layout is expected
-  to take. These paths were worked on twice and are still short:
+  to take. These paths are still short, the last four after two rounds of
+  work:
 
-  * value-map entries to value-map entries, -180 ps (702 endpoints), through
-    the entry parity, the scrub report select and the write enables of every
-    entry. The fix is to apply a reported correction one cycle later from a
-    registered one-hot select;
-  * the stash walk of a release, from the stash or the walk register to the
-    prefix manager's row register, -72 ps (about 290 endpoints);
+  * the probe and move responses into the prefix manager's source row
+    register, from the intake slot through the response decode and the load
+    enable of 552 flops, -62 ps in engine 0 (430 endpoints below 0 ps) in the
+    ``make synth`` run before the fixes below. It had not been listed here;
   * the update engine's command register to its new rule entry through the
     value-map answer, -23 ps;
   * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
@@ -33,6 +32,18 @@ Timing
   The two reports differ by several hundred picoseconds on the same path, and
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide.
+
+* Two paths were closed in RTL. A reported value-map correction is applied
+  one cycle later from a registered one-hot select, and a release picks the
+  stash entry that moves back from registered flags instead of walking the
+  stash. In the ``make synth`` run before these changes the value-map entries
+  to value-map entries path was at -128.9 ps (378 endpoints under 150 ps), the
+  worst of the design. The stash path into the row register was at +106 ps to
+  +144 ps in that run and at -72 ps in earlier ones. ``esn_vmap`` synthesized
+  alone (``make synth TOP=esn_vmap``, whose timing summary is written before
+  its area count fails for lack of the design's tables) moved its worst entry
+  endpoint from +112 ps to +299 ps and its entry endpoints under 150 ps from
+  42 to 0.
 
 Protection
 ----------
@@ -90,8 +101,9 @@ Behaviour to note
   cycles at full key load. A MAC insert that evicts a rule took 33,000 to
   225,000 cycles in ``full_openflow`` and ``full_adversarial``. How many
   columns these updates move has not been found out.
-* A value-map take is written in the cycle after its pulse. The update
-  engine sends no take or drop in that cycle, but no assertion checks this.
+* A reported value-map entry is corrected in the cycle after its report. The
+  key of the next advance can still get ``res_error`` for it, and the entry
+  can be reported once more, which the scrub drops as a repeat.
 
 Verification
 ------------
@@ -145,6 +157,10 @@ Verification
 Style
 -----
 
-* ``esn_pfxmgr`` holds about 780 lines of logic, above the team's guide of
-  about 600 per module. Its release sequence (label read, bucket
-  read-modify-write, stash walk, clear) is the seam for the next split.
+* ``esn_pfxmgr`` holds about 700 lines of logic, above the team's guide of
+  about 600 per module, after its release sequence moved to
+  ``esn_pfxmgr_release`` (about 290 lines) and its bucket scan to
+  ``esn_pfxmgr_cover``. The remaining sequences share the row, location and
+  label registers, so each further cut costs about 50 lines of ports and
+  selects. The moves of a cuckoo path and the placement write-back are the
+  next candidates.
