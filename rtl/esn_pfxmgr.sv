@@ -362,6 +362,20 @@ module esn_pfxmgr
       && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
   assign label_give = release_give;
 
+  // SOURCE ROW
+  // Loaded in every cycle of the two waits, not only with the response, so
+  // the response decode stays off the load enable of these 552 flops. Nothing
+  // reads the register during the waits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_row_q <= '0;
+    end else if (state_q == MgProbeWait) begin
+      source_row_q <= pfx_pfxmgr_rsp.row[1];
+    end else if (state_q == MgMoveReadWait) begin
+      source_row_q <= pfx_pfxmgr_rsp.row[path_parent_table];
+    end
+  end
+
   // CONTROL
   esn_err_rpt_t label_error;
 
@@ -387,7 +401,6 @@ module esn_pfxmgr
       entry_q <= '0;
       ancestor_q <= '0;
       row_q <= '0;
-      source_row_q <= '0;
       probe_free_q <= '0;
       probe_bucket_q <= '0;
       stash_data_q <= '0;
@@ -475,7 +488,6 @@ module esn_pfxmgr
               bucket_q <= pfx_pfxmgr_rsp.bucket[0];
               probe_bucket_q <= pfx_pfxmgr_rsp.bucket[1];
               row_q <= pfx_pfxmgr_rsp.row[0];
-              source_row_q <= pfx_pfxmgr_rsp.row[1];
               probe_free_q <= probe_free;
               state_q <= MgDecide;
             end
@@ -563,7 +575,6 @@ module esn_pfxmgr
 
         MgMoveReadWait: begin
           if (rsp_read) begin
-            source_row_q <= pfx_pfxmgr_rsp.row[path_parent_table];
             row_q <= row_cleaned(row_q);
             row_q[slot_q] <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot];
             reloc_label_q <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot].label;
