@@ -22,7 +22,9 @@ Timing
   * the probe and move responses into the prefix manager's source row
     register, from the intake slot through the response decode and the load
     enable of 552 flops, -62 ps in engine 0 (430 endpoints below 0 ps) in the
-    ``make synth`` run before the fixes below. It had not been listed here;
+    ``make synth`` run before the fixes below. The register is now loaded in
+    every cycle of its two waits, so the decode no longer drives the enable,
+    but no full synthesis has been run since;
   * the update engine's command register to its new rule entry through the
     value-map answer, -23 ps;
   * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
@@ -43,7 +45,11 @@ Timing
   alone (``make synth TOP=esn_vmap``, whose timing summary is written before
   its area count fails for lack of the design's tables) moved its worst entry
   endpoint from +112 ps to +299 ps and its entry endpoints under 150 ps from
-  42 to 0.
+  42 to 0. ``esn_pfxmgr`` synthesized alone the same way moved its row
+  register from -14.6 ps (from the stash, all 552 endpoints under 150 ps) to
+  +96 ps (from the intake slot, 119 under 150 ps), and the registered stash
+  flags are at +135 ps. A full ``make synth`` after these changes has not
+  finished on the loaded machine.
 
 Protection
 ----------
