@@ -48,8 +48,9 @@ Timing
   42 to 0. ``esn_pfxmgr`` synthesized alone the same way moved its row
   register from -14.6 ps (from the stash, all 552 endpoints under 150 ps) to
   +96 ps (from the intake slot, 119 under 150 ps), and the registered stash
-  flags are at +135 ps. A full ``make synth`` after these changes has not
-  finished on the loaded machine.
+  flags are at +135 ps. The full ``make synth`` after these changes was
+  killed (exit 137) after about an hour on the loaded machine, so the
+  whole-design figures after them are not measured.
 
 Protection
 ----------
