@@ -519,7 +519,8 @@ covers: same family, at least as long, equal to *P* in *P*'s length. A /0
 prefix covers every label, label 0 included; label 0 is covered only by /0.
 It is built by a scan that reads bucket *b* of every table in one slot, for
 *b* from 0 to 31, plus the stash. A parity error seen by the scan fails the
-command with TABLE_ERROR.
+command with TABLE_ERROR. esn_pfxmgr_cover requests the scan slots itself and
+folds each response in before it requests the next.
 
 Update order
 ------------
