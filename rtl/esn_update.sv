@@ -205,8 +205,10 @@ module esn_update
   // The map answers are registered, and so are the room and spec checks made
   // from them, before they steer the sequencer. Both are only used in the
   // map state, which is entered at least two cycles after the command's
-  // values were first presented to the maps. The take keeps the direct
-  // answer, so that the code written is the entry the map takes.
+  // values were first presented to the maps. The codes of a take are loaded
+  // in the cycle after it from the answer registered in the take cycle,
+  // which is the entry the map takes, to keep the value compare off the
+  // rule entry's enable logic.
   esn_vmap_eth_sts_t   eth_sts_q;
   esn_vmap_proto_sts_t proto_sts_q;
   logic                eth_needed;
@@ -214,6 +216,7 @@ module esn_update
   logic                map_full;
   logic                map_full_q;
   logic                spec_differ_q;
+  logic                map_take_q;
 
   assign eth_needed = !check_pass.eth_any;
   assign proto_needed = !check_pass.proto_any;
@@ -226,11 +229,13 @@ module esn_update
       proto_sts_q   <= '0;
       map_full_q    <= 1'b0;
       spec_differ_q <= 1'b0;
+      map_take_q    <= 1'b0;
     end else begin
       eth_sts_q     <= vmap_update_eth_sts;
       proto_sts_q   <= vmap_update_proto_sts;
       map_full_q    <= map_full;
       spec_differ_q <= spec_differ;
+      map_take_q    <= (state_q == SeqTake);
     end
   end
 
@@ -469,8 +474,7 @@ module esn_update
       .is_rebuild_label (is_rebuild_label),
       .is_repair_rule   (is_repair_rule),
       .is_rebuild_rule  (is_rebuild_rule),
-      .repair_flow      (repair_flow),
-      .map_full         (map_full_q),
+      .check_refused    (code_q != StOk),
       .spec_differ      (spec_differ_q),
       .labels_differ    (labels_differ),
       .meta_done        (meta_done),
@@ -560,8 +564,9 @@ module esn_update
       .spec_differ       (spec_differ_q),
       .derived_eth_code  (derived_eth_code),
       .derived_proto_code(derived_proto_code),
-      .map_eth_code      (eth_needed ? vmap_update_eth_sts.code : '0),
-      .map_proto_code    (proto_needed ? vmap_update_proto_sts.code : '0),
+      .map_code_load     (map_take_q),
+      .map_eth_code      (eth_needed ? eth_sts_q.code : '0),
+      .map_proto_code    (proto_needed ? proto_sts_q.code : '0),
       .pm_done           (pm_done),
       .pm_skipped        (pm_skipped),
       .pm_engine         (pm_engine),

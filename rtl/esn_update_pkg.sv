@@ -23,6 +23,7 @@ package esn_update_pkg;
     SeqMap,
     SeqPmCheck,
     SeqPmReleaseCheck,
+    SeqPmLabelCheck,
     SeqPlace,
     SeqEvictPlace,
     SeqTake,

@@ -41,7 +41,7 @@ module esn_update_pm
   logic       [NumEngines-1:0][LabelW-1:0] pm_label;
 
   assign pm_run = (state_q == SeqPmCheck) || (state_q == SeqPmReleaseCheck) ||
-      (state_q == SeqPmAcquire) ||
+      (state_q == SeqPmLabelCheck) || (state_q == SeqPmAcquire) ||
       (state_q == SeqPmCover) || (state_q == SeqPmUndo) || (state_q == SeqPmRelease) ||
       (state_q == SeqRlRebuild);
 
@@ -62,6 +62,10 @@ module esn_update_pm
         SeqPmReleaseCheck: begin
           pm_op = PmReleaseCheck;
           pm_skip[engine] = (old_label[engine] == '0);
+        end
+        SeqPmLabelCheck: begin
+          pm_op = PmReleaseCheck;
+          pm_skip[engine] = (new_label[engine] == '0);
         end
         SeqPmAcquire: begin
           pm_op = PmAcquire;

@@ -25,6 +25,7 @@ module esn_update_regs
     input  logic                              spec_differ,
     input  logic        [       EthCodeW-1:0] derived_eth_code,
     input  logic        [     ProtoCodeW-1:0] derived_proto_code,
+    input  logic                              map_code_load,  // the take was in the last cycle
     input  logic        [       EthCodeW-1:0] map_eth_code,  // zero when no entry is needed
     input  logic        [     ProtoCodeW-1:0] map_proto_code,
     // PREFIX MANAGERS
@@ -56,6 +57,27 @@ module esn_update_regs
     output esn_status_e                       code_q,
     output logic        [     NumEngines-1:0] acquired_q
 );
+
+  // REFUSAL ORDER
+  // Place of a refusal among those found from the label-table check on,
+  // lower first. A label-table error ranks above a full value map.
+  localparam int unsigned RankW = 3;
+
+  function automatic logic [RankW-1:0] refusal_rank(input esn_status_e code);
+    unique case (code)
+      StTableError: return RankW'(1);
+      StMapFull: return RankW'(2);
+      StGroupsFull: return RankW'(3);
+      StLabelsFull: return RankW'(4);
+      StStashFull: return RankW'(5);
+      StOk: return '1;
+      default: return RankW'(6);
+    endcase
+  endfunction
+
+  esn_status_e check_first;
+
+  assign check_first = (refusal_rank(pm_status) < refusal_rank(code_q)) ? pm_status : code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,6 +124,14 @@ module esn_update_regs
         end
         SeqPmCheck: begin
           if (pm_done && !pm_skipped && !repair_flow) begin
+            code_q <= check_first;
+            if (pm_status == StOk) begin
+              new_q.label[pm_engine] <= pm_label;
+            end
+          end
+        end
+        SeqPmLabelCheck: begin
+          if (pm_done && !pm_skipped && (pm_status != StOk)) begin
             code_q <= pm_status;
           end
         end
@@ -160,11 +190,11 @@ module esn_update_regs
             old_q.column <= shift_cursor;
           end
         end
-        SeqTake: begin
-          new_q.eth_code   <= map_eth_code;
-          new_q.proto_code <= map_proto_code;
-        end
         SeqPmAcquire: begin
+          if (map_code_load) begin
+            new_q.eth_code   <= map_eth_code;
+            new_q.proto_code <= map_proto_code;
+          end
           if (pm_done && !pm_skipped) begin
             code_q <= pm_status;
             if (pm_status == StOk) begin

@@ -17,8 +17,7 @@ module esn_update_seq
     input  logic        is_rebuild_label,
     input  logic        is_repair_rule,
     input  logic        is_rebuild_rule,
-    input  logic        repair_flow,
-    input  logic        map_full,
+    input  logic        check_refused,  // a check before placement has posted a refusal
     input  logic        spec_differ,
     input  logic        labels_differ,
     input  logic        meta_done,
@@ -103,20 +102,29 @@ module esn_update_seq
         end else if (is_rebuild_rule) begin
           state_next = SeqPmCheck;
         end else begin
-          state_next = map_full ? SeqStatus : SeqPmCheck;
+          state_next = SeqPmCheck;
         end
       end
+      // Both engines are checked whatever the first one found, so that the
+      // refusal posted is the first in the status order.
       SeqPmCheck: begin
-        if (!repair_flow && pm_done && !pm_skipped && (pm_status != StOk)) begin
-          state_next = SeqStatus;
-        end else if (pm_done && pm_engine) begin
+        if (pm_done && pm_engine) begin
           if (is_repair_rule) begin
             state_next = SeqRepLabels;
           end else if (is_rebuild_rule) begin
             state_next = SeqRbCompare;
           end else begin
-            state_next = SeqPlace;
+            state_next = SeqPmLabelCheck;
           end
+        end
+      end
+      // The label-table entries of the prefixes held already are read here,
+      // ahead of the map and placement refusals that rank below them.
+      SeqPmLabelCheck: begin
+        if (pm_done && !pm_skipped && (pm_status != StOk)) begin
+          state_next = SeqStatus;
+        end else if (pm_done && pm_engine) begin
+          state_next = check_refused ? SeqStatus : SeqPlace;
         end
       end
       // The labels a modify or delete will release are read before any
