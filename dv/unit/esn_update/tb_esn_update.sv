@@ -1110,6 +1110,186 @@ module tb_esn_update;
     scrub_update_logged = '0;
   endtask
 
+  // STATUS ORDER CASES
+  // Each case meets two refusals, and the code expected is the first of them
+  // in the status table of the interface document. A bad label-table entry is
+  // modelled by a table error on every op that reads the label.
+  function automatic esn_spec_t ipv4_spec(input logic [31:0] sip, input int unsigned sip_length,
+                                          input logic [31:0] dip, input int unsigned dip_length);
+    esn_spec_t spec = wildcard_spec();
+    spec.key_type_mask = 1'b1;
+    spec.key_type_value = 1'b0;
+    spec.sip_value = 128'(sip);
+    spec.sip_mask = (sip_length == 0) ? '0 : 128'(~((33'(1) << (32 - sip_length)) - 1'b1) &
+                                                  32'hFFFF_FFFF);
+    spec.dip_value = 128'(dip);
+    spec.dip_mask = (dip_length == 0) ? '0 : 128'(~((33'(1) << (32 - dip_length)) - 1'b1) &
+                                                  32'hFFFF_FFFF);
+    return spec;
+  endfunction
+
+  function automatic esn_spec_t with_ethertype(input esn_spec_t spec, input logic [15:0] value);
+    esn_spec_t result = spec;
+    result.ethertype_mask  = '1;
+    result.ethertype_value = value;
+    return result;
+  endfunction
+
+  task automatic bad_label(input int engine);
+    pm_inject[engine][PmReleaseCheck] = StTableError;
+    pm_inject[engine][PmAcquire] = StTableError;
+    pm_inject[engine][PmRelease] = StTableError;
+  endtask
+
+  task automatic clear_injects();
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int o = 0; o < 8; o++) pm_inject[e][o] = StOk;
+    end
+  endtask
+
+  task automatic expect_first(input esn_cmd_t cmd, input esn_status_e code, input string what);
+    expect_code(cmd, code, what);
+    clear_injects();
+    check_maps();
+  endtask
+
+  task automatic status_order_cases();
+    localparam logic [15:0] NewEthertype = 16'hB000;
+    localparam int unsigned Held = 200;  // holds the prefixes below
+    localparam int unsigned Plain = 201;  // no prefix, no exact value
+    localparam int unsigned Target = 202;
+    esn_spec_t held_spec;
+    esn_spec_t spec;
+    esn_cmd_t cmd;
+    int unsigned distinct;
+    logic [NumCols-1:0] saved_valid;
+    logic [NumCols-1:0][PrioW-1:0] saved_prio;
+    logic [NumCols-1:0][RuleW-1:0] saved_rule;
+
+    distinct = 0;
+    for (int i = 0; i < NumEthEntries; i++) distinct += (ref_eth_count[i] != 0);
+    if (distinct != NumEthEntries) fail("the EtherType map is not full for the status order cases");
+    clear_injects();
+    held_spec = ipv4_spec(32'h0A01_0000, 16, 32'h0A02_0000, 16);
+    insert_ok(Held, 40, held_spec, 1'b0);
+    insert_ok(Plain, 41, wildcard_spec(), 1'b0);
+
+    // label-table entry against the later checks
+    for (int e = 0; e < NumEngines; e++) begin
+      bad_label(e);
+      expect_first(make_cmd(OpModify, Plain, 41, with_ethertype(held_spec, NewEthertype)),
+                   StTableError, $sformatf("modify to a held prefix with a bad engine %0d label and a full map", e));
+    end
+    bad_label(1);
+    pm_inject[0][PmCheck] = StGroupsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, ipv4_spec(32'h0A05_0000, 16, 32'h0A02_0000, 16)),
+                 StTableError, "insert, SIP groups full, held DIP prefix with a bad label");
+    bad_label(0);
+    pm_inject[1][PmCheck] = StStashFull;
+    expect_first(make_cmd(OpInsert, Target, 5, ipv4_spec(32'h0A01_0000, 16, 32'h0A06_0000, 16)),
+                 StTableError, "insert, held SIP prefix with a bad label, DIP stash full");
+    bad_label(0);
+    pm_inject[1][PmCheck] = StLabelsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, ipv4_spec(32'h0A01_0000, 16, 32'h0A06_0000, 16)),
+                 StTableError, "insert, held SIP prefix with a bad label, DIP labels full");
+
+    // value map against the prefix checks
+    pm_inject[0][PmCheck] = StGroupsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, with_ethertype(ipv4_spec(32'h0A05_0000, 16, 0, 0),
+                                                              NewEthertype)),
+                 StMapFull, "insert, full map and SIP groups full");
+    pm_inject[1][PmCheck] = StLabelsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, with_ethertype(ipv4_spec(0, 0, 32'h0A06_0000, 16),
+                                                              NewEthertype)),
+                 StMapFull, "insert, full map and DIP labels full");
+    pm_inject[1][PmCheck] = StStashFull;
+    expect_first(make_cmd(OpInsert, Target, 5, with_ethertype(ipv4_spec(0, 0, 32'h0A06_0000, 16),
+                                                              NewEthertype)),
+                 StMapFull, "insert, full map and DIP stash full");
+
+    // the two engines against each other
+    pm_inject[0][PmCheck] = StLabelsFull;
+    pm_inject[1][PmCheck] = StGroupsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, ipv4_spec(32'h0A05_0000, 16, 32'h0A06_0000, 16)),
+                 StGroupsFull, "insert, SIP labels full and DIP groups full");
+    pm_inject[0][PmCheck] = StStashFull;
+    pm_inject[1][PmCheck] = StLabelsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, ipv4_spec(32'h0A05_0000, 16, 32'h0A06_0000, 16)),
+                 StLabelsFull, "insert, SIP stash full and DIP labels full");
+    pm_inject[0][PmCheck] = StGroupsFull;
+    pm_inject[1][PmCheck] = StStashFull;
+    expect_first(make_cmd(OpModify, Plain, 41, ipv4_spec(32'h0A05_0000, 16, 32'h0A06_0000, 16)),
+                 StGroupsFull, "modify, SIP groups full and DIP stash full");
+
+    // spec and old labels against the rest
+    spec = with_ethertype(held_spec, NewEthertype);
+    spec.sport_lo = 16'd9;
+    spec.sport_hi = 16'd8;
+    expect_first(make_cmd(OpInsert, Target, 5, spec), StBadSpec, "insert, bad spec and full map");
+    bad_label(0);
+    expect_first(make_cmd(OpModify, Held, 40, spec), StBadSpec,
+                 "modify, bad spec and a bad old SIP label");
+    bad_label(1);
+    expect_first(make_cmd(OpModify, Held, 40, with_ethertype(held_spec, NewEthertype)),
+                 StTableError, "modify, bad old DIP label and full map");
+    pm_inject[0][PmReleaseCheck] = StTableError;
+    pm_inject[1][PmCheck] = StGroupsFull;
+    expect_first(make_cmd(OpModify, Held, 40, ipv4_spec(32'h0A05_0000, 16, 32'h0A06_0000, 16)),
+                 StTableError, "modify, bad old SIP label and DIP groups full");
+    cmd = make_cmd(OpRebuildLabel, 0, 0, wildcard_spec());
+    cmd.target = '{table_id: 6'd30, part: '0, row: 12'd1};
+    expect_first(cmd, StBadIndex, "label rebuild of table 30 with a /0 prefix");
+    if (NumRules < (1 << RuleW)) begin
+      spec = wildcard_spec();
+      spec.dport_lo = 16'd2;
+      spec.dport_hi = 16'd1;
+      expect_first(make_cmd(OpRebuildRule, NumRules, 0, spec), StBadIndex,
+                   "rule rebuild past the last rule with a bad spec");
+    end
+
+    // prefix checks against placement, with every column taken
+    @(negedge clk);
+    saved_valid = col_valid;
+    saved_prio  = col_prio;
+    saved_rule  = col_rule;
+    for (int c = 0; c < NumCols; c++) begin
+      if (!col_valid[c]) begin
+        col_valid[c] = 1'b1;
+        col_prio[c]  = 16'd0;
+        col_rule[c]  = RuleW'(FillRule);
+      end
+    end
+    expect_first(make_cmd(OpInsert, Target, 5, held_spec), StRulesFull,
+                 "insert of held prefixes, table full");
+    bad_label(0);
+    expect_first(make_cmd(OpInsert, Target, 5, held_spec), StTableError,
+                 "insert, bad SIP label and table full");
+    spec = held_spec;
+    spec.dmac_mask = '1;
+    bad_label(1);
+    expect_first(make_cmd(OpInsert, Target, 5, spec), StTableError,
+                 "MAC insert, bad DIP label and MAC blocks full");
+    bad_label(1);
+    expect_first(make_cmd(OpModify, Plain, 41, held_spec), StTableError,
+                 "modify, bad DIP label and table full");
+    expect_first(make_cmd(OpInsert, Target, 5, with_ethertype(wildcard_spec(), NewEthertype)),
+                 StMapFull, "insert, full map and table full");
+    pm_inject[0][PmCheck] = StStashFull;
+    expect_first(make_cmd(OpInsert, Target, 5, ipv4_spec(32'h0A05_0000, 16, 0, 0)), StStashFull,
+                 "insert, SIP stash full and table full");
+    pm_inject[1][PmCheck] = StGroupsFull;
+    expect_first(make_cmd(OpInsert, Target, 5, spec), StGroupsFull,
+                 "MAC insert, DIP groups full and MAC blocks full");
+    @(negedge clk);
+    col_valid = saved_valid;
+    col_prio  = saved_prio;
+    col_rule  = saved_rule;
+    check_columns();
+
+    delete_ok(Held);
+    delete_ok(Plain);
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -1364,6 +1544,8 @@ module tb_esn_update;
           fail($sformatf("injected failure %0d of engine %0d unused", o, e));
       end
     end
+
+    status_order_cases();
 
     // COUNTERS
     bank_packets[0][33] = 36'd1000;
