@@ -12,6 +12,8 @@ module esn_update_checker
     input logic          host_update_sts_ready,
     input esn_slot_req_t update_intake_req,
     input logic          intake_update_grant,
+    input esn_vmap_eth_ctl_t update_vmap_eth_ctl,
+    input esn_vmap_proto_ctl_t update_vmap_proto_ctl,
     input logic          intake_adv,
     input esn_slot_t [NumStages-1:0] intake_slot,
     input esn_target_t   update_repair_target,
@@ -115,6 +117,19 @@ module esn_update_checker
   assert property (@(posedge clk) disable iff (!rst_n) granted_repair_write |-> compare_ready_q)
   else $fatal(1, "rebuild write granted before its compare settled");
 
+  // VALUE MAP TAKES
+  // A take is written into the map in the cycle after its pulse, so nothing
+  // else may reach the maps in that cycle.
+  logic map_take;
+  logic map_pulse;
+
+  assign map_take = update_vmap_eth_ctl.take || update_vmap_proto_ctl.take;
+  assign map_pulse = map_take || update_vmap_eth_ctl.drop || update_vmap_proto_ctl.drop;
+
+  a_map_quiet_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) map_take |=> !map_pulse)
+  else $fatal(1, "value-map take or drop in the cycle after a take");
+
   // POSTED PASS OPERAND
   // The strides register their own copy of the copy operands, so the pass
   // operand must hold from before a pass slot is granted until it has left
@@ -164,6 +179,8 @@ bind esn_update esn_update_checker u_update_checker (
     .host_update_sts_ready(host_update_sts_ready),
     .update_intake_req    (update_intake_req),
     .intake_update_grant  (intake_update_grant),
+    .update_vmap_eth_ctl  (update_vmap_eth_ctl),
+    .update_vmap_proto_ctl(update_vmap_proto_ctl),
     .intake_adv           (intake_adv),
     .intake_slot          (intake_slot),
     .update_repair_target (update_repair_target),
