@@ -512,7 +512,9 @@ order for opcodes 6 to 9 is given with those commands):
      - insert or modify with a spec rejected as above
    * - 12
      - TABLE_ERROR
-     - a parity error in a label table the command read
+     - a label-table entry (tables 31 and 32) reads with bad parity: that of
+       a label the old version holds (modify, delete), or that of a prefix
+       of the spec that the engine holds already (insert, modify)
    * - 8
      - MAP_FULL
      - a 32nd distinct exact EtherType value or a 16th distinct exact
@@ -541,13 +543,21 @@ order for opcodes 6 to 9 is given with those commands):
    * - 6
      - RULES_FULL
      - no free column
+   * - 12
+     - TABLE_ERROR
+     - insert or modify with a nonzero prefix length in an address field: a
+       bucket or stash entry of that field reads with bad parity (all of
+       them are read to build the prefix's cover vector)
    * - 0
      - OK
      - done
 
 When a command meets two of these refusals, the first in the table is
 posted. So a modify whose new prefix reads a bad label-table entry gets
-TABLE_ERROR even when its EtherType would also find the map full.
+TABLE_ERROR even when its EtherType would also find the map full. The cover
+vector of a prefix can only be built once the prefix holds its label, so the
+bad bucket or stash entry of the last row is found after every other check,
+and a command that meets another refusal gets that one.
 
 The rule's own rule-table entry is checked before EXISTS and ABSENT because
 the existence of a rule is read from that entry, and a bad entry cannot say
