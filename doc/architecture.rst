@@ -518,7 +518,9 @@ An insert or modify:
 
 1. checks opcode, index, the rule table parity, rule state, spec, on modify
    the label-table entries of the labels the old version holds (release
-   check op), value-map room, both prefixes (check op) and a column;
+   check op), value-map room, both prefixes (check op), the label-table
+   entries of the prefixes the engines hold already (release check op on the
+   labels the check op found) and a column;
 2. takes the value-map entries;
 3. takes both prefixes (acquire op), which may move entries, copy rows and
    place entries;
@@ -530,6 +532,13 @@ An insert or modify:
 7. commits with one UopValid slot (set new column, clear old one on modify);
 8. waits until that slot has left stage 12, releases what the old version
    held and posts the status.
+
+A failed check does not end step 1 at once. Both prefixes are checked
+whatever the first one found, and the code kept is the one that comes first
+in the interface's status order, so a full value map found before a bad
+label-table entry does not hide it. The rule-table, spec and label-table
+checks end the command as soon as they fail, because no later check ranks
+above them.
 
 A delete is the release check of the labels the rule holds, one UopValid
 slot that clears the column, the wait, the release and the status. A release
@@ -599,7 +608,10 @@ cycle, when the entry is visible in the log.
 
 A value-map take is written one cycle after its pulse, from a registered
 one-hot entry select, to keep the reference-count increment off the update
-engine's command path. The update engine sends no take or drop in that cycle.
+engine's command path. The update engine sends no take or drop in that cycle,
+which its checker asserts. It loads the taken codes into the new rule entry
+in that cycle too, from the map answer it registered in the take cycle, so
+the value compare does not reach the entry's enable logic.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.
