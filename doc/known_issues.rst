@@ -42,6 +42,10 @@ Protection
   writes the stored priority and rule index into the new column with fresh
   parity, so the damage is no longer flagged. The rule-table rebuild also
   takes priority and rule index from that metadata.
+* The label-table entry of a prefix that an engine already holds is read
+  in the check step and again by the take. An entry that turns bad between
+  the two fails the command with TABLE_ERROR only after the value-map take,
+  which is then undone. No test flips an entry in that window.
 * A value-map reference count with a flipped bit in both copies is lost. Its
   entry is then never freed and is reported at every read, and only a reset
   clears it. One flipped bit is corrected. This case has no test.
@@ -90,8 +94,6 @@ Behaviour to note
   cycles at full key load. A MAC insert that evicts a rule took 33,000 to
   225,000 cycles in ``full_openflow`` and ``full_adversarial``. How many
   columns these updates move has not been found out.
-* A value-map take is written in the cycle after its pulse. The update
-  engine sends no take or drop in that cycle, but no assertion checks this.
 
 Verification
 ------------
@@ -131,9 +133,6 @@ Verification
   entry only by the absence of later errors and reports.
 * No top-level test flips a reference-count bit. It is exercised only by the
   value-map unit test.
-* A modify whose new prefix has a bad label-table entry can get MAP_FULL
-  before TABLE_ERROR, because the value-map check runs before the prefix
-  check.
 * The prefix manager's release check (the read-only op that a delete or modify
   runs before any change) has no case in the prefix unit test. It is covered
   by the update unit test and the top-level ``rebuild_label`` test.
