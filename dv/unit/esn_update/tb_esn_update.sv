@@ -1252,13 +1252,7 @@ module tb_esn_update;
     saved_valid = col_valid;
     saved_prio  = col_prio;
     saved_rule  = col_rule;
-    for (int c = 0; c < NumCols; c++) begin
-      if (!col_valid[c]) begin
-        col_valid[c] = 1'b1;
-        col_prio[c]  = 16'd0;
-        col_rule[c]  = RuleW'(FillRule);
-      end
-    end
+    for (int b = 0; b < NumBlocks; b++) fill_block(b);
     expect_first(make_cmd(OpInsert, Target, 5, held_spec), StRulesFull,
                  "insert of held prefixes, table full");
     bad_label(0);
