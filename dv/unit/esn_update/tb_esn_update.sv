@@ -1239,13 +1239,19 @@ module tb_esn_update;
     cmd = make_cmd(OpRebuildLabel, 0, 0, wildcard_spec());
     cmd.target = '{table_id: 6'd30, part: '0, row: 12'd1};
     expect_first(cmd, StBadIndex, "label rebuild of table 30 with a /0 prefix");
+    spec = wildcard_spec();
+    spec.dport_lo = 16'd2;
+    spec.dport_hi = 16'd1;
     if (NumRules < (1 << RuleW)) begin
-      spec = wildcard_spec();
-      spec.dport_lo = 16'd2;
-      spec.dport_hi = 16'd1;
       expect_first(make_cmd(OpRebuildRule, NumRules, 0, spec), StBadIndex,
                    "rule rebuild past the last rule with a bad spec");
+      expect_first(make_cmd(OpRepairRule, NumRules, 0, spec), StBadIndex,
+                   "repair rule past the last rule with a bad spec");
     end
+    expect_first(make_cmd(OpRepairRule, Target, 0, spec), StAbsent,
+                 "repair rule of an unused index with a bad spec, no repair open");
+    expect_first(make_cmd(OpRepairRule, Held, 0, spec), StBadSpec,
+                 "repair rule with a bad spec, no repair open");
 
     // prefix checks against placement, with every column taken
     @(negedge clk);
