@@ -24,7 +24,7 @@ Timing
     enable of 552 flops, -62 ps in engine 0 (430 endpoints below 0 ps) in the
     ``make synth`` run before the fixes below. The register is now loaded in
     every cycle of its two waits, so the decode no longer drives the enable,
-    but no full synthesis has been run since;
+    but no full synthesis has completed since;
   * the update engine's command register to its new rule entry through the
     value-map answer, -23 ps;
   * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
@@ -60,6 +60,10 @@ Protection
   writes the stored priority and rule index into the new column with fresh
   parity, so the damage is no longer flagged. The rule-table rebuild also
   takes priority and rule index from that metadata.
+* The label-table entry of a prefix that an engine already holds is read
+  in the check step and again by the take. An entry that turns bad between
+  the two fails the command with TABLE_ERROR only after the value-map take,
+  which is then undone. No test flips an entry in that window.
 * A value-map reference count with a flipped bit in both copies is lost. Its
   entry is then never freed and is reported at every read, and only a reset
   clears it. One flipped bit is corrected. This case has no test.
@@ -150,9 +154,6 @@ Verification
   entry only by the absence of later errors and reports.
 * No top-level test flips a reference-count bit. It is exercised only by the
   value-map unit test.
-* A modify whose new prefix has a bad label-table entry can get MAP_FULL
-  before TABLE_ERROR, because the value-map check runs before the prefix
-  check.
 * The prefix manager's release check (the read-only op that a delete or modify
   runs before any change) has no case in the prefix unit test. It is covered
   by the update unit test and the top-level ``rebuild_label`` test.
