@@ -26,18 +26,20 @@ Timing
 * ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths.
-* ``make pnr``, esn_range: not finished in the last run. After global
-  routing setup misses by 43.3 ps at WC (after the clock-tree step, 33.4 ps
-  at the output ``range_scrub_err[7]``). That path runs from a range-table
-  macro through the row parity and the report priority to the port, and at
-  the top level ends straight on a report register of the scrubber. Hold at
-  BC misses by 193 ps on port-to-port paths (``intake_adv`` to
-  ``range_scrub_err[23]``), because the unit's clock reaches its registers
-  and macros between 179 ps and 419 ps and the port clock takes the
-  earliest for launches and the latest for captures. The RTL was not
-  changed, because no routed figure existed in time to check a change
-  against. Registering the report in the unit would take the macro path off
-  the port, at one more cycle before the scrubber logs the error.
+* ``make pnr``, esn_range: every net routed, no DRC violation, setup met
+  (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
+  RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
+  ``intake_adv`` to the output ``range_scrub_err[23]``, a path through one
+  gate from port to port. The unit's clock reaches its registers and macros
+  between 179 ps and 419 ps, and the port clock takes the earliest for
+  launches and the latest for captures, so this check asks for more than
+  200 ps of delay that the top level, where both ends sit on one tree, does
+  not need. The report output also carried the worst setup path (33.4 ps
+  short after the clock-tree step), from a range-table macro through the row
+  parity and the report priority. Registering the report in the unit would
+  take both paths off the port, at one more cycle before the scrubber logs
+  the error. The RTL was not changed, because a new layout of the unit could
+  not be run in the time left to check it.
 * ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
   misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
   ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
