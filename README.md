@@ -130,7 +130,9 @@ maximum delays, 40 percent of the cycle for the neighbouring unit, against a
 virtual clock that follows the unit's clock tree. Each routed netlist is then
 proved equal to its RTL, and the synthesized netlist of the whole reduced
 build runs a top-level test in the simulator from unknown state. The table
-that `make pnr` prints comes from `syn/pnr_report.py`.
+that `make pnr` prints comes from `syn/pnr_report.py`. `PNR_JOBS` lays out
+that many units side by side and `PNR_CORES` sets the cores of each; the
+figures below come from runs of two cores each, up to ten units at once.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
