@@ -20,3 +20,6 @@ ALL_TOOLS = gatesyn laypnr poppy eqcheck
 PNR_EXE = $(shell command -v laypnr)
 EQUIV = tools/equiv.sh
 GLS_SIM = poppy sim --threads 1 -nospecify --seed 1 +seed=1
+# The port clock of the layout SDC follows the tree by a command of laypnr's
+# own, so its hook stays here.
+PNR_TOOL_HOOKS = PRE_CTS_TCL=$(abspath tools/pnr_port_clock.tcl)

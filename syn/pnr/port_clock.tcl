@@ -1,3 +1,0 @@
-# The virtual clock of the port delays follows the clock tree from here on;
-# the setting is kept in the database for the later steps.
-align_virtual_clocks -follow
