@@ -178,7 +178,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%: $(PNR_DIR)/%/synth/timing.txt
 	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  finish > $(PNR_DIR)/$*/flow.log 2>&1
+	  $(PNR_TOOL_HOOKS) finish > $(PNR_DIR)/$*/flow.log 2>&1
 	EQUIV_LIBS="$(PNR_STD_LIBS)" EQUIV_BLACKBOXES="$(MACRO_NAMES)" \
 	  $(EQUIV) $(PNR_DIR)/$*/equiv $* $(FILELIST_small) $(PNR_DIR)/$*/$(PNR_RESULTS)/6_final.v
 
