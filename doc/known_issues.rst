@@ -18,8 +18,9 @@ Timing
 * ``make pnr``, last run: esn_intake, esn_action, esn_scrub, esn_host and
   esn_pfxmgr have every net routed, no router DRC violation and no negative
   setup or hold slack at WC and BC. Their routed netlists were proved equal
-  to the RTL, except esn_pfxmgr, whose proof had not ended when this was
-  written.
+  to the RTL, except esn_pfxmgr, whose proof ended without an answer after
+  its budget of 3,600 s with 565 compare points undecided, which counts as a
+  failure. The proof ran without the synthesis stages as hints.
 * ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
   ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
   path through the value map from port to port.

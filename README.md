@@ -75,7 +75,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,918, mean 5,108 to 5,500 | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 91 ps; the netlist report misses by 180 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation; 5 of them meet at both corners, 4 of those proved equal to the RTL; 5 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation, and 9 of them proved equal to the RTL; 5 meet at both corners; 5 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. In the full build they
@@ -140,11 +140,11 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
 | esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
-| esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, proof not ended | open |
+| esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, no answer in 3,600 s | fails equivalence |
 | esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
 | esn_range | 70,058 | 10 | 16.6 | -101.4 | 91.4 | -156.8 | all nets, 0, equal | fails hold |
-| esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, proof not ended | fails setup |
+| esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
 | esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
 | esn_bvmem | 104,344 synthesized | | | | | | not laid out | open |
 
