@@ -25,8 +25,6 @@ Timing
     ``make synth`` run before the fixes below. The register is now loaded in
     every cycle of its two waits, so the decode no longer drives the enable,
     but no full synthesis has completed since;
-  * the update engine's command register to its new rule entry through the
-    value-map answer, -23 ps;
   * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
   * the bit-vector memory (+107 ps), the host read data from
     ``s_axi_araddr`` (+112 ps) and the range tables (+134 ps).
@@ -35,6 +33,15 @@ Timing
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide.
 
+* The update engine's command register to its new rule entry through the
+  value-map answer (-23 ps) was cut by loading the taken codes one cycle
+  after the take from the registered map answer. No full synthesis has run
+  since. A synthesis of the reduced build (``rtl/esn_acl_small.f``, same
+  script and constraints) puts the command register to the registered map
+  answer at +137 ps. Its worst endpoint in esn_update is then the
+  placement's shift cursor to its rule register at -10.7 ps, and the worst
+  of the reduced design is the value-map entries at -143.0 ps. An earlier
+  reduced-build run on the RTL before the change had this path at -38.3 ps.
 * Two paths were closed in RTL. A reported value-map correction is applied
   one cycle later from a registered one-hot select, and a release picks the
   stash entry that moves back from registered flags instead of walking the
