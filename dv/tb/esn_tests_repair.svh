@@ -281,21 +281,21 @@ function automatic esn_cmd_t rep_cmd(input logic [OpcodeW-1:0] opcode, input int
   return c;
 endfunction
 
-// Repair and rebuild commands are pushed and resolved here rather than by
-// the status poller, because their status has a code above 15 and a
-// column word. CMD_TARGET is staged first. The rule set does not change, so
-// the command still counts as a version for the key windows.
+// Repair and rebuild commands are pushed and popped here rather than by the
+// status poller, because their status carries a column word. CMD_TARGET is
+// staged first. The status goes through the common status check. The rule
+// set does not change, so the command still counts as a version for the key
+// windows.
 task automatic repair_cmd(input esn_cmd_t c, output esn_status_e code);
   logic [31:0]     info;
   logic [31:0]     seq_word;
   logic [31:0]     column_word;
-  ref_codes_t      allowed;
+  esn_sts_t        sts;
   longint unsigned start;
   wait_commands();
   poller_on = 0;
   while (!poller_idle) @(posedge clk);
   c.seq = next_seq;
-  allowed = model.expected_codes(c);
   cmd_log.push_back({cmd_text(c), " ", target_text(c.target)});
   if (cmd_log.size() > 12) void'(cmd_log.pop_front());
   cmds_pushed++;
@@ -314,14 +314,13 @@ task automatic repair_cmd(input esn_cmd_t c, output esn_status_e code);
   host.read(RepRegStsColumn, column_word);
   host.write(RepRegStsPop, 32'h1);
   status_seen++;
-  code = esn_status_e'(info[7:0]);
-  if (seq_word[15:0] != c.seq || seq_word[25:16] != c.rule || info[19:16] != c.opcode)
-    fail($sformatf("status seq %0d rule %0d opcode %0d, expected seq %0d rule %0d opcode %0d",
-                   seq_word[15:0], seq_word[25:16], info[19:16], c.seq, c.rule, c.opcode));
-  if (info[7:0] > 31 || !allowed[info[4:0]])
-    fail($sformatf("status %0d for %s %s, allowed codes 0x%08h", info[7:0], cmd_text(c),
-                   target_text(c.target), allowed));
-  model.apply(c, code, keys_accepted);
+  sts = '0;
+  sts.seq = seq_word[15:0];
+  sts.rule = seq_word[25:16];
+  sts.opcode = info[19:16];
+  sts.code = esn_status_e'(info[7:0]);
+  check_status(c, sts, keys_accepted);
+  code = sts.code;
 
   // STS_COLUMN names the lowest owed column while a repair is open
   if (c.opcode == OpRepairOpen || c.opcode == OpRepairRule) begin
@@ -334,8 +333,6 @@ task automatic repair_cmd(input esn_cmd_t c, output esn_status_e code);
   end else if (column_word != '0) begin
     fail($sformatf("STS_COLUMN 0x%08h after opcode %0d", column_word, c.opcode));
   end
-  last_code = code;
-  last_status_cycle = cycle;
   poller_on = 1;
 endtask
 

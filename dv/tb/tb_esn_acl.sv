@@ -23,6 +23,7 @@ module tb_esn_acl;
   localparam logic [11:0] RegStsInfo = 12'h100;
   localparam logic [11:0] RegErrInfo = 12'h120;
   localparam logic [11:0] RegErrPop = 12'h124;
+  localparam logic [11:0] RegStsPasses = 12'h12C;
 
   // CLOCK AND DUT
   logic                  clk;
@@ -165,7 +166,7 @@ module tb_esn_acl;
   int unsigned     status_seen;
   logic [SeqW-1:0] next_seq;
   string           cmd_log[$];
-  int unsigned     code_count[16];
+  int unsigned     code_count[32];
   esn_status_e     last_code;
   longint unsigned last_status_cycle;
   bit              poller_on;
@@ -175,6 +176,7 @@ module tb_esn_acl;
   esn_cmd_t        cmd_requests[$];
   int unsigned     cmd_requests_taken;
   int unsigned     cmd_requests_done;
+  bit              passes_register;  // STS_PASSES answers OKAY in this design
 
   // SCOREBOARD STATE
   typedef struct {
@@ -281,10 +283,124 @@ module tb_esn_acl;
     result_held: coverpoint held;
   endgroup
 
-  cg_field   field_cover;
-  cg_command command_cover;
-  cg_result  result_cover;
-  bit        stall_in_command;
+  localparam int unsigned MaxShiftBin = 255;
+
+  // Shift count of a placement, from STS_PASSES
+  covergroup cg_placement with function sample (int shifts, bit evicted);
+    shift_count: coverpoint shifts {bins shifts[] = {[0 : MaxShiftBin]};}
+    eviction: coverpoint evicted {bins evicted = {1};}
+  endgroup
+
+  // Table kind named by an accepted REPAIR_OPEN
+  covergroup cg_repair with function sample (int table_id);
+    repair_table: coverpoint table_id {
+      bins code = {0};
+      bins label = {[1 : 2]};
+      bins small_field = {[3 : 7]};
+      bins mac = {[8 : 18]};
+      bins port_range = {[19 : 22]};
+    }
+  endgroup
+
+  covergroup cg_table_error with function sample (bit from_metadata);
+    table_error: coverpoint from_metadata {bins metadata = {1};}
+  endgroup
+
+  covergroup cg_cuckoo with function sample (int moves);
+    cuckoo_path: coverpoint moves {
+      bins one = {1};
+      bins two = {2};
+      bins three_or_more = {[3 : 1000]};
+    }
+  endgroup
+
+  cg_field       field_cover;
+  cg_command     command_cover;
+  cg_result      result_cover;
+  cg_placement   placement_cover;
+  cg_repair      repair_cover;
+  cg_table_error table_error_cover;
+  cg_cuckoo      cuckoo_cover;
+  bit            stall_in_command;
+  int unsigned   cover_hits[string];  // bins hit, named as in the coverage data
+
+  // COVER SAMPLES
+  // Every sample also counts its bin under the name that Verilator gives it
+  // (array bins numbered from 0), and pass() prints the counts. The
+  // simulator writes no coverage data that Verilator's merge can read, so the
+  // coverage report takes simulator runs from these lines and checks them
+  // against the data of every Verilator run.
+  function automatic void note_cover(input string name);
+    if (cover_hits.exists(name)) cover_hits[name]++;
+    else cover_hits[name] = 1;
+  endfunction
+
+  function automatic void cover_field(input int kind_form);
+    field_cover.sample(kind_form);
+    if (kind_form inside {[0 : 4], [6 : 16], [18 : 37], [39 : 47]})
+      note_cover($sformatf("cg_field.field_kind_form.combos[%0d]",
+                           kind_form - (kind_form > 5) - (kind_form > 17) - (kind_form > 38)));
+  endfunction
+
+  function automatic void cover_command(input int opcode, input int code, input bit stalled);
+    command_cover.sample(opcode, code, stalled);
+    if (opcode inside {[1 : 9]}) note_cover($sformatf("cg_command.command_op.ops[%0d]", opcode - 1));
+    else if (opcode inside {0, [10 : 15]}) note_cover("cg_command.command_op.bad_op");
+    if (code inside {[0 : 16]}) note_cover($sformatf("cg_command.status_code.codes[%0d]", code));
+    note_cover($sformatf("cg_command.stall_during.auto_%0d", stalled));
+  endfunction
+
+  function automatic void cover_result(input bit hit, input bit error, input bit held);
+    result_cover.sample(hit, error, held);
+    note_cover($sformatf("cg_result.result_hit.auto_%0d", hit));
+    note_cover($sformatf("cg_result.result_error.auto_%0d", error));
+    note_cover($sformatf("cg_result.result_held.auto_%0d", held));
+  endfunction
+
+  function automatic void cover_placement(input int shifts, input bit evicted);
+    placement_cover.sample(shifts, evicted);
+    if (shifts inside {[0 : MaxShiftBin]})
+      note_cover($sformatf("cg_placement.shift_count.shifts[%0d]", shifts));
+    if (evicted) note_cover("cg_placement.eviction.evicted");
+  endfunction
+
+  function automatic void cover_repair_table(input int table_id);
+    string kind;
+    repair_cover.sample(table_id);
+    case (table_id) inside
+      0: kind = "code";
+      [1 : 2]: kind = "label";
+      [3 : 7]: kind = "small_field";
+      [8 : 18]: kind = "mac";
+      [19 : 22]: kind = "port_range";
+      default: kind = "";
+    endcase
+    if (kind != "") note_cover({"cg_repair.repair_table.", kind});
+  endfunction
+
+  // A test calls this with the code of a command that it expects to end
+  // with TABLE_ERROR because of bad column metadata.
+  function automatic void cover_meta_table_error(input esn_status_e code);
+    table_error_cover.sample(code == StTableError);
+    if (code == StTableError) note_cover("cg_table_error.table_error.metadata");
+  endfunction
+
+  // A cuckoo test calls this with the moves of a displacement path that its
+  // own copy of the bucket hashes found.
+  function automatic void cover_cuckoo_path(input int moves);
+    cuckoo_cover.sample(moves);
+    case (moves) inside
+      1: note_cover("cg_cuckoo.cuckoo_path.one");
+      2: note_cover("cg_cuckoo.cuckoo_path.two");
+      [3 : 1000]: note_cover("cg_cuckoo.cuckoo_path.three_or_more");
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void print_cover();
+    foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
+    $display("COVER END %0d", cover_hits.num());
+  endfunction
 
   // FAILURE
   function automatic void fail(input string what);
@@ -437,7 +553,7 @@ module tb_esn_acl;
         rule_bytes[obs.rule] += obs.flight.key.pkt_len;
         sample_fields(model.rule_at(obs.rule, obs.flight.high).spec);
       end
-      result_cover.sample(obs.hit, obs.error, obs.held);
+      cover_result(obs.hit, obs.error, obs.held);
       results_checked++;
     end
 
@@ -474,7 +590,7 @@ module tb_esn_acl;
     form[13] = (s.dscp_mask == 0) ? 0 : (&s.dscp_mask) ? 1 : 2;
     form[14] = (s.sport_lo == 0 && s.sport_hi == 16'hFFFF) ? 0 : (s.sport_lo == s.sport_hi) ? 1 : 2;
     form[15] = (s.dport_lo == 0 && s.dport_hi == 16'hFFFF) ? 0 : (s.dport_lo == s.dport_hi) ? 1 : 2;
-    for (int i = 0; i < 16; i++) field_cover.sample(3 * i + form[i]);
+    for (int i = 0; i < 16; i++) cover_field(3 * i + form[i]);
   endfunction
 
   // COMMANDS
@@ -524,37 +640,60 @@ module tb_esn_acl;
     end
   endtask
 
-  task automatic resolve_status(input esn_sts_t sts, input int unsigned seen_keys);
+  function automatic bit placement_op(input logic [OpcodeW-1:0] opcode);
+    return opcode inside {OpInsert, OpModify, OpMove};
+  endfunction
+
+  // STATUS CHECK
+  // Every status goes through here, whichever path popped it. The code must
+  // be one that the model allows before it applies the command. passes is
+  // the STS_PASSES word of the status, or -1 when it was not read.
+  function automatic void check_status(input esn_cmd_t cmd, input esn_sts_t sts, input int unsigned push_key,
+                                       input longint passes = -1);
+    ref_codes_t allowed;
+    if (sts.seq != cmd.seq || sts.rule != cmd.rule || sts.opcode != cmd.opcode)
+      fail($sformatf("status seq %0d rule %0d opcode %0d, expected seq %0d rule %0d opcode %0d",
+                     sts.seq, sts.rule, sts.opcode, cmd.seq, cmd.rule, cmd.opcode));
+    allowed = model.expected_codes(cmd);
+    if (sts.code > 31 || !allowed[sts.code[4:0]])
+      fail($sformatf("status %0d for %s%s, allowed codes 0x%08h", sts.code, cmd_text(cmd),
+                     cmd.opcode inside {[OpRepairOpen : OpRebuildLabel]} ? {" ", target_text(cmd.target)} : "",
+                     allowed));
+    model.apply(cmd, sts.code, push_key);
+    code_count[sts.code[4:0]]++;
+    last_code = sts.code;
+    last_status_cycle = cycle;
+    cover_command(int'(cmd.opcode), int'(sts.code), stall_in_command);
+    stall_in_command = 0;
+    if (passes >= 0 && sts.code == StOk && placement_op(cmd.opcode))
+      cover_placement(int'(passes[15:0]) - 1 - int'(passes[16]), passes[16]);
+    if (cmd.opcode == OpRepairOpen && sts.code inside {StOk, StRepairOwed, StMismatch})
+      cover_repair_table(int'(cmd.target.table_id));
+  endfunction
+
+  task automatic resolve_status(input esn_sts_t sts, input int unsigned seen_keys,
+                                input longint passes = -1);
     esn_cmd_t    cmd;
     int unsigned push_key;
     int unsigned push_result;
-    ref_codes_t  allowed;
     if (cmd_pending.size() == 0) fail($sformatf("status %0d with no command pending", sts.code));
     cmd = cmd_pending.pop_front();
     push_key = cmd_push_key.pop_front();
     push_result = cmd_push_result.pop_front();
     last_duration = cycle - cmd_push_cycle.pop_front();
-    if (sts.seq != cmd.seq || sts.rule != cmd.rule || sts.opcode != cmd.opcode)
-      fail($sformatf("status seq %0d rule %0d opcode %0d, expected seq %0d rule %0d opcode %0d",
-                     sts.seq, sts.rule, sts.opcode, cmd.seq, cmd.rule, cmd.opcode));
-    allowed = model.expected_codes(cmd);
-    if (sts.code > 15 || !allowed[sts.code[3:0]])
-      fail($sformatf("status %0d for %s, allowed codes 0x%04h", sts.code, cmd_text(cmd), allowed));
+    check_status(cmd, sts, push_key, passes);
     if (sts.code == StOk && cmd.opcode == OpCounters)
       counter_reads.push_back('{cmd.rule, push_result, seen_keys, sts.packets, sts.bytes, cmd.clear});
-    model.apply(cmd, sts.code, push_key);
-    code_count[sts.code[3:0]]++;
-    last_code = sts.code;
-    last_status_cycle = cycle;
-    command_cover.sample(int'(cmd.opcode), int'(sts.code), stall_in_command);
-    stall_in_command = 0;
   endtask
 
   // Pops and resolves every status while poller_on is set. A status counts as
   // seen once its pop returns, which only widens the windows.
   task automatic status_poller();
-    esn_sts_t sts;
-    bit       valid;
+    esn_sts_t    sts;
+    bit          valid;
+    logic [31:0] info;
+    logic [31:0] passes_word;
+    longint      passes;
     forever begin
       if (!poller_on || cmd_pending.size() == 0) begin
         status_idle = 1;
@@ -564,13 +703,23 @@ module tb_esn_acl;
       end
       status_idle = 0;
       poller_idle = 0;
+      passes = -1;
+      if (passes_register && placement_op(cmd_pending[0].opcode)) begin
+        host.read(RegStsInfo, info);
+        if (!info[31]) begin
+          repeat (4) @(posedge clk);
+          continue;
+        end
+        host.read(RegStsPasses, passes_word);
+        passes = longint'(passes_word);
+      end
       host.pop_status(valid, sts);
       if (!valid) begin
         repeat (4) @(posedge clk);
         continue;
       end
       status_seen++;
-      resolve_status(sts, keys_accepted);
+      resolve_status(sts, keys_accepted, passes);
     end
   endtask
 
@@ -808,6 +957,9 @@ module tb_esn_acl;
       fail($sformatf("CMD_DEQUEUED reads %0d after reset", value));
     if (!dequeue_register)
       $display("%s: CMD_DEQUEUED answers SLVERR, key windows end at the pushed commands", test_name);
+    host.read_resp(RegStsPasses, value, resp);
+    passes_register = (resp == 2'b00);
+    if (!passes_register) $display("%s: STS_PASSES answers SLVERR, shift counts not covered", test_name);
     host.max_delay = 2;
     poller_on = 1;
   endtask
@@ -829,6 +981,7 @@ module tb_esn_acl;
     if (latency >= 0)
       $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
     else $display("%s: latency not measured (no key with res_ready held high)", test_name);
+    print_cover();
     $display("TEST PASSED");
     $finish;
   endtask
@@ -863,6 +1016,7 @@ module tb_esn_acl;
     status_idle = 1;
     dequeue_idle = 1;
     dequeue_register = 0;
+    passes_register = 0;
     dequeue_polling = 0;
     dequeue_reads = 0;
     dequeue_tightened = 0;
@@ -898,6 +1052,10 @@ module tb_esn_acl;
     field_cover = new();
     command_cover = new();
     result_cover = new();
+    placement_cover = new();
+    repair_cover = new();
+    table_error_cover = new();
+    cuckoo_cover = new();
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
