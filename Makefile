@@ -47,21 +47,23 @@ MUTANT_TIMEOUT ?= 300
 
 export SIM_RUN SIM_CHECK
 
-.PHONY: all ci lint test elab synth mutants check-tools versions clean
+.PHONY: all ci lint test test-run test-report elab synth mutants check-tools versions clean
 .PHONY: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build) elab-$(build))
 
 all: lint test elab
 
 # CI
-# The heavy targets run one after another so that each gets every core; the
-# first failure does not stop the rest. The tests run last, so their summary
-# closes the output.
+# The test run, which serves both the test and the coverage reports, starts
+# together with the other checks so that its long simulator runs and model
+# builds overlap them. The first failure does not stop the rest, and the test
+# report closes the output.
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target lint elab formal || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
+	@status=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target test-run mutants formal elab lint || status=1; \
+	echo "ci: test run, mutants, formal, elab and lint took $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	$(MAKE) --no-print-directory test-report || status=1; \
+	echo "ci: $$(( $$(date +%s) - start )) s in all on $$(nproc) cores, JOBS=$(JOBS)"; \
 	exit $$status
 
 # LINT
@@ -74,9 +76,20 @@ $(BUILDS:%=lint-slang-%): lint-slang-%:
 	slang -q -Werror --error-limit 0 -f $(MACRO_LIST) -f $(FILELIST_$*) --top $(TOP)
 
 # TEST
+# One run builds every Verilator model once, with coverage, and runs every
+# test once. Its results and coverage data in $(TEST_RUNS) serve both reports.
+TEST_RUNS = $(BUILD)/test
+RUN_TESTS = $(PYTHON) dv/run_tests.py --list dv/tests.list --known dv/known_failing.list \
+  --out $(TEST_RUNS) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+
 test:
-	$(PYTHON) dv/run_tests.py --list dv/tests.list --known dv/known_failing.list \
-	  --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+	$(RUN_TESTS)
+
+test-run:
+	$(RUN_TESTS)
+
+test-report:
+	@$(RUN_TESTS) --report-only
 
 # ELAB
 elab: $(foreach build,$(BUILDS),elab-$(build))
@@ -98,8 +111,10 @@ synth:
 
 # MUTANTS
 mutants:
+	@start=$$(date +%s); status=0; \
 	$(PYTHON) dv/mutants/run.py --table $(MUTANTS) --list dv/tests.list \
-	  --waivers $(MUTANT_WAIVERS) --equivalent $(MUTANT_PROOFS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	  --waivers $(MUTANT_WAIVERS) --equivalent $(MUTANT_PROOFS) --out $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) || status=1; \
+	echo "mutants took $$(( $$(date +%s) - start )) s"; exit $$status
 
 check-tools:
 	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys; do \
@@ -126,15 +141,18 @@ $(FORMAL_JOBS:%=formal-%): formal-%:
 # COVERAGE
 COVERAGE_MIN ?= 90
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
 
-# Full-size tests run in make test only. Their Verilator model costs a
-# quarter of an hour to build with coverage, and they reach the same source
-# lines as the reduced build.
-COVERAGE_SKIP ?= dv/tb/tb_full.f
+# Bins of the shift count are needed from 0 up to the largest count seen.
+COVERAGE_REPORT = $(PYTHON) dv/coverage.py --list dv/tests.list --results $(TEST_RUNS) --rtl $(FILELIST_full) \
+  --exclusions dv/coverage_exclusions --waivers dv/cover_waivers --up-to-worst 'cg_placement.shift_count.shifts' \
+  --out $(BUILD)/coverage --min $(COVERAGE_MIN)
 
+# Test failures are reported here by the coverage report, which counts
+# passing runs only.
 coverage:
-	$(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_full) \
-	  --exclusions dv/coverage_exclusions --out $(BUILD)/coverage --min $(COVERAGE_MIN) \
-	  $(COVERAGE_SKIP:%=--skip-file-list %) \
-	  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+	$(RUN_TESTS) || echo "coverage: runs failed, the report below lists them"
+	$(COVERAGE_REPORT)
+
+coverage-report:
+	$(COVERAGE_REPORT)

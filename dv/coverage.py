@@ -2,15 +2,17 @@
 import argparse
 import fnmatch
 import os
+import re
 import sys
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from run_tests import (ListError, build_key, check_pass, missing_inputs, parse_tests, read_lines, run_command,
-                       verilator_build)
+from run_tests import (RESULTS, SIMULATORS, ListError, parse_tests, read_lines, read_results, run_command)
 
 KINDS = ("line", "branch")
+COVER_LINE = re.compile(r"^COVER (\S+) (\d+)$")
+COVER_END = re.compile(r"^COVER END (\d+)$")
+ARRAY_BIN = re.compile(r"^(.*)\[(\d+)\]$")
 
 
 def parse_exclusions(path):
@@ -49,123 +51,185 @@ def rtl_files(list_path):
     return files
 
 
+def fields_of(body):
+    return dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+
+
+def user_name(fields):
+    """Cover group bin or cover property of a user point, with its instance."""
+    return fields.get("h") or f"{fields.get('f', '?')}:{fields.get('l', '?')} {fields.get('o', '')}"
+
+
 def read_points(path):
-    """Coverage points of a merged Verilator data file, keyed without the hierarchy."""
+    """Line and branch points keyed without the hierarchy, and user points keyed by name."""
     points = defaultdict(int)
+    user = defaultdict(int)
     for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
         if not raw.startswith("C '"):
             continue
         body, _, count = raw[3:].rpartition("' ")
         if not count.strip().isdigit():
             raise ListError(f"{path}:{number}: cannot parse coverage line")
-        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        fields = fields_of(body)
         # Specialised copies of a module share their source points, so the
         # hierarchy and page are left out of the key for lines and branches.
-        kind = fields.get("t") if fields.get("t") in KINDS else "user"
-        detail = fields.get("o", "")
-        if kind == "user":
-            detail = body
-        key = (os.path.normpath(fields["f"]), int(fields["l"]), fields.get("n", ""), kind, detail)
-        points[key] += int(count)
-    return points
+        if fields.get("t") in KINDS:
+            key = (os.path.normpath(fields["f"]), int(fields["l"]), fields.get("n", ""), fields["t"],
+                   fields.get("o", ""))
+            points[key] += int(count)
+        else:
+            user[user_name(fields)] += int(count)
+    return points, user
 
 
-def user_name(body):
-    """Cover group bin or cover property of a user point, with its instance."""
-    fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
-    return fields.get("h") or f"{fields.get('f', '?')}:{fields.get('l', '?')} {fields.get('o', '')}"
+def read_cover_lines(path):
+    """Cover bins that a run's log names, with their counts; None when it names none."""
+    counts = {}
+    lines = 0
+    ended = False
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if not raw.startswith("COVER "):
+            continue
+        end = COVER_END.match(raw)
+        if end:
+            if int(end.group(1)) != lines:
+                raise ListError(f"{path}:{number}: {lines} cover lines before an end line that says "
+                                f"{end.group(1)}")
+            ended = True
+            continue
+        match = COVER_LINE.match(raw)
+        if not match or ended:
+            raise ListError(f"{path}:{number}: cannot parse cover line '{raw}'")
+        counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+        lines += 1
+    if lines and not ended:
+        raise ListError(f"{path}: cover lines without an end line")
+    return counts if ended else None
+
+
+def group_of(name):
+    return name.split(".", 1)[0]
+
+
+def disagreement(printed, counted):
+    """First bin of the printed groups where a log and the Verilator data of one run differ."""
+    groups = {group_of(name) for name in printed}
+    names = set(printed) | {name for name in counted if group_of(name) in groups}
+    for name in sorted(names):
+        if printed.get(name, 0) != counted.get(name, 0):
+            return f"{name} printed {printed.get(name, 0)}, counted {counted.get(name, 0)}"
+    return None
+
+
+def parse_waivers(path):
+    waivers = {}
+    for number, line in read_lines(path):
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            raise ListError(f"{path}:{number}: expected a cover point and a reason")
+        waivers[fields[0]] = fields[1]
+    return waivers
+
+
+def waiver_of(waivers, name):
+    return next((pattern for pattern in waivers if fnmatch.fnmatchcase(name, pattern.replace("[", "[[]"))), None)
+
+
+def beyond_worst(user, patterns):
+    """Bins of the up-to-worst points that lie above the highest bin any run hit."""
+    beyond = set()
+    for pattern in patterns:
+        bins = defaultdict(dict)
+        for name, count in user.items():
+            match = ARRAY_BIN.match(name)
+            if match and fnmatch.fnmatchcase(match.group(1), pattern):
+                bins[match.group(1)][int(match.group(2))] = (name, count)
+        for point in bins.values():
+            worst = max([index for index, (_, count) in point.items() if count > 0], default=0)
+            beyond |= {name for index, (name, _) in point.items() if index > worst}
+    return beyond
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def build(key, test, out, root, timeout, jobs):
-    problem, binary, _ = verilator_build(key, test, out, root, timeout, jobs,
-                                         options=["--coverage-line", "--coverage-user"])
-    return problem, binary
-
-
-def run(test, binary, out, root, timeout):
-    log_path = out / f"{test['name']}.log"
-    data_path = out / "data" / f"{test['name']}.dat"
-    command = [str(binary), f"+seed={test['seed']}", "+verilator+rand+reset+2",
-               f"+verilator+coverage+file+{data_path}"]
-    if test["seed"]:
-        command.append(f"+verilator+seed+{test['seed']}")
-    command += test["plusargs"]
-    outcome, seconds = run_command(command, log_path, root, timeout)
-    problem = check_pass(outcome, log_path)
-    if problem is None and not data_path.is_file():
-        problem = "no coverage data written"
-    return problem, data_path
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
+    parser.add_argument("--results", required=True, help="output folder of the test run")
     parser.add_argument("--rtl", required=True, help="RTL file list whose files are measured")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--waivers", required=True, help="cover points that no run needs to hit")
+    parser.add_argument("--up-to-worst", action="append", default=[],
+                        help="array bins of this cover point are needed up to the highest one hit")
     parser.add_argument("--out", required=True)
     parser.add_argument("--min", type=float, default=90.0)
-    parser.add_argument("--skip-file-list", action="append", default=[],
-                        help="tests on this file list are left out and named in the summary")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
 
     root = Path.cwd()
     out = Path(args.out).resolve()
-    (out / "data").mkdir(parents=True, exist_ok=True)
-    for old in (out / "data").glob("*.dat"):
-        old.unlink()
+    runs_dir = Path(args.results).resolve()
+    out.mkdir(parents=True, exist_ok=True)
     try:
         tests = parse_tests(args.list)
         exclusions = parse_exclusions(args.exclusions)
+        waivers = parse_waivers(args.waivers)
         measured = [os.path.normpath(file) for file in rtl_files(args.rtl)]
+        results, _, _ = read_results(runs_dir / RESULTS)
     except (OSError, ListError) as error:
         sys.exit(f"coverage: {error}")
     if not tests:
         sys.exit(f"coverage: no tests in {args.list}")
 
-    # BUILD AND RUN
+    # RUNS
+    # Every run of the list counts: Verilator runs through their coverage
+    # data, and every run through the cover lines its log prints.
     problems = {}
-    runnable = {}
-    not_run = sorted(name for name, test in tests.items() if "verilator" not in test["simulators"])
-    skipped = sorted(name for name, test in tests.items()
-                     if test["file_list"] in args.skip_file_list and name not in not_run)
-    for name, test in tests.items():
-        if name in not_run or name in skipped:
-            continue
-        problem = missing_inputs(test, root)
-        if problem:
-            problems[name] = problem
-        else:
-            runnable[name] = test
-    builds = {build_key(test): test for test in runnable.values()}
     data_files = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        build_runs = {key: pool.submit(build, key, test, out, root, args.build_timeout, args.jobs)
-                      for key, test in builds.items()}
-        runs = {}
-        for name, test in runnable.items():
-            problem, binary = build_runs[build_key(test)].result()
+    printed = {}
+    for name, test in tests.items():
+        for simulator in SIMULATORS:
+            if simulator not in test["simulators"]:
+                continue
+            run = f"{name} in {simulator}"
+            if (name, simulator) not in results:
+                problems[run] = "no result in the test run"
+                continue
+            problem, _, data = results[(name, simulator)]
             if problem:
-                problems[name] = problem
-            else:
-                runs[name] = pool.submit(run, test, binary, out, root, args.timeout)
-        for name, future in runs.items():
-            problem, data_path = future.result()
-            if problem:
-                problems[name] = problem
-            else:
-                data_files.append(data_path)
+                problems[run] = problem
+                continue
+            try:
+                printed[(name, simulator)] = read_cover_lines(runs_dir / f"{name}.{simulator}.log")
+            except (OSError, ListError) as error:
+                problems[run] = str(error)
+                continue
+            if simulator == "verilator":
+                data_files.append(Path(data))
+    verilator_runs = len(data_files)
+
+    # CROSS-CHECK
+    # A Verilator run whose log prints cover lines must print exactly the
+    # counts of its own data, which holds the simulator's cover lines to the
+    # bins that Verilator names.
+    for name, test in tests.items():
+        lines = printed.get((name, "verilator"))
+        if lines is None:
+            continue
+        try:
+            _, counted = read_points(runs_dir / "data" / f"{name}.dat")
+        except (OSError, ListError) as error:
+            problems[f"{name} in verilator"] = str(error)
+            continue
+        differ = disagreement(lines, counted)
+        if differ:
+            problems[f"{name} in verilator"] = f"cover lines disagree with the coverage data: {differ}"
 
     # MERGE
     merged = out / "merged.dat"
-    if merged.exists():
-        merged.unlink()
+    merged.unlink(missing_ok=True)
     if data_files:
         command = ["verilator_coverage", "--write", str(merged)] + [str(path) for path in data_files]
         outcome, _ = run_command(command, out / "merge.log", root, args.timeout)
@@ -173,25 +237,22 @@ def main():
             problems["merge"] = outcome or "no merged data"
         else:
             command = ["verilator_coverage", "--annotate", str(out / "annotated"), str(merged)]
-            run_command(command, out / "annotate.log", root, args.timeout)
+            outcome, _ = run_command(command, out / "annotate.log", root, args.timeout)
+            if outcome:
+                problems["annotate"] = outcome
+    else:
+        problems["merge"] = "no Verilator run passed, so there is no coverage data"
 
     # SUMMARY
     totals = defaultdict(lambda: defaultdict(lambda: [0, 0]))
-    user = [0, 0]
-    user_missed = []
+    user = {}
     dropped = 0
     if merged.is_file():
         try:
-            points = read_points(merged)
+            points, user = read_points(merged)
         except ListError as error:
             sys.exit(f"coverage: {error}")
-        for (file, line, _, kind, detail), count in points.items():
-            if kind == "user":
-                user[0] += count > 0
-                user[1] += 1
-                if count == 0:
-                    user_missed.append(user_name(detail))
-                continue
+        for (file, line, _, kind, _), count in points.items():
             if not file.startswith("rtl" + os.sep):
                 continue
             if excluded(exclusions, file, line):
@@ -199,6 +260,15 @@ def main():
                 continue
             totals[file][kind][0] += count > 0
             totals[file][kind][1] += 1
+    from_logs = defaultdict(int)
+    for (name, simulator), lines in sorted(printed.items()):
+        if simulator == "simulator" and lines:
+            for bin_name, count in lines.items():
+                from_logs[bin_name] += count
+    unknown = sorted(name for name in from_logs if name not in user)
+    for name, count in from_logs.items():
+        if name in user:
+            user[name] += count
 
     unmeasured = [file for file in measured if file not in totals and not excluded(exclusions, file, 0)]
     lines = [f"{'file':40} {'line':>18} {'branch':>18}"]
@@ -216,21 +286,33 @@ def main():
     cells = [f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%" for hit, total in grand.values()]
     lines.append(f"{'total':40} {cells[0]:>18} {cells[1]:>18}")
     lines.append(f"points excluded: {dropped}")
-    lines.append(f"testbench cover points hit: {user[0]} of {user[1]}")
-    lines += [f"  not hit: {name}" for name in sorted(user_missed)]
-    lines.append(f"runs passed: {len(data_files)} of {len(tests) - len(not_run) - len(skipped)}")
-    if not_run:
-        lines.append(f"not run, the test list keeps them out of Verilator: {' '.join(not_run)}")
-    if skipped:
-        lines.append(f"not run, their file list is left out of coverage "
-                     f"({' '.join(args.skip_file_list)}): {' '.join(skipped)}")
+
+    beyond = beyond_worst(user, args.up_to_worst)
+    needed = {name: count for name, count in user.items() if name not in beyond}
+    hit = sorted(name for name, count in needed.items() if count > 0)
+    simulator_only = sorted(name for name in hit if from_logs.get(name) == needed[name])
+    missed = sorted(name for name, count in needed.items() if count == 0)
+    waived = [name for name in missed if waiver_of(waivers, name)]
+    unwaived = [name for name in missed if not waiver_of(waivers, name)]
+    lines.append(f"testbench cover points hit: {len(hit)} of {len(needed)}, "
+                 f"{len(simulator_only)} of them in simulator runs only")
+    lines += [f"  hit in simulator runs only: {name}" for name in simulator_only]
+    lines += [f"  waived: {name} ({waivers[waiver_of(waivers, name)]})" for name in waived]
+    lines += [f"  beyond the worst seen: {name}" for name in sorted(beyond)]
+    lines += [f"  waived but hit, the waiver can go: {name}" for name in hit if waiver_of(waivers, name)]
+    stale = sorted(pattern for pattern in waivers if not any(waiver_of({pattern: ""}, name) for name in user))
+    lines.append(f"Verilator runs passed: {verilator_runs}, simulator runs read for cover lines: "
+                 f"{sum(1 for (_, simulator), found in printed.items() if simulator == 'simulator' and found)}")
 
     failures = [f"run {name}: {problem}" for name, problem in sorted(problems.items())]
     failures += [f"{file} has no coverage data" for file in unmeasured]
+    failures += [f"cover point not hit by any run: {name}" for name in unwaived]
+    failures += [f"cover line names no cover point of the Verilator data: {name}" for name in unknown]
+    failures += [f"waiver names no cover point: {pattern}" for pattern in stale if merged.is_file()]
     for kind in KINDS:
-        hit, total = grand[kind]
-        if percent(hit, total) < args.min:
-            failures.append(f"{kind} coverage {percent(hit, total):.1f}% is below {args.min:g}%")
+        got, total = grand[kind]
+        if percent(got, total) < args.min:
+            failures.append(f"{kind} coverage {percent(got, total):.1f}% is below {args.min:g}%")
     lines += ["FAIL " + failure for failure in failures] or ["PASS"]
 
     summary = out / "summary.txt"

@@ -1,18 +1,22 @@
 #!/usr/bin/env python3
 import argparse
 import hashlib
+import json
 import os
 import shlex
 import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 PASS_MARK = "TEST PASSED"
 SIMULATORS = ("simulator", "verilator")
 RUNS_FIELD = "runs="
+TIMEOUT_FIELD = "timeout="
+RESULTS = "results.json"
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
 
 class ListError(Exception):
@@ -35,7 +39,7 @@ def parse_runs(path, number, word):
 
 
 def parse_tests(path):
-    """Give the tests of a list: name, file list, top, an optional runs= field, plusargs, seed."""
+    """Give the tests of a list: name, file list, top, optional runs= and timeout= fields, plusargs, seed."""
     tests = {}
     for number, line in read_lines(path):
         fields = line.split()
@@ -43,8 +47,14 @@ def parse_tests(path):
             raise ListError(f"{path}:{number}: expected name, file list, top, plusargs, seed")
         name, file_list, top, *middle, seed = fields
         simulators = SIMULATORS
+        timeout = None
         if middle and middle[0].startswith(RUNS_FIELD):
             simulators = parse_runs(path, number, middle.pop(0))
+        if middle and middle[0].startswith(TIMEOUT_FIELD):
+            value = middle.pop(0)[len(TIMEOUT_FIELD):]
+            if not value.isdigit() or int(value) == 0:
+                raise ListError(f"{path}:{number}: time-out '{value}' is not a number of seconds")
+            timeout = int(value)
         plusargs = middle
         if not seed.isdigit():
             raise ListError(f"{path}:{number}: seed '{seed}' is not a number")
@@ -53,7 +63,7 @@ def parse_tests(path):
         if name in tests:
             raise ListError(f"{path}:{number}: test {name} listed twice")
         tests[name] = dict(name=name, file_list=file_list, top=top, plusargs=plusargs, seed=int(seed),
-                           simulators=simulators)
+                           simulators=simulators, timeout=timeout)
     return tests
 
 
@@ -82,11 +92,13 @@ def run_command(command, log_path, cwd, timeout, append=False):
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
+            if not command:
+                raise OSError("empty command")
             process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                        stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             log.write(f"cannot start: {error}\n")
-            return f"cannot start {command[0]}", 0.0
+            return f"cannot start {command[0] if command else 'an empty command'}", 0.0
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -198,80 +210,109 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
 def run_simulator(test, out, root, timeout):
     log_path = out / f"{test['name']}.simulator.log"
     outcome, seconds = run_command(fill(os.environ["SIM_RUN"], test), log_path, root, timeout)
-    return check_pass(outcome, log_path), seconds
+    return check_pass(outcome, log_path), seconds, None
 
 
 def run_verilator(test, binary, out, root, timeout):
     log_path = out / f"{test['name']}.verilator.log"
+    data_path = out / "data" / f"{test['name']}.dat"
     # Registers start from random values here and from x in the simulator.
-    command = [str(binary), f"+seed={test['seed']}", "+verilator+rand+reset+2"]
+    command = [str(binary), f"+seed={test['seed']}", "+verilator+rand+reset+2",
+               f"+verilator+coverage+file+{data_path}"]
     if test["seed"]:
         command.append(f"+verilator+seed+{test['seed']}")
     command += test["plusargs"]
     outcome, seconds = run_command(command, log_path, root, timeout)
-    return check_pass(outcome, log_path), seconds
+    problem = check_pass(outcome, log_path)
+    if problem is None and not data_path.is_file():
+        problem = "no coverage data written"
+    return problem, seconds, str(data_path) if problem is None else None
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--list", required=True)
-    parser.add_argument("--known", required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--build-timeout", type=int, default=900)
-    args = parser.parse_args()
+# ORDER
+# The longest simulator runs start first, so that they overlap the model
+# builds, and the builds that serve most tests start before the rest.
+def simulator_order(tests, default_timeout):
+    return sorted(tests, key=lambda test: -(test["timeout"] or default_timeout))
 
-    root = Path.cwd()
-    out = Path(args.out).resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    if "SIM_RUN" not in os.environ:
-        sys.exit("run_tests: SIM_RUN is not set, run through make")
-    try:
-        tests = parse_tests(args.list)
-        known = parse_known(args.known, tests)
-    except (OSError, ListError) as error:
-        sys.exit(f"run_tests: {error}")
-    if not tests:
-        sys.exit(f"run_tests: no tests in {args.list}")
 
-    # BUILD AND RUN
+def build_order(builds, tests):
+    users = {key: sum(build_key(test) == key for test in tests) for key in builds}
+    return sorted(builds, key=lambda key: -users[key])
+
+
+def run_all(tests, root, out, jobs, timeout, build_timeout):
+    """Build every Verilator model once and run every test; give results and build times."""
     results = {}
     runnable = {}
     for name, test in tests.items():
         problem = missing_inputs(test, root)
         if problem:
             for simulator in test["simulators"]:
-                results[(name, simulator)] = (problem, 0.0)
+                results[(name, simulator)] = (problem, 0.0, None)
         else:
             runnable[name] = test
-    in_simulator = {name: test for name, test in runnable.items() if "simulator" in test["simulators"]}
-    in_verilator = {name: test for name, test in runnable.items() if "verilator" in test["simulators"]}
-    builds = {build_key(test): test for test in in_verilator.values()}
+    in_simulator = [test for test in runnable.values() if "simulator" in test["simulators"]]
+    in_verilator = [test for test in runnable.values() if "verilator" in test["simulators"]]
+    builds = {build_key(test): test for test in in_verilator}
 
     build_times = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        build_runs = {key: pool.submit(verilator_build, key, test, out, root, args.build_timeout,
-                                       args.jobs)
-                      for key, test in builds.items()}
-        simulator_runs = {name: pool.submit(run_simulator, test, out, root, args.timeout)
-                          for name, test in in_simulator.items()}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        long_runs = [test for test in simulator_order(in_simulator, timeout) if test["timeout"]]
+        simulator_runs = {test["name"]: pool.submit(run_simulator, test, out, root, test["timeout"])
+                          for test in long_runs}
+        build_runs = {key: pool.submit(verilator_build, key, builds[key], out, root, build_timeout, jobs,
+                                       COVERAGE_OPTIONS)
+                      for key in build_order(builds, in_verilator)}
+        for test in in_simulator:
+            if test["name"] not in simulator_runs:
+                simulator_runs[test["name"]] = pool.submit(run_simulator, test, out, root, timeout)
         verilator_runs = {}
-        for name, test in in_verilator.items():
-            problem, binary, seconds = build_runs[build_key(test)].result()
-            build_times[build_key(test)] = (test["file_list"], problem, seconds)
-            if problem:
-                results[(name, "verilator")] = (problem, 0.0)
-            else:
-                verilator_runs[name] = pool.submit(run_verilator, test, binary, out, root, args.timeout)
+        keys = {future: key for key, future in build_runs.items()}
+        for future in as_completed(keys):
+            key = keys[future]
+            problem, binary, seconds = future.result()
+            build_times[key] = (builds[key]["file_list"], problem, seconds)
+            for test in in_verilator:
+                if build_key(test) != key:
+                    continue
+                if problem:
+                    results[(test["name"], "verilator")] = (problem, 0.0, None)
+                else:
+                    verilator_runs[test["name"]] = pool.submit(run_verilator, test, binary, out, root,
+                                                               test["timeout"] or timeout)
         for name, future in simulator_runs.items():
             results[(name, "simulator")] = future.result()
         for name, future in verilator_runs.items():
             results[(name, "verilator")] = future.result()
+    return results, build_times
 
-    # REPORT
-    # A test that the list runs in one simulator only is reported as not run
-    # in the other, so that no skip goes unseen.
+
+def write_results(path, results, build_times, seconds):
+    runs = [dict(name=name, simulator=simulator, problem=problem, seconds=round(run_seconds, 1), data=data)
+            for (name, simulator), (problem, run_seconds, data) in sorted(results.items())]
+    builds = [dict(key=key, file_list=file_list, problem=problem, seconds=round(build_seconds, 1))
+              for key, (file_list, problem, build_seconds) in sorted(build_times.items())]
+    path.write_text(json.dumps(dict(runs=runs, builds=builds, seconds=round(seconds, 1)), indent=1) + "\n")
+
+
+def read_results(path):
+    """Give (results, build times, seconds) of a results file; raise ListError when it cannot be read."""
+    try:
+        data = json.loads(Path(path).read_text())
+        results = {(run["name"], run["simulator"]): (run["problem"], run["seconds"], run["data"])
+                   for run in data["runs"]}
+        build_times = {build["key"]: (build["file_list"], build["problem"], build["seconds"])
+                       for build in data["builds"]}
+        return results, build_times, data["seconds"]
+    except (OSError, ValueError, KeyError, TypeError) as error:
+        raise ListError(f"cannot read the results of a test run in {path}: {error}")
+
+
+# REPORT
+# A test that the list runs in one simulator only is reported as not run
+# in the other, so that no skip goes unseen. A test without a result fails.
+def report(tests, known, results, build_times, seconds, out):
     passed = failed = unexpected = 0
     where = {"simulator": "the simulator", "verilator": "Verilator"}
     for name, test in sorted(tests.items()):
@@ -280,7 +321,7 @@ def main():
                 only = " and ".join(where[other] for other in test["simulators"])
                 print(f"{'-':5} {name:32} {simulator:9} {'':9}  not run: the test list runs it in {only} only")
                 continue
-            problem, seconds = results[(name, simulator)]
+            problem, run_seconds, _ = results.get((name, simulator), ("no result in this run", 0.0, None))
             if problem is None:
                 passed += 1
                 status = "XPASS" if name in known else "PASS"
@@ -293,10 +334,11 @@ def main():
                 detail = "listed as known failing, remove it from the list"
             elif status == "XFAIL":
                 detail = f"{problem} (known: {known[name]})"
-            print(f"{status:5} {name:32} {simulator:9} {seconds:7.1f} s  {detail}".rstrip())
-    for key, (file_list, problem, seconds) in sorted(build_times.items()):
-        print(f"Verilator model {key} ({file_list}) built in {seconds:.0f} s{', ' + problem if problem else ''}")
-    print(f"logs in {out}")
+            print(f"{status:5} {name:32} {simulator:9} {run_seconds:7.1f} s  {detail}".rstrip())
+    for key, (file_list, problem, build_seconds) in sorted(build_times.items()):
+        print(f"Verilator model {key} ({file_list}) built in {build_seconds:.0f} s"
+              f"{', ' + problem if problem else ''}")
+    print(f"tests built and run in {seconds:.0f} s, logs in {out}")
     for simulator in SIMULATORS:
         only = [name for name, test in tests.items() if test["simulators"] == (simulator,)]
         if only:
@@ -307,6 +349,47 @@ def main():
         print(f"{known_failures} known failures, listed in the known-failing list")
     print(f"{passed} passed, {unexpected} failed")
     return 1 if unexpected else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--report-only", action="store_true",
+                        help="report the results that the last run wrote into --out, without running")
+    args = parser.parse_args()
+
+    root = Path.cwd()
+    out = Path(args.out).resolve()
+    try:
+        tests = parse_tests(args.list)
+        known = parse_known(args.known, tests)
+    except (OSError, ListError) as error:
+        sys.exit(f"run_tests: {error}")
+    if not tests:
+        sys.exit(f"run_tests: no tests in {args.list}")
+
+    if args.report_only:
+        try:
+            results, build_times, seconds = read_results(out / RESULTS)
+        except ListError as error:
+            sys.exit(f"run_tests: {error}")
+        return report(tests, known, results, build_times, seconds, out)
+
+    if "SIM_RUN" not in os.environ:
+        sys.exit("run_tests: SIM_RUN is not set, run through make")
+    (out / "data").mkdir(parents=True, exist_ok=True)
+    for old in [out / RESULTS] + list((out / "data").glob("*.dat")):
+        old.unlink(missing_ok=True)
+    start = time.monotonic()
+    results, build_times = run_all(tests, root, out, args.jobs, args.timeout, args.build_timeout)
+    seconds = time.monotonic() - start
+    write_results(out / RESULTS, results, build_times, seconds)
+    return report(tests, known, results, build_times, seconds, out)
 
 
 if __name__ == "__main__":
