@@ -107,12 +107,20 @@ Verification
   simulator and passed, apart from the cuckoo tests, of which only
   ``cuckoo_reject`` was run there.
 * RULES_FULL, LABELS_FULL and GROUPS_FULL are reached at the top level only
-  in the full build, by ``full_openflow`` and ``full_adversarial``.
-* Coverage (``make coverage``) leaves out the tests on the full-size file
-  list, because the full-size Verilator model takes about 15 CPU minutes to
-  build. The figure comes from the unit tests and the reduced build, which
-  reach the same source lines. The status cover points of LABELS_FULL and
-  RULES_FULL are only hit by full-size tests and are reported as not hit.
+  in the full build, by ``full_openflow`` and ``full_adversarial``, and are
+  counted from the cover lines that these simulator runs print.
+* Line and branch coverage leaves out the tests on the full-size file list,
+  because they run in the simulator only. The figure comes from the unit
+  tests and the reduced build, which reach the same source lines.
+* Cover points that no run hits yet are waived, each with its reason, in
+  ``dv/cover_waivers``. The shift-count and eviction points wait for
+  STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
+  calls ``cover_meta_table_error``, and the cuckoo path points for cuckoo
+  tests that call ``cover_cuckoo_path``.
+* The simulator's cover counts come from the testbench's own copy of each
+  bin's range, not from the simulator's cover groups. Verilator runs check
+  that copy against their own data, so a bin that only full-size runs reach
+  is checked only by its name.
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines. The model builds compile that file at -O0 and the rest at -O2, so
   the test code itself runs unoptimised.

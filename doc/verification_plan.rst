@@ -387,7 +387,8 @@ full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
 runs there as well, as full_mac_evict, where it fills all 1,024 columns and
 evicts rules from full MAC blocks. These run in the simulator only: their 1 to 2.5
 million cycles are far too many for the Verilator model of the full build,
-so the full build adds nothing to line and branch coverage.
+so the full build adds nothing to line and branch coverage. Their cover
+points are counted from the cover lines they print.
 
 full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
 wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
@@ -507,7 +508,9 @@ full_openflow_s1 under ``make test``.
 Cover points
 ------------
 
-The cover groups sit in the testbench top.
+The cover groups sit in the testbench top. Every command's status, the
+repair and rebuild commands included, passes through one status check, which
+samples ``cg_command`` and the placement and repair points.
 
 .. list-table::
    :header-rows: 1
@@ -521,20 +524,44 @@ The cover groups sit in the testbench top.
        or full length, partial mask, prefix or range), 45 bins
    * - ``cg_command``
      - opcode 1 to 9 and a bad opcode, status codes 0 to 16, and whether
-       ``res_ready`` was low while a command was pending; the repair tests
-       push their own commands outside the command server, so their opcodes
-       and codes are sampled only where they pass through it
+       ``res_ready`` was low while a command from the command server was
+       pending
    * - ``cg_result``
      - hit, error, and whether ``res_ready`` was low while the key was in
        flight
+   * - ``cg_placement``
+     - ``shift_count``: shifts of an insert, modify or move that returned OK,
+       from STS_PASSES (passes less one, less one more after an eviction),
+       one bin per count from 0 to 255; ``eviction``: bit 16 of STS_PASSES
+   * - ``cg_repair``
+     - ``repair_table``: the table kind named in CMD_TARGET by a REPAIR_OPEN
+       that opened a repair (OK, REPAIR_OWED or MISMATCH): code stride, label
+       strides, small-field strides, MAC strides, port ranges
+   * - ``cg_table_error``
+     - ``table_error``: TABLE_ERROR from bad column metadata, sampled by
+       ``cover_meta_table_error`` with the code of a command that a test
+       expects to fail that way
+   * - ``cg_cuckoo``
+     - ``cuckoo_path``: displacement paths of one, two, and three or more
+       moves, sampled by ``cover_cuckoo_path`` from the cuckoo tests' own hash
+       computation
 
 The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
-``make coverage`` prints every cover point that no test hits. LABELS_FULL
-cannot occur in the reduced build (see Limits of this plan). RULES_FULL,
-LABELS_FULL and GROUPS_FULL are reached in the full build by the full-size
-tests.
+STS_PASSES is read before the pop of each insert, modify and move status,
+only when a read of it at start-up answers OKAY.
+
+Every run that passes prints one line per bin it hit (``COVER`` followed by
+the bin's name as Verilator gives it and the count) and a closing line with
+the number of such lines. ``make coverage`` adds these counts from the
+simulator runs, the full-size runs included, to the Verilator data. For each
+Verilator run it also compares the printed counts with that run's own data,
+and fails on a difference or on a name that the data does not hold.
+
+The report fails on a cover point that no run hits, unless ``dv/cover_waivers``
+lists it with a reason. Shift-count bins above the largest count any run
+reached are not needed, and the report gives their number.
 
 Acceptance corner cases
 -----------------------

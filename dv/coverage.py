@@ -298,7 +298,9 @@ def main():
                  f"{len(simulator_only)} of them in simulator runs only")
     lines += [f"  hit in simulator runs only: {name}" for name in simulator_only]
     lines += [f"  waived: {name} ({waivers[waiver_of(waivers, name)]})" for name in waived]
-    lines += [f"  beyond the worst seen: {name}" for name in sorted(beyond)]
+    for point in sorted({ARRAY_BIN.match(name).group(1) for name in beyond}):
+        count = sum(1 for name in beyond if name.startswith(point + "["))
+        lines.append(f"  {point}: {count} bins above the largest count reached, not needed")
     lines += [f"  waived but hit, the waiver can go: {name}" for name in hit if waiver_of(waivers, name)]
     stale = sorted(pattern for pattern in waivers if not any(waiver_of({pattern: ""}, name) for name in user))
     lines.append(f"Verilator runs passed: {verilator_runs}, simulator runs read for cover lines: "
