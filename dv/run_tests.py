@@ -85,12 +85,21 @@ def fill(template, test):
     return shlex.split(template.format(**values))
 
 
-def run_command(command, log_path, cwd, timeout, append=False):
+# A test's time-out counts processor seconds, so that a loaded machine does
+# not fail it. The wall clock stops a run that hangs without using the
+# processor, at WALL_FACTOR times the limit.
+WALL_FACTOR = 4
+CPU_SIGNALS = (signal.SIGXCPU, signal.SIGKILL)
+
+
+def run_command(command, log_path, cwd, timeout, append=False, cpu_limit=None):
     """Run one command into a log; give (outcome, seconds), outcome None on a clean exit."""
     start = time.monotonic()
     with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
+        if cpu_limit and command:
+            command = ["sh", "-c", 'ulimit -t "$0" && exec "$@"', str(cpu_limit)] + command
         try:
             if not command:
                 raise OSError("empty command")
@@ -106,6 +115,8 @@ def run_command(command, log_path, cwd, timeout, append=False):
             process.wait()
             return f"timeout after {timeout} s", time.monotonic() - start
     seconds = time.monotonic() - start
+    if cpu_limit and -code in CPU_SIGNALS:
+        return f"timeout after {cpu_limit} s of processor time", seconds
     if code < 0:
         return f"killed by signal {-code}", seconds
     if code != 0:
@@ -209,7 +220,8 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
 
 def run_simulator(test, out, root, timeout):
     log_path = out / f"{test['name']}.simulator.log"
-    outcome, seconds = run_command(fill(os.environ["SIM_RUN"], test), log_path, root, timeout)
+    outcome, seconds = run_command(fill(os.environ["SIM_RUN"], test), log_path, root, WALL_FACTOR * timeout,
+                                   cpu_limit=timeout)
     return check_pass(outcome, log_path), seconds, None
 
 
@@ -222,7 +234,7 @@ def run_verilator(test, binary, out, root, timeout):
     if test["seed"]:
         command.append(f"+verilator+seed+{test['seed']}")
     command += test["plusargs"]
-    outcome, seconds = run_command(command, log_path, root, timeout)
+    outcome, seconds = run_command(command, log_path, root, WALL_FACTOR * timeout, cpu_limit=timeout)
     problem = check_pass(outcome, log_path)
     if problem is None and not data_path.is_file():
         problem = "no coverage data written"
