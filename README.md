@@ -91,8 +91,16 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs, in this order and without stopping at the first failure:
+It runs the following without stopping at the first failure. The test run
+starts first and alongside the others, and its report comes last:
 
+- the test run: every unit and top-level test in the simulator and in
+  Verilator, on the reduced build and, for the 1,024-rule tests, on the full
+  build. Each Verilator model is built once, with line, branch and user
+  coverage, and each test runs once; the same run serves `test` and
+  `coverage`. The full-size tests run in the simulator only (the test list
+  says so with `runs=simulator`) and start first, with a time-out of their
+  own;
 - `lint`: Verilator and slang on the full-size and reduced builds;
 - `elab`: synthesis reads the whole design and checks it for latches, loops
   and undriven or multiply driven nets;
@@ -100,13 +108,34 @@ It runs, in this order and without stopping at the first failure:
   queues at small sizes;
 - `mutants`: 30 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst));
-- `coverage`: line and branch coverage of the RTL in Verilator, at least 90%
-  each, from the unit tests and the reduced-build top-level tests;
-- `test`: the unit and top-level tests in the simulator and in Verilator, on
-  the reduced build and, for the 1,024-rule tests, on the full build. The
-  full-size tests run in the simulator only (the test list says so with
-  `runs=simulator`). A test listed in `dv/known_failing.list` is run and
-  reported but does not fail the target.
+- the coverage report: line and branch coverage of the RTL in Verilator, at
+  least 90% each, from the unit tests and the reduced-build top-level tests,
+  and the testbench cover points of every run, the simulator-only full-size
+  runs included. A cover point that no run hits fails the report unless
+  `dv/cover_waivers` lists it with a reason;
+- the test report. A test listed in `dv/known_failing.list` is run and
+  reported but does not fail it.
+
+`make test` and `make coverage` each run the tests on their own and fail on
+their own criteria. `JOBS` sets the parallel jobs (the number of cores by
+default).
+
+Before the test run was shared, `make ci` took 51 to 68 minutes from a clean
+clone on 8 cores, the coverage and test stages about half an hour each. The
+shared run has not yet been timed to the end. Its one attempt ran on the
+8-core build machine with `JOBS=8` while other jobs held the load average
+between 83 and 118, so each process got about a quarter of a core:
+
+- mutants took 721 s, and two formal proofs (intake, host) reached their
+  600 s limit;
+- the Verilator conversion of the reduced top-level testbench had not ended
+  after 60 minutes, and that of the unit-test models took up to 12 minutes;
+- the four full-size simulator runs reached the 3,600 s wall-clock time-out
+  of that run after about 12 processor minutes each, which is why time-outs
+  now count processor seconds.
+
+No run with `JOBS=2` was made, because the `JOBS=8` run had not ended by
+the time it would have had to start.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
