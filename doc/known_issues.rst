@@ -117,6 +117,13 @@ Verification
   STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
   calls ``cover_meta_table_error``, and the cuckoo path points for cuckoo
   tests that call ``cover_cuckoo_path``.
+* ``make ci`` has not been timed to the end since the test run was shared
+  between the test and coverage reports, so the half-hour aim is unconfirmed.
+  Its one attempt ran on a machine loaded well past its 8 cores and was
+  stopped before the top-level Verilator model was built.
+* Once the design has STS_PASSES, the status poller reads STS_INFO and
+  STS_PASSES before it pops an insert, modify or move status, which adds two
+  host reads to each of them and shifts the timing of every test a little.
 * The simulator's cover counts come from the testbench's own copy of each
   bin's range, not from the simulator's cover groups. Verilator runs check
   that copy against their own data, so a bin that only full-size runs reach
