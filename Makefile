@@ -1,9 +1,8 @@
 BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-# The full-size Verilator model takes about a quarter of an hour to build on
-# a loaded 8-core machine. A test's time-out counts processor seconds, and
-# the wall clock allows four times as much.
+# Time-outs count processor seconds of each process, and the wall clock
+# allows four times as much.
 TEST_TIMEOUT ?= 1200
 BUILD_TIMEOUT ?= 3600
 TOP = esn_acl

@@ -85,9 +85,10 @@ def fill(template, test):
     return shlex.split(template.format(**values))
 
 
-# A test's time-out counts processor seconds, so that a loaded machine does
-# not fail it. The wall clock stops a run that hangs without using the
-# processor, at WALL_FACTOR times the limit.
+# Time-outs of tests and model builds count processor seconds of each
+# process, so that a loaded machine does not fail them. The wall clock stops
+# a run that hangs without using the processor, at WALL_FACTOR times the
+# limit.
 WALL_FACTOR = 4
 CPU_SIGNALS = (signal.SIGXCPU, signal.SIGKILL)
 
@@ -201,7 +202,7 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
     log_path = out / (log_name or f"build_{key}.log")
     command = (["verilator"] + VERILATOR_OPTIONS + list(options)
                + ["-f", test["file_list"], "--top-module", test["top"], "-Mdir", str(model_dir)])
-    outcome, seconds = run_command(command, log_path, root, timeout)
+    outcome, seconds = run_command(command, log_path, root, WALL_FACTOR * timeout, cpu_limit=timeout)
     binary = model_dir / f"V{test['top']}"
     if outcome:
         return f"build {outcome}", binary, seconds
@@ -209,7 +210,8 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
     with open(log_path, "a") as log:
         log.write(f"compiled at {HUGE_FUNCTION_OPT}: {' '.join(apart) or 'none'}\n")
     command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs)]
-    outcome, make_seconds = run_command(command, log_path, root, max(1, timeout - int(seconds)), append=True)
+    outcome, make_seconds = run_command(command, log_path, root, max(1, WALL_FACTOR * timeout - int(seconds)),
+                                        append=True, cpu_limit=timeout)
     seconds += make_seconds
     if outcome:
         return f"build {outcome}", binary, seconds
