@@ -121,8 +121,9 @@ Verification
   tests that call ``cover_cuckoo_path``.
 * ``make ci`` has not been timed to the end since the test run was shared
   between the test and coverage reports, so the half-hour aim is unconfirmed.
-  Its one attempt ran on a machine loaded well past its 8 cores and was
-  stopped before the top-level Verilator model was built.
+  Its one attempt ran on a machine loaded well past its 8 cores, where the
+  top-level Verilator model build and the full-size runs reached the
+  wall-clock time-outs of that run.
 * Once the design has STS_PASSES, the status poller reads STS_INFO and
   STS_PASSES before it pops an insert, modify or move status, which adds two
   host reads to each of them and shifts the timing of every test a little.

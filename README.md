@@ -128,11 +128,14 @@ between 83 and 118, so each process got about a quarter of a core:
 
 - mutants took 721 s, and two formal proofs (intake, host) reached their
   600 s limit;
-- the Verilator conversion of the reduced top-level testbench had not ended
-  after 60 minutes, and that of the unit-test models took up to 12 minutes;
+- the Verilator conversion of the reduced top-level testbench reached the
+  3,600 s wall-clock build time-out of that run, and that of the unit-test
+  models took up to 12 minutes;
 - the four full-size simulator runs reached the 3,600 s wall-clock time-out
-  of that run after about 12 processor minutes each, which is why time-outs
-  now count processor seconds.
+  of that run after about 12 processor minutes each.
+
+Time-outs of test runs and model builds have counted processor seconds
+since then.
 
 No run with `JOBS=2` was made, because the `JOBS=8` run had not ended by
 the time it would have had to start.
