@@ -122,23 +122,24 @@ default).
 
 Before the test run was shared, `make ci` took 51 to 68 minutes from a clean
 clone on 8 cores, the coverage and test stages about half an hour each. The
-shared run has not yet been timed to the end. Its one attempt ran on the
-8-core build machine with `JOBS=8` while other jobs held the load average
-between 83 and 118, so each process got about a quarter of a core:
+shared run was timed once, with `JOBS=8` on the 8-core build machine while
+other jobs held the load average between 52 and 118, so each process got
+about a quarter of a core. It took 5,317 s and failed on time-outs that the
+load caused:
 
+- the test run took 5,307 s. The 50 reduced-build top-level tests and the
+  unit tests passed in the simulator (1 to 210 s each). The Verilator build
+  of the reduced top-level testbench and of one unit testbench reached the
+  3,600 s wall-clock build time-out, the compiler was killed for lack of
+  memory in another, and the four full-size runs reached the 3,600 s
+  wall-clock time-out after about 12 processor minutes each;
 - mutants took 721 s, and two formal proofs (intake, host) reached their
   600 s limit;
-- the Verilator conversion of the reduced top-level testbench reached the
-  3,600 s wall-clock build time-out of that run, and that of the unit-test
-  models took up to 12 minutes;
-- the four full-size simulator runs reached the 3,600 s wall-clock time-out
-  of that run after about 12 processor minutes each.
+- the coverage and test reports took a few seconds each.
 
 Time-outs of test runs and model builds have counted processor seconds
-since then.
-
-No run with `JOBS=2` was made, because the `JOBS=8` run had not ended by
-the time it would have had to start.
+since then. No run with `JOBS=2` was made, because the `JOBS=8` run had not
+ended by the time it would have had to start.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
