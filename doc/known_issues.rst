@@ -119,11 +119,15 @@ Verification
   STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
   calls ``cover_meta_table_error``, and the cuckoo path points for cuckoo
   tests that call ``cover_cuckoo_path``.
-* ``make ci`` has not been timed to the end since the test run was shared
-  between the test and coverage reports, so the half-hour aim is unconfirmed.
-  Its one attempt ran on a machine loaded well past its 8 cores, where the
+* ``make ci`` with the shared test run has been timed once only, on a
+  machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
-  wall-clock time-outs of that run.
+  wall-clock time-outs of that run. The half-hour aim is unconfirmed, and so
+  is a build of the top-level Verilator model with coverage and the new
+  cover groups.
+* Each model build compiles with as many jobs as ``JOBS``, and several builds
+  overlap at the start of the test run. On the loaded machine the compiler
+  was killed for lack of memory in one of them.
 * Once the design has STS_PASSES, the status poller reads STS_INFO and
   STS_PASSES before it pops an insert, modify or move status, which adds two
   host reads to each of them and shifts the timing of every test a little.

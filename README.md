@@ -128,7 +128,7 @@ about a quarter of a core. It took 5,317 s and failed on time-outs that the
 load caused:
 
 - the test run took 5,307 s. The 50 reduced-build top-level tests and the
-  unit tests passed in the simulator (1 to 210 s each). The Verilator build
+  unit tests passed in the simulator (1 to 213 s each). The Verilator build
   of the reduced top-level testbench and of one unit testbench reached the
   3,600 s wall-clock build time-out, the compiler was killed for lack of
   memory in another, and the four full-size runs reached the 3,600 s
