@@ -138,8 +138,9 @@ Verification
 * Cover points that no run hits yet are waived, each with its reason, in
   ``dv/cover_waivers``. The shift-count and eviction points wait for
   STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
-  calls ``cover_meta_table_error``, and the cuckoo path points for cuckoo
-  tests that call ``cover_cuckoo_path``.
+  calls ``cover_meta_table_error``, the cuckoo path points for cuckoo
+  tests that call ``cover_cuckoo_path``, and the MAC stride repair point for
+  a test that repairs a MAC stride part.
 * ``make ci`` with the shared test run has been timed once only, on a
   machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
