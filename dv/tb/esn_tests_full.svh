@@ -14,6 +14,9 @@ typedef struct {
 
 column_t     full_columns[NumCols];
 bit          full_columns_known;
+int          full_bad_column = -1;  // its metadata was flipped to full_bad_rule
+int unsigned full_bad_rule;
+int unsigned full_true_rule;
 duration_t   full_in_place;
 duration_t   full_moved;
 duration_t   full_evicted;
@@ -86,12 +89,160 @@ task automatic read_columns();
   for (int c = 0; c < NumCols; c++) begin
     host.write(RegColumnSelect, 32'(c));
     host.read(RegColumnInfo, value);
+    if (c == full_bad_column) begin
+      if (!value[31] || value[25:16] != 10'(full_bad_rule))
+        fail($sformatf("COLUMN_INFO 0x%08h of column %0d, expected the flipped rule index %0d",
+                       value, c, full_bad_rule));
+      value[25:16] = 10'(full_true_rule);
+    end
     full_columns[c] = '{value[31], int'(value[25:16]), value[15:0]};
   end
   host.max_delay = delay_before;
   check_columns();
   full_columns_known = 1;
 endtask
+
+// PASS COUNTS
+// A command whose STS_PASSES is checked is pushed and resolved here, with
+// the status poller held, because the poller does not read STS_PASSES.
+localparam logic [11:0] PassRegStsSeq = 12'h104;
+localparam logic [11:0] PassRegPacketsLo = 12'h108;
+localparam logic [11:0] PassRegPacketsHi = 12'h10C;
+localparam logic [11:0] PassRegBytesLo = 12'h110;
+localparam logic [11:0] PassRegBytesHi = 12'h114;
+localparam logic [11:0] PassRegStsPop = 12'h118;
+localparam logic [11:0] PassRegStsPasses = 12'h12C;
+localparam int unsigned PassesEvicted = 16;  // STS_PASSES bit of an eviction
+
+esn_place_model place_model;
+duration_t      full_by_shifts[$];  // updates by the number of shifts they ran
+
+task automatic passes_cmd(input esn_cmd_t c, output esn_status_e code, output logic [31:0] passes);
+  esn_sts_t        sts;
+  logic [31:0]     info;
+  logic [31:0]     seq_word;
+  logic [31:0]     packets_lo, packets_hi, bytes_lo, bytes_hi;
+  longint unsigned start;
+  wait_commands();
+  poller_on = 0;
+  while (!poller_idle) @(posedge clk);
+  push_cmd(c);
+  start = cycle;
+  forever begin
+    host.read(RegStsInfo, info);
+    if (info[31]) break;
+    if (cycle - start > 400 * UpdateLimit)
+      fail($sformatf("no status %0d cycles after %s", 400 * UpdateLimit, cmd_text(c)));
+    repeat (2) @(posedge clk);
+  end
+  host.read(PassRegStsSeq, seq_word);
+  host.read(PassRegPacketsLo, packets_lo);
+  host.read(PassRegPacketsHi, packets_hi);
+  host.read(PassRegBytesLo, bytes_lo);
+  host.read(PassRegBytesHi, bytes_hi);
+  host.read(PassRegStsPasses, passes);
+  host.write(PassRegStsPop, 32'h1);
+  sts = '0;
+  sts.seq = seq_word[15:0];
+  sts.rule = seq_word[25:16];
+  sts.opcode = info[19:16];
+  sts.code = esn_status_e'(info[7:0]);
+  sts.packets = {packets_hi[3:0], packets_lo};
+  sts.bytes = {bytes_hi[15:0], bytes_lo};
+  status_seen++;
+  resolve_status(sts, keys_accepted);
+  code = sts.code;
+  poller_on = 1;
+endtask
+
+// The predictor works on a copy of the mirror, with each rule's MAC flag
+// from the model.
+function automatic void place_from_mirror();
+  if (place_model == null) place_model = new();
+  foreach (full_columns[c])
+    place_model.map[c] = '{full_columns[c].valid, full_columns[c].rule, full_columns[c].prio,
+                           full_columns[c].valid && is_mac_rule(full_columns[c].rule)};
+endfunction
+
+function automatic void place_to_mirror();
+  foreach (full_columns[c])
+    full_columns[c] = '{place_model.map[c].valid, place_model.map[c].rule, place_model.map[c].prio};
+endfunction
+
+function automatic bit command_mac(input esn_cmd_t c);
+  return (c.opcode == OpMove) ? is_mac_rule(c.rule) : spec_uses_mac(c.spec);
+endfunction
+
+function automatic ref_place_t place_predict(input esn_cmd_t c);
+  place_from_mirror();
+  return place_model.predict(c.rule, c.prio, command_mac(c));
+endfunction
+
+function automatic string spot_text(input ref_spot_t s);
+  return $sformatf("block %0d column %0d cost %0d %s", s.block, s.column, s.cost,
+                   s.side > 0 ? "upper side" : s.side < 0 ? "lower side" : "in the gap");
+endfunction
+
+function automatic string placement_text(input ref_place_t p);
+  if (p.code != StOk) return $sformatf("status %0d, passes 0", p.code);
+  if (!p.evict) return $sformatf("%s, passes %0d", spot_text(p.spot), p.passes);
+  return $sformatf("rule %0d evicted from column %0d to %s, then %s, passes %0d", p.evicted_rule,
+                   p.evicted_from, spot_text(p.evicted_spot), spot_text(p.spot), p.passes);
+endfunction
+
+// Predicts a command from the mirror, runs it, and checks its status,
+// STS_PASSES and the columns the prediction names. The mirror then holds
+// the predicted map. Without exact, fewer passes than predicted also pass.
+task automatic place_step(input esn_cmd_t c, output ref_place_t p, output esn_status_e code,
+                          input bit exact = 1);
+  logic [31:0] passes;
+  logic [31:0] wanted;
+  logic [31:0] value;
+  if (!full_columns_known) read_columns();
+  p = place_predict(c);
+  passes_cmd(c, code, passes);
+  if (code != p.code)
+    fail($sformatf("status %0d for %s, predicted %s", code, cmd_text(c), placement_text(p)));
+  wanted = (code == StOk) ? {15'b0, p.evict, 16'(p.passes)} : '0;
+  if (exact ? passes != wanted : (passes[PassesEvicted] != wanted[PassesEvicted] ||
+                                  passes[15:0] > wanted[15:0]))
+    fail($sformatf("STS_PASSES 0x%08h for %s, expected 0x%08h (%s)", passes, cmd_text(c), wanted,
+                   placement_text(p)));
+  if (code != StOk) return;
+  place_model.apply(p, c.rule, c.prio, command_mac(c), c.opcode != OpInsert);
+  place_to_mirror();
+  host.write(RegColumnSelect, 32'(p.spot.column));
+  host.read(RegColumnInfo, value);
+  if (!value[31] || value[25:16] != 10'(c.rule) || value[15:0] != c.prio)
+    fail($sformatf("column %0d reads 0x%08h after %s, expected rule %0d priority %0d (%s)",
+                   p.spot.column, value, cmd_text(c), c.rule, c.prio, placement_text(p)));
+  if (p.evict) begin
+    host.write(RegColumnSelect, 32'(p.evicted_spot.column));
+    host.read(RegColumnInfo, value);
+    if (!value[31] || value[25:16] != 10'(p.evicted_rule))
+      fail($sformatf("column %0d reads 0x%08h, expected the evicted rule %0d (%s)",
+                     p.evicted_spot.column, value, p.evicted_rule, placement_text(p)));
+  end
+endtask
+
+// Reads every column and compares the map with the mirror's prediction.
+task automatic compare_columns(input string what);
+  column_t wanted[NumCols];
+  wanted = full_columns;
+  read_columns();
+  foreach (wanted[c])
+    if (wanted[c].valid != full_columns[c].valid ||
+        (wanted[c].valid && (wanted[c].rule != full_columns[c].rule ||
+                             wanted[c].prio != full_columns[c].prio)))
+      fail($sformatf("%s: column %0d holds %0d/rule %0d/priority %0d, predicted %0d/rule %0d/priority %0d",
+                     what, c, full_columns[c].valid, full_columns[c].rule, full_columns[c].prio,
+                     wanted[c].valid, wanted[c].rule, wanted[c].prio));
+endtask
+
+function automatic void add_by_shifts(input int unsigned shifts);
+  while (full_by_shifts.size() <= shifts) full_by_shifts.push_back('{0, 0, 0});
+  add_duration(full_by_shifts[shifts]);
+endfunction
 
 // PLACEMENT RULE
 // From the architecture document (Update order): among the blocks allowed
@@ -166,7 +317,7 @@ endfunction
 function automatic bit moving_prio(input int unsigned rule, input bit mac,
                                    output logic [PrioW-1:0] prio);
   int unsigned frees[$];
-  int unsigned gap[$];
+  ref_place_t  p;
   int          a;
   foreach (full_columns[i])
     if (!full_columns[i].valid && column_allowed(i, mac)) frees.push_back(i);
@@ -179,8 +330,9 @@ function automatic bit moving_prio(input int unsigned rule, input bit mac,
         if (!full_columns[a].valid || !full_columns[a + 1].valid) continue;
         if (int'(full_columns[a].prio) - int'(full_columns[a + 1].prio) < 2) continue;
         prio = PrioW'($urandom_range(full_columns[a].prio - 1, full_columns[a + 1].prio + 1));
-        gap_for(rule, prio, mac, gap);
-        if (gap.size() == 0) return 1;
+        place_from_mirror();
+        p = place_model.predict(rule, prio, mac);
+        if (p.code == StOk && p.spot.cost > 0) return 1;
       end
   return 0;
 endfunction
@@ -423,6 +575,7 @@ task automatic timed_in_place(input int unsigned count);
   int               old_column;
   esn_cmd_t         c;
   esn_status_e      code;
+  ref_place_t       p;
   foreach (taken[i]) taken[i] = 0;
   for (int i = 0; i < count; i++) begin
     if (!full_columns_known) read_columns();
@@ -439,9 +592,10 @@ task automatic timed_in_place(input int unsigned count);
       old_column = column_of(rule);
       c = make_cmd(OpModify, rule, prio, $urandom, plain_spec());
     end
-    run_cmd(c, code);
+    place_step(c, p, code, 0);
     if (code != StOk) continue;
     add_duration(full_in_place);
+    add_by_shifts(p.spot.cost);
     confirm_in_place(rule, prio, gap, old_column);
   end
 endtask
@@ -451,6 +605,7 @@ task automatic timed_moves(input int unsigned count);
   logic [PrioW-1:0] prio;
   esn_cmd_t         c;
   esn_status_e      code;
+  ref_place_t       p;
   for (int i = 0; i < count; i++) begin
     if (!full_columns_known) read_columns();
     case (i % 3)
@@ -470,12 +625,15 @@ task automatic timed_moves(input int unsigned count);
         c = make_cmd(OpMove, rule, prio, 0, any_spec());
       end
     endcase
-    run_cmd(c, code);
-    full_columns_known = 0;
-    $display("%s: %s with moves, status %0d, %0d cycles push to status", test_name,
+    place_step(c, p, code, 0);
+    $display("%s: %s with moves, status %0d, %0d cycles push to status, %s", test_name,
              c.opcode == OpInsert ? "insert" : c.opcode == OpModify ? "modify" : "move", code,
-             last_duration);
-    if (code == StOk) add_duration(full_moved);
+             last_duration, placement_text(p));
+    if (code == StOk) begin
+      add_duration(full_moved);
+      add_by_shifts(p.spot.cost);
+    end
+    compare_columns("after an update with moves");
   end
 endtask
 
@@ -488,6 +646,7 @@ task automatic timed_evictions(input int unsigned count);
   bit               movable;
   esn_cmd_t         c;
   esn_status_e      code;
+  ref_place_t       p;
   for (int i = 0; i < count; i++) begin
     if (!full_columns_known) read_columns();
     movable = 0;
@@ -502,10 +661,10 @@ task automatic timed_evictions(input int unsigned count);
       continue;
     end
     c = make_cmd(OpInsert, rule, prio, action_of(rule), mac_spec());
-    run_cmd(c, code);
-    full_columns_known = 0;
-    $display("%s: MAC insert with an eviction, status %0d, %0d cycles push to status", test_name,
-             code, last_duration);
+    place_step(c, p, code, 0);
+    $display("%s: MAC insert with an eviction, status %0d, %0d cycles push to status, %s",
+             test_name, code, last_duration, placement_text(p));
+    compare_columns("after an eviction");
     if (code == StOk) begin
       add_duration(full_moved);
       add_duration(full_evicted);
@@ -596,6 +755,8 @@ task automatic test_full_openflow();
   measure_idle_throughput(plusarg_or("cycles", 2000));
 
   // FREE COLUMNS OUTSIDE THE MAC BLOCKS
+  // No keys here, because this phase is not measured.
+  stop_traffic();
   frees = plusarg_or("frees", 24);
   deleted = 0;
   while (deleted < frees) begin
@@ -621,6 +782,9 @@ task automatic test_full_openflow();
   $display("%s: targets measured by cycle %0d", test_name, cycle);
   print_target("update_in_place", full_in_place, UpdateLimit);
   print_target("update_moved", full_moved, 0);
+  foreach (full_by_shifts[k])
+    if (full_by_shifts[k].count > 0)
+      print_target($sformatf("update_shifts_%0d", k), full_by_shifts[k], 0);
   print_target("update_evicted", full_evicted, 0);
   require(full_in_place.count > 0, "no insert or modify with a free column in place completed");
   require(full_in_place.worst <= UpdateLimit,

@@ -849,6 +849,7 @@ module tb_esn_acl;
   endtask
 
   `include "esn_tests.svh"
+  `include "esn_tests_place.svh"
 
   // MAIN
   initial begin
@@ -939,6 +940,12 @@ module tb_esn_acl;
       "log_stall": test_log_stall();
       "cover_parity": test_cover_parity();
       "default_action_traffic": test_default_action_traffic();
+      "place_model": test_place_model();
+      "place_near_side": test_place_near_side();
+      "place_later_block": test_place_later_block();
+      "place_one_block": test_place_one_block();
+      "place_evict_blocks": test_place_evict_blocks();
+      "place_meta_bad": test_place_meta_bad();
       default: begin
         bit found;
         found = 0;
