@@ -96,6 +96,26 @@ Behaviour to note
 Verification
 ------------
 
+* The placement tests (``place_near_side``, ``place_later_block``,
+  ``place_one_block``, ``place_meta_bad``, ``place_evict_blocks``) and
+  ``full_openflow`` fail against the design as it stands, which does not yet
+  follow the Placement section of the interface document: STS_PASSES answers
+  SLVERR and reads 0, and an insert that needs shifts is placed by the first
+  block with room rather than by least cost. They are listed in
+  ``dv/known_failing.list`` until the design follows the section.
+* STS_PASSES is checked only for commands that a test pushes on its own. The
+  status poller does not read it, so the back-to-back and random commands of
+  ``full_openflow`` and the other tests are not checked for their pass count.
+* The predictor takes the higher column when two eviction candidates of one
+  block both cost 0 (the rule ranks between two adjacent rules without MAC
+  match). The interface document's tie rule (earlier block, then the upper
+  side) does not say which of the two is meant, and no test reaches the case.
+  A modify that turns a rule sitting in a MAC block into a MAC rule, which
+  evicts its own old version, is not predicted either.
+* ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
+  on the reduced build only, because the metadata flip is built for that
+  build. A flipped priority bit is not tested in placement.
+
 * The full-size tests run in the simulator only. The Verilator model of the
   full build ran ``full_adversarial`` for over 17 minutes of processor time
   without finishing. They run 1 to 2.5 million cycles each, most of it

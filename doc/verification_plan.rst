@@ -62,7 +62,11 @@ Testbench
        and low range rows, rule-table, label-table and action-store entries,
        reduced build only
    * - ``dv/tb/esn_tests_full.svh``
-     - the full-size tests, the column mirror and the target measurements
+     - the full-size tests, the column mirror, the STS_PASSES check and the
+       target measurements
+   * - ``dv/tb/esn_tests_place.svh``
+     - the placement tests: least-shift placement, evictions and bad
+       metadata in placement
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -93,6 +97,14 @@ specification's order:
 When the design posts an acceptable placement code the model applies nothing.
 The model logs the rule each command changed, so the rule set of any earlier
 version can be rebuilt for a key whose window is still open.
+
+The model also holds a placement predictor (class ``esn_place_model``). It
+takes the column map read through COLUMN_SELECT and COLUMN_INFO, with each
+rule's MAC flag from the model, and computes by the interface document's
+Placement section the cost of every block, the chosen block and column, the
+shifted columns, the eviction candidate, the status of a refused command and
+the value of STS_PASSES. It then gives the map after the command. Blocks
+whose metadata a test has flipped are passed over.
 
 The model was checked on its own by ``ref_model``, which runs hand-worked
 cases for every BAD_SPEC variant, the match of prefixes, port ranges and
@@ -374,10 +386,58 @@ Tests
        table 33 and shows in COLUMN_INFO; a modify moves the rule to a
        column with fresh metadata, and the freed entry is logged at most
        once more and then stops reporting
+   * - place_model
+     - the placement predictor on its own: hand-worked maps for the near
+       and far side, a tie between the sides, a move whose old column
+       counts, a later block, a tie between blocks, a MAC block in place,
+       a whole block shifted, RULES_FULL, MAC_FULL, an eviction, a block
+       passed over and TABLE_ERROR
+   * - place_near_side
+     - a full table with two free columns in one block, one two columns from
+       the new rule's place and one far on the other side: the near side
+       shifts, on both sides; equal costs take the upper side; a move and a
+       modify count their old column as committed
+   * - place_later_block
+     - the first block's free column is far, a later block's close: the
+       later block wins; equal costs go to the earlier block; a MAC block
+       with a free column in place wins over the other blocks
+   * - place_one_block
+     - one free column at the far end of the last block: a top rule shifts
+       63 columns; RULES_FULL for an insert and a move; a MAC block as the
+       only open block for a rule without MAC match; a MAC rule that evicts
+   * - place_meta_bad
+     - a flipped rule-index bit in the metadata of a column that the
+       cheapest placement would shift: the insert goes to another block and
+       the entry is logged as table 33; with no other block an insert and a
+       move end TABLE_ERROR, and a key sweep and the column map are the same
+       before and after; the rule is moved out, the freed entry is logged at
+       most once more and then stops, no key is flagged, and the block takes
+       rules again
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial
      - full build: see Full-size tests
+   * - place_evict_blocks
+     - full build: one low rule in the first column of each block without
+       MAC strides, then the MAC blocks filled with MAC rules and one rule
+       without MAC match in each; a MAC rule evicts the candidate of least
+       cost (costs 3, 1, 20 and 3), and another the earlier of two equal
+       candidates
+
+Placement tests
+---------------
+
+The placement tests fill the table in rank order with no keys and then run
+keys, 60 % of them on live rules, under every update. Before each insert,
+modify or move the predictor is given the column map, and the command is
+pushed on its own. The status poller does not read STS_PASSES, so the test
+pops the status itself and checks the status code, STS_PASSES (pass count
+and eviction bit) and the rule's predicted column, then the evicted rule's
+new column. After each case every column is read and compared with the
+predicted map. A delete must post 0. Each case first checks that the
+predictor chooses the block, side and cost the case is meant for, so a
+setup that drifts fails instead of testing something else. The scoreboard's
+consistency windows apply to every key.
 
 Full-size tests
 ---------------
@@ -402,19 +462,22 @@ table is full. Then:
   rules matching a MAC address only in the MAC blocks, and the columns of
   each block in rank order;
 * 2,000 cycles of keys with no command must all be accepted;
-* 24 rules outside the MAC blocks are deleted;
+* 24 rules outside the MAC blocks are deleted, with no keys;
 * at full key load (a key offered in every cycle, ``res_ready`` high) ten
   commands of every kind, counter reads included, run back to back, and
   every 8-cycle window must accept at least 7 keys;
 * eight inserts and modifies, one at a time, are given a priority between the
-  neighbours of a free column. From the mirror and the placement rule of the
-  architecture document (Update order) the test knows that a free column is
-  in place. Afterwards the rule must sit in that gap and a modify's old
-  column must be free. None may take more than 8,192 cycles from the start
-  of staging to the status pop;
-* two updates aimed a few columns from a free column, so that placement
-  finds no gap, and one MAC insert while the MAC blocks are full and hold
-  rules without MAC match, are timed and reported;
+  neighbours of a free column, so that the placement predictor finds a free
+  column in place. Afterwards the rule must sit in the predicted column and
+  a modify's old column must be free. None may take more than 8,192 cycles
+  from the start of staging to the status pop;
+* two updates aimed a few columns from a free column, for which the
+  predictor finds no block with a free column in place, and one MAC insert
+  while the MAC blocks are full and hold rules without MAC match, are timed
+  and reported, and the whole map is compared with the prediction after
+  each;
+* every one of these timed updates must post the predicted eviction bit in
+  STS_PASSES and no more passes than predicted;
 * twelve random inserts, modifies, moves, counter reads and deletes run back
   to back with 70 % ``res_ready``, and the mirror is read and checked again.
 
@@ -499,6 +562,10 @@ full_openflow_s1 under ``make test``.
    * - ``TARGET update_moved``
      - count, worst and mean of updates that need neighbour shifts or an
        eviction
+     - reported
+   * - ``TARGET update_shifts_K``
+     - count, worst and mean of the timed updates whose predicted cost is
+       K shifts, K = 0 for a free column in place
      - reported
    * - ``TARGET update_evicted``
      - the evictions alone (also printed by full_adversarial)
