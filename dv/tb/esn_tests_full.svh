@@ -240,8 +240,11 @@ task automatic compare_columns(input string what);
 endtask
 
 function automatic void add_by_shifts(input int unsigned shifts);
+  duration_t stats;
   while (full_by_shifts.size() <= shifts) full_by_shifts.push_back('{0, 0, 0});
-  add_duration(full_by_shifts[shifts]);
+  stats = full_by_shifts[shifts];
+  add_duration(stats);
+  full_by_shifts[shifts] = stats;
 endfunction
 
 // PLACEMENT RULE
