@@ -391,7 +391,8 @@ Tests
        and far side, a tie between the sides, a move whose old column
        counts, a later block, a tie between blocks, a MAC block in place,
        a whole block shifted, RULES_FULL, MAC_FULL, an eviction, a block
-       passed over and TABLE_ERROR
+       passed over and TABLE_ERROR; in the full build (full_place_model)
+       also the map that place_evict_blocks builds and its two evictions
    * - place_near_side
      - a full table with two free columns in one block, one two columns from
        the new rule's place and one far on the other side: the near side

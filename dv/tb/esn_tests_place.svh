@@ -210,6 +210,32 @@ task automatic test_place_model();
              21, "insert past a block with bad metadata");
   model_case(m, 1010, model_between(m, nb * 64 + 43, nb * 64 + 44), 0, 0, StTableError, 0, 0, 0, 0,
              "no other block");
+  // eviction across MAC blocks, built as place_evict_blocks builds it
+  if (NumMacBlocks >= 4) begin
+    bit plain_rank[int];
+    m.clear();
+    for (int b = NumMacBlocks; b < NumBlocks; b++)
+      model_case(m, 2000 + b, PrioW'(100 * (b - NumMacBlocks + 1)), 0, 0, StOk, b * 64, 0, 0, 1,
+                 "anchor");
+    plain_rank[60] = 1;
+    plain_rank[BlockCols + 62] = 1;
+    plain_rank[2 * BlockCols + 20] = 1;
+    plain_rank[3 * BlockCols + 3] = 1;
+    for (int rank = 0; rank < NumMacCols; rank++)
+      model_case(m, 3000 + rank, PrioW'(50000 - 100 * rank), !plain_rank.exists(rank), 0, StOk, rank,
+                 0, 0, 1, "MAC-block fill");
+    p = m.predict(4000, model_between(m, 2 * 64 + 40, 2 * 64 + 41), 1);
+    require(p.code == StOk && p.evict && p.evicted_from == BlockCols + 62 && p.spot.cost == 1 &&
+            p.spot.column == BlockCols + 63 && p.evicted_spot.column == NumMacBlocks * 64 &&
+            p.evicted_spot.cost == 1 && p.passes == 4,
+            $sformatf("predictor: least-cost eviction gives %s", placement_text(p)));
+    m.apply(p, 4000, model_between(m, 2 * 64 + 40, 2 * 64 + 41), 1, 0);
+    p = m.predict(4001, model_between(m, 2 * 64 + 63, 3 * 64), 1);
+    require(p.code == StOk && p.evict && p.evicted_from == 60 && p.spot.cost == 3 &&
+            p.spot.column == 63 && p.evicted_spot.column == (NumMacBlocks + 1) * 64 &&
+            p.evicted_spot.cost == 1 && p.passes == 6,
+            $sformatf("predictor: eviction tie gives %s", placement_text(p)));
+  end
   $display("place_model: every hand-worked case agrees");
   $display("TEST PASSED");
   $finish;
