@@ -428,8 +428,9 @@ Tests
 Placement tests
 ---------------
 
-The placement tests fill the table in rank order with no keys and then run
-keys, 60 % of them on live rules, under every update. Before each insert,
+The placement tests fill the table in rank order with no keys, each insert
+predicted in turn and the whole map compared once at the end, and then run
+keys, 60 % of them on live rules, under every update that a case checks. Before each insert,
 modify or move the predictor is given the column map, and the command is
 pushed on its own. The status poller does not read STS_PASSES, so the test
 pops the status itself and checks the status code, STS_PASSES (pass count

@@ -87,29 +87,38 @@ task automatic place_setup();
   start_traffic(KeysMixed);
 endtask
 
-// Fills every column in rank order, back to back and without keys. Each
-// insert is predicted in turn and the map is compared once at the end.
-task automatic place_fill();
-  int unsigned indices[$];
-  esn_cmd_t    c;
+// Inserts back to back and without keys. Each is predicted in turn, must
+// find a free column in place, and the map is compared once at the end.
+task automatic place_load(input esn_cmd_t cmds[$], input string what);
   ref_place_t  p;
+  int unsigned ok_before;
   stop_traffic();
-  random_indices(NumRules, indices);
-  for (int unsigned r = 0; r < NumRules; r++) begin
-    c = make_cmd(OpInsert, indices[r], place_prio(r), action_of(indices[r]), port_spec(indices[r]));
+  ok_before = code_count[StOk];
+  foreach (cmds[i]) begin
     place_from_mirror();
-    p = place_model.predict(c.rule, c.prio, 0);
-    require(p.code == StOk && p.passes == 1, $sformatf("fill rank %0d predicted %s", r,
+    p = place_model.predict(cmds[i].rule, cmds[i].prio, command_mac(cmds[i]));
+    require(p.code == StOk && p.passes == 1, $sformatf("%s %0d predicted %s", what, i,
                                                        placement_text(p)));
-    place_model.apply(p, c.rule, c.prio, 0, 0);
+    place_model.apply(p, cmds[i].rule, cmds[i].prio, command_mac(cmds[i]), 0);
     place_to_mirror();
-    push_when_room(c);
+    push_when_room(cmds[i]);
   end
   wait_commands();
-  require(code_count[StOk] == NumRules, $sformatf("%0d of %0d fill inserts OK", code_count[StOk],
-                                                  NumRules));
-  compare_columns("after the fill");
+  require(code_count[StOk] - ok_before == cmds.size(),
+          $sformatf("%s: %0d of %0d inserts OK", what, code_count[StOk] - ok_before, cmds.size()));
+  compare_columns(what);
   start_traffic(KeysMixed);
+endtask
+
+// Every column in rank order.
+task automatic place_fill();
+  int unsigned indices[$];
+  esn_cmd_t    cmds[$];
+  random_indices(NumRules, indices);
+  for (int unsigned r = 0; r < NumRules; r++)
+    cmds.push_back(make_cmd(OpInsert, indices[r], place_prio(r), action_of(indices[r]),
+                            port_spec(indices[r])));
+  place_load(cmds, "fill");
 endtask
 
 // THE PREDICTOR ON ITS OWN
@@ -410,32 +419,35 @@ task automatic test_place_evict_blocks();
   int unsigned rule;
   int unsigned rank;
   esn_cmd_t    c;
+  esn_cmd_t    cmds[$];
   ref_place_t  p;
 
   place_setup();
   require(NumMacBlocks >= 4, "the case needs four MAC blocks");
   random_indices(NumMacCols + NumBlocks, indices);
 
-  // low anchors, one per block, in rising priority
+  // low anchors, one per block, in rising priority, then the MAC blocks in
+  // rank order with rules without MAC match at block 0 column 60, block 1
+  // column 62, block 2 column 20 and block 3 column 3
   for (int b = NumMacBlocks; b < NumBlocks; b++) begin
     rule = indices.pop_front();
-    c = make_cmd(OpInsert, rule, PrioW'(100 * (b - NumMacBlocks + 1)), action_of(rule), port_spec(rule));
-    expect_spot(c, b, 0, 0, "anchor");
-    place_ok(c, $sformatf("anchor of block %0d", b), p);
+    cmds.push_back(make_cmd(OpInsert, rule, PrioW'(100 * (b - NumMacBlocks + 1)), action_of(rule),
+                            port_spec(rule)));
   end
-
-  // MAC blocks in rank order; rules without MAC match at block 0 column
-  // 60, block 1 column 62, block 2 column 20 and block 3 column 3
   wanted = '{60, BlockCols + 62, 2 * BlockCols + 20, 3 * BlockCols + 3};
   foreach (wanted[i]) plain_rank[wanted[i]] = 1;
   for (rank = 0; rank < NumMacCols; rank++) begin
     rule = indices.pop_front();
-    c = make_cmd(OpInsert, rule, PrioW'(50000 - 100 * rank), action_of(rule),
-                 place_spec(rule, !plain_rank.exists(rank)));
-    expect_spot(c, rank / BlockCols, 0, 0, $sformatf("MAC-block fill rank %0d", rank));
-    place_ok(c, $sformatf("MAC-block fill rank %0d", rank), p);
+    cmds.push_back(make_cmd(OpInsert, rule, PrioW'(50000 - 100 * rank), action_of(rule),
+                            place_spec(rule, !plain_rank.exists(rank))));
   end
-  compare_columns("after the fill");
+  place_load(cmds, "anchors and MAC-block fill");
+  for (int b = NumMacBlocks; b < NumBlocks; b++)
+    require(full_columns[b * BlockCols].valid && !full_columns[b * BlockCols + 1].valid,
+            $sformatf("the anchor of block %0d is not alone in its first column", b));
+  foreach (wanted[i])
+    require(!is_mac_rule(full_columns[wanted[i]].rule),
+            $sformatf("column %0d holds a MAC rule", wanted[i]));
 
   // candidates cost 3, 1, 20 and 3: block 1 is taken
   rule = indices.pop_front();
