@@ -200,6 +200,7 @@ task automatic place_step(input esn_cmd_t c, output ref_place_t p, output esn_st
   logic [31:0] value;
   if (!full_columns_known) read_columns();
   p = place_predict(c);
+  c.seq = next_seq;
   passes_cmd(c, code, passes);
   if (code != p.code)
     fail($sformatf("status %0d for %s, predicted %s", code, cmd_text(c), placement_text(p)));
