@@ -122,6 +122,7 @@ task automatic passes_cmd(input esn_cmd_t c, output esn_status_e code, output lo
   logic [31:0]     info;
   logic [31:0]     seq_word;
   logic [31:0]     packets_lo, packets_hi, bytes_lo, bytes_hi;
+  logic [1:0]      resp;
   longint unsigned start;
   wait_commands();
   poller_on = 0;
@@ -140,7 +141,9 @@ task automatic passes_cmd(input esn_cmd_t c, output esn_status_e code, output lo
   host.read(PassRegPacketsHi, packets_hi);
   host.read(PassRegBytesLo, bytes_lo);
   host.read(PassRegBytesHi, bytes_hi);
-  host.read(PassRegStsPasses, passes);
+  host.read_resp(PassRegStsPasses, passes, resp);
+  if (resp != 2'b00)
+    fail($sformatf("STS_PASSES read with response %0d after %s", resp, cmd_text(c)));
   host.write(PassRegStsPop, 32'h1);
   sts = '0;
   sts.seq = seq_word[15:0];
