@@ -127,6 +127,7 @@ task automatic passes_cmd(input esn_cmd_t c, output esn_status_e code, output lo
   wait_commands();
   poller_on = 0;
   while (!poller_idle) @(posedge clk);
+  c.seq = next_seq;
   push_cmd(c);
   start = cycle;
   forever begin
@@ -203,7 +204,7 @@ task automatic place_step(input esn_cmd_t c, output ref_place_t p, output esn_st
   logic [31:0] value;
   if (!full_columns_known) read_columns();
   p = place_predict(c);
-  c.seq = next_seq;
+  c.seq = next_seq;  // for the messages below
   passes_cmd(c, code, passes);
   if (code != p.code)
     fail($sformatf("status %0d for %s, predicted %s", code, cmd_text(c), placement_text(p)));
