@@ -430,9 +430,9 @@ Placement tests
 
 The placement tests fill the table in rank order with no keys, each insert
 predicted in turn and the whole map compared once at the end, and then run
-keys, 60 % of them on live rules, under every update that a case checks. Before each insert,
-modify or move the predictor is given the column map, and the command is
-pushed on its own. The status poller does not read STS_PASSES, so the test
+keys, 60 % of them on live rules, under every update that a case checks.
+Before each insert, modify or move the predictor is given the column map,
+and the command is pushed on its own. The status poller does not read STS_PASSES, so the test
 pops the status itself and checks the status code, STS_PASSES (pass count
 and eviction bit) and the rule's predicted column, then the evicted rule's
 new column. After each case every column is read and compared with the
