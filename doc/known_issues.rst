@@ -150,12 +150,33 @@ Verification
   simulator and passed, apart from the cuckoo tests, of which only
   ``cuckoo_reject`` was run there.
 * RULES_FULL, LABELS_FULL and GROUPS_FULL are reached at the top level only
-  in the full build, by ``full_openflow`` and ``full_adversarial``.
-* Coverage (``make coverage``) leaves out the tests on the full-size file
-  list, because the full-size Verilator model takes about 15 CPU minutes to
-  build. The figure comes from the unit tests and the reduced build, which
-  reach the same source lines. The status cover points of LABELS_FULL and
-  RULES_FULL are only hit by full-size tests and are reported as not hit.
+  in the full build, by ``full_openflow`` and ``full_adversarial``, and are
+  counted from the cover lines that these simulator runs print.
+* Line and branch coverage leaves out the tests on the full-size file list,
+  because they run in the simulator only. The figure comes from the unit
+  tests and the reduced build, which reach the same source lines.
+* Cover points that no run hits yet are waived, each with its reason, in
+  ``dv/cover_waivers``. The shift-count and eviction points wait for
+  STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
+  calls ``cover_meta_table_error``, the cuckoo path points for cuckoo
+  tests that call ``cover_cuckoo_path``, and the MAC stride repair point for
+  a test that repairs a MAC stride part.
+* ``make ci`` with the shared test run has been timed once only, on a
+  machine loaded well past its 8 cores, where it took 89 minutes and the
+  top-level Verilator model build and the full-size runs reached the
+  wall-clock time-outs of that run. The half-hour aim is unconfirmed, and so
+  is a build of the top-level Verilator model with coverage and the new
+  cover groups.
+* Each model build compiles with as many jobs as ``JOBS``, and several builds
+  overlap at the start of the test run. On the loaded machine the compiler
+  was killed for lack of memory in one of them.
+* Once the design has STS_PASSES, the status poller reads STS_INFO and
+  STS_PASSES before it pops an insert, modify or move status, which adds two
+  host reads to each of them and shifts the timing of every test a little.
+* The simulator's cover counts come from the testbench's own copy of each
+  bin's range, not from the simulator's cover groups. Verilator runs check
+  that copy against their own data, so a bin that only full-size runs reach
+  is checked only by its name.
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines. The model builds compile that file at -O0 and the rest at -O2, so
   the test code itself runs unoptimised.
