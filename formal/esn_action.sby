@@ -1,0 +1,45 @@
+# Reduced build, counter banks of 256 rules in their macro models. One rule
+# is watched, every other input is free. k-induction at k = 1, unbounded
+# once it closes. The cover run shows a read after two hits and a forwarded
+# read-and-clear.
+[tasks]
+prove
+cover
+
+[options]
+timeout 600
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x64.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_action.sv esn_slot_line.sv esn_action_props.sv --top esn_action_props
+prep -top esn_action_props
+
+[files]
+rtl/esn_pkg.sv
+rtl/mem/esn_ram_flops.sv
+rtl/mem/esn_ram_tile.sv
+rtl/mem/esn_ram_row.sv
+rtl/mem/esn_ram_sp.sv
+rtl/mem/sim/fakeram_32x46.v
+rtl/mem/sim/fakeram7_64x256.v
+rtl/mem/sim/fakeram_64x20.v
+rtl/mem/sim/fakeram7_64x21.v
+rtl/mem/sim/fakeram_64x22.v
+rtl/mem/sim/fakeram7_64x25.v
+rtl/mem/sim/fakeram7_64x28.v
+rtl/mem/sim/fakeram7_256x32.v
+rtl/mem/sim/fakeram7_256x34.v
+rtl/mem/sim/fakeram_256x64.v
+rtl/mem/sim/fakeram_256x128.v
+rtl/mem/sim/fakeram7_256x256.v
+rtl/mem/sim/fakeram_512x8.v
+rtl/mem/sim/fakeram7_2048x39.v
+rtl/esn_action.sv
+formal/esn_slot_line.sv
+formal/esn_action_props.sv

@@ -1,0 +1,25 @@
+# Reduced build, 4 blocks of 64 columns. Hits, valid mask, commits and
+# metadata writes are free. k-induction at k = 1, unbounded once it closes.
+[tasks]
+prove
+cover
+
+[options]
+timeout 600
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_slot_line.sv esn_resolve.sv esn_resolve_props.sv --top esn_resolve_props
+prep -top esn_resolve_props
+
+[files]
+rtl/esn_pkg.sv
+rtl/esn_resolve.sv
+formal/esn_slot_line.sv
+formal/esn_resolve_props.sv
