@@ -1,5 +1,5 @@
 # Reduced build, counter banks of 256 rules in their macro models. One rule
-# is watched, every other input is free. k-induction at k = 1, unbounded
+# is watched, every other input is free. k-induction at k = 2, unbounded
 # once it closes. The cover run shows a read after two hits and a forwarded
 # read-and-clear.
 [tasks]
@@ -9,7 +9,7 @@ cover
 [options]
 timeout 600
 prove: mode prove
-prove: depth 1
+prove: depth 2
 cover: mode cover
 cover: depth 24
 

@@ -47,7 +47,8 @@ module esn_action_props
       .intake_adv (intake_adv),
       .slot_issue (slot_issue),
       .intake_slot(intake_slot),
-      .slot_issued(slot_issued)
+      .slot_issued(slot_issued),
+      .slot_parity()
   );
 
   esn_action u_action (.*);

@@ -1,5 +1,5 @@
 # Reduced build, 4 blocks of 64 columns. Hits, valid mask, commits and
-# metadata writes are free. k-induction at k = 1, unbounded once it closes.
+# metadata writes are free. k-induction at k = 2, unbounded once it closes.
 [tasks]
 prove
 cover
@@ -7,7 +7,7 @@ cover
 [options]
 timeout 600
 prove: mode prove
-prove: depth 1
+prove: depth 2
 cover: mode cover
 cover: depth 12
 

@@ -43,7 +43,8 @@ module esn_resolve_props
       .intake_adv (intake_adv),
       .slot_issue (slot_issue),
       .intake_slot(intake_slot),
-      .slot_issued(slot_issued)
+      .slot_issued(slot_issued),
+      .slot_parity()
   );
 
   esn_resolve u_resolve (.*);
@@ -216,11 +217,51 @@ module esn_resolve_props
   i_cand_s10 : assert property (@(posedge clk)
       !rst_n || !tracking_q || stage_q != StageW'(StageTreeHigh) || u_resolve.cand_s10_q[0] == tree);
 
+  // COMMITTED-VALID MASK
+  // The mask changes only on the advance that moves a commit slot out of
+  // stage 6, and then the set and the clear land in that same cycle.
+  logic                 commit_s6;
+  logic                 live_q;  // out of reset in the cycle before
+  logic                 commit_q;
+  esn_commit_t          commit_operand_q;
+  logic [  NumCols-1:0] valid_q;
+  logic [  NumCols-1:0] valid_next;
+
+  assign commit_s6 = intake_adv && intake_slot[StageStrideCheck].kind == SlotUpdate
+      && intake_slot[StageStrideCheck].uop == UopValid;
+
+  always_ff @(posedge clk) begin
+    live_q <= rst_n;
+    commit_q <= commit_s6;
+    commit_operand_q <= update_resolve_commit;
+    valid_q <= resolve_valid;
+  end
+
+  always_comb begin
+    valid_next = valid_q;
+    if (commit_q) begin
+      for (int column = 0; column < NumCols; column++) begin
+        if (commit_operand_q.clear_en && commit_operand_q.clear_column == ColW'(column)) begin
+          valid_next[column] = 1'b0;
+        end
+        if (commit_operand_q.set_en && commit_operand_q.set_column == ColW'(column)) begin
+          valid_next[column] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_mask_on_commit : assert property (@(posedge clk)
+      !rst_n || !live_q || resolve_valid == valid_next);
+
   // REACHABILITY
   c_ranked_hit : cover property (@(posedge clk) result_s11 && ranked && best.hit
       && best.column >= ColW'(BlockCols) && first_q[0].hit);
   c_tie_across_blocks : cover property (@(posedge clk) result_s11 && first_q[0].hit
       && first_q[1].hit && first_q[0].prio == first_q[1].prio && first_q[0].rule == first_q[1].rule);
   c_unranked : cover property (@(posedge clk) result_s11 && !ranked);
+  c_flip : cover property (@(posedge clk) rst_n && live_q && commit_q && commit_operand_q.set_en
+      && commit_operand_q.clear_en && valid_q[commit_operand_q.clear_column[7:0]]
+      && resolve_valid[commit_operand_q.set_column[7:0]]);
 
 endmodule

@@ -7,7 +7,8 @@ module esn_slot_line
     input  logic                      intake_adv,
     input  esn_slot_t                 slot_issue,  // parity is replaced
     output esn_slot_t [NumStages-1:0] intake_slot,
-    output logic      [NumStages-1:0] slot_issued  // issued since reset
+    output logic      [NumStages-1:0] slot_issued,  // issued since reset
+    output logic                      slot_parity  // parity of the next slot issued
 );
 
   // The stages leave reset holding init slots of row 0 and parity 0, as in
@@ -39,6 +40,7 @@ module esn_slot_line
 
   assign intake_slot = slot_q;
   assign slot_issued = issued_q;
+  assign slot_parity = parity_q;
 
   // INDUCTION INVARIANTS
   // Issued slots fill the line from stage 0 and alternate in parity.

@@ -3,7 +3,9 @@
 +define+ESN_FAULT_INJECT
 +incdir+dv/tb
 dv/checkers/esn_action_checker.sv
+dv/checkers/esn_action_mirror_checker.sv
 dv/checkers/esn_bvmem_checker.sv
+dv/checkers/esn_commit_checker.sv
 dv/checkers/esn_fifo_mirror_checker.sv
 dv/checkers/esn_host_checker.sv
 dv/checkers/esn_host_mirror_checker.sv
@@ -12,6 +14,7 @@ dv/checkers/esn_intake_mirror_checker.sv
 dv/checkers/esn_pfx_checker.sv
 dv/checkers/esn_pfxmgr_checker.sv
 dv/checkers/esn_resolve_checker.sv
+dv/checkers/esn_resolve_mirror_checker.sv
 dv/checkers/esn_scrub_checker.sv
 dv/checkers/esn_update_checker.sv
 dv/tb/esn_ref_model.sv

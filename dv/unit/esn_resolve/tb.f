@@ -1,4 +1,5 @@
 rtl/esn_pkg.sv
 rtl/esn_resolve.sv
 dv/checkers/esn_resolve_checker.sv
+dv/checkers/esn_resolve_mirror_checker.sv
 dv/unit/esn_resolve/tb_esn_resolve.sv
