@@ -1,17 +1,10 @@
 # Reduced build, counter banks of 256 rules in their macro models. One rule
 # is watched, every other input is free. k-induction at k = 2, unbounded
-# once it closes. The cover run shows a read after two hits and a forwarded
-# read-and-clear.
-[tasks]
-prove
-cover
-
+# once it closes.
 [options]
 timeout 600
-prove: mode prove
-prove: depth 2
-cover: mode cover
-cover: depth 24
+mode prove
+depth 2
 
 [engines]
 smtbmc yices

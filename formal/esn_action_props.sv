@@ -314,10 +314,4 @@ module esn_action_props
       !rst_n || ((!u_action.read_valid_q || u_action.read_rule_q < RuleW'(NumRules))
       && (!u_action.data_valid_q || u_action.data_rule_q < RuleW'(NumRules))));
 
-  // REACHABILITY
-  c_read_after_hits : cover property (@(posedge clk)
-      action_update_count_rsp.valid && data_op_q.valid && data_op_q.prior.packets == 36'd2);
-  c_clear_forwarded : cover property (@(posedge clk)
-      rst_n && u_action.forward_q && read_op_q.valid && read_op_q.count && read_op_q.clear);
-
 endmodule

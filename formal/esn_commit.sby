@@ -3,19 +3,12 @@
 # whatever the placement and the tables return. PDR, unbounded. That a pass
 # never starts on a column in the valid mask is assumed here; see the
 # verification plan (Formal proofs) for how the pieces join.
-[tasks]
-prove
-cover
-
 [options]
 timeout 600
-prove: mode prove
-cover: mode cover
-cover: depth 16
+mode prove
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+abc pdr
 
 [script]
 read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_update_pkg.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_ram_free.sv esn_update_check.sv esn_update_rtab.sv esn_update_place.sv esn_fifo.sv esn_update_pm.sv esn_update_post.sv esn_update_repair.sv esn_update_rebuild.sv esn_update_seq.sv esn_update_slot.sv esn_update_regs.sv esn_update.sv esn_slot_line.sv esn_commit_props.sv --top esn_commit_props

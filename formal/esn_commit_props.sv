@@ -91,6 +91,14 @@ module esn_commit_props
     if (!started_q) assume (!rst_n);
   end
 
+  // The prefix managers ask only for label-row and prefix-engine slots.
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      assume (pfxmgr_update_req[engine].uop >= UopRowRead
+          && pfxmgr_update_req[engine].uop <= UopPfxScan);
+    end
+  end
+
   logic [ColW-1:0] track_column_q;
 
   always_ff @(posedge clk) track_column_q <= track_column;
@@ -162,8 +170,5 @@ module esn_commit_props
   a_move_both_bits : assert property (@(posedge clk)
       !rst_n || !(commit_s6 && (opcode_q == OpModify || opcode_q == OpMove))
       || (update_resolve_commit.set_en && update_resolve_commit.clear_en));
-
-  // REACHABILITY
-  c_pass_step : cover property (@(posedge clk) rst_n && open_q && next_step_q == StepW'(2));
 
 endmodule

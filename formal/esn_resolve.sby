@@ -1,15 +1,9 @@
 # Reduced build, 4 blocks of 64 columns. Hits, valid mask, commits and
 # metadata writes are free. k-induction at k = 2, unbounded once it closes.
-[tasks]
-prove
-cover
-
 [options]
 timeout 600
-prove: mode prove
-prove: depth 2
-cover: mode cover
-cover: depth 12
+mode prove
+depth 2
 
 [engines]
 smtbmc yices

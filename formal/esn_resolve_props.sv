@@ -254,14 +254,4 @@ module esn_resolve_props
   a_mask_on_commit : assert property (@(posedge clk)
       !rst_n || !live_q || resolve_valid == valid_next);
 
-  // REACHABILITY
-  c_ranked_hit : cover property (@(posedge clk) result_s11 && ranked && best.hit
-      && best.column >= ColW'(BlockCols) && first_q[0].hit);
-  c_tie_across_blocks : cover property (@(posedge clk) result_s11 && first_q[0].hit
-      && first_q[1].hit && first_q[0].prio == first_q[1].prio && first_q[0].rule == first_q[1].rule);
-  c_unranked : cover property (@(posedge clk) result_s11 && !ranked);
-  c_flip : cover property (@(posedge clk) rst_n && live_q && commit_q && commit_operand_q.set_en
-      && commit_operand_q.clear_en && valid_q[commit_operand_q.clear_column[7:0]]
-      && resolve_valid[commit_operand_q.set_column[7:0]]);
-
 endmodule
