@@ -140,6 +140,24 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
+* The commit proof assumes that a column pass never starts on a column in
+  the valid mask. Keeping pass targets free is placement's work, and the
+  placement logic is not proved; the assumption is checked only in
+  simulation, by ``a_pass_target_free`` of the commit checker.
+* The counter proof watches one rule, assumes a single reset at the start
+  and rule indices below NumRules in counted hits and counter reads. A reset
+  under traffic is covered only in simulation, where the counter checker
+  forgets its ghost counts at reset and checks a bank again once it has
+  been read with clear.
+* The counter checker is not bound in the action unit test, whose wrap
+  check preloads the counter banks through the hierarchy.
+* The resolve proof takes a column's priority and rule index from the
+  metadata array as the key reads it, so a metadata write to the wrong
+  column is outside it. The resolve checker follows one key at a time,
+  picked at random, so not every key is checked in simulation.
+* The bound checkers repeat the tracking logic of their proofs, because the
+  proofs need clocked assertions of one expression and the simulation
+  copies are written as concurrent assertions.
 
 Style
 -----

@@ -653,6 +653,118 @@ so a REBUILD_RULE whose spec disagrees with the rule's engine fields may end
 in OK or MISMATCH; with an agreeing spec the model is exact. The same holds
 for a REBUILD_LABEL whose prefix is not the label's.
 
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``formal/`` with SymbiYosys. A proof that
+is undecided or runs past its time-out fails. The harnesses use the reduced
+build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
+slots, the harness drives them through a model of the intake's slot line, so
+slots move only on an advance, keep their order and alternate in parity as
+they do in the block. Every other input is free unless the table says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - what it states
+     - method
+   * - ``esn_fifo``
+     - level, full and valid flags, and a tracked entry reaching the head in
+       order, at depths 2, 3 and 4
+     - PDR, unbounded
+   * - ``esn_intake``
+     - grant spacing, one result per key in key order, the fixed latency,
+       key acceptance
+     - k-induction at k = 20, unbounded
+   * - ``esn_host``
+     - command order and count, status order, one status pop per write
+     - k-induction at k = 12, unbounded
+   * - ``esn_action``
+     - a counter read returns the count of its bank as it stood when the
+       read left stage 12, for any mix of hits, reads and reads with clear
+       on one watched rule, and a read with clear restarts that bank from
+       zero
+     - k-induction at k = 2, unbounded
+   * - ``esn_resolve``
+     - a key's result is the best of the first hits of its blocks (higher
+       priority, then lower rule index, then lower column) for every
+       pattern of hits and any metadata; where each block holds its hit
+       columns in rank order this is the best valid hit of all. The valid
+       mask changes only when a commit leaves stage 6, and its set and clear
+       land in the same cycle
+     - k-induction at k = 2, unbounded
+   * - ``esn_commit``
+     - a commit sets a column only after that column's pass has finished
+       (every step left stage 5 in order, with no other pass in between),
+       and the commit of a modify or a move clears the old column in the
+       same slot
+     - PDR, unbounded
+
+The counter proof keeps a ghost count per bank for the watched rule. A hit
+that leaves stage 12 adds one packet and its length to the bank of its
+slot, and a read with clear zeroes it. Because a counter read takes its two
+partial counts at two points, the property is stated per bank and the sum
+follows. The counter banks are the project's macro models, so the ghost
+counts start from whatever the banks hold at power-up. The proof assumes one
+reset at the start, and rule indices below NumRules in counted hits and
+counter reads.
+
+The resolve proof reads the priority of a column from the metadata array
+itself, at the cycle the key reads it, so it covers the selection and not
+the metadata writes.
+
+The commit proof runs the whole update engine, with placement, against a
+slot line that grants its requests on any advance of the right parity. The
+rule table reads free data and the placement sees free block metadata, so
+the proof holds whatever the tables return. The valid mask is joined to it
+by the resolve proof. The one fact assumed in between is that a column pass
+never starts on a column in the valid mask, which is placement's to keep.
+It is checked in simulation only (``a_pass_target_free`` below).
+
+Each proof has a copy in concurrent assertions, bound into the design for
+every simulation that compiles it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - bound into
+     - file lists
+   * - ``esn_action_mirror_checker``
+     - ``esn_action``, with a ghost count per rule and bank that is checked
+       once the bank has been read with clear
+     - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``
+   * - ``esn_resolve_mirror_checker``
+     - ``esn_resolve``, one key at a time picked at random
+     - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``, resolve unit test
+   * - ``esn_commit_checker``
+     - ``esn_acl``, every column's pass progress, the mask history and
+       ``a_pass_target_free``
+     - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``
+
+The action unit test is left out, because its wrap check preloads the
+counter banks through the hierarchy, which no ghost count can follow.
+
+Each checker was run once against a broken copy of the design, outside the
+repository, and failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - broken copy
+     - checker
+   * - ``esn_action``: the forward of the sum register to the read of the
+       same rule and bank two slots behind removed
+     - ``a_count_rsp_value`` in counters_hot
+   * - ``esn_resolve``: priority ties in the tree going to the higher rule
+       index
+     - ``a_first_hit_tree`` and ``a_best_hit`` in the resolve unit test,
+       with the unit test's own result check made non-fatal
+   * - ``esn_update_seq``: the pass state left after its first step
+     - ``a_commit_after_pass`` in smoke
+
 Limits of this plan
 -------------------
 
