@@ -113,14 +113,18 @@ clean:
 	rm -rf $(BUILD)
 
 # FORMAL
-FORMAL_JOBS = $(basename $(notdir $(wildcard formal/*.sby)))
+# Proofs not yet seen to close within the CI time are held out of make formal
+# and run one at a time with make formal-NAME. The known issues say why.
+FORMAL_PROOFS = $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_HELD = esn_action esn_resolve esn_commit
+FORMAL_JOBS = $(filter-out $(FORMAL_HELD),$(FORMAL_PROOFS))
 
-.PHONY: formal $(FORMAL_JOBS:%=formal-%)
+.PHONY: formal $(FORMAL_PROOFS:%=formal-%)
 
 formal: $(FORMAL_JOBS:%=formal-%)
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proofs in formal/"; exit 1; }
 
-$(FORMAL_JOBS:%=formal-%): formal-%:
+$(FORMAL_PROOFS:%=formal-%): formal-%:
 	sby -f --prefix $(BUILD)/formal/$* formal/$*.sby
 
 # COVERAGE

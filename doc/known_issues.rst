@@ -140,6 +140,20 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
+* The counter, resolve and commit proofs are held out of ``make formal``.
+  On the development machine, run with about a hundred other processes on
+  eight cores, none of them finished: the k-induction of the counter and
+  resolve proofs was still in its last step after an hour, and the PDR
+  run of the commit proof had spent over two minutes of processor time in
+  the search. Their base cases passed. An earlier PDR run of the commit
+  proof found a trace in which a prefix manager asked for a commit slot,
+  which the harness now rules out. Each must be run alone on an idle
+  machine, its time measured against the CI budget of well under two
+  minutes, and then taken into ``make formal``, or its harness reduced.
+* The proofs were not run against a broken copy of the design to the end,
+  for the same reason; their bounded runs on the broken copies had not
+  reached a failure when the session ended. The simulation copies did fail
+  on those copies (Verification plan, Formal proofs).
 * The commit proof assumes that a column pass never starts on a column in
   the valid mask. Keeping pass targets free is placement's work, and the
   placement logic is not proved; the assumption is checked only in

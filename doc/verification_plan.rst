@@ -656,8 +656,11 @@ for a REBUILD_LABEL whose prefix is not the label's.
 Formal proofs
 -------------
 
-``make formal`` runs every proof in ``formal/`` with SymbiYosys. A proof that
-is undecided or runs past its time-out fails. The harnesses use the reduced
+``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
+is undecided or runs past its time-out fails. The counter, resolve and commit
+proofs are held out of ``make formal`` for now and run one at a time (``make
+formal-esn_action`` and so on), because none of them was seen to finish on
+the development machine (see Known issues). The harnesses use the reduced
 build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
 slots, the harness drives them through a model of the intake's slot line, so
 slots move only on an advance, keep their order and alternate in parity as
@@ -686,7 +689,7 @@ otherwise.
        read left stage 12, for any mix of hits, reads and reads with clear
        on one watched rule, and a read with clear restarts that bank from
        zero
-     - k-induction at k = 2, unbounded
+     - k-induction at k = 2, not yet seen to close
    * - ``esn_resolve``
      - a key's result is the best of the first hits of its blocks (higher
        priority, then lower rule index, then lower column) for every
@@ -694,13 +697,13 @@ otherwise.
        columns in rank order this is the best valid hit of all. The valid
        mask changes only when a commit leaves stage 6, and its set and clear
        land in the same cycle
-     - k-induction at k = 2, unbounded
+     - k-induction at k = 2, not yet seen to close
    * - ``esn_commit``
      - a commit sets a column only after that column's pass has finished
        (every step left stage 5 in order, with no other pass in between),
        and the commit of a modify or a move clears the old column in the
        same slot
-     - PDR, unbounded
+     - PDR, not yet seen to close
 
 The counter proof keeps a ghost count per bank for the watched rule. A hit
 that leaves stage 12 adds one packet and its length to the bank of its
