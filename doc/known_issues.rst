@@ -140,12 +140,12 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
-* The counter, resolve and commit proofs are held out of ``make formal``.
-  On the development machine, run with about a hundred other processes on
-  eight cores, none of them finished: the k-induction of the counter and
-  resolve proofs was still in its last step after an hour, and the PDR
-  run of the commit proof had spent over two minutes of processor time in
-  the search. Their base cases passed. An earlier PDR run of the commit
+* The counter and commit proofs are held out of ``make formal``. On the
+  development machine, run with about a hundred other processes on eight
+  cores, neither finished: the k-induction of the counter proof was still
+  in its last step after an hour, and the PDR run of the commit proof had
+  spent over two minutes of processor time in the search. The counter
+  proof's base case passed. An earlier PDR run of the commit
   proof found a trace in which a prefix manager asked for a commit slot,
   which the harness now rules out. Each must be run alone on an idle
   machine, its time measured against the CI budget of well under two
@@ -165,6 +165,10 @@ Verification
   been read with clear.
 * The counter checker is not bound in the action unit test, whose wrap
   check preloads the counter banks through the hierarchy.
+* The resolve proof took 79 seconds of processor time on the development
+  machine, against the CI budget of well under two minutes. It proves the
+  best of the blocks' first hits; the best of every hit is checked in
+  simulation only.
 * The resolve proof takes a column's priority and rule index from the
   metadata array as the key reads it, so a metadata write to the wrong
   column is outside it. The resolve checker follows one key at a time,

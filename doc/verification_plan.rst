@@ -657,10 +657,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
-is undecided or runs past its time-out fails. The counter, resolve and commit
-proofs are held out of ``make formal`` for now and run one at a time (``make
-formal-esn_action`` and so on), because none of them was seen to finish on
-the development machine (see Known issues). The harnesses use the reduced
+is undecided or runs past its time-out fails. The counter and commit proofs
+are held out of ``make formal`` for now and run one at a time (``make
+formal-esn_action`` and so on), because neither was seen to finish on the
+development machine (see Known issues). The harnesses use the reduced
 build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
 slots, the harness drives them through a model of the intake's slot line, so
 slots move only on an advance, keep their order and alternate in parity as
@@ -693,11 +693,10 @@ otherwise.
    * - ``esn_resolve``
      - a key's result is the best of the first hits of its blocks (higher
        priority, then lower rule index, then lower column) for every
-       pattern of hits and any metadata; where each block holds its hit
-       columns in rank order this is the best valid hit of all. The valid
-       mask changes only when a commit leaves stage 6, and its set and clear
-       land in the same cycle
-     - k-induction at k = 2, not yet seen to close
+       pattern of hits, valid mask and metadata. The valid mask changes only
+       when a commit leaves stage 6, and its set and clear land in the same
+       cycle
+     - k-induction at k = 2, unbounded
    * - ``esn_commit``
      - a commit sets a column only after that column's pass has finished
        (every step left stage 5 in order, with no other pass in between),
@@ -716,7 +715,12 @@ counter reads.
 
 The resolve proof reads the priority of a column from the metadata array
 itself, at the cycle the key reads it, so it covers the selection and not
-the metadata writes.
+the metadata writes. That the first hit of a block is its best hit holds
+where placement keeps each block's columns in rank order. The simulation
+copy also checks the result against the best of every hit of the key when
+that is so (``a_best_hit``); the proof with that check did not finish
+within an hour on the development machine and was cut down to the first
+hits.
 
 The commit proof runs the whole update engine, with placement, against a
 slot line that grants its requests on any advance of the right parity. The

@@ -6,7 +6,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_slot_line.sv esn_resolve.sv esn_resolve_props.sv --top esn_resolve_props

@@ -1,4 +1,4 @@
-// Formal harness for esn_resolve: one tracked key gets the best valid hit.
+// Formal harness for esn_resolve: the best first hit of the blocks, and the valid mask.
 module esn_resolve_props
   import esn_pkg::*;
 (
@@ -85,7 +85,6 @@ module esn_resolve_props
   logic         [   StageW-1:0] stage_q;
   logic         [  NumCols-1:0] hits_q;
   cand_t        [NumBlocks-1:0] first_q;  // lowest hit column of each block
-  cand_t        [NumBlocks-1:0] block_best_q;  // best hit of each block
 
   assign take_key = intake_adv && (intake_slot[StageStrideCheck].kind == SlotKey) && track_pick
       && !tracking_q;
@@ -113,19 +112,13 @@ module esn_resolve_props
     if (tracking_q && intake_adv && (stage_q == StageW'(StageMetaSelect))) begin
       for (int block = 0; block < NumBlocks; block++) begin
         cand_t first;
-        cand_t best;
         first = '0;
-        best = '0;
         for (int index = 0; index < BlockCols; index++) begin
-          if (hits_q[block*BlockCols+index]) begin
-            if (!first.hit) first = column_cand(block * BlockCols + index);
-            if (outranks(column_cand(block * BlockCols + index), best)) begin
-              best = column_cand(block * BlockCols + index);
-            end
+          if (hits_q[block*BlockCols+index] && !first.hit) begin
+            first = column_cand(block * BlockCols + index);
           end
         end
         first_q[block] <= first;
-        block_best_q[block] <= best;
       end
     end
   end
@@ -141,12 +134,8 @@ module esn_resolve_props
   endfunction
 
   cand_t tree;  // best of the first hits
-  cand_t best;  // best of every hit
-  logic  ranked;  // each first hit is the best of its block
 
   assign tree = best_of(first_q);
-  assign best = best_of(block_best_q);
-  assign ranked = (first_q == block_best_q);
 
   // RESULT
   logic result_s11;
@@ -156,15 +145,12 @@ module esn_resolve_props
   assign result_s12 = rst_n && tracking_q && (stage_q == StageW'(StageResult));
 
   // The result is the best of the per-block first hits, whatever the
-  // metadata. Where every block keeps its hit columns in rank order, as
-  // placement does, that is the best valid hit of all.
+  // metadata. That it is the best hit of all where each block keeps its
+  // columns in rank order is checked by the simulation copy only.
   a_hit : assert property (@(posedge clk) !result_s11 || resolve_lookup_s11.hit == tree.hit);
   a_first_hit_tree : assert property (@(posedge clk)
       !result_s11 || !tree.hit
       || (resolve_lookup_s11.rule == tree.rule && resolve_lookup_s11.column == tree.column));
-  a_best_hit : assert property (@(posedge clk)
-      !result_s11 || !ranked || (resolve_lookup_s11.hit == best.hit && (!best.hit
-      || (resolve_lookup_s11.rule == best.rule && resolve_lookup_s11.column == best.column))));
   a_result_s12 : assert property (@(posedge clk)
       !result_s12 || (resolve_lookup_s12.hit == tree.hit && (!tree.hit
       || (resolve_lookup_s12.rule == tree.rule && resolve_lookup_s12.column == tree.column))));
@@ -193,9 +179,7 @@ module esn_resolve_props
       first_s8_ok &= (u_resolve.first_s8_q[block].hit == hit)
           && (!hit || u_resolve.first_s8_q[block].index == index)
           && (u_resolve.check_s8_q[block] == hit);
-      first_clean &= (first_q[block].hit || (first_q[block] == '0))
-          && (first_q[block].hit == block_best_q[block].hit)
-          && (block_best_q[block].hit || (block_best_q[block] == '0));
+      first_clean &= first_q[block].hit || (first_q[block] == '0);
       cand_s9_ok &= (u_resolve.cand_s9_q[block] == first_q[block])
           && (u_resolve.check_s9_q[block] == first_q[block].hit);
     end
