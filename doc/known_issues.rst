@@ -186,10 +186,11 @@ Verification
   been read with clear.
 * The counter checker is not bound in the action unit test, whose wrap
   check preloads the counter banks through the hierarchy.
-* The resolve proof took 79 seconds of processor time on the development
-  machine, against the CI budget of well under two minutes. It proves the
-  best of the blocks' first hits; the best of every hit is checked in
-  simulation only.
+* The resolve proof took 65 to 79 seconds of processor time, and up to 7.5
+  minutes of wall time against its 10-minute time-out, on the loaded
+  development machine. The CI budget is well under two minutes. It proves
+  the best of the blocks' first hits, and the best of every hit is checked
+  in simulation only.
 * The resolve proof takes a column's priority and rule index from the
   metadata array as the key reads it, so a metadata write to the wrong
   column is outside it. The resolve checker follows one key at a time,
