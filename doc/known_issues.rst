@@ -209,6 +209,43 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
+* The counter and commit proofs are held out of ``make formal``. On the
+  development machine, run with about a hundred other processes on eight
+  cores, neither finished: the k-induction of the counter proof was still
+  in its last step after an hour, and the PDR run of the commit proof had
+  spent over two minutes of processor time in the search. The counter
+  proof's base case passed. An earlier PDR run of the commit
+  proof found a trace in which a prefix manager asked for a commit slot,
+  which the harness now rules out. Each must be run alone on an idle
+  machine, its time measured against the CI budget of well under two
+  minutes, and then taken into ``make formal``, or its harness reduced.
+* The proofs were not run against a broken copy of the design to the end,
+  for the same reason; their bounded runs on the broken copies had not
+  reached a failure when the session ended. The simulation copies did fail
+  on those copies (Verification plan, Formal proofs).
+* The commit proof assumes that a column pass never starts on a column in
+  the valid mask. Keeping pass targets free is placement's work, and the
+  placement logic is not proved; the assumption is checked only in
+  simulation, by ``a_pass_target_free`` of the commit checker.
+* The counter proof watches one rule, assumes a single reset at the start
+  and rule indices below NumRules in counted hits and counter reads. A reset
+  under traffic is covered only in simulation, where the counter checker
+  forgets its ghost counts at reset and checks a bank again once it has
+  been read with clear.
+* The counter checker is not bound in the action unit test, whose wrap
+  check preloads the counter banks through the hierarchy.
+* The resolve proof took 65 to 79 seconds of processor time, and up to 7.5
+  minutes of wall time against its 10-minute time-out, on the loaded
+  development machine. The CI budget is well under two minutes. It proves
+  the best of the blocks' first hits, and the best of every hit is checked
+  in simulation only.
+* The resolve proof takes a column's priority and rule index from the
+  metadata array as the key reads it, so a metadata write to the wrong
+  column is outside it. The resolve checker follows one key at a time,
+  picked at random, so not every key is checked in simulation.
+* The bound checkers repeat the tracking logic of their proofs, because the
+  proofs need clocked assertions of one expression and the simulation
+  copies are written as concurrent assertions.
 
 Style
 -----
