@@ -92,8 +92,6 @@ Timing
     ``make synth`` run before the fixes below. The register is now loaded in
     every cycle of its two waits, so the decode no longer drives the enable,
     but no full synthesis has completed since;
-  * the update engine's command register to its new rule entry through the
-    value-map answer, -23 ps;
   * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
   * the bit-vector memory (+107 ps), the host read data from
     ``s_axi_araddr`` (+112 ps) and the range tables (+134 ps).
@@ -102,6 +100,15 @@ Timing
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide.
 
+* The update engine's command register to its new rule entry through the
+  value-map answer (-23 ps) was cut by loading the taken codes one cycle
+  after the take from the registered map answer. No full synthesis has run
+  since. A synthesis of the reduced build (``rtl/esn_acl_small.f``, same
+  script and constraints) puts the command register to the registered map
+  answer at +137 ps. Its worst endpoint in esn_update is then the
+  placement's shift cursor to its rule register at -10.7 ps, and the worst
+  of the reduced design is the value-map entries at -143.0 ps. An earlier
+  reduced-build run on the RTL before the change had this path at -38.3 ps.
 * Two paths were closed in RTL. A reported value-map correction is applied
   one cycle later from a registered one-hot select, and a release picks the
   stash entry that moves back from registered flags instead of walking the
@@ -186,6 +193,26 @@ Behaviour to note
 Verification
 ------------
 
+* The placement tests (``place_near_side``, ``place_later_block``,
+  ``place_one_block``, ``place_meta_bad``, ``place_evict_blocks``) and
+  ``full_openflow`` fail against the design as it stands, which does not yet
+  follow the Placement section of the interface document: STS_PASSES answers
+  SLVERR and reads 0, and an insert that needs shifts is placed by the first
+  block with room rather than by least cost. They are listed in
+  ``dv/known_failing.list`` until the design follows the section.
+* STS_PASSES is checked only for commands that a test pushes on its own. The
+  status poller does not read it, so the back-to-back and random commands of
+  ``full_openflow`` and the other tests are not checked for their pass count.
+* The predictor takes the higher column when two eviction candidates of one
+  block both cost 0 (the rule ranks between two adjacent rules without MAC
+  match). The interface document's tie rule (earlier block, then the upper
+  side) does not say which of the two is meant, and no test reaches the case.
+  A modify that turns a rule sitting in a MAC block into a MAC rule, which
+  evicts its own old version, is not predicted either.
+* ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
+  on the reduced build only, because the metadata flip is built for that
+  build. A flipped priority bit is not tested in placement.
+
 * The full-size tests run in the simulator only. The Verilator model of the
   full build ran ``full_adversarial`` for over 17 minutes of processor time
   without finishing. They run 1 to 2.5 million cycles each, most of it
@@ -197,12 +224,33 @@ Verification
   simulator and passed, apart from the cuckoo tests, of which only
   ``cuckoo_reject`` was run there.
 * RULES_FULL, LABELS_FULL and GROUPS_FULL are reached at the top level only
-  in the full build, by ``full_openflow`` and ``full_adversarial``.
-* Coverage (``make coverage``) leaves out the tests on the full-size file
-  list, because the full-size Verilator model takes about 15 CPU minutes to
-  build. The figure comes from the unit tests and the reduced build, which
-  reach the same source lines. The status cover points of LABELS_FULL and
-  RULES_FULL are only hit by full-size tests and are reported as not hit.
+  in the full build, by ``full_openflow`` and ``full_adversarial``, and are
+  counted from the cover lines that these simulator runs print.
+* Line and branch coverage leaves out the tests on the full-size file list,
+  because they run in the simulator only. The figure comes from the unit
+  tests and the reduced build, which reach the same source lines.
+* Cover points that no run hits yet are waived, each with its reason, in
+  ``dv/cover_waivers``. The shift-count and eviction points wait for
+  STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
+  calls ``cover_meta_table_error``, the cuckoo path points for cuckoo
+  tests that call ``cover_cuckoo_path``, and the MAC stride repair point for
+  a test that repairs a MAC stride part.
+* ``make ci`` with the shared test run has been timed once only, on a
+  machine loaded well past its 8 cores, where it took 89 minutes and the
+  top-level Verilator model build and the full-size runs reached the
+  wall-clock time-outs of that run. The half-hour aim is unconfirmed, and so
+  is a build of the top-level Verilator model with coverage and the new
+  cover groups.
+* Each model build compiles with as many jobs as ``JOBS``, and several builds
+  overlap at the start of the test run. On the loaded machine the compiler
+  was killed for lack of memory in one of them.
+* Once the design has STS_PASSES, the status poller reads STS_INFO and
+  STS_PASSES before it pops an insert, modify or move status, which adds two
+  host reads to each of them and shifts the timing of every test a little.
+* The simulator's cover counts come from the testbench's own copy of each
+  bin's range, not from the simulator's cover groups. Verilator runs check
+  that copy against their own data, so a bin that only full-size runs reach
+  is checked only by its name.
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines. The model builds compile that file at -O0 and the rest at -O2, so
   the test code itself runs unoptimised.
@@ -228,6 +276,43 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
+* The counter and commit proofs are held out of ``make formal``. On the
+  development machine, run with about a hundred other processes on eight
+  cores, neither finished: the k-induction of the counter proof was still
+  in its last step after an hour, and the PDR run of the commit proof had
+  spent over two minutes of processor time in the search. The counter
+  proof's base case passed. An earlier PDR run of the commit
+  proof found a trace in which a prefix manager asked for a commit slot,
+  which the harness now rules out. Each must be run alone on an idle
+  machine, its time measured against the CI budget of well under two
+  minutes, and then taken into ``make formal``, or its harness reduced.
+* The proofs were not run against a broken copy of the design to the end,
+  for the same reason; their bounded runs on the broken copies had not
+  reached a failure when the session ended. The simulation copies did fail
+  on those copies (Verification plan, Formal proofs).
+* The commit proof assumes that a column pass never starts on a column in
+  the valid mask. Keeping pass targets free is placement's work, and the
+  placement logic is not proved; the assumption is checked only in
+  simulation, by ``a_pass_target_free`` of the commit checker.
+* The counter proof watches one rule, assumes a single reset at the start
+  and rule indices below NumRules in counted hits and counter reads. A reset
+  under traffic is covered only in simulation, where the counter checker
+  forgets its ghost counts at reset and checks a bank again once it has
+  been read with clear.
+* The counter checker is not bound in the action unit test, whose wrap
+  check preloads the counter banks through the hierarchy.
+* The resolve proof took 65 to 79 seconds of processor time, and up to 7.5
+  minutes of wall time against its 10-minute time-out, on the loaded
+  development machine. The CI budget is well under two minutes. It proves
+  the best of the blocks' first hits, and the best of every hit is checked
+  in simulation only.
+* The resolve proof takes a column's priority and rule index from the
+  metadata array as the key reads it, so a metadata write to the wrong
+  column is outside it. The resolve checker follows one key at a time,
+  picked at random, so not every key is checked in simulation.
+* The bound checkers repeat the tracking logic of their proofs, because the
+  proofs need clocked assertions of one expression and the simulation
+  copies are written as concurrent assertions.
 
 Style
 -----
