@@ -14,7 +14,9 @@ module esn_fault_inject;
   typedef enum int {
     FlipStride,
     FlipRangeLow,
-    FlipBucket
+    FlipBucket,
+    FlipMac,
+    FlipParity
   } flip_kind_e;
 
   // With +fault_off every flip is skipped, which shows that a test fails
@@ -193,5 +195,132 @@ module esn_fault_inject;
              table_index, bucket, slot);
     raise_flip(FlipBucket, table_index, engine, bucket, slot * $bits(esn_pfx_slot_t) + slot_bit);
   endtask
+
+`ifdef ESN_BUILD_SMALL
+  // MAC STRIDES
+  // Reduced build: one 64-bit macro per bank, tables 8 to 15 in two banks of
+  // 256 rows, tables 16 to 18 in one.
+  localparam int unsigned NumMacStrides = 11;
+  localparam int unsigned TwoBankMacStrides = 8;
+
+  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac
+    for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
+      always @(flip_event) begin
+        if (flip_kind == FlipMac && flip_table == 8 + stride && flip_unit == bank) begin
+          tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_data.g_row.u_row
+              .g_tile[0].g_macro.u_tile.g_256x64.u_macro.mem[flip_row][flip_bit] ^= 1'b1;
+          flips_done++;
+        end
+      end
+    end
+  end
+
+  task automatic inject_mac(input int unsigned table_id, input int unsigned row,
+                            input int unsigned column);
+    if (table_id < 8 || table_id > 18 || column >= NumMacCols ||
+        row >= ((table_id < 8 + TwoBankMacStrides) ? 2 : 1) * BankRows)
+      $fatal(1, "inject_mac: table %0d row %0d column %0d has no path", table_id, row, column);
+    raise_flip(FlipMac, table_id, row / BankRows, row % BankRows, column);
+  endtask
+
+  // PART PARITY BITS
+  // The parity bits of a bank sit in flops beside its data macros, one bit
+  // per part.
+  for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_full_parity
+    for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
+      always @(flip_event) begin
+        if (flip_kind == FlipParity && flip_table == stride && flip_unit == bank) begin
+          tb_esn_acl.dut.u_bvmem.gen_full[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
+              .mem_q[flip_row][flip_bit] ^= 1'b1;
+          flips_done++;
+        end
+      end
+    end
+  end
+
+  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac_parity
+    for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
+      always @(flip_event) begin
+        if (flip_kind == FlipParity && flip_table == 8 + stride && flip_unit == bank) begin
+          tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
+              .mem_q[flip_row][flip_bit] ^= 1'b1;
+          flips_done++;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : gen_range_parity
+    always @(flip_event) begin
+      if (flip_kind == FlipParity && flip_table == 19 + 2 * port) begin
+        tb_esn_acl.dut.u_range.gen_port[port].u_high.gen_bank[0].u_parity.g_flops.u_flops
+            .mem_q[flip_row][flip_bit] ^= 1'b1;
+        flips_done++;
+      end
+      if (flip_kind == FlipParity && flip_table == 20 + 2 * port) begin
+        tb_esn_acl.dut.u_range.gen_port[port].u_low.gen_bank[0].u_parity.g_flops.u_flops
+            .mem_q[flip_row][flip_bit] ^= 1'b1;
+        flips_done++;
+      end
+    end
+  end
+
+  // Tables 0 to 22 in the error-log numbering.
+  task automatic inject_parity(input int unsigned table_id, input int unsigned row,
+                               input int unsigned part);
+    int unsigned banks;
+    banks = (table_id < TwoBankStrides || (table_id >= 8 && table_id < 8 + TwoBankMacStrides)) ? 2 : 1;
+    if (table_id > 22 || row >= banks * BankRows)
+      $fatal(1, "inject_parity: table %0d row %0d has no path", table_id, row);
+    raise_flip(FlipParity, table_id, row / BankRows, row % BankRows, part);
+  endtask
+
+  // VALUE-MAP REFERENCE COUNTS
+  // Each count is kept twice, each copy with its own parity bit. Bit
+  // RefCountW flips that parity bit.
+  task automatic inject_ref_count(input int unsigned table_id, input int unsigned entry,
+                                  input bit copy, input int unsigned bit_index);
+    @(negedge tb_esn_acl.clk);
+    if (off) return;
+    case ({table_id == 28, copy, bit_index == RefCountW})
+      3'b000: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count[bit_index] ^= 1'b1;
+      3'b001: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_parity ^= 1'b1;
+      3'b010: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_copy[bit_index] ^= 1'b1;
+      3'b011: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].copy_parity ^= 1'b1;
+      3'b100: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count[bit_index] ^= 1'b1;
+      3'b101: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count_parity ^= 1'b1;
+      3'b110: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count_copy[bit_index] ^= 1'b1;
+      default: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].copy_parity ^= 1'b1;
+    endcase
+  endtask
+
+  // Both copies of a count with their parity bits, as {parity, count}.
+  function automatic void ref_counts(input int unsigned table_id, input int unsigned entry,
+                                     output logic [RefCountW:0] count,
+                                     output logic [RefCountW:0] copy);
+    if (table_id == 27) begin
+      count = {tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_parity,
+               tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count};
+      copy = {tb_esn_acl.dut.u_vmap.eth_entry_q[entry].copy_parity,
+              tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_copy};
+    end else begin
+      count = {tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count_parity,
+               tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count};
+      copy = {tb_esn_acl.dut.u_vmap.proto_entry_q[entry].copy_parity,
+              tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count_copy};
+    end
+  endfunction
+
+  function automatic bit vmap_zero(input int unsigned table_id, input int unsigned entry);
+    if (table_id == 27) return tb_esn_acl.dut.u_vmap.eth_entry_q[entry] == '0;
+    return tb_esn_acl.dut.u_vmap.proto_entry_q[entry] == '0;
+  endfunction
+`endif
+
+  // A whole stash entry, group and parity included.
+  function automatic bit stash_zero(input int unsigned engine, input int unsigned entry);
+    if (engine == 0) return tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[entry] == '0;
+    return tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[entry] == '0;
+  endfunction
 
 endmodule
