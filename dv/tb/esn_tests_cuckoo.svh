@@ -337,6 +337,9 @@ localparam int unsigned LandsAny = 0;  // where a placed prefix must end
 localparam int unsigned LandsBucket = 1;
 localparam int unsigned LandsStash = 2;
 
+int cuckoo_found_level;  // moves of the shortest path found by the last placement rule, or -1
+int unsigned cuckoo_search_reads;  // buckets that search read, probe included
+
 function automatic int unsigned cuckoo_place_rule(input int unsigned engine, input bit ipv6,
                                                   input int unsigned length,
                                                   input logic [AddrW-1:0] value,
@@ -355,6 +358,8 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
   int unsigned            other_bucket;
 
   group = cuckoo_group_of(engine, ipv6, length);
+  cuckoo_found_level = -1;
+  cuckoo_search_reads = 0;
   if (group < 0) begin
     why = "first prefix of its length";
     lands = LandsBucket;
@@ -399,6 +404,8 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
     level_bucket = next_bucket;
     level++;
   end
+  cuckoo_found_level = found_level;
+  cuckoo_search_reads = buckets_read;
   if (found_level > 0 && buckets_read <= CuckooSearchLimit) begin
     why = $sformatf("path of %0d moves within %0d buckets", found_level, buckets_read);
     lands = LandsBucket;
@@ -870,14 +877,32 @@ function automatic esn_key_t random_ipv4_key();
   return ipv4_key($urandom, $urandom);
 endfunction
 
-// Keys on every live prefix and on random addresses, all IPv4 unless a
-// prefix is IPv6.
+// A key of the other family whose address has the prefix key's bits 31:0,
+// so that it reads the same buckets of an IPv4 group.
+function automatic esn_key_t cuckoo_other_key(input cuckoo_prefix_t p);
+  esn_key_t         k;
+  logic [AddrW-1:0] sip;
+  logic [AddrW-1:0] dip;
+  k = cuckoo_key(p);
+  if (p.ipv6) return ipv4_key(k.sip[31:0], k.dip[31:0]);
+  sip = {32'h2001_0DB8, 96'(random_addr())};
+  dip = {32'h2001_0DB8, 96'(random_addr())};
+  sip[31:0] = k.sip[31:0];
+  dip[31:0] = k.dip[31:0];
+  return ipv6_key(sip, dip);
+endfunction
+
+// Keys on every live prefix, keys of the other family on the same buckets
+// and keys on random addresses of both families.
 function automatic void cuckoo_key_list(input int unsigned per_prefix, input int unsigned random_keys);
   esn_key_t k;
   key_list.delete();
   /* verilator unroll_disable */
   repeat (per_prefix) foreach (cuckoo_live[i]) key_list.push_back(cuckoo_key(cuckoo_live[i]));
+  /* verilator unroll_disable */
+  foreach (cuckoo_live[i]) key_list.push_back(cuckoo_other_key(cuckoo_live[i]));
   repeat (random_keys) key_list.push_back(random_ipv4_key());
+  repeat (random_keys / 4) key_list.push_back(ipv6_key(random_addr(), random_addr()));
   key_list.shuffle();
   if (key_list.size() == 0) key_list.push_back(random_ipv4_key());
 endfunction
@@ -904,8 +929,9 @@ end
 
 // BAD ENTRY READERS
 // A key reads a bucket of a group when its address, masked to the group's
-// length, hashes to that bucket. Keys of the other family are not judged.
-// A bad stash entry is compared by every key.
+// family and length, hashes to that bucket, whatever the key's own family.
+// An IPv4 key's address has zeros above bit 31. A bad stash entry is
+// compared by every key.
 typedef struct {
   int unsigned engine;
   bit          ipv6;
@@ -925,25 +951,18 @@ longint unsigned cuckoo_watch_cycle[$];
 
 localparam int unsigned ReadsNo = 0;
 localparam int unsigned ReadsYes = 1;
-localparam int unsigned ReadsUnknown = 2;
 
 function automatic int unsigned cuckoo_reads_bad(input esn_key_t k);
   logic [AddrW-1:0] address;
-  int unsigned      verdict;
   if (cuckoo_bad_stash) return ReadsYes;
-  verdict = ReadsNo;
   /* verilator unroll_disable */
   foreach (cuckoo_bad[i]) begin
     address = (cuckoo_bad[i].engine == 0) ? k.sip : k.dip;
-    if (k.key_type != cuckoo_bad[i].ipv6) begin
-      verdict = ReadsUnknown;
-      continue;
-    end
-    if (!cuckoo_bad[i].ipv6) address = {96'b0, address[31:0]};
+    if (!k.key_type) address = {96'b0, address[31:0]};
     address &= cuckoo_mask(cuckoo_bad[i].ipv6, cuckoo_bad[i].length);
     if (int'(cuckoo_hash(address, cuckoo_bad[i].table_sel)) == cuckoo_bad[i].bucket) return ReadsYes;
   end
-  return verdict;
+  return ReadsNo;
 endfunction
 
 task automatic cuckoo_watch();
@@ -1829,6 +1848,266 @@ task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [
                    code);
 endtask
 
+// PAIRS BUILT BUCKET BY BUCKET
+// A new prefix goes to the bucket of its pair with more free slots, table 0
+// on a tie (architecture document, Prefix engines). So a prefix whose other
+// bucket is full lands in the bucket wanted, and eight prefixes on one pair
+// fill both buckets, after which the four in one of them can be deleted.
+function automatic void cuckoo_pick_buckets(input int unsigned count, inout int unsigned taken[$],
+                                            output int unsigned picks[$]);
+  int unsigned b;
+  bit          seen;
+  picks.delete();
+  while (picks.size() < count) begin
+    b = pick(NumBuckets);
+    seen = 0;
+    /* verilator unroll_disable */
+    foreach (taken[i]) if (taken[i] == b) seen = 1;
+    if (seen) continue;
+    taken.push_back(b);
+    picks.push_back(b);
+  end
+endfunction
+
+function automatic cuckoo_prefix_t cuckoo_fresh_on(input cuckoo_set_t set, input int unsigned bucket0,
+                                                   input int unsigned bucket1);
+  cuckoo_prefix_t p;
+  p.engine = set.engine;
+  p.ipv6 = set.ipv6;
+  p.length = set.length;
+  p.kind = "C";
+  p.value = cuckoo_find(set.ipv6, set.length, bucket0, bucket1, cuckoo_used);
+  cuckoo_used.push_back(p.value);
+  p.rule = cuckoo_next_rule;
+  cuckoo_next_rule = (cuckoo_next_rule + 1) % NumRules;
+  return p;
+endfunction
+
+// Inserts a prefix on (bucket0, bucket1); with want_table 0 or 1 it must sit
+// in that table's bucket afterwards.
+task automatic cuckoo_add_on(input cuckoo_set_t set, input int unsigned bucket0,
+                             input int unsigned bucket1, input int want_table);
+  cuckoo_prefix_t p;
+  cuckoo_place_t  places[$];
+  esn_status_e    code;
+  int unsigned    moved;
+  p = cuckoo_fresh_on(set, bucket0, bucket1);
+  cuckoo_cmd(make_cmd(OpInsert, p.rule, next_prio(), action_of(p.rule), prefix_spec(p)), code, moved);
+  require(code == StOk, $sformatf("prefix on buckets %0d and %0d gave status %0d", bucket0, bucket1, code));
+  cuckoo_live.push_back(p);
+  if (want_table < 0) return;
+  cuckoo_where(set.engine, p.value, places);
+  require(places.size() == 1 && !places[0].in_stash && int'(places[0].table_index % 2) == want_table,
+          $sformatf("prefix on buckets %0d and %0d did not land in table %0d: %s", bucket0, bucket1,
+                    want_table, (places.size() > 0) ? place_text(places[0]) : "nowhere"));
+endtask
+
+// Fills the bucket of table keep_table and leaves the other bucket of the
+// pair empty.
+task automatic cuckoo_fill_one(input cuckoo_set_t set, input int unsigned bucket0,
+                               input int unsigned bucket1, input int unsigned keep_table);
+  int unsigned found[$];
+  /* verilator unroll_disable */
+  for (int i = 0; i < 2 * SlotsPerBucket; i++) cuckoo_add_on(set, bucket0, bucket1, -1);
+  cuckoo_snap();
+  cuckoo_in_bucket(set, 1 - keep_table, (keep_table == 0) ? bucket1 : bucket0, "C", found);
+  require(found.size() == SlotsPerBucket,
+          $sformatf("eight prefixes on one pair left %0d in the bucket to empty", found.size()));
+  found.sort();
+  /* verilator unroll_disable */
+  for (int i = found.size() - 1; i >= 0; i--) cuckoo_delete(found[i]);
+  cuckoo_snap();
+  require(bucket_free_slots(set.engine, 2 * cuckoo_set_group(set) + 1 - keep_table,
+                            (keep_table == 0) ? bucket1 : bucket0) == SlotsPerBucket,
+          "the emptied bucket has a slot in use");
+endtask
+
+// PATHS OF THREE OR MORE MOVES
+// Buckets n0, n1, ... nL alternate between table 0 and table 1, and the
+// entries in ni have their other bucket in ni+1. Only nL has free slots,
+// and x1, the new prefix's table-1 bucket, holds entries whose other bucket
+// is n0. The new prefix on (n0, x1) then needs a path of L moves, found
+// after 2 + L bucket reads. Keys on every entry of the chain run back to
+// back while the insert moves them, and each entry that moved must have
+// been hit meanwhile.
+task automatic cuckoo_chain_phase(input int unsigned engine, input bit ipv6,
+                                  input int unsigned length, input int unsigned moves);
+  cuckoo_set_t    set;
+  int unsigned    taken0[$];
+  int unsigned    taken1[$];
+  int unsigned    picks0[$];
+  int unsigned    picks1[$];
+  int unsigned    node[$];
+  int unsigned    x1;
+  int unsigned    link0;
+  int unsigned    link1;
+  int unsigned    chain[$];
+  int unsigned    found[$];
+  cuckoo_prefix_t p;
+  cuckoo_place_t  earlier[$];
+  cuckoo_place_t  after[$];
+  string          placed_before[$];
+  string          why;
+  int unsigned    lands;
+  int unsigned    moved;
+  int unsigned    shifted;
+  esn_status_e    code;
+
+  set = cuckoo_new_set(engine, ipv6, length);
+  cuckoo_pick_buckets(moves / 2 + 1, taken0, picks0);
+  cuckoo_pick_buckets((moves + 1) / 2 + 1, taken1, picks1);
+  x1 = picks1.pop_back();
+  /* verilator unroll_disable */
+  for (int i = 0; i <= moves; i++) node.push_back((i % 2 == 0) ? picks0[i/2] : picks1[i/2]);
+
+  // from the free end back to n0
+  /* verilator unroll_disable */
+  for (int i = moves - 1; i >= 0; i--) begin
+    link0 = (i % 2 == 0) ? node[i] : node[i+1];
+    link1 = (i % 2 == 0) ? node[i+1] : node[i];
+    if (i == moves - 1) cuckoo_fill_one(set, link0, link1, i % 2);
+    else repeat (SlotsPerBucket) cuckoo_add_on(set, link0, link1, i % 2);
+  end
+  repeat (SlotsPerBucket) cuckoo_add_on(set, node[0], x1, 1);
+
+  // the placement rule must find exactly this path
+  p = cuckoo_fresh_on(set, node[0], x1);
+  cuckoo_snap();
+  require(cuckoo_place_rule(engine, ipv6, length, p.value, why, lands) == PlaceMust &&
+          cuckoo_found_level == int'(moves) && cuckoo_search_reads <= CuckooSearchLimit,
+          $sformatf("the chain of %0d buckets gives: %s", moves + 1, why));
+
+  // keys on every chain entry, back to back
+  stop_traffic();
+  key_list.delete();
+  count_prefixes.delete();
+  count_keys.delete();
+  placed_before.delete();
+  /* verilator unroll_disable */
+  for (int i = 0; i < moves; i++) begin
+    cuckoo_in_bucket(set, i % 2, node[i], "C", found);
+    require(found.size() == SlotsPerBucket, $sformatf("chain bucket %0d holds %0d entries", i, found.size()));
+    chain = {chain, found};
+  end
+  /* verilator unroll_disable */
+  foreach (chain[m]) begin
+    count_prefixes.push_back(cuckoo_live[chain[m]]);
+    count_keys.push_back(0);
+    cuckoo_where(engine, cuckoo_live[chain[m]].value, earlier);
+    placed_before.push_back(place_text(earlier[0]));
+  end
+  /* verilator unroll_disable */
+  for (int r = 0; r < 6; r++) foreach (chain[m]) key_list.push_back(cuckoo_key(cuckoo_live[chain[m]]));
+  start_traffic(KeysList);
+  run_cycles(40);
+  count_on = 1;
+  cuckoo_cmd(make_cmd(OpInsert, p.rule, next_prio(), action_of(p.rule), prefix_spec(p)), code, moved);
+  count_on = 0;
+  require(code == StOk, $sformatf("insert needing %0d moves gave status %0d", moves, code));
+  cuckoo_live.push_back(p);
+  require(moved == moves, $sformatf("insert needing %0d moves moved %0d entries", moves, moved));
+
+  // one entry left each chain bucket for the next, and keys hit it meanwhile
+  shifted = 0;
+  /* verilator unroll_disable */
+  foreach (count_prefixes[m]) begin
+    cuckoo_where(engine, count_prefixes[m].value, after);
+    require(after.size() == 1, "a chain prefix is not stored exactly once");
+    if (place_text(after[0]) == placed_before[m]) continue;
+    shifted++;
+    require(count_keys[m] > 0, $sformatf("no key hit the prefix 0x%032h while it moved",
+                                         count_prefixes[m].value));
+    $display("%s: engine %0d prefix 0x%032h moved from %s to %s under %0d keys", test_name, engine,
+             count_prefixes[m].value, placed_before[m], place_text(after[0]), count_keys[m]);
+  end
+  require(shifted == moves, $sformatf("%0d chain entries changed place, expected %0d", shifted, moves));
+  run_cycles(200);
+  stop_traffic();
+  start_traffic(KeysMixed);
+endtask
+
+task automatic test_cuckoo_chain();
+  int unsigned moves;
+  cuckoo_setup();
+  sink.ready_percent = 100;
+  keys.gap_percent = 0;
+  hit_percent = 80;
+  start_traffic(KeysMixed);
+  moves = plusarg_or("moves", 3 + pick(4));
+  cuckoo_chain_phase(0, 0, 24, moves);
+  cuckoo_chain_phase(1, 1, 64, 3 + pick(3));
+  cuckoo_summary("cuckoo_chain");
+  pass();
+endtask
+
+// SEARCH BOUND
+// x0 holds four entries whose other buckets y0 to y3 are distinct, and x1
+// four entries whose other bucket is x0. Each y holds four entries whose
+// other buckets are four of sixteen buckets z, each z four entries whose
+// other bucket is w, and w four entries whose other bucket h0 is empty. A
+// new prefix on (x0, x1) has a path of four moves through a z and w, but a
+// breadth-first search reads the four y and twelve z first, so it stops at
+// 16 reads with no path and the prefix goes to the stash.
+task automatic test_cuckoo_bound();
+  cuckoo_set_t    set;
+  int unsigned    taken0[$];
+  int unsigned    taken1[$];
+  int unsigned    t0[$];
+  int unsigned    t1[$];
+  int unsigned    engine;
+  cuckoo_prefix_t p;
+  cuckoo_place_t  places[$];
+  string          why;
+  int unsigned    lands;
+  int unsigned    moved;
+  esn_status_e    code;
+
+  cuckoo_setup();
+  sink.ready_percent = 90;
+  keys.gap_percent = 0;
+  hit_percent = 80;
+  start_traffic(KeysMixed);
+  engine = plusarg_or("engine", pick(NumEngines));
+  set = cuckoo_new_set(engine, 0, 24);
+  cuckoo_pick_buckets(18, taken0, t0);  // x0, h0, z0 to z15
+  cuckoo_pick_buckets(6, taken1, t1);  // x1, y0 to y3, w
+
+  cuckoo_fill_one(set, t0[1], t1[5], 1);
+  /* verilator unroll_disable */
+  for (int z = 0; z < 16; z++) repeat (SlotsPerBucket) cuckoo_add_on(set, t0[2+z], t1[5], 0);
+  /* verilator unroll_disable */
+  for (int y = 0; y < 4; y++)
+    for (int k = 0; k < SlotsPerBucket; k++) cuckoo_add_on(set, t0[2+4*y+k], t1[1+y], 1);
+  /* verilator unroll_disable */
+  for (int y = 0; y < 4; y++) cuckoo_add_on(set, t0[0], t1[1+y], 0);
+  repeat (SlotsPerBucket) cuckoo_add_on(set, t0[0], t1[0], 1);
+  require(stash_free_entries(engine) == StashDepth, "a prefix went to the stash while the tree was built");
+
+  p = cuckoo_fresh_on(set, t0[0], t1[0]);
+  cuckoo_snap();
+  void'(cuckoo_place_rule(engine, 0, 24, p.value, why, lands));
+  require(cuckoo_found_level == 4 && cuckoo_search_reads > CuckooSearchLimit + 2,
+          $sformatf("the tree gives: %s", why));
+  $display("%s: engine %0d, unbounded search: %s", test_name, engine, why);
+  key_list.delete();
+  repeat (20) key_list.push_back(cuckoo_key(p));
+  cuckoo_key_list(1, 40);
+  repeat (20) key_list.push_back(cuckoo_key(p));
+  stop_traffic();
+  start_traffic(KeysList);
+  cuckoo_cmd(make_cmd(OpInsert, p.rule, next_prio(), action_of(p.rule), prefix_spec(p)), code, moved);
+  require(code == StOk, $sformatf("insert that reaches the search bound gave status %0d", code));
+  cuckoo_live.push_back(p);
+  require(moved == 0, $sformatf("insert that reaches the search bound moved %0d entries", moved));
+  cuckoo_where(engine, p.value, places);
+  require(places.size() == 1 && places[0].in_stash && places[0].slot == 0,
+          $sformatf("the prefix beyond the search bound is at %s, not in stash entry 0",
+                    (places.size() > 0) ? place_text(places[0]) : "nowhere"));
+  run_cycles(500);
+  cuckoo_summary("cuckoo_bound");
+  pass();
+endtask
+
 // TEST DISPATCH
 task automatic run_cuckoo_test(input string name, output bit found);
   found = 1;
@@ -1839,6 +2118,8 @@ task automatic run_cuckoo_test(input string name, output bit found);
     "cuckoo_label_zero": test_cuckoo_label_zero();
     "cuckoo_stash_skip": test_cuckoo_stash_skip();
     "cuckoo_reject": test_cuckoo_reject();
+    "cuckoo_chain": test_cuckoo_chain();
+    "cuckoo_bound": test_cuckoo_bound();
     default: found = 0;
   endcase
 endtask

@@ -849,6 +849,7 @@ module tb_esn_acl;
   endtask
 
   `include "esn_tests.svh"
+  `include "esn_tests_faults.svh"
 
   // MAIN
   initial begin
@@ -944,6 +945,7 @@ module tb_esn_acl;
         found = 0;
         if (!found) run_cuckoo_test(test_name, found);
         if (!found) run_repair_test(test_name, found);
+        if (!found) run_fault_test(test_name, found);
         if (!found) run_full_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
