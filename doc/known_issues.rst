@@ -44,7 +44,8 @@ Protection
   takes priority and rule index from that metadata.
 * A value-map reference count with a flipped bit in both copies is lost. Its
   entry is then never freed and is reported at every read, and only a reset
-  clears it. One flipped bit is corrected. This case has no test.
+  clears it. One flipped bit is corrected (``ref_count``); the loss of both
+  copies has no test.
 * The owner check before a bucket write assumes one flipped bit. A slot with
   three or more flipped bits, one of them in the label, can be taken as
   ownerless and zeroed, and its prefix then misses without an error flag.
@@ -118,19 +119,23 @@ Verification
   the test code itself runs unoptimised.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models.
-* The top-level cuckoo tests reach paths of one or two moves only. The
-  16-bucket bound of the search is reached only in the prefix unit test.
-* The interface document does not say whether a key reads the buckets of a
-  group of the other address family. The cuckoo parity tests therefore judge
-  ``res_error`` only for keys of the damaged group's family.
-* The repair tests flip data bits only. A flipped parity bit is covered by the
-  model's own hand-worked cases (``repair_model``), not against the engine.
-  No top-level test repairs a MAC stride part, a DIP label row or a dport
-  table, and none shows that a heal waiting behind four others is dropped.
-* The bucket and stash way-back tests show the zeroing of a released bad
-  entry only by the absence of later errors and reports.
-* No top-level test flips a reference-count bit. It is exercised only by the
-  value-map unit test.
+* ``cuckoo_chain`` and ``cuckoo_bound`` build their buckets from the
+  placement and search order of the architecture document (bucket with more
+  free slots, breadth-first search of 18 nodes). The interface document
+  alone does not fix which path a search of 16 reads finds, so a design
+  with another search order that still meets the interface would fail
+  ``cuckoo_bound``.
+* The cuckoo path-length cover point (``cover_cuckoo_path``) is not on the
+  main branch yet, so ``cuckoo_chain`` samples no path length. It prints
+  the moves of every entry instead.
+* The tests of MAC stride, parity-bit and reference-count faults and of the
+  zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
+  ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)
+  reach the memories by the reduced build's paths and do not run in the
+  full build.
+* ``heal_fifth`` keeps the engine busy with one REBUILD_LABEL of
+  ``NumRules`` + 2 cycles and needs all five parts logged in that time. A
+  design that logs more slowly fails it without being wrong.
 * A modify whose new prefix has a bad label-table entry can get MAP_FULL
   before TABLE_ERROR, because the value-map check runs before the prefix
   check.

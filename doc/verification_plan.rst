@@ -48,7 +48,9 @@ Testbench
      - bit flips in stride rows, low range rows, value-map entries, stash
        entries and bucket slots, and reads of the entries in use, included
        while the file list defines ``ESN_FAULT_INJECT``. The macro paths are
-       generated from ``NumCols``, so they fit either build.
+       generated from ``NumCols``, so they fit either build. The flips of MAC
+       stride bits, part parity bits and reference counts, and the reads of
+       whole stash and value-map entries, exist in the reduced build only.
    * - ``dv/tb/esn_tests_prot.svh``
      - the parity, error log and default action tests
    * - ``dv/tb/esn_tests_cuckoo.svh``
@@ -60,6 +62,10 @@ Testbench
    * - ``dv/tb/esn_fault_repair.svh``
      - bit flips for those tests in code, label and small stride rows, high
        and low range rows, rule-table, label-table and action-store entries,
+       reduced build only
+   * - ``dv/tb/esn_tests_faults.svh``
+     - repairs of MAC, DIP label and dport parts and of parity bits, the
+       fifth heal, reference counts and the zeroing of released entries,
        reduced build only
    * - ``dv/tb/esn_tests_full.svh``
      - the full-size tests, the column mirror and the target measurements
@@ -309,6 +315,19 @@ Tests
        prefix that would fit, and modify to a prefix with no path: the same
        key sweep gives the same results before and after, and the buckets
        and stashes of both engines are unchanged; later inserts still work
+   * - cuckoo_chain
+     - a chain of full buckets alternating between the tables whose last
+       bucket alone has free slots: an insert needs a path of 3 to 6 moves
+       (``+moves``) in the source engine (IPv4 /24) and 3 to 5 in the
+       destination engine (IPv6 /64); keys of every chain entry are offered
+       in every cycle, each entry that moved must have been hit while it
+       moved, and exactly one entry leaves each chain bucket
+   * - cuckoo_bound
+     - a search tree of 22 full buckets built from the hashes (x0 with four
+       children, each with four, all full) whose only free slot lies four
+       moves away, behind twelve buckets that a breadth-first search reads
+       first: the insert reads 16 buckets, finds no path, moves nothing and
+       goes to stash entry 0
    * - field_forms
      - partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an
        IPv6 DIP /64, each hit as the best rule
@@ -374,6 +393,39 @@ Tests
        table 33 and shows in COLUMN_INFO; a modify moves the rule to a
        column with fresh metadata, and the freed entry is logged at most
        once more and then stops reporting
+   * - repair_mac
+     - a flipped bit in a MAC-block column of a random MAC stride row that
+       one MAC rule's slice selects: keys flagged exactly while they read
+       it, logged, kept through its heal, repaired under traffic with every
+       owed column supplied, then no key flagged and no report after the pop
+   * - repair_dip_label
+     - as repair_mac, in the DIP label row of the /24 of a /8, /16, /24 nest;
+       a key reads the row of its longest DIP prefix, found from the labels
+       in the bucket image
+   * - repair_dport
+     - as repair_mac, in a dport high part and then a dport low part
+   * - repair_parity
+     - the parity bit of a small stride part and of a dport high part that
+       hold rules: flagged through the heal, repaired with the right specs
+       (one bit of difference); the parity bit of an empty small stride part
+       is cleared by its heal
+   * - heal_fifth
+     - five small stride rows go bad in free columns while no key reads them;
+       all five are logged during a REBUILD_LABEL (NumRules + 2 cycles). The
+       four parts logged first are healed after it, the fifth stays flagged
+       while its entry stays in the log, and a repair then writes it
+   * - ref_count
+     - one bit of one copy of the reference count of an EtherType entry (a
+       data bit) and of a protocol entry (data or parity bit) flipped: no
+       key is flagged, each entry is logged once as part 1 and both copies
+       are rewritten to the right count; the counts then follow every
+       release, the entries are zeros after the last one, and the group and
+       value-map limits are exact
+   * - zero_released
+     - a flipped prefix bit in the slot of a /16 shared by two rules stays as
+       it is after the first delete and reads as zeros after the second; then
+       a flipped prefix bit in a stash entry, which reads as zeros after the
+       release of its prefix. Bucket readers are judged in both families
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial
@@ -574,9 +626,9 @@ Acceptance corner cases
    * - Parity of value-map, stash and bucket entries, and the value-map way
        back
      - vmap_parity, stash_parity, cover_parity, cuckoo_path_parity,
-       cuckoo_label_zero, cuckoo_stash_skip
+       cuckoo_label_zero, cuckoo_stash_skip, ref_count, zero_released
    * - Crowded hash groups, bounded cuckoo moves under traffic
-     - cuckoo_crowd, cuckoo_hot, stash_full
+     - cuckoo_crowd, cuckoo_hot, stash_full, cuckoo_chain, cuckoo_bound
    * - One report per key under a long result stall, a popped entry logged
        again, repeats not counted in ERR_OVERFLOW
      - log_stall, parity_flip, heal_free
@@ -679,13 +731,10 @@ Limits of this plan
   cycles but within that margin passes.
 * The fault paths in ``esn_fault_repair.svh`` are those of the reduced
   build. Those in ``esn_fault_inject.sv`` follow the build.
-* The repair tests flip data bits only. The model handles a flipped parity
-  bit, and ``repair_model`` covers the one-bit rule by hand, but no test
-  flips a parity array.
-* No test repairs a MAC stride part or a DIP table.
-* The stash and bucket way-back tests (way_back_bucket, way_back_stash)
-  show the zeroing of a released bad entry only by the absence of later
-  errors and log entries.
+* The fault paths of ``esn_tests_faults.svh`` are those of the reduced
+  build, so those tests do not run in the full build.
+* heal_fifth needs all five parts logged within the NumRules + 2 cycles of
+  one REBUILD_LABEL, and fails when fewer than five entries are in the log.
 * ``+fault_off`` skips every flip. Each protection test fails with it.
 
 Cuckoo moves
@@ -721,12 +770,23 @@ Around every command they run alone, the tests check:
 * Which entries changed place, which gives the moves each command made.
 
 A key reads a bucket of a group when its address, masked to the group's
-length, hashes to that bucket; a bad stash entry is read by every key. While
-entries are damaged, every key that reads one must be flagged and every other
-key must not be, and the scoreboard checks the results of the keys that are
-not flagged. Keys of the other address family than a damaged group's are not
-judged, because the specification does not say whether they read its
-buckets. A bucket report in the log may name any slot of a damaged bucket.
+family and length, hashes to that bucket, whatever the key's own family (an
+IPv4 key's address has zeros above bit 31); a bad stash entry is read by
+every key. While entries are damaged, every key that reads one must be
+flagged and every other key must not be, and the scoreboard checks the
+results of the keys that are not flagged. The parity tests offer, beside the
+keys of each prefix, a key of the other family with the same address bits
+31:0 and random IPv6 keys. A bucket report in the log may name any slot of a
+damaged bucket.
+
+cuckoo_chain and cuckoo_bound build their buckets from the placement of the
+architecture document: a new prefix goes to the bucket with more free slots,
+table 0 on a tie. Eight prefixes on one pair fill both buckets, and deleting
+the four in one of them leaves it empty; a prefix whose other bucket is full
+then lands where it is wanted. Each step checks where the prefix landed.
+cuckoo_bound also takes the search order of the architecture document
+(breadth-first, at most 18 nodes, 16 of them read after the probe). The
+interface document alone does not fix which path a search of 16 reads finds.
 
 The image is taken on the falling edge between commands and checks nothing
 while a command runs. The paths it reads are the same in both builds, and

@@ -199,17 +199,22 @@ module esn_fault_inject;
 `ifdef ESN_BUILD_SMALL
   // MAC STRIDES
   // Reduced build: one 64-bit macro per bank, tables 8 to 15 in two banks of
-  // 256 rows, tables 16 to 18 in one.
+  // 256 rows, tables 16 to 18 in one. The parity bits of a bank sit in flops
+  // beside its data macros, one bit per part.
   localparam int unsigned NumMacStrides = 11;
   localparam int unsigned TwoBankMacStrides = 8;
 
   for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac
     for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
       always @(flip_event) begin
-        if (flip_kind == FlipMac && flip_table == 8 + stride && flip_unit == bank) begin
-          tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_data.g_row.u_row
-              .g_tile[0].g_macro.u_tile.g_256x64.u_macro.mem[flip_row][flip_bit] ^= 1'b1;
-          flips_done++;
+        if (flip_table == 8 + stride && flip_unit == bank) begin
+          if (flip_kind == FlipMac)
+            tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_data.g_row.u_row
+                .g_tile[0].g_macro.u_tile.g_256x64.u_macro.mem[flip_row][flip_bit] ^= 1'b1;
+          if (flip_kind == FlipParity)
+            tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
+                .mem_q[flip_row][flip_bit] ^= 1'b1;
+          if (flip_kind == FlipMac || flip_kind == FlipParity) flips_done++;
         end
       end
     end
@@ -224,25 +229,11 @@ module esn_fault_inject;
   endtask
 
   // PART PARITY BITS
-  // The parity bits of a bank sit in flops beside its data macros, one bit
-  // per part.
   for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_full_parity
     for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
       always @(flip_event) begin
         if (flip_kind == FlipParity && flip_table == stride && flip_unit == bank) begin
           tb_esn_acl.dut.u_bvmem.gen_full[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
-              .mem_q[flip_row][flip_bit] ^= 1'b1;
-          flips_done++;
-        end
-      end
-    end
-  end
-
-  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac_parity
-    for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
-      always @(flip_event) begin
-        if (flip_kind == FlipParity && flip_table == 8 + stride && flip_unit == bank) begin
-          tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
               .mem_q[flip_row][flip_bit] ^= 1'b1;
           flips_done++;
         end

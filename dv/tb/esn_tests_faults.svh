@@ -23,7 +23,8 @@ int unsigned flt_bucket_length;
 int unsigned flt_bucket_table;
 int unsigned flt_bucket;
 bit         flt_bucket_bad;
-bit         flt_every_key_bad;
+bit         flt_stash_watched;  // every key reads the watched stash entry
+bit         flt_stash_bad;
 
 function automatic logic [8:0] flt_mac_row(input esn_key_t k, input int unsigned stride);
   esn_spec_t  s;
@@ -98,9 +99,9 @@ function automatic bit flt_reads_bad(input esn_key_t k, output bit reads);
     reads = 1;
     if (flt_bucket_bad) bad = 1;
   end
-  if (flt_every_key_bad) begin
+  if (flt_stash_watched) begin
     reads = 1;
-    bad = 1;
+    if (flt_stash_bad) bad = 1;
   end
   return bad;
 endfunction
@@ -132,7 +133,7 @@ task automatic flt_check(input longint unsigned from, input longint unsigned upt
                      prot_seen[i].error, key_text(prot_seen[i].key)));
   end
   prot_seen = kept;
-  any_bad = flt_bucket_bad || flt_every_key_bad;
+  any_bad = flt_bucket_bad || flt_stash_bad;
   foreach (flt_rows[i]) if (model.row_bad(flt_rows[i].table_id, flt_rows[i].row)) any_bad = 1;
   $display("%s: %s, %0d flagged, %0d clean readers", test_name, what, flagged, clean_readers);
   if (!need_some) return;
@@ -154,7 +155,8 @@ task automatic flt_setup();
   flt_labels.delete();
   flt_bucket_engine = -1;
   flt_bucket_bad = 0;
-  flt_every_key_bad = 0;
+  flt_stash_watched = 0;
+  flt_stash_bad = 0;
   prot_start();
 endtask
 
@@ -858,7 +860,8 @@ task automatic zero_stash_phase();
   start_traffic(KeysList);
   run_cycles(300);
 
-  flt_every_key_bad = 1;
+  flt_stash_watched = 1;
+  flt_stash_bad = 1;
   fault.inject_stash(0, entry, $urandom_range(31, 8));
   flt_run(1500, "stash entry flipped");
   require(!fault.stash_zero(0, entry) && fault.stash_label(0, entry) != 0,
@@ -867,8 +870,7 @@ task automatic zero_stash_phase();
     if (specs[i].sip_value == in_stash)
       rep_plain_cmd(make_cmd(OpDelete, indices[i], 0, 0, any_spec()), StOk, "delete of the stashed prefix's rule");
   require(fault.stash_zero(0, entry), $sformatf("released stash entry %0d is not zeros", entry));
-  flt_every_key_bad = 0;
-  flt_rows.delete();
+  flt_stash_bad = 0;
   flt_run(1500, "stash entry released");
   read_log(entries);
   run_cycles(3000);
