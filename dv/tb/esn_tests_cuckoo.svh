@@ -2062,11 +2062,11 @@ task automatic test_cuckoo_bound();
   int unsigned    moved;
   esn_status_e    code;
 
+  // the 101 commands that build the tree run without keys, to keep the test
+  // short; keys run from the last insert on
   cuckoo_setup();
   sink.ready_percent = 90;
   keys.gap_percent = 0;
-  hit_percent = 80;
-  start_traffic(KeysMixed);
   engine = plusarg_or("engine", pick(NumEngines));
   set = cuckoo_new_set(engine, 0, 24);
   cuckoo_pick_buckets(18, taken0, t0);  // x0, h0, z0 to z15
@@ -2089,12 +2089,10 @@ task automatic test_cuckoo_bound();
   require(cuckoo_found_level == 4 && cuckoo_search_reads > CuckooSearchLimit + 2,
           $sformatf("the tree gives: %s", why));
   $display("%s: engine %0d, unbounded search: %s", test_name, engine, why);
-  key_list.delete();
-  repeat (20) key_list.push_back(cuckoo_key(p));
   cuckoo_key_list(1, 40);
   repeat (20) key_list.push_back(cuckoo_key(p));
-  stop_traffic();
   start_traffic(KeysList);
+  run_cycles(200);
   cuckoo_cmd(make_cmd(OpInsert, p.rule, next_prio(), action_of(p.rule), prefix_spec(p)), code, moved);
   require(code == StOk, $sformatf("insert that reaches the search bound gave status %0d", code));
   cuckoo_live.push_back(p);
