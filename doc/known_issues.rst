@@ -133,6 +133,13 @@ Verification
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)
   reach the memories by the reduced build's paths and do not run in the
   full build.
+* The new fault and cuckoo tests (``repair_mac`` to ``zero_released``,
+  ``cuckoo_chain``, ``cuckoo_bound``) and the cuckoo parity tests with keys of
+  both families were run in the simulator only, seed 1 (``cuckoo_bound``
+  seed 2). Their Verilator runs have not been made. Of them only
+  ``repair_mac``, ``heal_fifth`` and ``cuckoo_chain`` were run against a
+  broken copy (verification plan, Part repair and rebuilds), and the mutant
+  used for ``cuckoo_chain`` survived it.
 * ``heal_fifth`` keeps the engine busy with one REBUILD_LABEL of
   ``NumRules`` + 2 cycles and needs all five parts logged in that time. A
   design that logs more slowly fails it without being wrong.

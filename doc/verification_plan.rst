@@ -699,6 +699,16 @@ the repository, and failed there:
    * - way_back_bucket, way_back_stash, way_back_meta, repair_model
      - ``+fault_off``, or the model's upper-byte range code changed
      - no key flagged; a hand-worked case refused
+   * - repair_mac
+     - ``+fault_off``
+     - a key reading the flipped MAC row without ``res_error``
+   * - heal_fifth
+     - a copy of the test whose model heals the fifth part as well
+     - a key of the fifth part's row flagged where that model wants none
+   * - cuckoo_chain
+     - mutant m034 of the mutant table (prefix manager, acquire test
+       inverted)
+     - survived: the test passed, so this fault is left to pfx_paths
 
 The order in which a rule-table entry holds its fields is the engine's own,
 so a REBUILD_RULE whose spec disagrees with the rule's engine fields may end
