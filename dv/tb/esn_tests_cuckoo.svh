@@ -2088,7 +2088,8 @@ task automatic test_cuckoo_bound();
   void'(cuckoo_place_rule(engine, 0, 24, p.value, why, lands));
   require(cuckoo_found_level == 4 && cuckoo_search_reads > CuckooSearchLimit + 2,
           $sformatf("the tree gives: %s", why));
-  $display("%s: engine %0d, unbounded search: %s", test_name, engine, why);
+  $display("%s: engine %0d, unbounded search finds %0d moves after %0d bucket reads", test_name,
+           engine, cuckoo_found_level, cuckoo_search_reads);
   cuckoo_key_list(1, 40);
   repeat (20) key_list.push_back(cuckoo_key(p));
   start_traffic(KeysList);
