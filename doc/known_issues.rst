@@ -138,10 +138,10 @@ Verification
   both families were run in the simulator only, seed 1 (``cuckoo_bound``
   seed 2). The one Verilator build made for them was stopped by its
   3,600-second build time-out on a loaded machine, so none has run in
-  Verilator. Of them only
-  ``repair_mac``, ``heal_fifth`` and ``cuckoo_chain`` were run against a
-  broken copy (verification plan, Part repair and rebuilds), and the mutant
-  used for ``cuckoo_chain`` survived it.
+  Verilator. Of them only ``repair_mac``, ``heal_fifth`` and
+  ``cuckoo_chain`` were run against a broken copy (verification plan, Part
+  repair and rebuilds), and the mutant used for ``cuckoo_chain`` survived
+  it.
 * ``heal_fifth`` keeps the engine busy with one REBUILD_LABEL of
   ``NumRules`` + 2 cycles and needs all five parts logged in that time. A
   design that logs more slowly fails it without being wrong.
