@@ -139,9 +139,11 @@ Verification
 * Cover points that no run hits yet are waived, each with its reason, in
   ``dv/cover_waivers``. The shift-count and eviction points wait for
   STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
-  calls ``cover_meta_table_error``, the cuckoo path points for cuckoo
-  tests that call ``cover_cuckoo_path``, and the MAC stride repair point for
-  a test that repairs a MAC stride part.
+  calls ``cover_meta_table_error``, and the cuckoo path points of one and
+  two moves for a coverage run that reads what the cuckoo inserts report.
+  The three-move point (``cuckoo_chain``) and the MAC stride repair point
+  (``repair_mac``) are no longer waived, but no coverage run has read them
+  yet.
 * ``make ci`` with the shared test run has been timed once only, on a
   machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
@@ -169,9 +171,9 @@ Verification
   alone does not fix which path a search of 16 reads finds, so a design
   with another search order that still meets the interface would fail
   ``cuckoo_bound``.
-* The cuckoo path-length cover point (``cover_cuckoo_path``) is not on the
-  main branch yet, so ``cuckoo_chain`` samples no path length. It prints
-  the moves of every entry instead.
+* Every checked cuckoo insert that moves entries samples
+  ``cover_cuckoo_path`` with the number of entries that changed place. That
+  call was added after the runs listed below and has been linted only.
 * The tests of MAC stride, parity-bit and reference-count faults and of the
   zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)

@@ -686,6 +686,7 @@ task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, outpu
     cuckoo_moved_commands++;
     cuckoo_moved_total += moved;
     if (moved > cuckoo_longest_path) cuckoo_longest_path = moved;
+    if (c.opcode == OpInsert && code == StOk) cover_cuckoo_path(int'(moved));
   end
   if (cuckoo_table_checks) cuckoo_check_tables(cmd_text(c));
 endtask
