@@ -181,9 +181,8 @@ Verification
   full build.
 * The new fault and cuckoo tests (``repair_mac`` to ``zero_released``,
   ``cuckoo_chain``, ``cuckoo_bound``) and the cuckoo parity tests with keys of
-  both families were run in the simulator only, with two seeds each
-  (``cuckoo_label_zero`` and ``cuckoo_stash_skip`` one). The one Verilator
-  build made for them was stopped by its
+  both families were run in the simulator only, with two seeds each. The one
+  Verilator build made for them was stopped by its
   3,600-second build time-out on a loaded machine, so none has run in
   Verilator. Of them only ``repair_mac``, ``heal_fifth`` and
   ``cuckoo_chain`` were run against a broken copy (verification plan, Part
