@@ -139,11 +139,11 @@ Verification
 * Cover points that no run hits yet are waived, each with its reason, in
   ``dv/cover_waivers``. The shift-count and eviction points wait for
   STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
-  calls ``cover_meta_table_error``, and the cuckoo path points of one and
-  two moves for a coverage run that reads what the cuckoo inserts report.
-  The three-move point (``cuckoo_chain``) and the MAC stride repair point
-  (``repair_mac``) are no longer waived, but no coverage run has read them
-  yet.
+  calls ``cover_meta_table_error``, and the cuckoo path point of two moves
+  for an insert that makes such a path (``cuckoo_hot`` seed 1 made paths of
+  one). The one-move point (``cuckoo_hot``), the three-move point
+  (``cuckoo_chain``) and the MAC stride repair point (``repair_mac``) are no
+  longer waived, but no coverage run has read them yet.
 * ``make ci`` with the shared test run has been timed once only, on a
   machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
@@ -172,8 +172,9 @@ Verification
   with another search order that still meets the interface would fail
   ``cuckoo_bound``.
 * Every checked cuckoo insert that moves entries samples
-  ``cover_cuckoo_path`` with the number of entries that changed place. That
-  call was added after the runs listed below and has been linted only.
+  ``cover_cuckoo_path`` with the number of entries that changed place. Of
+  the tests with that call only ``cuckoo_hot`` has run, and it sampled
+  paths of one move.
 * The tests of MAC stride, parity-bit and reference-count faults and of the
   zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)
