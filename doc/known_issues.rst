@@ -173,8 +173,8 @@ Verification
   ``cuckoo_bound``.
 * Every checked cuckoo insert that moves entries samples
   ``cover_cuckoo_path`` with the number of entries that changed place. Of
-  the tests with that call only ``cuckoo_hot`` has run, and it sampled
-  paths of one move.
+  the tests with that call ``cuckoo_hot`` (seed 1) and ``cuckoo_chain``
+  (seed 3) have run; they sampled paths of one move and of three or more.
 * The tests of MAC stride, parity-bit and reference-count faults and of the
   zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)
