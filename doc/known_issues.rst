@@ -25,8 +25,6 @@ Timing
     ``make synth`` run before the fixes below. The register is now loaded in
     every cycle of its two waits, so the decode no longer drives the enable,
     but no full synthesis has completed since;
-  * the update engine's command register to its new rule entry through the
-    value-map answer, -23 ps;
   * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
   * the bit-vector memory (+107 ps), the host read data from
     ``s_axi_araddr`` (+112 ps) and the range tables (+134 ps).
@@ -35,6 +33,15 @@ Timing
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide.
 
+* The update engine's command register to its new rule entry through the
+  value-map answer (-23 ps) was cut by loading the taken codes one cycle
+  after the take from the registered map answer. No full synthesis has run
+  since. A synthesis of the reduced build (``rtl/esn_acl_small.f``, same
+  script and constraints) puts the command register to the registered map
+  answer at +137 ps. Its worst endpoint in esn_update is then the
+  placement's shift cursor to its rule register at -10.7 ps, and the worst
+  of the reduced design is the value-map entries at -143.0 ps. An earlier
+  reduced-build run on the RTL before the change had this path at -38.3 ps.
 * Two paths were closed in RTL. A reported value-map correction is applied
   one cycle later from a registered one-hot select, and a release picks the
   stash entry that moves back from registered flags instead of walking the
@@ -119,6 +126,26 @@ Behaviour to note
 
 Verification
 ------------
+
+* The placement tests (``place_near_side``, ``place_later_block``,
+  ``place_one_block``, ``place_meta_bad``, ``place_evict_blocks``) and
+  ``full_openflow`` fail against the design as it stands, which does not yet
+  follow the Placement section of the interface document: STS_PASSES answers
+  SLVERR and reads 0, and an insert that needs shifts is placed by the first
+  block with room rather than by least cost. They are listed in
+  ``dv/known_failing.list`` until the design follows the section.
+* STS_PASSES is checked only for commands that a test pushes on its own. The
+  status poller does not read it, so the back-to-back and random commands of
+  ``full_openflow`` and the other tests are not checked for their pass count.
+* The predictor takes the higher column when two eviction candidates of one
+  block both cost 0 (the rule ranks between two adjacent rules without MAC
+  match). The interface document's tie rule (earlier block, then the upper
+  side) does not say which of the two is meant, and no test reaches the case.
+  A modify that turns a rule sitting in a MAC block into a MAC rule, which
+  evicts its own old version, is not predicted either.
+* ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
+  on the reduced build only, because the metadata flip is built for that
+  build. A flipped priority bit is not tested in placement.
 
 * The full-size tests run in the simulator only. The Verilator model of the
   full build ran ``full_adversarial`` for over 17 minutes of processor time
