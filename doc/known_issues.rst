@@ -140,7 +140,8 @@ Protection
   which is then undone. No test flips an entry in that window.
 * A value-map reference count with a flipped bit in both copies is lost. Its
   entry is then never freed and is reported at every read, and only a reset
-  clears it. One flipped bit is corrected. This case has no test.
+  clears it. One flipped bit is corrected (``ref_count``); the loss of both
+  copies has no test.
 * The owner check before a bucket write assumes one flipped bit. A slot with
   three or more flipped bits, one of them in the label, can be taken as
   ownerless and zeroed, and its prefix then misses without an error flag.
@@ -232,9 +233,11 @@ Verification
 * Cover points that no run hits yet are waived, each with its reason, in
   ``dv/cover_waivers``. The shift-count and eviction points wait for
   STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
-  calls ``cover_meta_table_error``, the cuckoo path points for cuckoo
-  tests that call ``cover_cuckoo_path``, and the MAC stride repair point for
-  a test that repairs a MAC stride part.
+  calls ``cover_meta_table_error``, and the cuckoo path point of two moves
+  for an insert that makes such a path (``cuckoo_hot`` seed 1 made paths of
+  one). The one-move point (``cuckoo_hot``), the three-move point
+  (``cuckoo_chain``) and the MAC stride repair point (``repair_mac``) are no
+  longer waived, but no coverage run has read them yet.
 * ``make ci`` with the shared test run has been timed once only, on a
   machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
@@ -256,19 +259,33 @@ Verification
   the test code itself runs unoptimised.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models.
-* The top-level cuckoo tests reach paths of one or two moves only. The
-  16-bucket bound of the search is reached only in the prefix unit test.
-* The interface document does not say whether a key reads the buckets of a
-  group of the other address family. The cuckoo parity tests therefore judge
-  ``res_error`` only for keys of the damaged group's family.
-* The repair tests flip data bits only. A flipped parity bit is covered by the
-  model's own hand-worked cases (``repair_model``), not against the engine.
-  No top-level test repairs a MAC stride part, a DIP label row or a dport
-  table, and none shows that a heal waiting behind four others is dropped.
-* The bucket and stash way-back tests show the zeroing of a released bad
-  entry only by the absence of later errors and reports.
-* No top-level test flips a reference-count bit. It is exercised only by the
-  value-map unit test.
+* ``cuckoo_chain`` and ``cuckoo_bound`` build their buckets from the
+  placement and search order of the architecture document (bucket with more
+  free slots, breadth-first search of 18 nodes). The interface document
+  alone does not fix which path a search of 16 reads finds, so a design
+  with another search order that still meets the interface would fail
+  ``cuckoo_bound``.
+* Every checked cuckoo insert that moves entries samples
+  ``cover_cuckoo_path`` with the number of entries that changed place. Of
+  the tests with that call ``cuckoo_hot`` (seed 1) and ``cuckoo_chain``
+  (seed 3) have run; they sampled paths of one move and of three or more.
+* The tests of MAC stride, parity-bit and reference-count faults and of the
+  zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
+  ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)
+  reach the memories by the reduced build's paths and do not run in the
+  full build.
+* The new fault and cuckoo tests (``repair_mac`` to ``zero_released``,
+  ``cuckoo_chain``, ``cuckoo_bound``) and the cuckoo parity tests with keys of
+  both families were run in the simulator only, with two seeds each. The one
+  Verilator build made for them was stopped by its
+  3,600-second build time-out on a loaded machine, so none has run in
+  Verilator. Of them only ``repair_mac``, ``heal_fifth`` and
+  ``cuckoo_chain`` were run against a broken copy (verification plan, Part
+  repair and rebuilds), and the mutant used for ``cuckoo_chain`` survived
+  it.
+* ``heal_fifth`` keeps the engine busy with one REBUILD_LABEL of
+  ``NumRules`` + 2 cycles and needs all five parts logged in that time. A
+  design that logs more slowly fails it without being wrong.
 * The prefix manager's release check (the read-only op that a delete or modify
   runs before any change) has no case in the prefix unit test. It is covered
   by the update unit test and the top-level ``rebuild_label`` test.

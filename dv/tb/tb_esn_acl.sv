@@ -1002,6 +1002,7 @@ module tb_esn_acl;
   endtask
 
   `include "esn_tests.svh"
+  `include "esn_tests_faults.svh"
   `include "esn_tests_place.svh"
 
   // MAIN
@@ -1109,6 +1110,7 @@ module tb_esn_acl;
         found = 0;
         if (!found) run_cuckoo_test(test_name, found);
         if (!found) run_repair_test(test_name, found);
+        if (!found) run_fault_test(test_name, found);
         if (!found) run_full_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
