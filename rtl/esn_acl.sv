@@ -101,6 +101,8 @@ module esn_acl
   logic [NumCols-1:0]            resolve_valid;
   logic [BlockW-1:0]             update_resolve_block;
   esn_col_info_t [BlockCols-1:0] resolve_update_block_info;
+  logic [BlockCols-1:0]          resolve_update_block_bad;
+  esn_meta_rpt_t                 update_resolve_meta_rpt;
   logic [ColW-1:0]               host_resolve_column;
   esn_col_info_t                 resolve_host_column_info;
   esn_act_rsp_t                  action_update_act_rsp;
@@ -261,6 +263,8 @@ module esn_acl
     .resolve_scrub_err        (units_scrub_err[ErrSrcResolve]),
     .update_resolve_block     (update_resolve_block),
     .resolve_update_block_info(resolve_update_block_info),
+    .resolve_update_block_bad (resolve_update_block_bad),
+    .update_resolve_meta_rpt  (update_resolve_meta_rpt),
     .host_resolve_column      (host_resolve_column),
     .resolve_host_column_info (resolve_host_column_info),
     .resolve_lookup_s11       (resolve_lookup_s11),
@@ -316,6 +320,8 @@ module esn_acl
     .resolve_valid            (resolve_valid),
     .update_resolve_block     (update_resolve_block),
     .resolve_update_block_info(resolve_update_block_info),
+    .resolve_update_block_bad (resolve_update_block_bad),
+    .update_resolve_meta_rpt  (update_resolve_meta_rpt),
     .action_update_act_rsp    (action_update_act_rsp),
     .action_update_count_rsp  (action_update_count_rsp),
     .update_scrub_err         (units_scrub_err[ErrSrcUpdate]),

@@ -68,6 +68,7 @@ module esn_host
   localparam logic [WordW-1:0] WordErrInfo = WordW'('h120 >> 2);
   localparam logic [WordW-1:0] WordErrPop = WordW'('h124 >> 2);
   localparam logic [WordW-1:0] WordErrOverflow = WordW'('h128 >> 2);
+  localparam logic [WordW-1:0] WordStsPasses = WordW'('h12C >> 2);
   localparam logic [WordW-1:0] WordColumnSelect = WordW'('h130 >> 2);
   localparam logic [WordW-1:0] WordColumnInfo = WordW'('h134 >> 2);
 
@@ -219,7 +220,7 @@ module esn_host
       WordId, WordVersion, WordCaps, WordStatus, WordIrqStatus, WordIrqEnable,
       WordDefaultAction, WordCmdDequeued, WordStsInfo, WordStsSeq, WordStsPacketsLo, WordStsPacketsHi,
       WordStsBytesLo, WordStsBytesHi, WordStsPop, WordStsColumn, WordErrInfo, WordErrPop,
-      WordErrOverflow, WordColumnSelect, WordColumnInfo:
+      WordErrOverflow, WordStsPasses, WordColumnSelect, WordColumnInfo:
       write_mapped = 1'b1;
       default: write_mapped = stage_hit;
     endcase
@@ -525,6 +526,10 @@ module esn_host
       end
       WordErrPop: read_data = '0;
       WordErrOverflow: read_data = AxiDataW'(scrub_host_overflow);
+      WordStsPasses: begin
+        read_data[16]   = sts_head.evicted;
+        read_data[15:0] = 16'(sts_head.passes);
+      end
       WordColumnSelect: read_data = AxiDataW'(column_select_q);
       WordColumnInfo: begin
         read_data[31] = resolve_host_column_info.valid;

@@ -206,6 +206,7 @@ package esn_pkg;
   } esn_status_e;
 
   localparam int unsigned SeqW = 16;
+  localparam int unsigned PassCountW = 8;  // at most two walks of a block plus two
   localparam int unsigned OpcodeW = 4;
 
   typedef struct packed {
@@ -228,6 +229,8 @@ package esn_pkg;
     logic [ByteCountW-1:0] bytes;
     logic                  owed_valid;  // repair: a column is still owed
     logic [ColW-1:0]       owed_column;
+    logic [PassCountW-1:0] passes;  // column passes the command ran
+    logic                  evicted;
   } esn_sts_t;
 
   // TABLE IDENTIFIERS (error log)
@@ -378,6 +381,12 @@ package esn_pkg;
     logic [PrioW-1:0] prio;
     logic [RuleW-1:0] rule;
   } esn_col_info_t;
+
+  // metadata entry that placement found bad, for the error log
+  typedef struct packed {
+    logic            valid;
+    logic [ColW-1:0] column;
+  } esn_meta_rpt_t;
 
   // VALUE MAP CONTROL
   typedef struct packed {

@@ -18,6 +18,8 @@ module esn_resolve
     output esn_err_rpt_t                   resolve_scrub_err,
     input  logic          [    BlockW-1:0] update_resolve_block,
     output esn_col_info_t [ BlockCols-1:0] resolve_update_block_info,
+    output logic          [ BlockCols-1:0] resolve_update_block_bad,
+    input  esn_meta_rpt_t                  update_resolve_meta_rpt,
     input  logic          [      ColW-1:0] host_resolve_column,
     output esn_col_info_t                  resolve_host_column_info,
     output esn_lookup_t                    resolve_lookup_s11,
@@ -303,12 +305,35 @@ module esn_resolve
   assign meta_error_s9 = key_s9 && (|meta_bad_s9);
   assign meta_report_s9 = (key_s9 || idle_s9) && (|meta_bad_s9);
 
+  // PLACEMENT REPORTS
+  // A report from placement waits one entry deep while keys or the scrub
+  // use the port. A newer one replaces it, because the next scan or scrub
+  // pass finds the same entry again.
+  esn_meta_rpt_t place_hold_q;
+  logic          key_report;
+
+  assign key_report = intake_adv && meta_report_s9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_hold_q <= '0;
+    end else if (update_resolve_meta_rpt.valid) begin
+      place_hold_q <= update_resolve_meta_rpt;
+    end else if (!key_report) begin
+      place_hold_q.valid <= 1'b0;
+    end
+  end
+
   always_comb begin
     resolve_scrub_err = '0;
-    if (intake_adv && meta_report_s9) begin
+    if (key_report) begin
       resolve_scrub_err.valid = 1'b1;
       resolve_scrub_err.table_id = TblMeta;
       resolve_scrub_err.row = ErrRowW'(meta_bad_column_s9);
+    end else if (place_hold_q.valid) begin
+      resolve_scrub_err.valid = 1'b1;
+      resolve_scrub_err.table_id = TblMeta;
+      resolve_scrub_err.row = ErrRowW'(place_hold_q.column);
     end
   end
 
@@ -388,15 +413,18 @@ module esn_resolve
   end
 
   // READ PORTS
+  // A committed column whose entry fails parity reads bad to placement.
   always_comb begin
     for (int column = 0; column < BlockCols; column++) begin
       logic [ColIndexW-1:0] index;
       index = {update_resolve_block, BlockColW'(column)};
       resolve_update_block_info[column] = '0;
+      resolve_update_block_bad[column] = 1'b0;
       if (valid_q[index]) begin
         resolve_update_block_info[column].valid = 1'b1;
         resolve_update_block_info[column].prio  = meta_q[index].prio;
         resolve_update_block_info[column].rule  = meta_q[index].rule;
+        resolve_update_block_bad[column] = ^meta_q[index];
       end
     end
   end

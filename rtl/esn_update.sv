@@ -41,6 +41,8 @@ module esn_update
     // verilator lint_on UNUSEDSIGNAL
     output logic [BlockW-1:0] update_resolve_block,
     input esn_col_info_t [BlockCols-1:0] resolve_update_block_info,
+    input logic [BlockCols-1:0] resolve_update_block_bad,
+    output esn_meta_rpt_t update_resolve_meta_rpt,
     // RESPONSES
     // verilator lint_off UNUSEDSIGNAL
     // A move copies the action as read; a read error is the action store's to report.
@@ -295,6 +297,8 @@ module esn_update
       .place_evict              (state_q == SeqEvictPlace),
       .update_resolve_block     (place_block),
       .resolve_update_block_info(resolve_update_block_info),
+      .resolve_update_block_bad (resolve_update_block_bad),
+      .place_report             (update_resolve_meta_rpt),
       .place_done               (place_done),
       .place_status             (place_status),
       .place_column             (place_column),
@@ -451,6 +455,8 @@ module esn_update
       .status_code            (code_q),
       .status_owed_valid      ((is_repair_open || is_repair_rule) && owed_valid),
       .status_owed_column     ((is_repair_open || is_repair_rule) ? owed_column : '0),
+      .status_pass_done       ((state_q == SeqPass) && slot_grant && slot_last),
+      .status_evict_done      ((state_q == SeqEvictPlace) && place_done && (place_status == StOk)),
       .update_host_sts        (update_host_sts)
   );
 

@@ -11,6 +11,8 @@ module esn_update_place
     input  logic                          place_evict,
     output logic          [   BlockW-1:0] update_resolve_block,
     input  esn_col_info_t [BlockCols-1:0] resolve_update_block_info,
+    input  logic          [BlockCols-1:0] resolve_update_block_bad,
+    output esn_meta_rpt_t                 place_report,
     output logic                          place_done,
     output esn_status_e                   place_status,
     output logic          [     ColW-1:0] place_column,
@@ -93,6 +95,11 @@ module esn_update_place
       end
     end
     return index[0];
+  endfunction
+
+  function automatic logic [ColW-1:0] column_of(input logic [BlockW-1:0] block,
+                                                 input logic [BlockColW-1:0] index);
+    return (ColW'(block) << BlockColW) | ColW'(index);
   endfunction
 
   // ISSUE
@@ -235,6 +242,7 @@ module esn_update_place
   logic [BlockCols-1:0] below_a_q;
   logic [BlockCols-1:0] free_a_q;
   logic [BlockCols-1:0] evictable_a_q;
+  logic [BlockCols-1:0] bad_a_q;
   logic [   BlockW-1:0] block_a_q;
   logic                 valid_a_q;
   logic                 last_a_q;
@@ -245,6 +253,7 @@ module esn_update_place
       below_a_q <= '0;
       free_a_q <= '0;
       evictable_a_q <= '0;
+      bad_a_q <= '0;
       block_a_q <= '0;
       valid_a_q <= 1'b0;
       last_a_q <= 1'b0;
@@ -256,14 +265,15 @@ module esn_update_place
         below_a_q <= below;
         free_a_q <= free;
         evictable_a_q <= evictable;
+        bad_a_q <= resolve_update_block_bad;
         block_a_q <= block_r_q;
       end
     end
   end
 
   // GAP MASKS
-  // The rule fits in a free column above the last column that outranks it
-  // and below the first one it outranks.
+  // The gap lies above the last column that outranks the rule and below the
+  // first one it outranks. Free and evictable columns are split at the gap.
   logic [BlockCols-1:0] upto_last_above;  // columns up to the last one that outranks
 
   assign upto_last_above = or_from_above(above_a_q);
@@ -274,8 +284,7 @@ module esn_update_place
   logic [BlockCols-1:0] free_down_p_q;
   logic [BlockCols-1:0] evict_up_p_q;
   logic [BlockCols-1:0] evict_down_p_q;
-  logic                 free_p_q;
-  logic                 evict_p_q;
+  logic [BlockCols-1:0] bad_p_q;
   logic [   BlockW-1:0] block_p_q;
   logic                 valid_p_q;
   logic                 last_p_q;
@@ -288,8 +297,7 @@ module esn_update_place
       free_down_p_q  <= '0;
       evict_up_p_q   <= '0;
       evict_down_p_q <= '0;
-      free_p_q       <= 1'b0;
-      evict_p_q      <= 1'b0;
+      bad_p_q        <= '0;
       block_p_q      <= '0;
       valid_p_q      <= 1'b0;
       last_p_q       <= 1'b0;
@@ -303,132 +311,236 @@ module esn_update_place
         free_down_p_q  <= free_a_q & upto_last_above;
         evict_up_p_q   <= evictable_a_q & ~upto_last_above;
         evict_down_p_q <= evictable_a_q & upto_last_above;
-        free_p_q       <= |free_a_q;
-        evict_p_q      <= |evictable_a_q;
+        bad_p_q        <= bad_a_q;
         block_p_q      <= block_a_q;
       end
     end
   end
 
-  // SHIFT PLAN
-  // With no free column in the gap, the run between the gap and the nearest
-  // free column moves one column toward it. Toward higher columns the column
-  // after the last outranking one is freed, otherwise that column itself.
-  logic [BlockColW-1:0] shift_free;
-  logic [BlockColW-1:0] shift_target;
-
-  always_comb begin
-    if (|free_up_p_q) begin
-      shift_free   = lowest_index(free_up_p_q);
-      shift_target = lowest_index(~upto_p_q);
-    end else begin
-      shift_free   = highest_index(free_down_p_q);
-      shift_target = highest_index(upto_p_q);
-    end
-  end
-
-  // EVICTION CANDIDATE
-  // The rule without MAC match nearest to the gap is taken, so the MAC rule
-  // needs the fewest shifts once that column is free.
-  logic [BlockColW-1:0] evict_pick;
-
-  assign evict_pick = (|evict_up_p_q) ? lowest_index(evict_up_p_q) : highest_index(evict_down_p_q);
-
-  logic            valid_b_q;
-  logic            last_b_q;
-  logic            fit_b_q;
-  logic            free_b_q;
-  logic [ColW-1:0] column_b_q;
-  logic [ColW-1:0] shift_free_b_q;
-  logic [ColW-1:0] shift_target_b_q;
-  logic            evict_b_q;
-  logic [ColW-1:0] evict_column_b_q;
+  // NEAREST COLUMNS
+  // Column a + 1 is the upper-side target and column a the lower-side one,
+  // where a is the last column that outranks the rule.
+  logic                 valid_b_q;
+  logic                 last_b_q;
+  logic [   BlockW-1:0] block_b_q;
+  logic                 fit_b_q;
+  logic [BlockColW-1:0] fit_index_b_q;
+  logic                 up_b_q;
+  logic [BlockColW-1:0] up_index_b_q;
+  logic                 down_b_q;
+  logic [BlockColW-1:0] down_index_b_q;
+  logic [BlockColW-1:0] up_target_b_q;
+  logic [BlockColW-1:0] down_target_b_q;
+  logic                 evict_up_b_q;
+  logic [BlockColW-1:0] evict_up_index_b_q;
+  logic                 evict_down_b_q;
+  logic [BlockColW-1:0] evict_down_index_b_q;
+  logic                 bad_b_q;
+  logic [BlockColW-1:0] bad_index_b_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b_q <= 1'b0;
       last_b_q <= 1'b0;
+      block_b_q <= '0;
       fit_b_q <= 1'b0;
-      free_b_q <= 1'b0;
-      column_b_q <= '0;
-      shift_free_b_q <= '0;
-      shift_target_b_q <= '0;
-      evict_b_q <= 1'b0;
-      evict_column_b_q <= '0;
+      fit_index_b_q <= '0;
+      up_b_q <= 1'b0;
+      up_index_b_q <= '0;
+      down_b_q <= 1'b0;
+      down_index_b_q <= '0;
+      up_target_b_q <= '0;
+      down_target_b_q <= '0;
+      evict_up_b_q <= 1'b0;
+      evict_up_index_b_q <= '0;
+      evict_down_b_q <= 1'b0;
+      evict_down_index_b_q <= '0;
+      bad_b_q <= 1'b0;
+      bad_index_b_q <= '0;
     end else begin
       valid_b_q <= valid_p_q;
       last_b_q  <= valid_p_q && last_p_q;
       if (valid_p_q) begin
+        block_b_q <= block_p_q;
         fit_b_q <= |fit_p_q;
-        free_b_q <= free_p_q;
-        column_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(lowest_index(fit_p_q));
-        shift_free_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(shift_free);
-        shift_target_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(shift_target);
-        evict_b_q <= evict_p_q;
-        evict_column_b_q <= (ColW'(block_p_q) << BlockColW) | ColW'(evict_pick);
+        fit_index_b_q <= lowest_index(fit_p_q);
+        up_b_q <= |free_up_p_q;
+        up_index_b_q <= lowest_index(free_up_p_q);
+        down_b_q <= |free_down_p_q;
+        down_index_b_q <= highest_index(free_down_p_q);
+        up_target_b_q <= lowest_index(~upto_p_q);
+        down_target_b_q <= highest_index(upto_p_q);
+        evict_up_b_q <= |evict_up_p_q;
+        evict_up_index_b_q <= lowest_index(evict_up_p_q);
+        evict_down_b_q <= |evict_down_p_q;
+        evict_down_index_b_q <= highest_index(evict_down_p_q);
+        bad_b_q <= |bad_p_q;
+        bad_index_b_q <= lowest_index(bad_p_q);
       end
     end
   end
 
-  // FIRST FITTING BLOCK
-  // A gap anywhere beats a shift in an earlier block.
-  logic            found_q;
-  logic            any_free_q;
-  logic [ColW-1:0] place_free;
-  logic [ColW-1:0] shift_target_q;
-  logic            evict_found_q;
-  logic [ColW-1:0] evict_column_q;
+  // BLOCK COST
+  // Shifts toward the upper side number u - a - 1 and toward the lower side
+  // a - d. An evictable column is costed as if it were the only free one.
+  logic [BlockColW-1:0] up_cost;
+  logic [BlockColW-1:0] down_cost;
+  logic                 take_up;
+  logic [BlockColW-1:0] evict_up_cost;
+  logic [BlockColW-1:0] evict_down_cost;
+  logic                 evict_take_up;
+
+  assign up_cost = up_index_b_q - up_target_b_q;
+  assign down_cost = down_target_b_q - down_index_b_q;
+  assign take_up = up_b_q && (!down_b_q || (up_cost <= down_cost));
+  assign evict_up_cost = evict_up_index_b_q - up_target_b_q;
+  assign evict_down_cost = down_target_b_q - evict_down_index_b_q;
+  assign evict_take_up = evict_up_b_q && (!evict_down_b_q || (evict_up_cost <= evict_down_cost));
+
+  logic                 valid_c_q;
+  logic                 last_c_q;
+  logic                 can_c_q;
+  logic                 shift_c_q;
+  logic [BlockColW-1:0] cost_c_q;
+  logic [     ColW-1:0] target_c_q;
+  logic [     ColW-1:0] free_c_q;
+  logic                 evict_c_q;
+  logic [BlockColW-1:0] evict_cost_c_q;
+  logic [     ColW-1:0] evict_column_c_q;
+  logic                 bad_c_q;
+  logic [     ColW-1:0] bad_column_c_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c_q <= 1'b0;
+      last_c_q <= 1'b0;
+      can_c_q <= 1'b0;
+      shift_c_q <= 1'b0;
+      cost_c_q <= '0;
+      target_c_q <= '0;
+      free_c_q <= '0;
+      evict_c_q <= 1'b0;
+      evict_cost_c_q <= '0;
+      evict_column_c_q <= '0;
+      bad_c_q <= 1'b0;
+      bad_column_c_q <= '0;
+    end else begin
+      valid_c_q <= valid_b_q;
+      last_c_q  <= valid_b_q && last_b_q;
+      if (valid_b_q) begin
+        can_c_q <= !bad_b_q && (fit_b_q || up_b_q || down_b_q);
+        shift_c_q <= !fit_b_q;
+        evict_c_q <= !bad_b_q && (evict_up_b_q || evict_down_b_q);
+        bad_c_q <= bad_b_q;
+        bad_column_c_q <= column_of(block_b_q, bad_index_b_q);
+        if (fit_b_q) begin
+          cost_c_q   <= '0;
+          target_c_q <= column_of(block_b_q, fit_index_b_q);
+          free_c_q   <= column_of(block_b_q, fit_index_b_q);
+        end else if (take_up) begin
+          cost_c_q   <= up_cost;
+          target_c_q <= column_of(block_b_q, up_target_b_q);
+          free_c_q   <= column_of(block_b_q, up_index_b_q);
+        end else begin
+          cost_c_q   <= down_cost;
+          target_c_q <= column_of(block_b_q, down_target_b_q);
+          free_c_q   <= column_of(block_b_q, down_index_b_q);
+        end
+        if (evict_take_up) begin
+          evict_cost_c_q   <= evict_up_cost;
+          evict_column_c_q <= column_of(block_b_q, evict_up_index_b_q);
+        end else begin
+          evict_cost_c_q   <= evict_down_cost;
+          evict_column_c_q <= column_of(block_b_q, evict_down_index_b_q);
+        end
+      end
+    end
+  end
+
+  // BAD METADATA REPORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_report <= '0;
+    end else begin
+      place_report.valid  <= valid_c_q && bad_c_q;
+      place_report.column <= bad_column_c_q;
+    end
+  end
+
+  // LEAST COST
+  // A block replaces the running best only when it is strictly cheaper, so
+  // ties stay with the earlier block.
+  logic                 found_q;
+  logic                 best_shift_q;
+  logic [BlockColW-1:0] best_cost_q;
+  logic [     ColW-1:0] place_free;
+  logic                 evict_found_q;
+  logic [BlockColW-1:0] evict_cost_q;
+  logic [     ColW-1:0] evict_column_q;
+  logic                 passed_over_q;
+  logic                 finish_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found_q <= 1'b0;
-      any_free_q <= 1'b0;
-      shift_target_q <= '0;
+      best_shift_q <= 1'b0;
+      best_cost_q <= '0;
       place_column <= '0;
+      place_free <= '0;
+      evict_found_q <= 1'b0;
+      evict_cost_q <= '0;
+      evict_column_q <= '0;
+      passed_over_q <= 1'b0;
+      finish_q <= 1'b0;
+    end else begin
+      finish_q <= valid_c_q && last_c_q;
+      if (place_start) begin
+        found_q <= 1'b0;
+        passed_over_q <= 1'b0;
+        evict_found_q <= place_evict && evict_found_q;
+      end else if (valid_c_q) begin
+        if (can_c_q && (!found_q || (cost_c_q < best_cost_q))) begin
+          found_q <= 1'b1;
+          best_shift_q <= shift_c_q;
+          best_cost_q <= cost_c_q;
+          place_column <= target_c_q;
+          place_free <= free_c_q;
+        end
+        if (evict_c_q && (!evict_found_q || (evict_cost_c_q < evict_cost_q))) begin
+          evict_found_q  <= 1'b1;
+          evict_cost_q   <= evict_cost_c_q;
+          evict_column_q <= evict_column_c_q;
+        end
+        if (bad_c_q) begin
+          passed_over_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // RESULT
+  // An evicted rule that finds no column ends the command with MAC_FULL.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       place_done <= 1'b0;
       place_status <= StOk;
       place_shift <= 1'b0;
       place_evict_ready <= 1'b0;
-      place_free <= '0;
-      evict_found_q <= 1'b0;
-      evict_column_q <= '0;
     end else begin
-      place_done <= 1'b0;
-      if (place_start) begin
-        found_q <= 1'b0;
-        any_free_q <= 1'b0;
-        evict_found_q <= place_evict && evict_found_q;
-      end else if (valid_b_q) begin
-        if (fit_b_q && !found_q) begin
-          found_q <= 1'b1;
-          place_column <= column_b_q;
-        end
-        if (free_b_q && !any_free_q) begin
-          any_free_q <= 1'b1;
-          shift_target_q <= shift_target_b_q;
-          place_free <= shift_free_b_q;
-        end
-        if (evict_b_q && !evict_found_q) begin
-          evict_found_q  <= 1'b1;
-          evict_column_q <= evict_column_b_q;
-        end
-        if (last_b_q) begin
-          place_done <= 1'b1;
-          place_shift <= 1'b0;
-          place_evict_ready <= 1'b0;
-          if (found_q || fit_b_q) begin
-            place_status <= StOk;
-            if (!found_q) begin
-              place_column <= column_b_q;
-            end
-          end else if (any_free_q || free_b_q) begin
-            place_status <= StOk;
-            place_shift  <= 1'b1;
-            place_column <= any_free_q ? shift_target_q : shift_target_b_q;
-          end else begin
-            place_status <= mac_q ? StMacFull : StRulesFull;
-            place_evict_ready <= mac_q && (evict_found_q || evict_b_q);
-          end
+      place_done <= finish_q;
+      if (finish_q) begin
+        place_shift <= found_q && best_shift_q;
+        place_evict_ready <= !found_q && mac_q && evict_found_q;
+        if (found_q) begin
+          place_status <= StOk;
+        end else if (mac_q && evict_found_q) begin
+          place_status <= StMacFull;
+        end else if (passed_over_q) begin
+          place_status <= StTableError;
+        end else if (mac_q || other_q) begin
+          place_status <= StMacFull;
+        end else begin
+          place_status <= StRulesFull;
         end
       end
     end
@@ -453,8 +565,8 @@ module esn_update_place
   assign shift_last = evict_walk_q ? evict_step_q : (neighbour == place_column);
   assign shift_move = shift_step && !evict_step_q;
   assign source_info = resolve_update_block_info[shift_source[BlockColW-1:0]];
-  assign walk_start = valid_b_q && last_b_q && !found_q && !fit_b_q && (any_free_q || free_b_q);
-  assign walk_fit = valid_b_q && last_b_q && other_q && (found_q || fit_b_q);
+  assign walk_start = finish_q && found_q && best_shift_q;
+  assign walk_fit = finish_q && found_q && !best_shift_q && other_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,12 +581,12 @@ module esn_update_place
       shift_latch_q <= shift_latch;
       if (walk_start) begin
         shift_active <= 1'b1;
-        shift_cursor <= any_free_q ? place_free : shift_free_b_q;
+        shift_cursor <= place_free;
         evict_walk_q <= other_q;
         evict_step_q <= 1'b0;
       end else if (walk_fit) begin
         shift_active <= 1'b1;
-        shift_cursor <= found_q ? place_column : column_b_q;
+        shift_cursor <= place_column;
         evict_walk_q <= 1'b1;
         evict_step_q <= 1'b1;
       end else if (shift_step) begin

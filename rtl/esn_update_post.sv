@@ -54,6 +54,8 @@ module esn_update_post
     input  esn_status_e                          status_code,
     input  logic                                 status_owed_valid,
     input  logic                [      ColW-1:0] status_owed_column,
+    input  logic                                 status_pass_done,
+    input  logic                                 status_evict_done,
     output esn_sts_t                             update_host_sts
 );
 
@@ -221,6 +223,27 @@ module esn_update_post
     end
   end
 
+  // PASS COUNT
+  logic [PassCountW-1:0] passes_q;
+  logic                  evicted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes_q  <= '0;
+      evicted_q <= 1'b0;
+    end else if (count_clear) begin
+      passes_q  <= '0;
+      evicted_q <= 1'b0;
+    end else begin
+      if (status_pass_done) begin
+        passes_q <= passes_q + 1'b1;
+      end
+      if (status_evict_done) begin
+        evicted_q <= 1'b1;
+      end
+    end
+  end
+
   // STATUS
   always_comb begin
     update_host_sts = '0;
@@ -232,6 +255,8 @@ module esn_update_post
     update_host_sts.bytes = {bytes_high_q, bytes_low_q};
     update_host_sts.owed_valid = status_owed_valid;
     update_host_sts.owed_column = status_owed_column;
+    update_host_sts.passes = passes_q;
+    update_host_sts.evicted = evicted_q;
   end
 
 endmodule

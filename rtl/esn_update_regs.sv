@@ -152,7 +152,7 @@ module esn_update_regs
         end
         SeqEvictPlace: begin
           if (place_done && (place_status != StOk)) begin
-            code_q <= StMacFull;
+            code_q <= place_status;
           end
         end
         SeqShiftWrite: begin

@@ -51,6 +51,7 @@
 #define ESN_ERR_INFO            0x120u
 #define ESN_ERR_POP             0x124u
 #define ESN_ERR_OVERFLOW        0x128u
+#define ESN_STS_PASSES          0x12Cu
 #define ESN_COLUMN_SELECT       0x130u
 #define ESN_COLUMN_INFO         0x134u
 
@@ -144,6 +145,8 @@
 #define ESN_ERR_INFO_ROW_MASK         0xFFFu
 #define ESN_ERR_OVERFLOW_COUNT_MASK   0xFFFFu
 #define ESN_ERR_OVERFLOW_CLEAR        (1u << 0)
+#define ESN_STS_PASSES_COUNT_MASK     0xFFFFu
+#define ESN_STS_PASSES_EVICTED        (1u << 16)
 
 #define ESN_COLUMN_SELECT_MASK        0x3FFu
 #define ESN_COLUMN_INFO_VALID         (1u << 31)

@@ -48,6 +48,8 @@ module tb_esn_update;
   logic                [   NumCols-1:0] resolve_valid;
   logic                [    BlockW-1:0] update_resolve_block;
   esn_col_info_t       [ BlockCols-1:0] resolve_update_block_info;
+  logic                [ BlockCols-1:0] resolve_update_block_bad;
+  esn_meta_rpt_t                        update_resolve_meta_rpt;
   esn_act_rsp_t                         action_update_act_rsp;
   esn_count_rsp_t                       action_update_count_rsp;
   esn_err_rpt_t                         update_scrub_err;
@@ -93,6 +95,8 @@ module tb_esn_update;
       .resolve_valid            (resolve_valid),
       .update_resolve_block     (update_resolve_block),
       .resolve_update_block_info(resolve_update_block_info),
+      .resolve_update_block_bad (resolve_update_block_bad),
+      .update_resolve_meta_rpt  (update_resolve_meta_rpt),
       .action_update_act_rsp    (action_update_act_rsp),
       .action_update_count_rsp  (action_update_count_rsp),
       .update_scrub_err         (update_scrub_err),
@@ -224,6 +228,7 @@ module tb_esn_update;
   logic [NumCols-1:0]            col_valid;
   logic [NumCols-1:0][PrioW-1:0] col_prio;
   logic [NumCols-1:0][RuleW-1:0] col_rule;
+  logic [NumCols-1:0]            col_bad;  // metadata entry fails parity
 
   assign resolve_valid = col_valid;
 
@@ -232,7 +237,16 @@ module tb_esn_update;
       resolve_update_block_info[c].valid = col_valid[update_resolve_block*BlockCols+c];
       resolve_update_block_info[c].prio  = col_prio[update_resolve_block*BlockCols+c];
       resolve_update_block_info[c].rule  = col_rule[update_resolve_block*BlockCols+c];
+      resolve_update_block_bad[c] = col_valid[update_resolve_block*BlockCols+c] &&
+          col_bad[update_resolve_block*BlockCols+c];
     end
+  end
+
+  // Placement reports of bad metadata entries, by column.
+  int unsigned meta_reports[int unsigned];
+
+  always @(posedge clk) begin
+    if (update_resolve_meta_rpt.valid) meta_reports[update_resolve_meta_rpt.column]++;
   end
 
   // ACTION AND COUNTER MODEL
@@ -312,6 +326,7 @@ module tb_esn_update;
         end
         col_prio[update_resolve_meta.column] <= update_resolve_meta.prio;
         col_rule[update_resolve_meta.column] <= update_resolve_meta.rule;
+        col_bad[update_resolve_meta.column]  <= 1'b0;
       end
       if (is_update(slot_s11, UopActWrite)) begin
         if (check_operands && (update_action_wr !== exp_act)) begin
@@ -1150,6 +1165,7 @@ module tb_esn_update;
     scrub_reports = 0;
     pm_stray_start = 1'b0;
     col_valid = '0;
+    col_bad = '0;
     col_prio = '0;
     col_rule = '0;
     for (int c = 0; c < NumCols; c++) act_store[c] = '0;
