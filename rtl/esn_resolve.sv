@@ -306,20 +306,22 @@ module esn_resolve
   assign meta_report_s9 = (key_s9 || idle_s9) && (|meta_bad_s9);
 
   // PLACEMENT REPORTS
-  // A report from placement waits one entry deep while keys or the scrub
-  // use the port. A newer one replaces it, because the next scan or scrub
-  // pass finds the same entry again.
+  // A report from placement waits one entry deep for an advance on which
+  // no key or scrub read reports. A newer one replaces it, because the next
+  // placement scan or scrub pass finds the same entry again.
   esn_meta_rpt_t place_hold_q;
   logic          key_report;
+  logic          place_send;
 
   assign key_report = intake_adv && meta_report_s9;
+  assign place_send = intake_adv && !meta_report_s9 && place_hold_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_hold_q <= '0;
     end else if (update_resolve_meta_rpt.valid) begin
       place_hold_q <= update_resolve_meta_rpt;
-    end else if (!key_report) begin
+    end else if (place_send) begin
       place_hold_q.valid <= 1'b0;
     end
   end
@@ -330,7 +332,7 @@ module esn_resolve
       resolve_scrub_err.valid = 1'b1;
       resolve_scrub_err.table_id = TblMeta;
       resolve_scrub_err.row = ErrRowW'(meta_bad_column_s9);
-    end else if (place_hold_q.valid) begin
+    end else if (place_send) begin
       resolve_scrub_err.valid = 1'b1;
       resolve_scrub_err.table_id = TblMeta;
       resolve_scrub_err.row = ErrRowW'(place_hold_q.column);

@@ -13,7 +13,9 @@ module esn_resolve_checker
     input esn_err_rpt_t                resolve_scrub_err,
     input logic                        heal_now,
     input logic                        meta_open_q,
-    input logic                        meta_s8
+    input logic                        meta_s8,
+    input esn_meta_rpt_t               place_hold_q,
+    input logic                        place_send
 );
 
   // COMMIT DECODE
@@ -82,6 +84,17 @@ module esn_resolve_checker
 
   a_open_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) meta_s8 |=> meta_open_q);
+
+  // PLACEMENT REPORTS
+  // A held placement report goes out on the first advance that carries no
+  // key or scrub report, naming its column.
+  a_place_report_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) place_send |->
+      (resolve_scrub_err.valid && (int'(resolve_scrub_err.row) == int'(place_hold_q.column))));
+
+  a_place_report_not_stuck :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (place_hold_q.valid && intake_adv) |-> resolve_scrub_err.valid);
 
 endmodule
 

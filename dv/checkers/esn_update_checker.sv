@@ -1,6 +1,7 @@
 // Command, status and slot-order properties of the update engine.
 module esn_update_checker
   import esn_pkg::*;
+  import esn_update_pkg::*;
 (
     input logic          clk,
     input logic          rst_n,
@@ -15,7 +16,10 @@ module esn_update_checker
     input logic          intake_adv,
     input esn_slot_t [NumStages-1:0] intake_slot,
     input esn_target_t   update_repair_target,
-    input esn_pass_t     update_pass
+    input esn_pass_t     update_pass,
+    input seq_state_e    state_q,
+    input logic [ColW-1:0] move_source,
+    input logic [BlockCols-1:0] resolve_update_block_bad
 );
 
   // COMMAND TRACKING
@@ -135,6 +139,32 @@ module esn_update_checker
       pass_in_flight |=> $stable(update_pass))
   else $fatal(1, "pass operand changed under a pass slot");
 
+  // PLACEMENT
+  // The moved column's metadata is read in the cycle after SeqShiftStart,
+  // when the read port has caught up with the walk. Placement passes over
+  // every block with a bad entry, so a shift never copies one under fresh
+  // parity.
+  logic shift_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_read_q <= 1'b0;
+    end else begin
+      shift_read_q <= (state_q == SeqShiftStart);
+    end
+  end
+
+  a_shift_source_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_read_q |-> !resolve_update_block_bad[move_source[BlockColW-1:0]])
+  else $fatal(1, "a shift moves column %0d, whose metadata reads bad", move_source);
+
+  a_refused_no_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_host_sts_valid && (update_host_sts.code != StOk)) |->
+      ((update_host_sts.passes == '0) && !update_host_sts.evicted))
+  else $fatal(1, "a refused command posted %0d column passes", update_host_sts.passes);
+
   // SLOT ORDER
   a_commit_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> !pass_open_q);
@@ -167,5 +197,8 @@ bind esn_update esn_update_checker u_update_checker (
     .intake_adv           (intake_adv),
     .intake_slot          (intake_slot),
     .update_repair_target (update_repair_target),
-    .update_pass          (update_pass)
+    .update_pass          (update_pass),
+    .state_q              (state_q),
+    .move_source          (move_source),
+    .resolve_update_block_bad(resolve_update_block_bad)
 );

@@ -24,10 +24,14 @@ module tb_esn_resolve;
   esn_err_rpt_t resolve_scrub_err;
   logic [BlockW-1:0] update_resolve_block;
   esn_col_info_t [BlockCols-1:0] resolve_update_block_info;
+  logic [BlockCols-1:0] resolve_update_block_bad;
+  esn_meta_rpt_t update_resolve_meta_rpt;
   logic [ColW-1:0] host_resolve_column;
   esn_col_info_t resolve_host_column_info;
   esn_lookup_t resolve_lookup_s11;
   esn_lookup_t resolve_lookup_s12;
+
+  assign update_resolve_meta_rpt = '0;
 
   esn_resolve u_dut (
       .clk                      (clk),
@@ -46,6 +50,8 @@ module tb_esn_resolve;
       .resolve_scrub_err        (resolve_scrub_err),
       .update_resolve_block     (update_resolve_block),
       .resolve_update_block_info(resolve_update_block_info),
+      .resolve_update_block_bad (resolve_update_block_bad),
+      .update_resolve_meta_rpt  (update_resolve_meta_rpt),
       .host_resolve_column      (host_resolve_column),
       .resolve_host_column_info (resolve_host_column_info),
       .resolve_lookup_s11       (resolve_lookup_s11),
@@ -384,6 +390,10 @@ module tb_esn_resolve;
           $fatal(1, "block info of column %0d differs: got %p, model valid %0b prio %0d rule %0d",
                  index, resolve_update_block_info[column], model_valid[index], model_prio[index],
                  model_rule[index]);
+        end
+        if (resolve_update_block_bad[column] !== (model_valid[index] && model_bad[index])) begin
+          $fatal(1, "block bad bit of column %0d is %b, model valid %0b bad %0b", index,
+                 resolve_update_block_bad[column], model_valid[index], model_bad[index]);
         end
       end
       if (host_resolve_column < NumCols) begin

@@ -565,8 +565,10 @@ module tb_esn_update;
     end
   endtask
 
-  // Reference placement: first block in order with a free column between the
-  // last column that outranks the rule and the first one it outranks.
+  // REFERENCE PLACEMENT
+  // Worked out column by column from the placement rules: the cost of a
+  // block is the number of shifts, 0 for a free column in the gap, and the
+  // cheapest block wins, ties to the earlier block and then the upper side.
   function automatic logic ranks_above(input int c, input logic [PrioW-1:0] prio,
                                        input int unsigned rule);
     return col_valid[c] && ((col_prio[c] > prio) || ((col_prio[c] == prio) && (col_rule[c] < rule)));
@@ -577,27 +579,192 @@ module tb_esn_update;
     return col_valid[c] && ((col_prio[c] < prio) || ((col_prio[c] == prio) && (col_rule[c] > rule)));
   endfunction
 
-  function automatic int ref_place(input logic mac, input logic [PrioW-1:0] prio,
-                                   input int unsigned rule);
-    int block;
-    int last_above;
-    int first_below;
-    int blocks = mac ? NumMacBlocks : NumBlocks;
-    for (int i = 0; i < blocks; i++) begin
-      block = mac ? i : ((i + NumMacBlocks) % NumBlocks);
-      last_above = -1;
-      first_below = BlockCols;
-      for (int c = 0; c < BlockCols; c++) begin
-        if (ranks_above(block * BlockCols + c, prio, rule)) last_above = c;
-      end
-      for (int c = BlockCols - 1; c >= 0; c--) begin
-        if (ranks_below(block * BlockCols + c, prio, rule)) first_below = c;
-      end
-      for (int c = last_above + 1; c < first_below; c++) begin
-        if (!col_valid[block*BlockCols+c]) return block * BlockCols + c;
-      end
+  typedef enum int {
+    OrderMac,
+    OrderAny,
+    OrderEvicted
+  } order_e;
+
+  typedef struct {
+    bit found;
+    bit passed;  // a block was passed over for a bad metadata entry
+    int column;  // column the rule takes
+    int free;    // free column the shifts start from
+    int cost;
+  } plan_t;
+
+  function automatic int order_blocks(input order_e order);
+    if (order == OrderMac) return NumMacBlocks;
+    if (order == OrderEvicted) return NumBlocks - NumMacBlocks;
+    return NumBlocks;
+  endfunction
+
+  function automatic int order_block(input order_e order, input int i);
+    if (order == OrderMac) return i;
+    return (i + NumMacBlocks) % NumBlocks;
+  endfunction
+
+  function automatic bit block_bad(input int block);
+    for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
+      if (col_valid[c] && col_bad[c]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int lowest_bad(input int block);
+    for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
+      if (col_valid[c] && col_bad[c]) return c;
     end
     return -1;
+  endfunction
+
+  // last column that outranks the rule (-1) and first one it outranks (64)
+  function automatic void rank_bounds(input int block, input logic [PrioW-1:0] prio,
+                                      input int unsigned rule, output int a, output int z);
+    a = -1;
+    z = BlockCols;
+    for (int c = 0; c < BlockCols; c++) begin
+      if (ranks_above(block * BlockCols + c, prio, rule)) a = c;
+    end
+    for (int c = BlockCols - 1; c >= 0; c--) begin
+      if (ranks_below(block * BlockCols + c, prio, rule)) z = c;
+    end
+  endfunction
+
+  function automatic plan_t ref_plan(input order_e order, input logic [PrioW-1:0] prio,
+                                     input int unsigned rule);
+    plan_t best;
+    best = '{found: 0, passed: 0, column: -1, free: -1, cost: -1};
+    for (int i = 0; i < order_blocks(order); i++) begin
+      int block = order_block(order, i);
+      int base = block * BlockCols;
+      int a, z, up, down, cost, column, free;
+      if (block_bad(block)) begin
+        best.passed = 1;
+        continue;
+      end
+      rank_bounds(block, prio, rule, a, z);
+      cost = -1;
+      for (int c = a + 1; c < z; c++) begin
+        if (!col_valid[base+c]) begin
+          cost = 0;
+          column = c;
+          free = c;
+          break;
+        end
+      end
+      if (cost < 0) begin
+        up = -1;
+        down = -1;
+        for (int c = a + 1; c < BlockCols; c++) begin
+          if (!col_valid[base+c]) begin
+            up = c;
+            break;
+          end
+        end
+        for (int c = a; c >= 0; c--) begin
+          if (!col_valid[base+c]) begin
+            down = c;
+            break;
+          end
+        end
+        if ((up >= 0) && ((down < 0) || (up - a - 1 <= a - down))) begin
+          cost = up - a - 1;
+          column = a + 1;
+          free = up;
+        end else if (down >= 0) begin
+          cost = a - down;
+          column = a;
+          free = down;
+        end
+      end
+      if ((cost >= 0) && (!best.found || (cost < best.cost))) begin
+        best.found = 1;
+        best.cost = cost;
+        best.column = base + column;
+        best.free = base + free;
+      end
+    end
+    return best;
+  endfunction
+
+  // A column holds a rule matching a MAC address when its owner is a real
+  // rule with a MAC spec. Eviction cases keep synthetic columns out of the
+  // MAC blocks.
+  function automatic bit column_mac(input int c);
+    for (int r = 0; r < NumRules; r++) begin
+      if (ref_valid[r] && (ref_column[r] == c)) begin
+        return (ref_cmd[r].spec.dmac_mask != 0) || (ref_cmd[r].spec.smac_mask != 0);
+      end
+    end
+    return 0;
+  endfunction
+
+  // Eviction candidate: the column whose cost for the MAC rule, as the only
+  // free column of its block, is least.
+  function automatic plan_t ref_evict(input logic [PrioW-1:0] prio, input int unsigned rule);
+    plan_t best;
+    best = '{found: 0, passed: 0, column: -1, free: -1, cost: -1};
+    for (int block = 0; block < NumMacBlocks; block++) begin
+      int a, z, cost;
+      if (block_bad(block)) begin
+        best.passed = 1;
+        continue;
+      end
+      rank_bounds(block, prio, rule, a, z);
+      // lower side first, so that a tie found later on the upper side wins
+      for (int c = a; c >= 0; c--) begin
+        if (col_valid[block*BlockCols+c] && !column_mac(block * BlockCols + c)) begin
+          cost = a - c;
+          if (!best.found || (cost < best.cost)) begin
+            best = '{found: 1, passed: best.passed, column: block * BlockCols + c, free: -1,
+                     cost: cost};
+          end
+          break;
+        end
+      end
+      for (int c = a + 1; c < BlockCols; c++) begin
+        if (col_valid[block*BlockCols+c] && !column_mac(block * BlockCols + c)) begin
+          cost = c - a - 1;
+          if (!best.found || (cost < best.cost) ||
+              ((cost == best.cost) && (best.column / BlockCols == block))) begin
+            best = '{found: 1, passed: best.passed, column: block * BlockCols + c, free: -1,
+                     cost: cost};
+          end
+          break;
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // Column passes of an insert, modify or move, and whether it evicts; -1
+  // when the command is refused.
+  task automatic ref_passes(input logic mac, input logic [PrioW-1:0] prio, input int unsigned rule,
+                            output int passes, output bit evicted);
+    plan_t plan;
+    plan_t victim;
+    plan_t moved;
+    plan = ref_plan(mac ? OrderMac : OrderAny, prio, rule);
+    passes = plan.found ? plan.cost + 1 : -1;
+    evicted = 0;
+    if (mac && !plan.found) begin
+      victim = ref_evict(prio, rule);
+      if (victim.found) begin
+        moved = ref_plan(OrderEvicted, col_prio[victim.column], col_rule[victim.column]);
+        if (moved.found) begin
+          passes = moved.cost + 1 + victim.cost + 1;
+          evicted = 1;
+        end
+      end
+    end
+  endtask
+
+  function automatic int ref_place(input logic mac, input logic [PrioW-1:0] prio,
+                                   input int unsigned rule);
+    plan_t plan;
+    plan = ref_plan(mac ? OrderMac : OrderAny, prio, rule);
+    return (plan.found && (plan.cost == 0)) ? plan.column : -1;
   endfunction
 
   function automatic int free_columns(input logic mac);
@@ -608,7 +775,7 @@ module tb_esn_update;
 
   // Blocks stay sorted and every rule sits in at most one valid column.
   task automatic check_columns();
-    int owner[int unsigned];
+    int owner[int unsigned];  // by rule index, or by priority and index for synthetic columns
     for (int b = 0; b < NumBlocks; b++) begin
       int prev = -1;
       for (int c = 0; c < BlockCols; c++) begin
@@ -618,12 +785,14 @@ module tb_esn_update;
               ((col_prio[prev] == col_prio[col]) && (col_rule[prev] > col_rule[col])))) begin
             fail($sformatf("columns %0d and %0d out of rank order", prev, col));
           end
-          if (owner.exists(col_rule[col])) begin
+          int unsigned key;
+          key = (col_rule[col] >= SyntheticRule) ? {col_prio[col], col_rule[col]} : col_rule[col];
+          if (owner.exists(key)) begin
             fail($sformatf(
-                 "rule %0d valid in columns %0d and %0d", col_rule[col], owner[col_rule[col]], col
+                 "rule %0d valid in columns %0d and %0d", col_rule[col], owner[key], col
                  ));
           end
-          owner[col_rule[col]] = col;
+          owner[key] = col;
           prev = col;
         end
       end
@@ -650,6 +819,8 @@ module tb_esn_update;
 
   // COMMAND DRIVER
   esn_sts_t    last_sts;
+  int          exp_passes = -1;  // STS_PASSES of the next command, -1 unchecked
+  bit          exp_evicted;
   int unsigned last_cycles;
   logic [SeqW-1:0] next_seq;
 
@@ -696,6 +867,16 @@ module tb_esn_update;
         ((last_sts.packets != 0) || (last_sts.bytes != 0))) begin
       fail($sformatf("%s: nonzero counts in the status", what));
     end
+    if ((code != StOk) || !(cmd.opcode inside {OpInsert, OpModify, OpMove})) begin
+      exp_passes  = 0;
+      exp_evicted = 0;
+    end
+    if ((exp_passes >= 0) &&
+        ((last_sts.passes != PassCountW'(exp_passes)) || (last_sts.evicted != exp_evicted))) begin
+      fail($sformatf("%s: %0d passes, eviction %0b, expected %0d and %0b", what, last_sts.passes,
+                     last_sts.evicted, exp_passes, exp_evicted));
+    end
+    exp_passes = -1;
   endtask
 
   // SPECS
@@ -817,6 +998,7 @@ module tb_esn_update;
     mac = (spec.dmac_mask != 0) || (spec.smac_mask != 0);
     cmd = make_cmd(OpInsert, rule, prio, spec);
     column = ref_place(mac, cmd.prio, rule);
+    ref_passes(mac, cmd.prio, rule, exp_passes, exp_evicted);
     check_operands = (column >= 0);
     exp_pass = expected_pass(spec, column);
     exp_commit = '{set_en: 1'b1, set_column: ColW'(column), clear_en: 1'b0, clear_column: '0};
@@ -892,6 +1074,7 @@ module tb_esn_update;
     mac = (spec.dmac_mask != 0) || (spec.smac_mask != 0);
     cmd = make_cmd(OpModify, rule, prio, spec);
     column = ref_place(mac, cmd.prio, rule);
+    ref_passes(mac, cmd.prio, rule, exp_passes, exp_evicted);
     check_operands = (column >= 0);
     ref_take(spec);
     exp_pass = expected_pass(spec, column);
@@ -920,6 +1103,7 @@ module tb_esn_update;
     mac = (ref_cmd[rule].spec.dmac_mask != 0) || (ref_cmd[rule].spec.smac_mask != 0);
     cmd = make_cmd(OpMove, rule, prio, '0);
     column = ref_place(mac, cmd.prio, rule);
+    ref_passes(mac, cmd.prio, rule, exp_passes, exp_evicted);
     check_operands = (column >= 0);
     exp_pass = '0;
     exp_pass.mode = PassCopy;
@@ -941,14 +1125,19 @@ module tb_esn_update;
   endtask
 
   // Synthetic columns let placement see a crowded table without running an
-  // insert for each of them.
+  // insert for each of them. In the full build their rule indices repeat
+  // across the table, but never within one priority.
+  function automatic logic [RuleW-1:0] synth_rule(input int column);
+    return RuleW'(SyntheticRule + column % (FillRule - SyntheticRule));
+  endfunction
+
   task automatic preload_block(input int block, input int first, input int last,
                                input int unsigned top_prio);
     @(negedge clk);
     for (int c = first; c <= last; c++) begin
       col_valid[block*BlockCols+c] = 1'b1;
       col_prio[block*BlockCols+c]  = PrioW'(top_prio - c);
-      col_rule[block*BlockCols+c]  = RuleW'(SyntheticRule + block * BlockCols + c);
+      col_rule[block*BlockCols+c]  = synth_rule(block * BlockCols + c);
     end
   endtask
 
@@ -1049,6 +1238,9 @@ module tb_esn_update;
     if (slot_text() != slots) begin
       fail($sformatf("%s: slots '%s', expected '%s'", what, slot_text(), slots));
     end
+    if ((last_sts.passes != 0) || last_sts.evicted) begin
+      fail($sformatf("%s: %0d passes posted", what, last_sts.passes));
+    end
   endtask
 
   function automatic logic unit_ok(input int table_id);
@@ -1123,6 +1315,185 @@ module tb_esn_update;
                             row: ErrRowW'(row)};
     @(negedge clk);
     scrub_update_logged = '0;
+  endtask
+
+  // PLACEMENT CASES
+  // Expected columns and pass counts are worked out by hand below and also
+  // checked against the reference placement by the insert task.
+  task automatic set_column(input int column, input bit valid, input int unsigned prio,
+                            input int unsigned rule);
+    @(negedge clk);
+    col_valid[column] = valid;
+    col_prio[column]  = PrioW'(prio);
+    col_rule[column]  = RuleW'(rule);
+  endtask
+
+  task automatic clear_all();
+    for (int r = 0; r < NumRules; r++) begin
+      if (ref_valid[r]) delete_ok(r);
+    end
+    for (int b = 0; b < NumBlocks; b++) clear_block(b);
+    @(negedge clk);
+    col_bad = '0;
+  endtask
+
+  // every block full except the ones named
+  task automatic fill_except(input int first, input int second);
+    for (int b = 0; b < NumBlocks; b++) begin
+      if ((b != first) && (b != second)) fill_block(b);
+    end
+  endtask
+
+  task automatic place_case(input int unsigned rule, input int unsigned prio, input int column,
+                            input int passes, input string what);
+    insert_ok(rule, prio, wildcard_spec(), 1'b0);
+    if ((ref_column[rule] != column) || (last_sts.passes != PassCountW'(passes))) begin
+      fail($sformatf("%s: rule %0d in column %0d after %0d passes, expected %0d after %0d", what,
+                     rule, ref_column[rule], last_sts.passes, column, passes));
+    end
+  endtask
+
+  task automatic placement_cases();
+    int first;
+    int second;
+    int last;
+    first  = NumMacBlocks;
+    second = NumMacBlocks + 1;
+    last   = NumMacBlocks - 1;
+    clear_all();
+
+    // A free column nine shifts below the gap beats one forty shifts above.
+    // Rule 40 ranks between columns 19 and 20 of the first block.
+    fill_except(first, -1);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    set_column(first * BlockCols + 10, 0, 0, 0);
+    set_column(first * BlockCols + 60, 0, 0, 0);
+    place_case(40, 2980, first * BlockCols + 19, 10, "near free column below");
+    if ((col_rule[first*BlockCols+10] != synth_rule(first * BlockCols + 11)) ||
+        (col_rule[first*BlockCols+18] != synth_rule(first * BlockCols + 19)) ||
+        col_valid[first*BlockCols+60]) begin
+      fail("near free column below: columns 11 to 19 did not move down by one");
+    end
+    clear_all();
+
+    // The first block needs 20 shifts, the second 2, so the second is used.
+    fill_except(first, second);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    preload_block(second, 0, BlockCols - 1, 3000);
+    set_column(first * BlockCols + 40, 0, 0, 0);
+    set_column(second * BlockCols + 22, 0, 0, 0);
+    place_case(41, 2980, second * BlockCols + 20, 3, "nearest free column in a later block");
+    clear_all();
+
+    // Equal costs: five shifts either way in both blocks. The upper side
+    // of the earlier block is taken.
+    fill_except(first, second);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    preload_block(second, 0, BlockCols - 1, 3000);
+    for (int b = first; b <= second; b++) begin
+      set_column(b * BlockCols + 14, 0, 0, 0);
+      set_column(b * BlockCols + 25, 0, 0, 0);
+    end
+    place_case(43, 2980, first * BlockCols + 20, 6, "ties to the earlier block and the upper side");
+    clear_all();
+
+    // Only the last block in the search order has a free column, below the
+    // gap of rule 42 (between columns 9 and 10).
+    for (int b = 0; b < NumBlocks; b++) begin
+      if (b != last) preload_block(b, 0, BlockCols - 1, 5000);
+    end
+    preload_block(last, 0, BlockCols - 1, 3000);
+    set_column(last * BlockCols + 5, 0, 0, 0);
+    place_case(42, 2990, last * BlockCols + 9, 5, "every block but one full");
+    clear_all();
+
+    // A bad metadata entry in a column the shift would move: the second
+    // block is passed over and reported, and the first one takes the rule
+    // after 20 shifts.
+    fill_except(first, second);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    preload_block(second, 0, BlockCols - 1, 3000);
+    set_column(first * BlockCols + 40, 0, 0, 0);
+    set_column(second * BlockCols + 22, 0, 0, 0);
+    @(negedge clk);
+    col_bad[second*BlockCols+21] = 1'b1;
+    col_bad[second*BlockCols+30] = 1'b1;
+    meta_reports.delete();
+    place_case(44, 2980, first * BlockCols + 20, 21, "bad entry in the cheapest block");
+    if (!meta_reports.exists(second * BlockCols + 21) || (meta_reports.size() != 1)) begin
+      fail($sformatf("bad entry in the cheapest block: reports %p", meta_reports));
+    end
+    if (!col_bad[second*BlockCols+21] || (col_rule[second*BlockCols+21] !=
+        synth_rule(second * BlockCols + 21)) || col_valid[second*BlockCols+22]) begin
+      fail("bad entry in the cheapest block: a column of that block changed");
+    end
+    clear_all();
+
+    // The only block with room reads bad: TABLE_ERROR, before any slot.
+    fill_except(second, -1);
+    preload_block(second, 0, BlockCols - 1, 3000);
+    set_column(second * BlockCols + 22, 0, 0, 0);
+    @(negedge clk);
+    col_bad[second*BlockCols+5] = 1'b1;
+    meta_reports.delete();
+    expect_code(make_cmd(OpInsert, 45, 2980, wildcard_spec()), StTableError,
+                "bad entry in the only block with room");
+    if (!meta_reports.exists(second * BlockCols + 5)) fail("bad entry not reported");
+    set_column(second * BlockCols + 22, 1, 0, FillRule);
+    expect_code(make_cmd(OpInsert, 45, 2980, wildcard_spec()), StTableError,
+                "bad entry in a full block, table full");
+    @(negedge clk);
+    col_bad = '0;
+    col_bad[3] = 1'b1;
+    // The reduced build has one MAC block, so no block is left to evict from.
+    expect_code(make_cmd(OpInsert, 45, 2980, mac_spec()),
+                (NumMacBlocks == 1) ? StTableError : StMacFull, "MAC rule, MAC block 0 reads bad");
+    @(negedge clk);
+    col_bad = '0;
+    expect_code(make_cmd(OpInsert, 45, 2980, wildcard_spec()), StRulesFull, "table full again");
+    clear_all();
+  endtask
+
+  // Eviction with candidates in every MAC block, full build only. The MAC
+  // blocks hold real rules 200 + i in column i with priority 4000 - i, and
+  // rules in columns 30, 114, 168 and 202 match no MAC address. The blocks
+  // without MAC strides hold synthetic columns ranked below them all.
+  task automatic eviction_cases();
+    int nonmac[4] = '{30, 114, 168, 202};
+    clear_all();
+    for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 3000);
+    for (int i = 0; i < NumMacCols; i++) begin
+      insert_ok(200 + i, 4000 - i, (i inside {nonmac}) ? wildcard_spec() : mac_spec(), 1'b0);
+      if (ref_column[200+i] != i) fail($sformatf("rule %0d not in column %0d", 200 + i, i));
+    end
+
+    // Rule 150 ranks between columns 119 and 120. The candidates cost 33,
+    // 5, 40 and 10 shifts; block 1 reads bad, so column 202 goes, to column
+    // 3 of the first block without MAC strides after 3 shifts there, and
+    // rule 150 takes column 192 after 10 shifts.
+    set_column(NumMacBlocks * BlockCols + 3, 0, 0, 0);
+    @(negedge clk);
+    col_bad[BlockCols+7] = 1'b1;
+    meta_reports.delete();
+    insert_ok(150, 3880, dmac_spec(), 1'b0);
+    if ((ref_column[150] != 192) || (ref_column[402] != NumMacBlocks * BlockCols) ||
+        (last_sts.passes != 15) || !last_sts.evicted) begin
+      fail($sformatf("eviction past a bad block: rule 150 in %0d, rule 402 in %0d, %0d passes",
+                     ref_column[150], ref_column[402], last_sts.passes));
+    end
+    if (!meta_reports.exists(BlockCols + 7)) fail("eviction: bad entry of block 1 not reported");
+
+    // With block 1 good again its candidate, column 114 at 5 shifts, goes.
+    @(negedge clk);
+    col_bad = '0;
+    set_column((NumMacBlocks + 1) * BlockCols + 3, 0, 0, 0);
+    insert_ok(151, 3880, dmac_spec(), 1'b0);
+    if ((ref_column[151] != BlockCols + 55) || (ref_column[314] != (NumMacBlocks + 1) * BlockCols)
+        || (last_sts.passes != 10) || !last_sts.evicted) begin
+      fail($sformatf("eviction: rule 151 in %0d, rule 314 in %0d, %0d passes", ref_column[151],
+                     ref_column[314], last_sts.passes));
+    end
+    clear_all();
   endtask
 
   // WATCHDOG
@@ -1205,6 +1576,14 @@ module tb_esn_update;
     end
     host_update_cmd_valid = 1'b0;
     repeat (4) @(negedge clk);
+
+    if ($test$plusargs("test=place")) begin
+      placement_cases();
+      if (NumMacBlocks > 1) eviction_cases();
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // MALFORMED COMMANDS
     spec = wildcard_spec();
@@ -1514,6 +1893,9 @@ module tb_esn_update;
       if (ref_valid[r]) delete_ok(r);
     end
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
+    fill_block(0);
+
+    placement_cases();
     fill_block(0);
 
     // RULE TABLE PARITY
