@@ -538,23 +538,56 @@ the check comes before any change. A move copies the column (pass in copy mode, 
 new priority, action read and write) and commits like a modify. A counter read
 issues one UopCount slot of each parity and sums the two partial counts.
 
-Placement takes, among the blocks allowed for the rule, the first whose valid
-columns leave a free column between the last column that outranks the rule
-and the first one it outranks. MAC rules are allowed only in blocks 0 to
-NumMacBlocks-1; other rules try the other blocks first. When no such column
-exists but a block has a free column, neighbours shift one column at a time
-toward it, each shift a copy pass and a commit.
+Placement scans the blocks allowed for the rule in search order, one block
+per cycle, through the block read port of esn_resolve. Each block's cost is
+the number of shifts it needs: 0 for a free column in the rule's gap,
+otherwise the fewer of the shifts toward the nearest free column above the gap
+and toward the nearest one below it, with a tie going to the upper side. The
+block of least cost wins, and a tie stays with the earlier block. The scan is
+a six-stage pipeline, so that no stage holds more than one wide step:
 
-When a MAC rule finds no free column in the MAC blocks, placement looks for
-a column there whose rule does not match a MAC address. esn_update keeps one
-bit per MAC-block column for this, written with the rule table and moved
-with every shift. In the first MAC block that has such columns, the one
-nearest to the gap of the MAC rule is taken. Its rule is then placed in the
-other blocks only, with the same gap rule and shifts, and is moved there by
-a copy pass, action copy, metadata write and commit that keep its priority,
-as a move does. The MAC rule is placed again afterwards and finds the freed
-column, with shifts when it is not in the gap. Every check runs before the
-first shift, so a command that ends in MAC_FULL changes nothing.
+1. the block address is registered and the metadata arrives;
+2. every column is compared with the rule (outranks, outranked, free,
+   evictable) and the bad bits are registered;
+3. the gap masks are formed by prefix ORs;
+4. priority encoders find the lowest free column in the gap, the nearest free
+   and evictable columns on either side, the targets *a* and *a* + 1 and the
+   lowest bad column;
+5. the two side costs are subtracted and compared, giving the block's cost,
+   target and starting free column;
+6. the block cost is compared with the best so far.
+
+The result is taken one cycle after the last block, so a placement takes the
+number of blocks searched plus seven cycles. When the cost is not 0 the walk
+starts at the chosen free column and moves the neighbour next to it into it,
+one shift at a time, until the target is free. Each shift is a copy pass,
+metadata and action copy and a commit, so shifts toward either side cost the
+same per column.
+
+When a MAC rule finds no free column in the MAC blocks, the same scan also
+costs every MAC-block column whose rule does not match a MAC address, as if it
+were its block's only free column, and keeps the cheapest, ties going to the
+earlier block and then to the upper side. esn_update keeps one bit per
+MAC-block column for this, written with the rule table and moved with every
+shift. The chosen rule is then placed in the blocks without MAC strides by
+the same scan, shifted there if needed, and moved by a copy pass, action copy,
+metadata write and commit that keep its priority, as a move does. The MAC rule
+is placed again afterwards and finds the freed column. Every check runs
+before the first shift, so a command that ends in MAC_FULL changes nothing.
+
+The read port also returns a bad bit per column, set when a committed
+column's metadata fails parity. A block with any bad bit is passed over: it
+has no cost, gives no eviction candidate and is never shifted, so a shift
+never copies a bad entry under fresh parity. Stage 5 of the scan sends the
+lowest bad column of such a block to esn_resolve, which reports it as table 33
+through its own error source on the next advance that carries no key or scrub
+report. A newer placement report replaces one still waiting. When no block
+can take the rule and one was passed over, the command ends with TABLE_ERROR.
+A bit that flips in a block after its scan and before its shifts is not seen
+(see Known issues).
+
+esn_update_post counts the column passes of each command and the eviction
+flag, and both go into the status entry (STS_PASSES).
 
 Counter pipe
 ------------
@@ -638,7 +671,7 @@ the column reads it after the heal. The heal is held from a UopMeta slot in
 stage 8 until a UopValid slot has passed stage 8, because the written column
 is not yet valid and zeroing it would commit the rule with priority 0 and rule
 index 0 under good parity. Placement and shifts read the metadata through
-``resolve_update_block_info`` without a check (see Known issues).
+``resolve_update_block_info`` with a bad bit per column (see Update order).
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update

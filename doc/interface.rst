@@ -658,9 +658,13 @@ its first shift, so a refused command posts 0 and changes nothing.
 
 A block in which a committed column's metadata entry (table 33) reads bad is
 passed over: no rule is placed in it, no column of it is shifted, and no rule
-is evicted from it. The placement reports the entry to the error log like a
-lookup does. When no other block can take the rule, the command ends with
-TABLE_ERROR before any change, whether or not the passed-over block had room.
+is evicted from it. The placement reports the lowest such column of the block
+to the error log like a lookup does. When no other block can take the rule,
+the command ends with TABLE_ERROR before any change, whether or not the
+passed-over block had room. A rule matching a MAC address counts as taken
+when an eviction from a block that was not passed over frees a column for it.
+When the evicted rule E finds no column and a block was passed over in the
+search for R or for E, the command ends with TABLE_ERROR instead of MAC_FULL.
 
 Consistency with traffic
 ------------------------

@@ -37,11 +37,15 @@ Timing
 Protection
 ----------
 
-* Placement, shifts and evictions read the column metadata without its
-  parity. A shift or eviction that moves a rule whose metadata entry is bad
-  writes the stored priority and rule index into the new column with fresh
-  parity, so the damage is no longer flagged. The rule-table rebuild also
-  takes priority and rule index from that metadata.
+* Placement passes over a block with a bad column metadata entry, but checks
+  the block only when it scans it. A bit that flips in that block after the
+  scan and before a shift moves its column is copied with fresh parity, and
+  the shift writes the rule table of the rule index it read. The rule-table
+  rebuild also takes priority and rule index from that metadata.
+* A placement report of a bad metadata entry waits one entry deep in
+  esn_resolve for an advance without a key or scrub report. A second
+  placement report in that time replaces it without being counted in
+  ERR_OVERFLOW. The next scan or scrub pass reports the entry again.
 * A value-map reference count with a flipped bit in both copies is lost. Its
   entry is then never freed and is reported at every read, and only a reset
   clears it. One flipped bit is corrected. This case has no test.
@@ -84,12 +88,10 @@ Behaviour to note
   takes one extra column pass per move, about 4,100 to 4,700 cycles each at
   full key load, so it can exceed 8,192 cycles. The specification's figure
   only bounds updates with a free column in place.
-* In the full build, updates that need moves take far longer than the
-  distance to the nearest free column suggests. ``full_openflow`` aims them
-  two to five columns from a free column, and they took 12,600 to 254,000
-  cycles at full key load. A MAC insert that evicts a rule took 33,000 to
-  225,000 cycles in ``full_openflow`` and ``full_adversarial``. How many
-  columns these updates move has not been found out.
+* The update times of ``full_openflow`` and ``full_adversarial`` (12,600 to
+  254,000 cycles for updates with moves, 33,000 to 225,000 for MAC inserts
+  with an eviction) were measured before placement chose the block and side
+  of fewest shifts, and have not been measured again since.
 * A value-map take is written in the cycle after its pulse. The update
   engine sends no take or drop in that cycle, but no assertion checks this.
 

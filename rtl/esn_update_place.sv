@@ -496,7 +496,7 @@ module esn_update_place
       finish_q <= valid_c_q && last_c_q;
       if (place_start) begin
         found_q <= 1'b0;
-        passed_over_q <= 1'b0;
+        passed_over_q <= place_evict && passed_over_q;
         evict_found_q <= place_evict && evict_found_q;
       end else if (valid_c_q) begin
         if (can_c_q && (!found_q || (cost_c_q < best_cost_q))) begin
@@ -519,7 +519,8 @@ module esn_update_place
   end
 
   // RESULT
-  // An evicted rule that finds no column ends the command with MAC_FULL.
+  // An evicted rule that finds no column ends the command with MAC_FULL, or
+  // TABLE_ERROR when its search or the MAC rule's passed over a block.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_done <= 1'b0;

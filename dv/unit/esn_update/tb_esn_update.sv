@@ -780,12 +780,12 @@ module tb_esn_update;
       int prev = -1;
       for (int c = 0; c < BlockCols; c++) begin
         int col = b * BlockCols + c;
+        int unsigned key;
         if (col_valid[col] && (col_rule[col] != RuleW'(FillRule))) begin
           if ((prev >= 0) && ((col_prio[prev] < col_prio[col]) ||
               ((col_prio[prev] == col_prio[col]) && (col_rule[prev] > col_rule[col])))) begin
             fail($sformatf("columns %0d and %0d out of rank order", prev, col));
           end
-          int unsigned key;
           key = (col_rule[col] >= SyntheticRule) ? {col_prio[col], col_rule[col]} : col_rule[col];
           if (owner.exists(key)) begin
             fail($sformatf(
@@ -1445,9 +1445,10 @@ module tb_esn_update;
     @(negedge clk);
     col_bad = '0;
     col_bad[3] = 1'b1;
-    // The reduced build has one MAC block, so no block is left to evict from.
-    expect_code(make_cmd(OpInsert, 45, 2980, mac_spec()),
-                (NumMacBlocks == 1) ? StTableError : StMacFull, "MAC rule, MAC block 0 reads bad");
+    // Block 0 is passed over, and whatever the other MAC blocks offer for
+    // eviction, the evicted rule finds no column.
+    expect_code(make_cmd(OpInsert, 45, 2980, mac_spec()), StTableError,
+                "MAC rule, MAC block 0 reads bad");
     @(negedge clk);
     col_bad = '0;
     expect_code(make_cmd(OpInsert, 45, 2980, wildcard_spec()), StRulesFull, "table full again");
@@ -1471,9 +1472,13 @@ module tb_esn_update;
     // 5, 40 and 10 shifts; block 1 reads bad, so column 202 goes, to column
     // 3 of the first block without MAC strides after 3 shifts there, and
     // rule 150 takes column 192 after 10 shifts.
-    set_column(NumMacBlocks * BlockCols + 3, 0, 0, 0);
+    expect_code(make_cmd(OpInsert, 150, 3880, dmac_spec()), StMacFull,
+                "eviction, no column for the evicted rule");
     @(negedge clk);
     col_bad[BlockCols+7] = 1'b1;
+    expect_code(make_cmd(OpInsert, 150, 3880, dmac_spec()), StTableError,
+                "eviction, no column for the evicted rule, a MAC block passed over");
+    set_column(NumMacBlocks * BlockCols + 3, 0, 0, 0);
     meta_reports.delete();
     insert_ok(150, 3880, dmac_spec(), 1'b0);
     if ((ref_column[150] != 192) || (ref_column[402] != NumMacBlocks * BlockCols) ||
