@@ -98,7 +98,7 @@ module esn_update_place
   endfunction
 
   function automatic logic [ColW-1:0] column_of(input logic [BlockW-1:0] block,
-                                                 input logic [BlockColW-1:0] index);
+                                                input logic [BlockColW-1:0] index);
     return (ColW'(block) << BlockColW) | ColW'(index);
   endfunction
 
@@ -320,62 +320,51 @@ module esn_update_place
   // NEAREST COLUMNS
   // Column a + 1 is the upper-side target and column a the lower-side one,
   // where a is the last column that outranks the rule.
-  logic                 valid_b_q;
-  logic                 last_b_q;
-  logic [   BlockW-1:0] block_b_q;
-  logic                 fit_b_q;
-  logic [BlockColW-1:0] fit_index_b_q;
-  logic                 up_b_q;
-  logic [BlockColW-1:0] up_index_b_q;
-  logic                 down_b_q;
-  logic [BlockColW-1:0] down_index_b_q;
-  logic [BlockColW-1:0] up_target_b_q;
-  logic [BlockColW-1:0] down_target_b_q;
-  logic                 evict_up_b_q;
-  logic [BlockColW-1:0] evict_up_index_b_q;
-  logic                 evict_down_b_q;
-  logic [BlockColW-1:0] evict_down_index_b_q;
-  logic                 bad_b_q;
-  logic [BlockColW-1:0] bad_index_b_q;
+  typedef struct packed {
+    logic                 last;
+    logic [BlockW-1:0]    block;
+    logic                 fit;
+    logic [BlockColW-1:0] fit_index;
+    logic                 up;
+    logic [BlockColW-1:0] up_index;
+    logic                 down;
+    logic [BlockColW-1:0] down_index;
+    logic [BlockColW-1:0] up_target;
+    logic [BlockColW-1:0] down_target;
+    logic                 evict_up;
+    logic [BlockColW-1:0] evict_up_index;
+    logic                 evict_down;
+    logic [BlockColW-1:0] evict_down_index;
+    logic                 bad;
+    logic [BlockColW-1:0] bad_index;
+  } nearest_t;
+
+  logic     valid_b_q;
+  nearest_t near_b_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b_q <= 1'b0;
-      last_b_q <= 1'b0;
-      block_b_q <= '0;
-      fit_b_q <= 1'b0;
-      fit_index_b_q <= '0;
-      up_b_q <= 1'b0;
-      up_index_b_q <= '0;
-      down_b_q <= 1'b0;
-      down_index_b_q <= '0;
-      up_target_b_q <= '0;
-      down_target_b_q <= '0;
-      evict_up_b_q <= 1'b0;
-      evict_up_index_b_q <= '0;
-      evict_down_b_q <= 1'b0;
-      evict_down_index_b_q <= '0;
-      bad_b_q <= 1'b0;
-      bad_index_b_q <= '0;
+      near_b_q  <= '0;
     end else begin
       valid_b_q <= valid_p_q;
-      last_b_q  <= valid_p_q && last_p_q;
+      near_b_q.last <= valid_p_q && last_p_q;
       if (valid_p_q) begin
-        block_b_q <= block_p_q;
-        fit_b_q <= |fit_p_q;
-        fit_index_b_q <= lowest_index(fit_p_q);
-        up_b_q <= |free_up_p_q;
-        up_index_b_q <= lowest_index(free_up_p_q);
-        down_b_q <= |free_down_p_q;
-        down_index_b_q <= highest_index(free_down_p_q);
-        up_target_b_q <= lowest_index(~upto_p_q);
-        down_target_b_q <= highest_index(upto_p_q);
-        evict_up_b_q <= |evict_up_p_q;
-        evict_up_index_b_q <= lowest_index(evict_up_p_q);
-        evict_down_b_q <= |evict_down_p_q;
-        evict_down_index_b_q <= highest_index(evict_down_p_q);
-        bad_b_q <= |bad_p_q;
-        bad_index_b_q <= lowest_index(bad_p_q);
+        near_b_q.block            <= block_p_q;
+        near_b_q.fit              <= |fit_p_q;
+        near_b_q.fit_index        <= lowest_index(fit_p_q);
+        near_b_q.up               <= |free_up_p_q;
+        near_b_q.up_index         <= lowest_index(free_up_p_q);
+        near_b_q.down             <= |free_down_p_q;
+        near_b_q.down_index       <= highest_index(free_down_p_q);
+        near_b_q.up_target        <= lowest_index(~upto_p_q);
+        near_b_q.down_target      <= highest_index(upto_p_q);
+        near_b_q.evict_up         <= |evict_up_p_q;
+        near_b_q.evict_up_index   <= lowest_index(evict_up_p_q);
+        near_b_q.evict_down       <= |evict_down_p_q;
+        near_b_q.evict_down_index <= highest_index(evict_down_p_q);
+        near_b_q.bad              <= |bad_p_q;
+        near_b_q.bad_index        <= lowest_index(bad_p_q);
       end
     end
   end
@@ -390,68 +379,63 @@ module esn_update_place
   logic [BlockColW-1:0] evict_down_cost;
   logic                 evict_take_up;
 
-  assign up_cost = up_index_b_q - up_target_b_q;
-  assign down_cost = down_target_b_q - down_index_b_q;
-  assign take_up = up_b_q && (!down_b_q || (up_cost <= down_cost));
-  assign evict_up_cost = evict_up_index_b_q - up_target_b_q;
-  assign evict_down_cost = down_target_b_q - evict_down_index_b_q;
-  assign evict_take_up = evict_up_b_q && (!evict_down_b_q || (evict_up_cost <= evict_down_cost));
+  assign up_cost = near_b_q.up_index - near_b_q.up_target;
+  assign down_cost = near_b_q.down_target - near_b_q.down_index;
+  assign take_up = near_b_q.up && (!near_b_q.down || (up_cost <= down_cost));
+  assign evict_up_cost = near_b_q.evict_up_index - near_b_q.up_target;
+  assign evict_down_cost = near_b_q.down_target - near_b_q.evict_down_index;
+  assign evict_take_up = near_b_q.evict_up &&
+      (!near_b_q.evict_down || (evict_up_cost <= evict_down_cost));
 
-  logic                 valid_c_q;
-  logic                 last_c_q;
-  logic                 can_c_q;
-  logic                 shift_c_q;
-  logic [BlockColW-1:0] cost_c_q;
-  logic [     ColW-1:0] target_c_q;
-  logic [     ColW-1:0] free_c_q;
-  logic                 evict_c_q;
-  logic [BlockColW-1:0] evict_cost_c_q;
-  logic [     ColW-1:0] evict_column_c_q;
-  logic                 bad_c_q;
-  logic [     ColW-1:0] bad_column_c_q;
+  typedef struct packed {
+    logic                 last;
+    logic                 can;
+    logic                 shift;
+    logic [BlockColW-1:0] cost;
+    logic [ColW-1:0]      target;
+    logic [ColW-1:0]      free;
+    logic                 evict;
+    logic [BlockColW-1:0] evict_cost;
+    logic [ColW-1:0]      evict_column;
+    logic                 bad;
+    logic [ColW-1:0]      bad_column;
+  } block_cost_t;
+
+  logic        valid_c_q;
+  block_cost_t cost_c_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_c_q <= 1'b0;
-      last_c_q <= 1'b0;
-      can_c_q <= 1'b0;
-      shift_c_q <= 1'b0;
-      cost_c_q <= '0;
-      target_c_q <= '0;
-      free_c_q <= '0;
-      evict_c_q <= 1'b0;
-      evict_cost_c_q <= '0;
-      evict_column_c_q <= '0;
-      bad_c_q <= 1'b0;
-      bad_column_c_q <= '0;
+      cost_c_q  <= '0;
     end else begin
       valid_c_q <= valid_b_q;
-      last_c_q  <= valid_b_q && last_b_q;
+      cost_c_q.last <= valid_b_q && near_b_q.last;
       if (valid_b_q) begin
-        can_c_q <= !bad_b_q && (fit_b_q || up_b_q || down_b_q);
-        shift_c_q <= !fit_b_q;
-        evict_c_q <= !bad_b_q && (evict_up_b_q || evict_down_b_q);
-        bad_c_q <= bad_b_q;
-        bad_column_c_q <= column_of(block_b_q, bad_index_b_q);
-        if (fit_b_q) begin
-          cost_c_q   <= '0;
-          target_c_q <= column_of(block_b_q, fit_index_b_q);
-          free_c_q   <= column_of(block_b_q, fit_index_b_q);
+        cost_c_q.can <= !near_b_q.bad && (near_b_q.fit || near_b_q.up || near_b_q.down);
+        cost_c_q.shift <= !near_b_q.fit;
+        cost_c_q.evict <= !near_b_q.bad && (near_b_q.evict_up || near_b_q.evict_down);
+        cost_c_q.bad <= near_b_q.bad;
+        cost_c_q.bad_column <= column_of(near_b_q.block, near_b_q.bad_index);
+        if (near_b_q.fit) begin
+          cost_c_q.cost   <= '0;
+          cost_c_q.target <= column_of(near_b_q.block, near_b_q.fit_index);
+          cost_c_q.free   <= column_of(near_b_q.block, near_b_q.fit_index);
         end else if (take_up) begin
-          cost_c_q   <= up_cost;
-          target_c_q <= column_of(block_b_q, up_target_b_q);
-          free_c_q   <= column_of(block_b_q, up_index_b_q);
+          cost_c_q.cost   <= up_cost;
+          cost_c_q.target <= column_of(near_b_q.block, near_b_q.up_target);
+          cost_c_q.free   <= column_of(near_b_q.block, near_b_q.up_index);
         end else begin
-          cost_c_q   <= down_cost;
-          target_c_q <= column_of(block_b_q, down_target_b_q);
-          free_c_q   <= column_of(block_b_q, down_index_b_q);
+          cost_c_q.cost   <= down_cost;
+          cost_c_q.target <= column_of(near_b_q.block, near_b_q.down_target);
+          cost_c_q.free   <= column_of(near_b_q.block, near_b_q.down_index);
         end
         if (evict_take_up) begin
-          evict_cost_c_q   <= evict_up_cost;
-          evict_column_c_q <= column_of(block_b_q, evict_up_index_b_q);
+          cost_c_q.evict_cost   <= evict_up_cost;
+          cost_c_q.evict_column <= column_of(near_b_q.block, near_b_q.evict_up_index);
         end else begin
-          evict_cost_c_q   <= evict_down_cost;
-          evict_column_c_q <= column_of(block_b_q, evict_down_index_b_q);
+          cost_c_q.evict_cost   <= evict_down_cost;
+          cost_c_q.evict_column <= column_of(near_b_q.block, near_b_q.evict_down_index);
         end
       end
     end
@@ -462,8 +446,8 @@ module esn_update_place
     if (!rst_n) begin
       place_report <= '0;
     end else begin
-      place_report.valid  <= valid_c_q && bad_c_q;
-      place_report.column <= bad_column_c_q;
+      place_report.valid  <= valid_c_q && cost_c_q.bad;
+      place_report.column <= cost_c_q.bad_column;
     end
   end
 
@@ -493,25 +477,25 @@ module esn_update_place
       passed_over_q <= 1'b0;
       finish_q <= 1'b0;
     end else begin
-      finish_q <= valid_c_q && last_c_q;
+      finish_q <= valid_c_q && cost_c_q.last;
       if (place_start) begin
         found_q <= 1'b0;
         passed_over_q <= place_evict && passed_over_q;
         evict_found_q <= place_evict && evict_found_q;
       end else if (valid_c_q) begin
-        if (can_c_q && (!found_q || (cost_c_q < best_cost_q))) begin
+        if (cost_c_q.can && (!found_q || (cost_c_q.cost < best_cost_q))) begin
           found_q <= 1'b1;
-          best_shift_q <= shift_c_q;
-          best_cost_q <= cost_c_q;
-          place_column <= target_c_q;
-          place_free <= free_c_q;
+          best_shift_q <= cost_c_q.shift;
+          best_cost_q <= cost_c_q.cost;
+          place_column <= cost_c_q.target;
+          place_free <= cost_c_q.free;
         end
-        if (evict_c_q && (!evict_found_q || (evict_cost_c_q < evict_cost_q))) begin
+        if (cost_c_q.evict && (!evict_found_q || (cost_c_q.evict_cost < evict_cost_q))) begin
           evict_found_q  <= 1'b1;
-          evict_cost_q   <= evict_cost_c_q;
-          evict_column_q <= evict_column_c_q;
+          evict_cost_q   <= cost_c_q.evict_cost;
+          evict_column_q <= cost_c_q.evict_column;
         end
-        if (bad_c_q) begin
+        if (cost_c_q.bad) begin
           passed_over_q <= 1'b1;
         end
       end

@@ -33,6 +33,7 @@ module tb_esn_host;
   localparam logic [11:0] RegErrInfo = 12'h120;
   localparam logic [11:0] RegErrPop = 12'h124;
   localparam logic [11:0] RegErrOverflow = 12'h128;
+  localparam logic [11:0] RegStsPasses = 12'h12C;
   localparam logic [11:0] RegColumnSelect = 12'h130;
   localparam logic [11:0] RegColumnInfo = 12'h134;
 
@@ -346,7 +347,7 @@ module tb_esn_host;
         writable = 32'h0000_FFFF;
       end
       RegStsInfo, RegStsSeq, RegStsPacketsLo, RegStsPacketsHi, RegStsBytesLo, RegStsBytesHi,
-      RegStsColumn, RegErrInfo, RegColumnInfo, RegCmdDequeued:
+      RegStsColumn, RegStsPasses, RegErrInfo, RegColumnInfo, RegCmdDequeued:
       ;
       RegCmdTarget: begin
         access   = AccRw;
@@ -759,6 +760,7 @@ module tb_esn_host;
               expect_reg(RegStsPacketsHi, {28'b0, sts.packets[35:32]}, "STS_PACKETS_HI");
               expect_reg(RegStsBytesLo, sts.bytes[31:0], "STS_BYTES_LO");
               expect_reg(RegStsBytesHi, {16'b0, sts.bytes[47:32]}, "STS_BYTES_HI");
+              expect_reg(RegStsPasses, {15'b0, sts.evicted, 16'(sts.passes)}, "STS_PASSES");
               write_reg(RegStsPop, 32'h0);
             end
           end
