@@ -572,8 +572,10 @@ MAC-block column for this, written with the rule table and moved with every
 shift. The chosen rule is then placed in the blocks without MAC strides by
 the same scan, shifted there if needed, and moved by a copy pass, action copy,
 metadata write and commit that keep its priority, as a move does. The MAC rule
-is placed again afterwards and finds the freed column. Every check runs
-before the first shift, so a command that ends in MAC_FULL changes nothing.
+is placed again afterwards and finds the freed column. When the evicted rule
+finds no column, the command ends with MAC_FULL, or with TABLE_ERROR when the
+search for either rule passed over a block (below). Every check runs before
+the first shift, so such a command changes nothing.
 
 The read port also returns a bad bit per column, set when a committed
 column's metadata fails parity. A block with any bad bit is passed over: it
