@@ -1344,6 +1344,13 @@ module tb_esn_update;
     end
   endtask
 
+  // two full blocks ranked from priority 3000 down, every other block full
+  task automatic two_blocks(input int first, input int second);
+    fill_except(first, second);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    preload_block(second, 0, BlockCols - 1, 3000);
+  endtask
+
   task automatic place_case(input int unsigned rule, input int unsigned prio, input int column,
                             input int passes, input string what);
     insert_ok(rule, prio, wildcard_spec(), 1'b0);
@@ -1377,9 +1384,7 @@ module tb_esn_update;
     clear_all();
 
     // The first block needs 20 shifts, the second 2, so the second is used.
-    fill_except(first, second);
-    preload_block(first, 0, BlockCols - 1, 3000);
-    preload_block(second, 0, BlockCols - 1, 3000);
+    two_blocks(first, second);
     set_column(first * BlockCols + 40, 0, 0, 0);
     set_column(second * BlockCols + 22, 0, 0, 0);
     place_case(41, 2980, second * BlockCols + 20, 3, "nearest free column in a later block");
@@ -1387,9 +1392,7 @@ module tb_esn_update;
 
     // Equal costs: five shifts either way in both blocks. The upper side
     // of the earlier block is taken.
-    fill_except(first, second);
-    preload_block(first, 0, BlockCols - 1, 3000);
-    preload_block(second, 0, BlockCols - 1, 3000);
+    two_blocks(first, second);
     for (int b = first; b <= second; b++) begin
       set_column(b * BlockCols + 14, 0, 0, 0);
       set_column(b * BlockCols + 25, 0, 0, 0);
@@ -1410,9 +1413,7 @@ module tb_esn_update;
     // A bad metadata entry in a column the shift would move: the second
     // block is passed over and reported, and the first one takes the rule
     // after 20 shifts.
-    fill_except(first, second);
-    preload_block(first, 0, BlockCols - 1, 3000);
-    preload_block(second, 0, BlockCols - 1, 3000);
+    two_blocks(first, second);
     set_column(first * BlockCols + 40, 0, 0, 0);
     set_column(second * BlockCols + 22, 0, 0, 0);
     @(negedge clk);
