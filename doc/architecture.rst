@@ -486,6 +486,16 @@ slot format. The label's location is then rewritten, and only after that the
 stash entry is cleared, so the stash stays free for collisions. A stash entry
 with bad parity stays where it is.
 
+The release sequence (label read, bucket read-modify-write, stash pick, label
+write, location update and clear) runs in esn_pfxmgr_release. While it runs,
+its own location registers drive the group table, the label table and the
+engine operands, and it loads the manager's row register. The stash entries
+that may move back are flagged from the stash registers and the hash in every
+cycle of the bucket read, and the flags are registered. The cycle after the
+response picks the lowest flagged entry from that register, so the hash and
+the row register are in different cycles. The stash does not change in
+between, because only the running command writes it.
+
 Label-table rebuild
 ~~~~~~~~~~~~~~~~~~~
 
@@ -509,7 +519,8 @@ covers: same family, at least as long, equal to *P* in *P*'s length. A /0
 prefix covers every label, label 0 included; label 0 is covered only by /0.
 It is built by a scan that reads bucket *b* of every table in one slot, for
 *b* from 0 to 31, plus the stash. A parity error seen by the scan fails the
-command with TABLE_ERROR.
+command with TABLE_ERROR. esn_pfxmgr_cover requests the scan slots itself and
+folds each response in before it requests the next.
 
 Update order
 ------------
@@ -518,7 +529,9 @@ An insert or modify:
 
 1. checks opcode, index, the rule table parity, rule state, spec, on modify
    the label-table entries of the labels the old version holds (release
-   check op), value-map room, both prefixes (check op) and a column;
+   check op), value-map room, both prefixes (check op), the label-table
+   entries of the prefixes the engines hold already (release check op on the
+   labels the check op found) and a column;
 2. takes the value-map entries;
 3. takes both prefixes (acquire op), which may move entries, copy rows and
    place entries;
@@ -530,6 +543,13 @@ An insert or modify:
 7. commits with one UopValid slot (set new column, clear old one on modify);
 8. waits until that slot has left stage 12, releases what the old version
    held and posts the status.
+
+A failed check does not end step 1 at once. Both prefixes are checked
+whatever the first one found, and the code kept is the one that comes first
+in the interface's status order, so a full value map found before a bad
+label-table entry does not hide it. The rule-table, spec and label-table
+checks end the command as soon as they fail, because no later check ranks
+above them.
 
 A delete is the release check of the labels the rule holds, one UopValid
 slot that clears the column, the wait, the release and the status. A release
@@ -634,7 +654,11 @@ cycle, when the entry is visible in the log.
 
 A value-map take is written one cycle after its pulse, from a registered
 one-hot entry select, to keep the reference-count increment off the update
-engine's command path. The update engine sends no take or drop in that cycle.
+engine's command path. The update engine sends no take or drop in that cycle,
+which its checker and the value-map checker assert. It loads the taken codes
+into the new rule entry in that cycle too, from the map answer it registered
+in the take cycle, so the value compare does not reach the entry's enable
+logic.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.
@@ -643,15 +667,25 @@ A value-map entry with bad parity is neither hit nor free for a take, so a
 take never seals a damaged value under fresh parity and never reuses an entry
 that rules may still reference. Releases still count it down, and the last
 one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
-on the advance that reports it.
+in the cycle after the advance that reports it.
+
+A reported entry is corrected (zeroed, or its bad count copy rewritten) one
+cycle after its report, from a registered one-hot select, to keep the entry
+parity and the report select off the write enables of every entry. The
+correction is decided again from the entry as it reads in that cycle, and a
+take or release of the same entry in that cycle wins, because it writes both
+count copies from the good one. In the cycle between, the entry still reads
+bad. A key slot that advances through stage 1 then is flagged, a take does
+not pick the entry, and a key or idle slot can report it once more, which
+the scrub drops as a repeat. The value-map checker asserts the first two.
 
 The reference count of a value-map entry is kept twice, each copy with its own
 parity bit (``count`` with ``count_parity`` and ``count_copy`` with
 ``copy_parity`` in ``eth_entry_q`` and ``proto_entry_q``). Parity alone would
 detect a flipped count bit but leave no safe release: a count that reads low
 frees an entry that rules still use, and one that reads high never frees it. A
-take or release computes from the good copy and writes both, and the advance
-that reports a bad copy (part 1) rewrites it from the other. Keys are not
+take or release computes from the good copy and writes both, and a bad copy
+(part 1) is rewritten from the other in the cycle after its report. Keys are not
 flagged for a count error. A count with both copies bad is lost: the entry is
 still hit by takes of its value, is never free and is never zeroed, and takes
 and releases leave it as it is.
