@@ -62,7 +62,11 @@ Testbench
        and low range rows, rule-table, label-table and action-store entries,
        reduced build only
    * - ``dv/tb/esn_tests_full.svh``
-     - the full-size tests, the column mirror and the target measurements
+     - the full-size tests, the column mirror, the STS_PASSES check and the
+       target measurements
+   * - ``dv/tb/esn_tests_place.svh``
+     - the placement tests: least-shift placement, evictions and bad
+       metadata in placement
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -93,6 +97,14 @@ specification's order:
 When the design posts an acceptable placement code the model applies nothing.
 The model logs the rule each command changed, so the rule set of any earlier
 version can be rebuilt for a key whose window is still open.
+
+The model also holds a placement predictor (class ``esn_place_model``). It
+takes the column map read through COLUMN_SELECT and COLUMN_INFO, with each
+rule's MAC flag from the model, and computes by the interface document's
+Placement section the cost of every block, the chosen block and column, the
+shifted columns, the eviction candidate, the status of a refused command and
+the value of STS_PASSES. It then gives the map after the command. Blocks
+whose metadata a test has flipped are passed over.
 
 The model was checked on its own by ``ref_model``, which runs hand-worked
 cases for every BAD_SPEC variant, the match of prefixes, port ranges and
@@ -374,10 +386,60 @@ Tests
        table 33 and shows in COLUMN_INFO; a modify moves the rule to a
        column with fresh metadata, and the freed entry is logged at most
        once more and then stops reporting
+   * - place_model
+     - the placement predictor on its own: hand-worked maps for the near
+       and far side, a tie between the sides, a move whose old column
+       counts, a later block, a tie between blocks, a MAC block in place,
+       a whole block shifted, RULES_FULL, MAC_FULL, an eviction, a block
+       passed over and TABLE_ERROR; in the full build (full_place_model)
+       also the map that place_evict_blocks builds and its two evictions
+   * - place_near_side
+     - a full table with two free columns in one block, one two columns from
+       the new rule's place and one far on the other side: the near side
+       shifts, on both sides; equal costs take the upper side; a move and a
+       modify count their old column as committed
+   * - place_later_block
+     - the first block's free column is far, a later block's close: the
+       later block wins; equal costs go to the earlier block; a MAC block
+       with a free column in place wins over the other blocks
+   * - place_one_block
+     - one free column at the far end of the last block: a top rule shifts
+       63 columns; RULES_FULL for an insert and a move; a MAC block as the
+       only open block for a rule without MAC match; a MAC rule that evicts
+   * - place_meta_bad
+     - a flipped rule-index bit in the metadata of a column that the
+       cheapest placement would shift: the insert goes to another block and
+       the entry is logged as table 33; with no other block an insert and a
+       move end TABLE_ERROR, and a key sweep and the column map are the same
+       before and after; the rule is moved out, the freed entry is logged at
+       most once more and then stops, no key is flagged, and the block takes
+       rules again
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial
      - full build: see Full-size tests
+   * - place_evict_blocks
+     - full build: one low rule in the first column of each block without
+       MAC strides, then the MAC blocks filled with MAC rules and one rule
+       without MAC match in each; a MAC rule evicts the candidate of least
+       cost (costs 3, 1, 20 and 3), and another the earlier of two equal
+       candidates
+
+Placement tests
+---------------
+
+The placement tests fill the table in rank order with no keys, each insert
+predicted in turn and the whole map compared once at the end, and then run
+keys, 60 % of them on live rules, under every update that a case checks.
+Before each insert, modify or move the predictor is given the column map,
+and the command is pushed on its own. The status poller does not read STS_PASSES, so the test
+pops the status itself and checks the status code, STS_PASSES (pass count
+and eviction bit) and the rule's predicted column, then the evicted rule's
+new column. After each case every column is read and compared with the
+predicted map. A delete must post 0. Each case first checks that the
+predictor chooses the block, side and cost the case is meant for, so a
+setup that drifts fails instead of testing something else. The scoreboard's
+consistency windows apply to every key.
 
 Full-size tests
 ---------------
@@ -387,7 +449,8 @@ full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
 runs there as well, as full_mac_evict, where it fills all 1,024 columns and
 evicts rules from full MAC blocks. These run in the simulator only: their 1 to 2.5
 million cycles are far too many for the Verilator model of the full build,
-so the full build adds nothing to line and branch coverage.
+so the full build adds nothing to line and branch coverage. Their cover
+points are counted from the cover lines they print.
 
 full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
 wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
@@ -402,19 +465,22 @@ table is full. Then:
   rules matching a MAC address only in the MAC blocks, and the columns of
   each block in rank order;
 * 2,000 cycles of keys with no command must all be accepted;
-* 24 rules outside the MAC blocks are deleted;
+* 24 rules outside the MAC blocks are deleted, with no keys;
 * at full key load (a key offered in every cycle, ``res_ready`` high) ten
   commands of every kind, counter reads included, run back to back, and
   every 8-cycle window must accept at least 7 keys;
 * eight inserts and modifies, one at a time, are given a priority between the
-  neighbours of a free column. From the mirror and the placement rule of the
-  architecture document (Update order) the test knows that a free column is
-  in place. Afterwards the rule must sit in that gap and a modify's old
-  column must be free. None may take more than 8,192 cycles from the start
-  of staging to the status pop;
-* two updates aimed a few columns from a free column, so that placement
-  finds no gap, and one MAC insert while the MAC blocks are full and hold
-  rules without MAC match, are timed and reported;
+  neighbours of a free column, so that the placement predictor finds a free
+  column in place. Afterwards the rule must sit in the predicted column and
+  a modify's old column must be free. None may take more than 8,192 cycles
+  from the start of staging to the status pop;
+* two updates aimed a few columns from a free column, for which the
+  predictor finds no block with a free column in place, and one MAC insert
+  while the MAC blocks are full and hold rules without MAC match, are timed
+  and reported, and the whole map is compared with the prediction after
+  each;
+* every one of these timed updates must post the predicted eviction bit in
+  STS_PASSES and no more passes than predicted;
 * twelve random inserts, modifies, moves, counter reads and deletes run back
   to back with 70 % ``res_ready``, and the mirror is read and checked again.
 
@@ -500,6 +566,10 @@ full_openflow_s1 under ``make test``.
      - count, worst and mean of updates that need neighbour shifts or an
        eviction
      - reported
+   * - ``TARGET update_shifts_K``
+     - count, worst and mean of the timed updates whose predicted cost is
+       K shifts, K = 0 for a free column in place
+     - reported
    * - ``TARGET update_evicted``
      - the evictions alone (also printed by full_adversarial)
      - reported
@@ -507,7 +577,9 @@ full_openflow_s1 under ``make test``.
 Cover points
 ------------
 
-The cover groups sit in the testbench top.
+The cover groups sit in the testbench top. Every command's status, the
+repair and rebuild commands included, passes through one status check, which
+samples ``cg_command`` and the placement and repair points.
 
 .. list-table::
    :header-rows: 1
@@ -521,20 +593,44 @@ The cover groups sit in the testbench top.
        or full length, partial mask, prefix or range), 45 bins
    * - ``cg_command``
      - opcode 1 to 9 and a bad opcode, status codes 0 to 16, and whether
-       ``res_ready`` was low while a command was pending; the repair tests
-       push their own commands outside the command server, so their opcodes
-       and codes are sampled only where they pass through it
+       ``res_ready`` was low while a command from the command server was
+       pending
    * - ``cg_result``
      - hit, error, and whether ``res_ready`` was low while the key was in
        flight
+   * - ``cg_placement``
+     - ``shift_count``: shifts of an insert, modify or move that returned OK,
+       from STS_PASSES (passes less one, less one more after an eviction),
+       one bin per count from 0 to 255; ``eviction``: bit 16 of STS_PASSES
+   * - ``cg_repair``
+     - ``repair_table``: the table kind named in CMD_TARGET by a REPAIR_OPEN
+       that opened a repair (OK, REPAIR_OWED or MISMATCH): code stride, label
+       strides, small-field strides, MAC strides, port ranges
+   * - ``cg_table_error``
+     - ``table_error``: TABLE_ERROR from bad column metadata, sampled by
+       ``cover_meta_table_error`` with the code of a command that a test
+       expects to fail that way
+   * - ``cg_cuckoo``
+     - ``cuckoo_path``: displacement paths of one, two, and three or more
+       moves, sampled by ``cover_cuckoo_path`` from the cuckoo tests' own hash
+       computation
 
 The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
-``make coverage`` prints every cover point that no test hits. LABELS_FULL
-cannot occur in the reduced build (see Limits of this plan). RULES_FULL,
-LABELS_FULL and GROUPS_FULL are reached in the full build by the full-size
-tests.
+STS_PASSES is read before the pop of each insert, modify and move status,
+only when a read of it at start-up answers OKAY.
+
+Every run that passes prints one line per bin it hit (``COVER`` followed by
+the bin's name as Verilator gives it and the count) and a closing line with
+the number of such lines. ``make coverage`` adds these counts from the
+simulator runs, the full-size runs included, to the Verilator data. For each
+Verilator run it also compares the printed counts with that run's own data,
+and fails on a difference or on a name that the data does not hold.
+
+The report fails on a cover point that no run hits, unless ``dv/cover_waivers``
+lists it with a reason. Shift-count bins above the largest count any run
+reached are not needed, and the report gives their number.
 
 Acceptance corner cases
 -----------------------
@@ -652,6 +748,125 @@ The order in which a rule-table entry holds its fields is the engine's own,
 so a REBUILD_RULE whose spec disagrees with the rule's engine fields may end
 in OK or MISMATCH; with an agreeing spec the model is exact. The same holds
 for a REBUILD_LABEL whose prefix is not the label's.
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
+is undecided or runs past its time-out fails. The counter and commit proofs
+are held out of ``make formal`` for now and run one at a time (``make
+formal-esn_action`` and so on), because neither was seen to finish on the
+development machine (see Known issues). The harnesses use the reduced
+build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
+slots, the harness drives them through a model of the intake's slot line, so
+slots move only on an advance, keep their order and alternate in parity as
+they do in the block. Every other input is free unless the table says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - what it states
+     - method
+   * - ``esn_fifo``
+     - level, full and valid flags, and a tracked entry reaching the head in
+       order, at depths 2, 3 and 4
+     - PDR, unbounded
+   * - ``esn_intake``
+     - grant spacing, one result per key in key order, the fixed latency,
+       key acceptance
+     - k-induction at k = 20, unbounded
+   * - ``esn_host``
+     - command order and count, status order, one status pop per write
+     - k-induction at k = 12, unbounded
+   * - ``esn_action``
+     - a counter read returns the count of its bank as it stood when the
+       read left stage 12, for any mix of hits, reads and reads with clear
+       on one watched rule, and a read with clear restarts that bank from
+       zero
+     - k-induction at k = 2, not yet seen to close
+   * - ``esn_resolve``
+     - a key's result is the best of the first hits of its blocks (higher
+       priority, then lower rule index, then lower column) for every
+       pattern of hits, valid mask and metadata. The valid mask changes only
+       when a commit leaves stage 6, and its set and clear land in the same
+       cycle
+     - k-induction at k = 2, unbounded
+   * - ``esn_commit``
+     - a commit sets a column only after that column's pass has finished
+       (every step left stage 5 in order, with no other pass in between),
+       and the commit of a modify or a move clears the old column in the
+       same slot
+     - PDR, not yet seen to close
+
+The counter proof keeps a ghost count per bank for the watched rule. A hit
+that leaves stage 12 adds one packet and its length to the bank of its
+slot, and a read with clear zeroes it. Because a counter read takes its two
+partial counts at two points, the property is stated per bank and the sum
+follows. The counter banks are the project's macro models, so the ghost
+counts start from whatever the banks hold at power-up. The proof assumes one
+reset at the start, and rule indices below NumRules in counted hits and
+counter reads.
+
+The resolve proof reads the priority of a column from the metadata array
+itself, at the cycle the key reads it, so it covers the selection and not
+the metadata writes. That the first hit of a block is its best hit holds
+where placement keeps each block's columns in rank order. The simulation
+copy also checks the result against the best of every hit of the key when
+that is so (``a_best_hit``); the proof with that check did not finish
+within an hour on the development machine and was cut down to the first
+hits.
+
+The commit proof runs the whole update engine, with placement, against a
+slot line that grants its requests on any advance of the right parity. The
+rule table reads free data and the placement sees free block metadata, so
+the proof holds whatever the tables return. The valid mask is joined to it
+by the resolve proof. The one fact assumed in between is that a column pass
+never starts on a column in the valid mask, which is placement's to keep.
+It is checked in simulation only (``a_pass_target_free`` below).
+
+Each proof has a copy in concurrent assertions, bound into the design for
+every simulation that compiles it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - bound into
+     - file lists
+   * - ``esn_action_mirror_checker``
+     - ``esn_action``, with a ghost count per rule and bank that is checked
+       once the bank has been read with clear
+     - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``
+   * - ``esn_resolve_mirror_checker``
+     - ``esn_resolve``, one key at a time picked at random
+     - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``, resolve unit test
+   * - ``esn_commit_checker``
+     - ``esn_acl``, every column's pass progress, the mask history and
+       ``a_pass_target_free``
+     - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``
+
+The action unit test is left out, because its wrap check preloads the
+counter banks through the hierarchy, which no ghost count can follow.
+
+Each checker was run once against a broken copy of the design, outside the
+repository, and failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - broken copy
+     - checker
+   * - ``esn_action``: the forward of the sum register to the read of the
+       same rule and bank two slots behind removed
+     - ``a_count_rsp_value`` in counters_hot
+   * - ``esn_resolve``: priority ties in the tree going to the higher rule
+       index
+     - ``a_first_hit_tree`` and ``a_best_hit`` in the resolve unit test,
+       with the unit test's own result check made non-fatal
+   * - ``esn_update_seq``: the pass state left after its first step
+     - ``a_commit_after_pass`` in smoke
 
 Limits of this plan
 -------------------
