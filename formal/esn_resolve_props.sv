@@ -14,6 +14,7 @@ module esn_resolve_props
     input logic          [NumEngines-1:0] pfx_resolve_error_s4,
     input esn_commit_t                    update_resolve_commit,
     input esn_meta_t                      update_resolve_meta,
+    input esn_meta_rpt_t                  update_resolve_meta_rpt,
     input logic          [    BlockW-1:0] update_resolve_block,
     input logic          [      ColW-1:0] host_resolve_column,
     input logic                           track_pick  // free choice of the key to follow
@@ -33,6 +34,7 @@ module esn_resolve_props
   logic          [  NumCols-1:0] resolve_valid;
   esn_err_rpt_t                  resolve_scrub_err;
   esn_col_info_t [BlockCols-1:0] resolve_update_block_info;
+  logic          [BlockCols-1:0] resolve_update_block_bad;
   esn_col_info_t                 resolve_host_column_info;
   esn_lookup_t                   resolve_lookup_s11;
   esn_lookup_t                   resolve_lookup_s12;
