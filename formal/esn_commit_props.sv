@@ -17,6 +17,7 @@ module esn_commit_props
     input esn_vmap_proto_sts_t                  vmap_update_proto_sts,
     input logic                [   NumCols-1:0] resolve_valid,
     input esn_col_info_t       [ BlockCols-1:0] resolve_update_block_info,
+    input logic                [ BlockCols-1:0] resolve_update_block_bad,
     input esn_act_rsp_t                         action_update_act_rsp,
     input esn_count_rsp_t                       action_update_count_rsp,
     input esn_err_rpt_t                         scrub_update_logged,
@@ -46,6 +47,7 @@ module esn_commit_props
   esn_meta_t                            update_resolve_meta;
   esn_act_wr_t                          update_action_wr;
   logic                [    BlockW-1:0] update_resolve_block;
+  esn_meta_rpt_t                        update_resolve_meta_rpt;
   esn_err_rpt_t                         update_scrub_err;
   esn_target_t                          update_repair_target;
   logic                [   NumCols-1:0] update_written;
