@@ -1078,10 +1078,15 @@ engine derives them as follows:
 
 A rule index with no committed column derives the empty entry, so a deleted
 rule whose entry reads bad is rebuilt as empty. Priority and action of the
-command are not used. Status codes in the order checked: BAD_INDEX (rule index
-not below ``NumRules``), BAD_SPEC, then OK or MISMATCH. Cost: at most 16 cycles
-of metadata scan, one probe slot per address with a nonzero prefix length, and
-a few cycles.
+command are not used. Column and priority are only as good as the metadata
+they come from, so the command ends with TABLE_ERROR and writes nothing when
+the metadata entry (table 33) reads bad in the column that the scan finds, or
+in the committed column named by a stored entry whose valid bit is set. The
+latter is checked because a bad bit in a rule index keeps the scan from
+finding the rule. Status codes in the order checked: BAD_INDEX (rule index
+not below ``NumRules``), BAD_SPEC, TABLE_ERROR, then OK or MISMATCH. Cost: at
+most 16 cycles of metadata scan, one probe slot per address with a nonzero
+prefix length, and a few cycles.
 
 REBUILD_LABEL (opcode 9) rebuilds a label-table entry. CMD_TARGET names table
 31 (SIP label table) or 32 (DIP label table) and, in its row field, the label

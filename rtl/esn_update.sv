@@ -114,6 +114,7 @@ module esn_update
   logic        [            ProtoCodeW-1:0] derived_proto_code;
   rule_entry_t                              rebuild_entry;
   logic                                     rebuild_accept;
+  logic                                     rebuild_meta_bad;
   logic                                     meta_done;
   logic                                     meta_ok;
   logic                                     spec_differ;
@@ -591,6 +592,7 @@ module esn_update
       .repair_ok         (repair_ok),
       .rebuild_entry     (rebuild_entry),
       .rebuild_accept    (rebuild_accept),
+      .rebuild_meta_bad  (rebuild_meta_bad),
       .scan_error        (scan_error),
       .cmd_q             (cmd_q),
       .old_q             (old_q),
@@ -698,8 +700,10 @@ module esn_update
       .found_block              (found_block),
       .prio_fetch               (is_rebuild_rule && (state_q == SeqPmCheck)),
       .resolve_update_block_info(resolve_update_block_info),
+      .resolve_update_block_bad (resolve_update_block_bad),
       .rebuild_entry            (rebuild_entry),
       .rebuild_accept           (rebuild_accept),
+      .rebuild_meta_bad         (rebuild_meta_bad),
       .label_scan               (state_q == SeqRlScan),
       .label_engine             (label_engine),
       .rtab_rdata               (rtab_rdata),

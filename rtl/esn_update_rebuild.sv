@@ -37,8 +37,10 @@ module esn_update_rebuild
     output logic                [           BlockW-1:0] found_block,
     input  logic                                        prio_fetch,  // found block selected
     input  esn_col_info_t       [        BlockCols-1:0] resolve_update_block_info,
+    input  logic                [        BlockCols-1:0] resolve_update_block_bad,
     output rule_entry_t                                 rebuild_entry,
     output logic                                        rebuild_accept,
+    output logic                                        rebuild_meta_bad,
     // RULE TABLE COUNT
     input  logic                                        label_scan,
     input  logic                                        label_engine,
@@ -113,6 +115,9 @@ module esn_update_rebuild
   // compared in the cycle after its address is issued and searched in the
   // cycle after that. The priority of the column found is read afterwards,
   // while the engine selects that column's block.
+  // The metadata parity of the column found is kept, and so is that of the
+  // column the stored entry names, because a bad bit in a rule index can
+  // hide the rule's column from the compare.
   function automatic logic [BlockColW-1:0] lowest_index(input logic [BlockCols-1:0] bits);
     logic [BlockCols-1:0]                found;
     logic [BlockCols-1:0][BlockColW-1:0] index;
@@ -135,7 +140,12 @@ module esn_update_rebuild
   logic                 hit_valid_q;
   logic [   BlockW-1:0] hit_block_q;
   logic [BlockCols-1:0] hit_q;
+  logic [BlockCols-1:0] bad_q;
   logic                 found_q;
+  logic                 found_bad_q;
+  logic                 stored_bad_q;
+  logic [   BlockW-1:0] stored_block;
+  logic [BlockColW-1:0] hit_index;
   logic [     ColW-1:0] found_column_q;
   logic [    PrioW-1:0] found_prio_q;
   logic [BlockCols-1:0] column_hit;
@@ -151,6 +161,8 @@ module esn_update_rebuild
   end
 
   assign found_info = resolve_update_block_info[found_column_q[BlockColW-1:0]];
+  assign hit_index = lowest_index(hit_q);
+  assign stored_block = BlockW'(old_entry.column >> BlockColW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +173,10 @@ module esn_update_rebuild
       hit_valid_q    <= 1'b0;
       hit_block_q    <= '0;
       hit_q          <= '0;
+      bad_q          <= '0;
       found_q        <= 1'b0;
+      found_bad_q    <= 1'b0;
+      stored_bad_q   <= 1'b0;
       found_column_q <= '0;
       found_prio_q   <= '0;
     end else if (verify) begin
@@ -170,6 +185,8 @@ module esn_update_rebuild
       check_valid_q <= 1'b0;
       hit_valid_q   <= 1'b0;
       found_q       <= 1'b0;
+      found_bad_q   <= 1'b0;
+      stored_bad_q  <= 1'b0;
     end else begin
       check_valid_q <= block_scan;
       hit_valid_q   <= check_valid_q;
@@ -178,10 +195,15 @@ module esn_update_rebuild
         check_block_q <= scan_block_q;
         hit_block_q   <= check_block_q;
         hit_q         <= column_hit;
+        bad_q         <= resolve_update_block_bad;
       end
       if (block_scan && hit_valid_q && (|hit_q) && !found_q) begin
         found_q        <= 1'b1;
-        found_column_q <= ColW'({hit_block_q, lowest_index(hit_q)});
+        found_bad_q    <= bad_q[hit_index];
+        found_column_q <= ColW'({hit_block_q, hit_index});
+      end
+      if (block_scan && hit_valid_q && old_entry.valid && (hit_block_q == stored_block)) begin
+        stored_bad_q <= bad_q[old_entry.column[BlockColW-1:0]];
       end
       if (prio_fetch) begin
         found_prio_q <= found_info.prio;
@@ -215,7 +237,8 @@ module esn_update_rebuild
   // reads bad, so one differing bit in all means a bad read and at most one
   // differing data bit.
   assign rebuild_diff = rebuild_entry ^ old_entry;
-  assign rebuild_accept = old_error_q && at_most_one(FlagTreeW'(rebuild_diff));
+  assign rebuild_meta_bad = found_bad_q || stored_bad_q;
+  assign rebuild_accept = old_error_q && at_most_one(FlagTreeW'(rebuild_diff)) && !rebuild_meta_bad;
 
   // LABEL COUNT
   // The rule table is read one entry per cycle; each entry is checked in the

@@ -49,6 +49,7 @@ module esn_update_regs
     input  logic                              repair_ok,
     input  rule_entry_t                       rebuild_entry,
     input  logic                              rebuild_accept,
+    input  logic                              rebuild_meta_bad,
     input  logic                              scan_error,
     // REGISTERS
     output esn_cmd_t                          cmd_q,
@@ -162,7 +163,11 @@ module esn_update_regs
         end
         SeqRbCompare: begin
           new_q <= rebuild_entry;
-          code_q <= rebuild_accept ? StOk : StMismatch;
+          if (rebuild_meta_bad) begin
+            code_q <= StTableError;
+          end else begin
+            code_q <= rebuild_accept ? StOk : StMismatch;
+          end
         end
         SeqRlScan: begin
           if (scan_error) begin

@@ -1682,6 +1682,45 @@ module tb_esn_update;
     delete_ok(Plain);
   endtask
 
+  // REBUILD WITH BAD COLUMN METADATA
+  // Rule Rebuilt gets a rule-table entry with a flipped parity bit, so a
+  // rebuild with its own spec would be accepted, and then its column's
+  // metadata entry is made to read bad.
+  task automatic rebuild_meta_cases();
+    localparam int unsigned Rebuilt = 203;
+    localparam int unsigned Other = 204;
+    esn_cmd_t cmd;
+    int column;
+
+    force dut.u_rtab.piece_wdata = {~(^dut.new_q), dut.new_q};
+    insert_ok(Rebuilt, 33, wildcard_spec(), 1'b0);
+    release dut.u_rtab.piece_wdata;
+    column = ref_column[Rebuilt];
+    @(negedge clk);
+    col_bad[column] = 1'b1;
+    slot_log.delete();
+    expect_code(make_cmd(OpRebuildRule, Rebuilt, 0, wildcard_spec()), StTableError,
+                "rule rebuild with bad metadata in the rule's column");
+    cmd = make_cmd(OpRebuildRule, Rebuilt, 0, wildcard_spec());
+    cmd.spec.sport_lo = 16'd9;
+    cmd.spec.sport_hi = 16'd8;
+    expect_code(cmd, StBadSpec, "rule rebuild with a bad spec and bad metadata");
+
+    // a flipped rule index hides the column from the scan
+    @(negedge clk);
+    col_rule[column] = RuleW'(Other);
+    expect_code(make_cmd(OpRebuildRule, Rebuilt, 0, wildcard_spec()), StTableError,
+                "rule rebuild with a bad rule index in the stored column's metadata");
+    @(negedge clk);
+    col_rule[column] = RuleW'(Rebuilt);
+    col_bad[column]  = 1'b0;
+    expect_code(make_cmd(OpDelete, Rebuilt, 0, '0), StTableError,
+                "delete after the refused rebuilds, entry still bad");
+    expect_code(make_cmd(OpRebuildRule, Rebuilt, 0, wildcard_spec()), StOk,
+                "rule rebuild once the metadata reads good");
+    delete_ok(Rebuilt);
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -1947,6 +1986,7 @@ module tb_esn_update;
     end
 
     status_order_cases();
+    rebuild_meta_cases();
 
     // COUNTERS
     bank_packets[0][33] = 36'd1000;
