@@ -15,8 +15,25 @@ module esn_resolve_checker
     input logic                        meta_open_q,
     input logic                        meta_s8,
     input esn_meta_rpt_t               place_hold_q,
-    input logic                        place_send
+    input logic                        place_send,
+    input logic                        heal_valid_q,
+    input logic                        meta_report_s9
 );
+
+  // FREE ENTRY HEAL
+  // A heal is armed only by a metadata report on the advance before it.
+  logic heal_armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_armed_q <= 1'b0;
+    end else if (intake_adv) begin
+      heal_armed_q <= meta_report_s9;
+    end
+  end
+
+  a_heal_armed_by_report :
+  assert property (@(posedge clk) disable iff (!rst_n) heal_valid_q == heal_armed_q);
 
   // COMMIT DECODE
   logic commit_s6;

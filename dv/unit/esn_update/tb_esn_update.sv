@@ -2234,6 +2234,10 @@ module tb_esn_update;
       cmd.target.row = ErrRowW'(label);
       cmd.spec.sip_mask = '0;
       expect_code(cmd, StBadSpec, "label rebuild of a /0 prefix");
+      cmd.spec.sip_mask = 128'hFFFF_0000;
+      cmd.spec.dport_lo = 16'd9;
+      cmd.spec.dport_hi = 16'd8;
+      expect_code(cmd, StBadSpec, "label rebuild with a reversed port range");
     end
 
     // PART REPAIR
