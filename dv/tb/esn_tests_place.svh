@@ -377,10 +377,12 @@ task automatic test_place_one_block();
   compare_columns("one block open");
 
   // full table
-  rule = unused_index();
-  c = make_cmd(OpInsert, rule, 16'h1234, action_of(rule), port_spec(rule));
+  // Every rule index then holds a rule, so a modify takes the place of an
+  // insert: the old version keeps its column until the commit.
+  rule = full_columns[place_column(NumMacBlocks, 3)].rule;
+  c = make_cmd(OpModify, rule, 16'h1234, action_of(rule), port_spec(rule));
   place_step(c, p, code);
-  require(code == StRulesFull, $sformatf("insert on a full table gave status %0d", code));
+  require(code == StRulesFull, $sformatf("modify on a full table gave status %0d", code));
   rule = full_columns[place_column(NumMacBlocks, 5)].rule;
   place_step(make_cmd(OpMove, rule, model.rules[rule].prio - 16'd1, 0, any_spec()), p, code);
   require(code == StRulesFull, $sformatf("move on a full table gave status %0d", code));
