@@ -208,3 +208,67 @@ macros.
        status names the next column still owed.
      - bit-vector unit test (straddling part); top-level
        ``repair_straddle``
+
+Code reviews
+------------
+
+Reading the design as built against the specification gave the rows marked
+CR. Each was shown with a concrete case before it was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR1
+     - An insert that needs shifts takes the first block in search order
+       with any free column, and inside it the free column above the gap even
+       when a nearer one lies below. In the full build a rule two columns
+       from a free column in another block walked up to 63 columns, each a
+       column pass of about 4,100 to 4,700 cycles at full key load, and
+       updates with moves took 12,600 to 254,000 cycles. The eviction pick
+       looked at the first MAC block with a candidate only.
+     - medium
+     - Placement takes the block and side of least shifts over every block
+       the rule may use, ties to the earlier block and the upper side, and
+       the eviction candidate of least cost over all MAC blocks. STS_PASSES
+       shows the column passes of each command (interface document,
+       Placement).
+     - update unit test (placement and eviction cases, both builds);
+       top-level ``place_near_side``, ``place_later_block``,
+       ``place_one_block``, full-build ``place_evict_blocks``; the pass
+       checks of ``full_openflow``
+   * - CR2
+     - A bit flips in the column metadata of a committed column. A shift or
+       eviction that moves that column writes the stored priority and rule
+       index into the new column with fresh parity, so a wrong rule index is
+       sealed without an error, and the rule-table rebuild takes priority
+       and rule index from the same entry.
+     - high
+     - Placement passes over a block with a bad metadata entry in a
+       committed column and reports the entry; with no other block the
+       command ends with TABLE_ERROR before any change. REBUILD_RULE ends
+       with TABLE_ERROR when the metadata of the rule's column reads bad.
+     - update unit test (bad metadata in a column a shift would move, and in
+       the rebuild); update checker ``a_shift_source_good``; top-level
+       ``place_meta_bad``
+   * - CR3
+     - A modify whose new prefix has a bad label-table entry gets MAP_FULL,
+       because the value-map check runs before the prefix check, so the
+       host is told to free a map entry instead of repairing the label.
+     - medium
+     - Every check runs before a refusal is posted, and the first refusal in
+       the order of the status table is posted.
+     - update unit test (commands that meet two refusals)
+   * - CR4
+     - The repair and rebuild tests check their statuses on a path of their
+       own, so the command cover group never sees their opcodes and codes,
+       and a status code above 15 could never pass the common check.
+     - low
+     - Every command's status goes through one check and one cover sample,
+       and the cover report counts the simulator-only runs too.
+     - ``make coverage`` (cover report, ``dv/cover_waivers``)
