@@ -132,8 +132,16 @@ Protection
 * Placement passes over a block with a bad column metadata entry, but checks
   the block only when it scans it. A bit that flips in that block after the
   scan and before a shift moves its column is copied with fresh parity, and
-  the shift writes the rule table of the rule index it read. The rule-table
-  rebuild also takes priority and rule index from that metadata.
+  the shift writes the rule table of the rule index it read. The update
+  checker's ``a_shift_source_good`` fires in that case in simulation.
+* After an eviction has moved a rule out of a MAC block, a metadata entry of
+  that block that turns bad before the MAC rule is placed again ends the
+  command with TABLE_ERROR after the eviction, so that refused command has
+  changed the table. No test flips an entry in that window.
+* REBUILD_RULE refuses when the metadata of the rule's column reads bad, and
+  delete, modify and move refuse a rule whose rule-table entry reads bad. A
+  rule with both entries bad (two faults) therefore has no way back but a
+  reset.
 * A placement report of a bad metadata entry waits one entry deep in
   esn_resolve for an advance without a key or scrub report. A second
   placement report in that time replaces it without being counted in
@@ -196,13 +204,14 @@ Behaviour to note
 Verification
 ------------
 
-* The placement tests (``place_near_side``, ``place_later_block``,
-  ``place_one_block``, ``place_meta_bad``, ``place_evict_blocks``) and
-  ``full_openflow`` fail against the design as it stands, which does not yet
-  follow the Placement section of the interface document: STS_PASSES answers
-  SLVERR and reads 0, and an insert that needs shifts is placed by the first
-  block with room rather than by least cost. They are listed in
-  ``dv/known_failing.list`` until the design follows the section.
+* ``place_one_block`` and ``full_openflow`` (both seeds) are listed in
+  ``dv/known_failing.list``: neither has been seen to finish against the
+  design with the placement by least shifts. ``place_one_block`` looped
+  without advancing time in its full-table case, which looked for a free
+  rule index while every index held a rule; the case now modifies a rule.
+  The other placement tests (``place_near_side``, ``place_later_block``,
+  ``place_meta_bad``, full-build ``place_evict_blocks``) pass in the
+  simulator.
 * STS_PASSES is checked only for commands that a test pushes on its own. The
   status poller does not read it, so the back-to-back and random commands of
   ``full_openflow`` and the other tests are not checked for their pass count.
@@ -249,9 +258,8 @@ Verification
 * Each model build compiles with as many jobs as ``JOBS``, and several builds
   overlap at the start of the test run. On the loaded machine the compiler
   was killed for lack of memory in one of them.
-* Once the design has STS_PASSES, the status poller reads STS_INFO and
-  STS_PASSES before it pops an insert, modify or move status, which adds two
-  host reads to each of them and shifts the timing of every test a little.
+* The status poller reads STS_INFO and STS_PASSES before it pops an insert,
+  modify or move status, which adds two host reads to each of them.
 * The simulator's cover counts come from the testbench's own copy of each
   bin's range, not from the simulator's cover groups. Verilator runs check
   that copy against their own data, so a bin that only full-size runs reach
