@@ -44,6 +44,11 @@ through AXI4-Lite commands while keys keep flowing.
 - EtherType and protocol value maps, run-time prefix-length groups with
   two-choice hashed buckets and a stash, two-stage 8-bit port range codes.
 - Hitless insert, modify, move and delete; each command posts one status.
+- Placement by least shifts: a rule without a free column in its priority
+  gap goes to the block and side that need the fewest neighbour shifts, and a
+  MAC rule evicts the candidate of least cost over all MAC blocks. Each
+  status shows the column passes its command ran (STS_PASSES), and a block
+  whose column metadata reads bad is never used to place, shift or evict.
 - Per-rule 36-bit packet and 48-bit byte counters with read and read-and-clear.
 - Bounded cuckoo moves: a new prefix whose two buckets are full takes a
   breadth-first displacement path of at most 16 bucket reads, executed
@@ -105,9 +110,10 @@ starts first and alongside the others, and its report comes last:
 - `lint`: Verilator and slang on the full-size and reduced builds;
 - `elab`: synthesis reads the whole design and checks it for latches, loops
   and undriven or multiply driven nets;
-- `formal`: SymbiYosys proofs of the FIFO, the intake slot rules and the host
-  queues at small sizes;
-- `mutants`: 30 one-line faults applied to copies of the RTL
+- `formal`: SymbiYosys proofs of the FIFO, the intake slot rules, the host
+  queues and the resolve result at small sizes (the counter and commit
+  proofs are held out, see the known issues);
+- `mutants`: 34 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst));
 - the coverage report: line and branch coverage of the RTL in Verilator, at
   least 90% each, from the unit tests and the reduced-build top-level tests,
