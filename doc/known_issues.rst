@@ -204,14 +204,11 @@ Behaviour to note
 Verification
 ------------
 
-* ``place_one_block`` and ``full_openflow`` (both seeds) are listed in
-  ``dv/known_failing.list``: neither has been seen to finish against the
-  design with the placement by least shifts. ``place_one_block`` looped
-  without advancing time in its full-table case, which looked for a free
-  rule index while every index held a rule; the case now modifies a rule.
-  The other placement tests (``place_near_side``, ``place_later_block``,
-  ``place_meta_bad``, full-build ``place_evict_blocks``) pass in the
-  simulator.
+* ``full_openflow`` (both seeds) is listed in ``dv/known_failing.list``: no
+  run of it has finished against the design with the placement by least
+  shifts. The placement tests (``place_near_side``, ``place_later_block``,
+  ``place_one_block``, ``place_meta_bad``, full-build ``place_evict_blocks``)
+  pass in the simulator.
 * STS_PASSES is checked only for commands that a test pushes on its own. The
   status poller does not read it, so the back-to-back and random commands of
   ``full_openflow`` and the other tests are not checked for their pass count.
