@@ -79,52 +79,31 @@ Timing
   taken before the value-map, prefix manager and update engine changes
   described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
   are of the earlier RTL of those units.
-* ``make synth``: the synthesis layout estimate meets 2,083 ps, its worst
-  path being the repair compare of a MAC stride at +91 ps. The report of the
-  netlist as written (buffer trees, wires estimated from cell area, no
-  placement) misses by 180 ps and has 1,090 endpoints under the 150 ps that
-  layout is expected to take. These paths are still short, the last four
-  after two rounds of work:
+* ``make synth``, last run, after the value-map, prefix manager, update
+  engine and placement changes of this round: the layout estimate meets
+  2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
+  register. The report of the netlist as written (buffer trees, wires
+  estimated from cell area, no placement) misses by 82.4 ps, with 519
+  endpoints under the 150 ps that layout is expected to take, against 180 ps
+  and 1,090 endpoints before. Still short in that report:
 
-  * the probe and move responses into the prefix manager's source row
-    register, from the intake slot through the response decode and the load
-    enable of 552 flops, -62 ps in engine 0 (430 endpoints below 0 ps) in the
-    ``make synth`` run before the fixes below. The register is now loaded in
-    every cycle of its two waits, so the decode no longer drives the enable,
-    but no full synthesis has completed since;
-  * the stage 3 group compare of the prefix engines, +14 ps and +72 ps;
-  * the bit-vector memory (+107 ps), the host read data from
-    ``s_axi_araddr`` (+112 ps) and the range tables (+134 ps).
+  * value-map entries to value-map entries, -82.4 ps (118 endpoints under
+    150 ps). The correction is now applied a cycle after its report from a
+    registered select, which took this path from -128.9 ps; what remains is
+    the entry's own compare and write-back;
+  * the prefix manager's state register to its row register, -78.1 ps in
+    engine 1 (278 under 150 ps) and -36.0 ps in engine 0, through the
+    response decode after the release sequence moved to its own module;
+  * the host read data from ``s_axi_araddr``, -23.5 ps;
+  * the update engine (+149.2 ps, the command register to the registered
+    value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
+    engines' stage 3 group compare (+33.3 ps and +67.4 ps) and the
+    bit-vector memory (+131.2 ps) are under the 150 ps margin.
 
   The two reports differ by several hundred picoseconds on the same path, and
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
-  figures are only a guide.
-
-* The update engine's command register to its new rule entry through the
-  value-map answer (-23 ps) was cut by loading the taken codes one cycle
-  after the take from the registered map answer. No full synthesis has run
-  since. A synthesis of the reduced build (``rtl/esn_acl_small.f``, same
-  script and constraints) puts the command register to the registered map
-  answer at +137 ps. Its worst endpoint in esn_update is then the
-  placement's shift cursor to its rule register at -10.7 ps, and the worst
-  of the reduced design is the value-map entries at -143.0 ps. An earlier
-  reduced-build run on the RTL before the change had this path at -38.3 ps.
-* Two paths were closed in RTL. A reported value-map correction is applied
-  one cycle later from a registered one-hot select, and a release picks the
-  stash entry that moves back from registered flags instead of walking the
-  stash. In the ``make synth`` run before these changes the value-map entries
-  to value-map entries path was at -128.9 ps (378 endpoints under 150 ps), the
-  worst of the design. The stash path into the row register was at +106 ps to
-  +144 ps in that run and at -72 ps in earlier ones. ``esn_vmap`` synthesized
-  alone (``make synth TOP=esn_vmap``, whose timing summary is written before
-  its area count fails for lack of the design's tables) moved its worst entry
-  endpoint from +112 ps to +299 ps and its entry endpoints under 150 ps from
-  42 to 0. ``esn_pfxmgr`` synthesized alone the same way moved its row
-  register from -14.6 ps (from the stash, all 552 endpoints under 150 ps) to
-  +96 ps (from the intake slot, 119 under 150 ps), and the registered stash
-  flags are at +135 ps. The full ``make synth`` after these changes was
-  killed (exit 137) after about an hour on the loaded machine, so the
-  whole-design figures after them are not measured.
+  figures are only a guide. The value-map and prefix manager paths were
+  worked on twice.
 
 Protection
 ----------
