@@ -172,10 +172,10 @@ Behaviour to note
   takes one extra column pass per move, about 4,100 to 4,700 cycles each at
   full key load, so it can exceed 8,192 cycles. The specification's figure
   only bounds updates with a free column in place.
-* The update times of ``full_openflow`` and ``full_adversarial`` (12,600 to
-  254,000 cycles for updates with moves, 33,000 to 225,000 for MAC inserts
-  with an eviction) were measured before placement chose the block and side
-  of fewest shifts, and have not been measured again since.
+* Updates with moves were measured again only in ``full_openflow`` seed 1,
+  which makes two one-shift updates and one eviction (10,040 to 30,948
+  cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were not
+  read for update times after placement by least shifts.
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
