@@ -172,10 +172,10 @@ Behaviour to note
   takes one extra column pass per move, about 4,100 to 4,700 cycles each at
   full key load, so it can exceed 8,192 cycles. The specification's figure
   only bounds updates with a free column in place.
-* Updates with moves were measured again only in ``full_openflow`` seed 1,
-  which makes two one-shift updates and one eviction (10,040 to 30,948
-  cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were not
-  read for update times after placement by least shifts.
+* Updates with moves were measured again only in ``full_openflow``, whose
+  two seeds make two one-shift updates and one eviction each (10,040 to
+  35,077 cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were
+  not read for update times after placement by least shifts.
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
@@ -183,11 +183,6 @@ Behaviour to note
 Verification
 ------------
 
-* ``full_openflow`` (both seeds) is listed in ``dv/known_failing.list``: no
-  run of it has finished against the design with the placement by least
-  shifts. The placement tests (``place_near_side``, ``place_later_block``,
-  ``place_one_block``, ``place_meta_bad``, full-build ``place_evict_blocks``)
-  pass in the simulator.
 * STS_PASSES is checked only for commands that a test pushes on its own. The
   status poller does not read it, so the back-to-back and random commands of
   ``full_openflow`` and the other tests are not checked for their pass count.

@@ -77,16 +77,17 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full | `make test`, full_openflow |
 | latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | both | `make test`, every top-level test |
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
-| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,951, mean 5,803 (8 updates, seed 1) | full | `make test`, full_openflow |
+| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 43 ps; the netlist report misses by 82 ps, 519 endpoints under 150 ps | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation, and 9 of them proved equal to the RTL; 5 meet at both corners; 5 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
-shifts, `full_openflow` (seed 1, full build, full key load) took 10,040 and
-10,058 cycles for two updates of one shift each, and 30,948 cycles for a MAC
-insert whose evicted rule needed five shifts (seven column passes in all).
+shifts, `full_openflow` (seeds 1 and 2, full build, full key load) took
+10,040 to 10,143 cycles for updates of one shift, and 30,948 and 35,077
+cycles for a MAC insert whose evicted rule needed five and six shifts (seven
+and eight column passes in all).
 Before that change the same test took 12,600 to 254,000 cycles for updates
 with moves. The reduced build took up to about 8,400 cycles
 (`top_insert_time`). The timing misses and the slow moves are listed in
