@@ -168,6 +168,11 @@ Behaviour to note
 * A counter read takes its even-slot and odd-slot partial counts at two
   different points, so the hits it returns need not be a prefix of the result
   stream (interface document, Counters). No hit is lost or counted twice.
+* The eviction pick takes the candidate that costs the MAC rule the fewest
+  shifts (interface document, Placement). The shifts that the evicted rule
+  needs in its new block are not part of the choice, because weighing them
+  would take a placement scan per candidate, so an eviction can run more
+  column passes than the least possible.
 * An insert or modify that needs neighbour shifts or a MAC-block eviction
   takes one extra column pass per move, about 4,100 to 4,700 cycles each at
   full key load, so it can exceed 8,192 cycles. The specification's figure
