@@ -73,6 +73,10 @@ Timing
   verification plan reads inner signals that a netlist does not keep, so its
   smoke test cannot run on the netlist. The routed netlists of the units are
   not simulated.
+* ``make pnr`` has not been run as one call from a clean clone. Its figures
+  come from the per-unit targets it calls, run in a working copy, and some
+  units were restarted from the clock-tree step after changes to the
+  layout settings.
 * ``make pnr`` figures come from one run of each unit on a machine shared
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
