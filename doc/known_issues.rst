@@ -293,6 +293,11 @@ Verification
   which the harness now rules out. Each must be run alone on an idle
   machine, its time measured against the CI budget of well under two
   minutes, and then taken into ``make formal``, or its harness reduced.
+* ``make ci`` runs the proofs beside the test run, which holds every core.
+  In one such run on 8 cores the resolve proof needed 22 s of process time
+  but passed its ten-minute wall-clock limit while it waited for the
+  processor, and so did the intake and host proofs. Each proof's wall-clock
+  limit is now an hour. A proof that reaches it still fails.
 * The proofs were not run against a broken copy of the design to the end,
   for the same reason; their bounded runs on the broken copies had not
   reached a failure when the session ended. The simulation copies did fail

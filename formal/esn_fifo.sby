@@ -8,7 +8,7 @@ depth4 prove
 cover
 
 [options]
-timeout 600
+timeout 3600
 prove: mode prove
 cover: mode cover
 cover: depth 12

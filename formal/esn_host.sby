@@ -6,7 +6,7 @@ prove
 cover
 
 [options]
-timeout 600
+timeout 3600
 prove: mode prove
 prove: depth 12
 cover: mode cover

@@ -3,7 +3,7 @@
 # alone takes 270 cycles, too deep for a cover search here, so the antecedents
 # are covered by the simulation copy in dv/checkers/esn_intake_mirror_checker.sv.
 [options]
-timeout 600
+timeout 3600
 mode prove
 depth 20
 

@@ -1,7 +1,7 @@
 # Reduced build, 4 blocks of 64 columns. Hits, valid mask, commits and
 # metadata writes are free. k-induction at k = 2, unbounded once it closes.
 [options]
-timeout 600
+timeout 3600
 mode prove
 depth 2
 
