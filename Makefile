@@ -2,9 +2,10 @@ BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 # Time-outs count processor seconds of each process, and the wall clock
-# allows four times as much.
+# allows four times as much. The conversion of the reduced top-level
+# testbench alone took over 40 processor minutes in Verilator.
 TEST_TIMEOUT ?= 1200
-BUILD_TIMEOUT ?= 3600
+BUILD_TIMEOUT ?= 7200
 TOP = esn_acl
 
 include tools/tools.mk

@@ -235,6 +235,12 @@ Verification
   wall-clock time-outs of that run. The half-hour aim is unconfirmed, and so
   is a build of the top-level Verilator model with coverage and the new
   cover groups.
+* Verilator's conversion of the reduced top-level testbench, which runs on
+  one core, took over 40 processor minutes in the last CI rehearsal, against
+  over ten minutes before this round's tests and cover groups were added. It
+  is the longest step of ``make ci``. The model build limit is two
+  processor hours per process. Which addition made the conversion slower has
+  not been found out.
 * Each model build compiles with as many jobs as ``JOBS``, and several builds
   overlap at the start of the test run. On the loaded machine the compiler
   was killed for lack of memory in one of them.
