@@ -149,7 +149,14 @@ load caused:
 - the coverage and test reports took a few seconds each.
 
 Time-outs of test runs and model builds have counted processor seconds
-since then. No run with `JOBS=2` was made, because the `JOBS=8` run had not
+since then. A second `make ci` from a clean clone, on the same machine at a
+load average of about 40, had not finished when this was written: the
+mutants (34 rows) and the six full-size runs passed, the unit tests passed
+in both simulators except `vmap_s1` in Verilator (listed as known failing),
+the intake, host and resolve proofs passed their ten-minute wall-clock limit
+while they waited for the processor (each proof now has an hour), and
+Verilator's conversion of the reduced top-level testbench had used over 47
+processor minutes on one core. No run with `JOBS=2` was made, because the `JOBS=8` run had not
 ended by the time it would have had to start.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
