@@ -244,7 +244,7 @@ Verification
   is a build of the top-level Verilator model with coverage and the new
   cover groups.
 * Verilator's conversion of the reduced top-level testbench, which runs on
-  one core, took over 40 processor minutes in the last CI rehearsal, against
+  one core, took 3,374 processor seconds in the last CI rehearsal, against
   over ten minutes before this round's tests and cover groups were added. It
   is the longest step of ``make ci``. The model build limit is two
   processor hours per process. Which addition made the conversion slower has

@@ -155,8 +155,9 @@ mutants (34 rows) and the six full-size runs passed, the unit tests passed
 in both simulators except `vmap_s1` in Verilator (listed as known failing),
 the intake, host and resolve proofs passed their ten-minute wall-clock limit
 while they waited for the processor (each proof now has an hour), and
-Verilator's conversion of the reduced top-level testbench had used over 47
-processor minutes on one core. No run with `JOBS=2` was made, because the `JOBS=8` run had not
+Verilator's conversion of the reduced top-level testbench took 3,374
+processor seconds on one core (3,768 s of wall time) and wrote 272 MB of
+C++, whose compile had only begun. No run with `JOBS=2` was made, because the `JOBS=8` run had not
 ended by the time it would have had to start.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
