@@ -46,12 +46,35 @@ module esn_axil_host
   int unsigned bad_responses;
   longint unsigned cycle;
 
-  // One write and one read may be in progress at once. Each direction
-  // serves its callers in the order they asked.
-  int unsigned write_ticket;
-  int unsigned write_serving;
-  int unsigned read_ticket;
-  int unsigned read_serving;
+  // TRANSFER QUEUES
+  // One write and one read may be in progress at once. Each direction has
+  // one server process that takes its callers in the order they asked, so
+  // every handshake is compiled once rather than at each call.
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } write_request_t;
+
+  typedef struct {
+    logic [31:0]     data;
+    logic [1:0]      resp;
+    longint unsigned ar_cycle;
+  } read_answer_t;
+
+  write_request_t write_queue[$];
+  logic [1:0]     write_answers[int unsigned];
+  int unsigned    write_ticket;
+  int unsigned    write_served;
+  event           write_asked;
+  event           write_done;
+
+  logic [11:0]    read_queue[$];
+  read_answer_t   read_answers[int unsigned];
+  int unsigned    read_ticket;
+  int unsigned    read_served;
+  event           read_asked;
+  event           read_done;
 
   // staged command shadow, so unchanged registers are not written again
   logic [AxiDataW-1:0] staged[64];
@@ -73,9 +96,9 @@ module esn_axil_host
     abort = 0;
     cycle = 0;
     write_ticket = 0;
-    write_serving = 0;
+    write_served = 0;
     read_ticket = 0;
-    read_serving = 0;
+    read_served = 0;
     bad_responses = 0;
     forget_staging();
   end
@@ -90,50 +113,84 @@ module esn_axil_host
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic lock_write();
-    int unsigned ticket;
-    ticket = write_ticket++;
-    while (write_serving != ticket) @(posedge clk);
-  endtask
+  // WRITE SERVER
+  // AW and W start after their own random delays, so either may lead.
+  initial begin
+    write_request_t request;
+    int unsigned aw_delay, w_delay, b_delay;
+    forever begin
+      if (write_queue.size() == 0) @(write_asked);
+      request = write_queue.pop_front();
+      aw_delay = delay();
+      w_delay = delay();
+      b_delay = delay();
+      fork
+        begin
+          repeat (aw_delay) @(posedge clk);
+          awvalid <= 1'b1;
+          awaddr <= request.addr;
+          do @(posedge clk); while (!awready && !abort);
+          awvalid <= 1'b0;
+        end
+        begin
+          repeat (w_delay) @(posedge clk);
+          wvalid <= 1'b1;
+          wdata <= request.data;
+          wstrb <= request.strb;
+          do @(posedge clk); while (!wready && !abort);
+          wvalid <= 1'b0;
+        end
+      join
+      repeat (b_delay) @(posedge clk);
+      bready <= 1'b1;
+      do @(posedge clk); while (!bvalid && !abort);
+      write_answers[write_served] = abort ? 2'b11 : bresp;
+      bready <= 1'b0;
+      write_served++;
+      ->write_done;
+    end
+  end
 
-  task automatic lock_read();
-    int unsigned ticket;
-    ticket = read_ticket++;
-    while (read_serving != ticket) @(posedge clk);
-  endtask
+  // READ SERVER
+  // ar_cycle is the edge of the AR handshake, counted from time zero like
+  // the cycle count of the testbench.
+  initial begin
+    read_answer_t answer;
+    logic [11:0]  addr;
+    int unsigned  ar_delay, r_delay;
+    forever begin
+      if (read_queue.size() == 0) @(read_asked);
+      addr = read_queue.pop_front();
+      ar_delay = delay();
+      r_delay = delay();
+      repeat (ar_delay) @(posedge clk);
+      arvalid <= 1'b1;
+      araddr <= addr;
+      do @(posedge clk); while (!arready && !abort);
+      answer.ar_cycle = cycle;
+      arvalid <= 1'b0;
+      repeat (r_delay) @(posedge clk);
+      rready <= 1'b1;
+      do @(posedge clk); while (!rvalid && !abort);
+      answer.data = rdata;
+      answer.resp = abort ? 2'b11 : rresp;
+      read_answers[read_served] = answer;
+      rready <= 1'b0;
+      read_served++;
+      ->read_done;
+    end
+  end
 
   // SINGLE WRITE
-  // AW and W start after their own random delays, so either may lead.
   task automatic write_strb(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
-    int unsigned aw_delay, w_delay, b_delay;
-    aw_delay = delay();
-    w_delay = delay();
-    b_delay = delay();
-    lock_write();
-    fork
-      begin
-        repeat (aw_delay) @(posedge clk);
-        awvalid <= 1'b1;
-        awaddr <= addr;
-        do @(posedge clk); while (!awready && !abort);
-        awvalid <= 1'b0;
-      end
-      begin
-        repeat (w_delay) @(posedge clk);
-        wvalid <= 1'b1;
-        wdata <= data;
-        wstrb <= strb;
-        do @(posedge clk); while (!wready && !abort);
-        wvalid <= 1'b0;
-      end
-    join
-    repeat (b_delay) @(posedge clk);
-    bready <= 1'b1;
-    do @(posedge clk); while (!bvalid && !abort);
-    resp = abort ? 2'b11 : bresp;
-    bready <= 1'b0;
-    write_serving++;
+    int unsigned ticket;
+    ticket = write_ticket++;
+    write_queue.push_back('{addr: addr, data: data, strb: strb});
+    ->write_asked;
+    while (write_served <= ticket) @(write_done);
+    resp = write_answers[ticket];
+    write_answers.delete(ticket);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data);
@@ -146,27 +203,17 @@ module esn_axil_host
   endtask
 
   // SINGLE READ
-  // ar_cycle is the edge of the AR handshake, counted from time zero like
-  // the cycle count of the testbench.
   task automatic read_timed(input logic [11:0] addr, output logic [31:0] data,
                             output logic [1:0] resp, output longint unsigned ar_cycle);
-    int unsigned ar_delay, r_delay;
-    ar_delay = delay();
-    r_delay = delay();
-    lock_read();
-    repeat (ar_delay) @(posedge clk);
-    arvalid <= 1'b1;
-    araddr <= addr;
-    do @(posedge clk); while (!arready && !abort);
-    ar_cycle = cycle;
-    arvalid <= 1'b0;
-    repeat (r_delay) @(posedge clk);
-    rready <= 1'b1;
-    do @(posedge clk); while (!rvalid && !abort);
-    data = rdata;
-    resp = abort ? 2'b11 : rresp;
-    rready <= 1'b0;
-    read_serving++;
+    int unsigned ticket;
+    ticket = read_ticket++;
+    read_queue.push_back(addr);
+    ->read_asked;
+    while (read_served <= ticket) @(read_done);
+    data = read_answers[ticket].data;
+    resp = read_answers[ticket].resp;
+    ar_cycle = read_answers[ticket].ar_cycle;
+    read_answers.delete(ticket);
   endtask
 
   task automatic read_resp(input logic [11:0] addr, output logic [31:0] data,
