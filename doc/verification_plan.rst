@@ -661,17 +661,37 @@ samples ``cg_command`` and the placement and repair points.
    * - ``cg_table_error``
      - ``table_error``: TABLE_ERROR from bad column metadata, sampled by
        ``cover_meta_table_error`` with the code of a command that a test
-       expects to fail that way
+       expects to fail that way (the insert and the move of place_meta_bad
+       that find no other block)
    * - ``cg_cuckoo``
      - ``cuckoo_path``: displacement paths of one, two, and three or more
        moves, sampled by ``cover_cuckoo_path`` from the cuckoo tests' own hash
-       computation
+       computation. The last phase of cuckoo_chain builds a chain of two
+       moves in a group of IPv4 /20 source prefixes of its own
 
 The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
 STS_PASSES is read before the pop of each insert, modify and move status,
-only when a read of it at start-up answers OKAY.
+only when a read of it at start-up answers OKAY. Tests that push a command
+alone read it for every opcode. Every word read is checked in the status
+check before it is sampled: an OK insert, modify or move must post the pass
+count and eviction bit of the interface document (Placement), and every
+other status must post 0.
+
+The model predicts the pass count from a column map of its own. The map is
+empty after reset and each OK status changes it as the Placement rules say,
+back-to-back and random commands included. A block is passed over while a
+committed column of it holds metadata that a test has flipped, until a
+placement writes that column. Each time the testbench reads the whole map
+through COLUMN_INFO with no command running, the model's map must agree
+with it. Two outcomes are left open by the rules: two eviction candidates of
+one block with the same cost and side, and a modify that would evict its own
+old version. After either, the pass count is not checked and the map is
+unknown until the next full read, which the model then takes over unless a
+committed column holds flipped metadata there. Each test
+prints how many statuses were checked and how many placements were left
+unpredicted.
 
 Every run that passes prints one line per bin it hit (``COVER`` followed by
 the bin's name as Verilator gives it and the count) and a closing line with

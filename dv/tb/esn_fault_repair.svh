@@ -119,6 +119,7 @@ task automatic rep_flip_meta_rule(input int unsigned column, input int unsigned 
   @(negedge clk);
   if (rep_faults_off()) return;
   dut.u_resolve.meta_q[column].rule[bit_index] ^= 1'b1;
+  model.meta_bad[column] = 1;
 endtask
 
 // The value-map entry that holds a value, or -1.

@@ -305,6 +305,240 @@ package esn_ref_pkg;
     return $sformatf("table %0d row %0d part %0d", t.table_id, t.row, t.part);
   endfunction
 
+  // ---- PLACEMENT PREDICTOR (start) ----
+  // Block costs, the chosen column and STS_PASSES by the interface
+  // document's Placement rules, over a column map the test reads from
+  // COLUMN_INFO.
+  typedef struct {
+    bit               valid;
+    int unsigned      rule;
+    logic [PrioW-1:0] prio;
+    bit               mac;  // the rule matches a MAC address
+  } ref_column_t;
+
+  typedef struct {
+    int          block;
+    int          column;  // R's column
+    int unsigned cost;
+    int          side;  // 0 gap, 1 upper, -1 lower
+    int          first;  // shifted columns, first to last, or -1
+    int          last;
+  } ref_spot_t;
+
+  typedef struct {
+    esn_status_e code;
+    int unsigned passes;  // STS_PASSES bits 15:0
+    bit          evict;  // STS_PASSES bit 16
+    bit          passed_over;  // a block with bad metadata was skipped
+    ref_spot_t   spot;  // R, in its block after any eviction
+    int unsigned evicted_rule;
+    int          evicted_from;
+    ref_spot_t   evicted_spot;
+  } ref_place_t;
+
+  class esn_place_model;
+    ref_column_t map[NumCols];
+    bit          bad_block[NumBlocks];
+    bit          unsure;  // the last prediction met a case the rules leave open
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (map[c]) map[c] = '{0, 0, '0, 0};
+      foreach (bad_block[b]) bad_block[b] = 0;
+    endfunction
+
+    static function bit outranks(logic [PrioW-1:0] prio_a, int unsigned rule_a,
+                                 logic [PrioW-1:0] prio_b, int unsigned rule_b);
+      return prio_a > prio_b || (prio_a == prio_b && rule_a < rule_b);
+    endfunction
+
+    // Cost of block b for rule R. With only_free >= 0 that column is taken
+    // as the block's only free column (an eviction candidate). Returns 0
+    // when the block has no free column.
+    function bit block_spot(int unsigned b, int unsigned rule, logic [PrioW-1:0] prio,
+                            int only_free, output ref_spot_t spot);
+      int          a;
+      int          z;
+      int          u;
+      int          d;
+      int unsigned c;
+      bit          free_col[BlockCols];
+      bit          held[BlockCols];
+      spot = '{int'(b), -1, 0, 0, -1, -1};
+      for (int k = 0; k < BlockCols; k++) begin
+        c = b * BlockCols + k;
+        free_col[k] = (only_free >= 0) ? (int'(c) == only_free) : !map[c].valid;
+        held[k] = map[c].valid && !free_col[k];
+      end
+      a = -1;
+      z = BlockCols;
+      for (int k = 0; k < BlockCols; k++) begin
+        c = b * BlockCols + k;
+        if (held[k] && outranks(map[c].prio, map[c].rule, prio, rule)) a = k;
+      end
+      for (int k = BlockCols - 1; k >= 0; k--) begin
+        c = b * BlockCols + k;
+        if (held[k] && outranks(prio, rule, map[c].prio, map[c].rule)) z = k;
+      end
+      for (int k = a + 1; k < z; k++)
+        if (free_col[k]) begin
+          spot.column = b * BlockCols + k;
+          return 1;
+        end
+      u = -1;
+      for (int k = BlockCols - 1; k > a; k--) if (free_col[k]) u = k;
+      d = -1;
+      for (int k = 0; k <= a; k++) if (free_col[k]) d = k;
+      if (u < 0 && d < 0) return 0;
+      if (u >= 0 && (d < 0 || u - a - 1 <= a - d)) begin
+        spot.side = 1;
+        spot.cost = u - a - 1;
+        spot.column = b * BlockCols + a + 1;
+        spot.first = b * BlockCols + u - 1;
+        spot.last = b * BlockCols + a + 1;
+      end else begin
+        spot.side = -1;
+        spot.cost = a - d;
+        spot.column = b * BlockCols + a;
+        spot.first = b * BlockCols + d + 1;
+        spot.last = b * BlockCols + a;
+      end
+      return 1;
+    endfunction
+
+    // Least cost over the blocks of the search order, ties to the earlier.
+    function bit best_spot(int unsigned order[$], int unsigned rule, logic [PrioW-1:0] prio,
+                           output ref_spot_t spot, output bit passed_over);
+      ref_spot_t here;
+      bit        found;
+      found = 0;
+      passed_over = 0;
+      spot = '{-1, -1, 0, 0, -1, -1};
+      foreach (order[i]) begin
+        if (bad_block[order[i]]) begin
+          passed_over = 1;
+          continue;
+        end
+        if (!block_spot(order[i], rule, prio, -1, here)) continue;
+        if (!found || here.cost < spot.cost) spot = here;
+        found = 1;
+      end
+      return found;
+    endfunction
+
+    static function void search_order(bit mac, bit evicted, output int unsigned order[$]);
+      order.delete();
+      if (!mac) for (int b = NumMacBlocks; b < NumBlocks; b++) order.push_back(b);
+      if (mac || !evicted) for (int b = 0; b < NumMacBlocks; b++) order.push_back(b);
+    endfunction
+
+    function bit mac_block_free();
+      for (int c = 0; c < NumMacCols; c++) if (!map[c].valid && !bad_block[c / BlockCols]) return 1;
+      return 0;
+    endfunction
+
+    // Outcome of an insert, modify or move of rule R with priority prio.
+    // The old column of a modify or move stays in the map as a committed
+    // column with its old priority, as the rules say.
+    function ref_place_t predict(int unsigned rule, logic [PrioW-1:0] prio, bit mac);
+      ref_place_t  p;
+      int unsigned order[$];
+      bit          passed;
+      ref_spot_t   here;
+      ref_spot_t   e_spot;
+      bit          e_found;
+      bit          e_passed;
+      int unsigned c;
+      p = '{StOk, 0, 0, 0, '{-1, -1, 0, 0, -1, -1}, 0, -1, '{-1, -1, 0, 0, -1, -1}};
+      unsure = 0;
+      search_order(mac, 0, order);
+      if (best_spot(order, rule, prio, p.spot, passed)) begin
+        p.passed_over = passed;
+        p.passes = p.spot.cost + 1;
+        return p;
+      end
+      p.passed_over = passed;
+      if (mac && !mac_block_free()) begin
+        // eviction: least cost of R over the candidates, earlier block
+        // first, then the upper side
+        bit found;
+        bit tie;
+        found = 0;
+        tie = 0;
+        for (int b = 0; b < NumMacBlocks; b++) begin
+          if (bad_block[b]) continue;
+          for (int k = BlockCols - 1; k >= 0; k--) begin
+            c = b * BlockCols + k;
+            if (!map[c].valid || map[c].mac) continue;
+            void'(block_spot(b, rule, prio, c, here));
+            if (!found || here.cost < p.spot.cost ||
+                (here.cost == p.spot.cost && here.block == p.spot.block && here.side > p.spot.side)) begin
+              p.spot = here;
+              p.evicted_from = c;
+              tie = 0;
+            end else if (here.cost == p.spot.cost && here.block == p.spot.block &&
+                         here.side == p.spot.side) begin
+              tie = 1;
+            end
+            found = 1;
+          end
+        end
+        if (found) begin
+          // Two candidates of one block at the same cost and side, and a
+          // modify that would evict its own old version, have no rule.
+          unsure = tie || map[p.evicted_from].rule == rule;
+          p.evicted_rule = map[p.evicted_from].rule;
+          search_order(0, 1, order);
+          e_found = best_spot(order, map[p.evicted_from].rule, map[p.evicted_from].prio,
+                              e_spot, e_passed);
+          p.passed_over |= e_passed;
+          if (e_found) begin
+            p.evict = 1;
+            p.evicted_spot = e_spot;
+            p.passes = e_spot.cost + 1 + p.spot.cost + 1;
+            return p;
+          end
+        end
+      end
+      p.passes = 0;
+      p.spot = '{-1, -1, 0, 0, -1, -1};
+      if (p.passed_over) p.code = StTableError;
+      else if (mac) p.code = StMacFull;
+      else p.code = StRulesFull;
+      return p;
+    endfunction
+
+    // Moves the shifted columns of a spot by one and puts the rule in.
+    function void shift_in(ref_spot_t spot, int unsigned rule, logic [PrioW-1:0] prio, bit mac);
+      if (spot.side > 0)
+        for (int c = spot.first; c >= spot.last; c--) map[c+1] = map[c];
+      else if (spot.side < 0)
+        for (int c = spot.first; c <= spot.last; c++) map[c-1] = map[c];
+      map[spot.column] = '{1, rule, prio, mac};
+    endfunction
+
+    // The map after a command predicted OK. The old version of a modified
+    // or moved rule is freed where the shifts left it.
+    function void apply(ref_place_t p, int unsigned rule, logic [PrioW-1:0] prio, bit mac,
+                        bit replaces);
+      ref_column_t e;
+      if (p.code != StOk) return;
+      if (p.evict) begin
+        e = map[p.evicted_from];
+        map[p.evicted_from].valid = 0;
+        shift_in(p.evicted_spot, e.rule, e.prio, e.mac);
+      end
+      shift_in(p.spot, rule, prio, mac);
+      if (replaces)
+        foreach (map[c])
+          if (map[c].valid && map[c].rule == rule && int'(c) != p.spot.column) map[c].valid = 0;
+    endfunction
+  endclass
+  // ---- PLACEMENT PREDICTOR (end) ----
+
   // MODEL
   class esn_ref_model;
     ref_rule_t   rules[NumRules];
@@ -327,6 +561,13 @@ package esn_ref_pkg;
 
     // placement-dependent outcomes seen
     int unsigned placement_rejects;
+
+    // COLUMN MAP OF THE PLACEMENT RULES
+    // Built from the empty map at reset by every status, so STS_PASSES of
+    // any insert, modify or move can be predicted, back to back ones too.
+    esn_place_model placement;
+    bit             placement_known;  // cleared by an outcome the rules leave open
+    bit             meta_bad[NumCols];  // metadata flipped and not rewritten since
 
     // PART REPAIR AND REBUILDS
     // The column map is read from COLUMN_INFO by the test, because placement
@@ -376,6 +617,10 @@ package esn_ref_pkg;
       delta_index.delete();
       delta_old.delete();
       placement_rejects = 0;
+      if (placement == null) placement = new();
+      placement.clear();
+      placement_known = 1;
+      foreach (meta_bad[i]) meta_bad[i] = 0;
     endfunction
 
     // CLASSIFY
@@ -599,6 +844,7 @@ package esn_ref_pkg;
         return;
       end
       if (c.opcode >= OpInsert && c.opcode <= OpMove) close_repair();
+      if (code == StOk && c.rule < NumRules) place_effects(c);
       if (code == StOk && c.rule < NumRules) column_effects(c);
       if (code == StOk && (c.opcode == OpDelete || c.opcode == OpModify)) release_value_flips(c);
       if (code == StOk && c.rule < NumRules) begin
@@ -636,6 +882,89 @@ package esn_ref_pkg;
       version++;
     endfunction
 
+
+    // PASS COUNTS
+    function bit command_mac(esn_cmd_t c);
+      return (c.opcode == OpMove) ? spec_uses_mac(rules[c.rule].spec) : spec_uses_mac(c.spec);
+    endfunction
+
+    function bit places_rule(esn_cmd_t c);
+      return c.opcode inside {OpInsert, OpModify, OpMove} && c.rule < NumRules;
+    endfunction
+
+    // A block is passed over while a committed column of it has bad metadata.
+    function ref_place_t predict_place(esn_cmd_t c);
+      foreach (placement.bad_block[b]) placement.bad_block[b] = 0;
+      foreach (meta_bad[i]) if (meta_bad[i] && placement.map[i].valid) placement.bad_block[i / BlockCols] = 1;
+      return placement.predict(c.rule, c.prio, command_mac(c));
+    endfunction
+
+    // STS_PASSES for a status the design posted, before apply. Returns 0
+    // when the map does not fix the value: after an open case, or when the
+    // rules refuse a command that the design placed (why says so).
+    function bit expected_passes(esn_cmd_t c, esn_status_e code, output logic [31:0] passes,
+                                 output string why);
+      ref_place_t p;
+      passes = '0;
+      why = "";
+      if (code != StOk || !places_rule(c)) return 1;
+      if (!placement_known) return 0;
+      p = predict_place(c);
+      if (placement.unsure) return 0;
+      if (p.code != StOk) begin
+        why = $sformatf("the Placement rules give status %0d", p.code);
+        return 0;
+      end
+      passes = {15'b0, p.evict, 16'(p.passes)};
+      return 1;
+    endfunction
+
+    // The map after an OK command. A column that gets a rule gets fresh
+    // metadata.
+    function void place_effects(esn_cmd_t c);
+      ref_place_t  p;
+      ref_column_t earlier[NumCols];
+      if (!placement_known) return;
+      if (c.opcode == OpDelete) begin
+        foreach (placement.map[i])
+          if (placement.map[i].valid && placement.map[i].rule == c.rule) placement.map[i].valid = 0;
+        return;
+      end
+      if (!places_rule(c)) return;
+      p = predict_place(c);
+      if (placement.unsure || p.code != StOk) begin
+        placement_known = 0;
+        return;
+      end
+      earlier = placement.map;
+      placement.apply(p, c.rule, c.prio, command_mac(c), c.opcode != OpInsert);
+      foreach (placement.map[i])
+        if (placement.map[i].valid && (!earlier[i].valid || placement.map[i].rule != earlier[i].rule))
+          meta_bad[i] = 0;
+    endfunction
+
+    // A map read through COLUMN_INFO with no command running. A known map
+    // must agree with it, and an unknown one is taken from it unless a
+    // committed column has bad metadata. Returns what disagrees, or "".
+    function string read_placement(ref_column_t seen[NumCols]);
+      foreach (seen[i])
+        seen[i].mac = seen[i].valid && seen[i].rule < NumRules && spec_uses_mac(rules[seen[i].rule].spec);
+      if (!placement_known) begin
+        foreach (seen[i]) if (seen[i].valid && meta_bad[i]) return "";
+        placement.map = seen;
+        placement_known = 1;
+        return "";
+      end
+      foreach (seen[i]) begin
+        if (seen[i].valid != placement.map[i].valid ||
+            (seen[i].valid && (seen[i].prio != placement.map[i].prio ||
+                               (!meta_bad[i] && seen[i].rule != placement.map[i].rule))))
+          return $sformatf("column %0d holds %0d/rule %0d/priority %0d, the Placement rules give %0d/rule %0d/priority %0d",
+                           i, seen[i].valid, seen[i].rule, seen[i].prio, placement.map[i].valid,
+                           placement.map[i].rule, placement.map[i].prio);
+      end
+      return "";
+    endfunction
 
     // COLUMN MAP AND FLIPS
     function void set_column(int unsigned column, bit committed, int unsigned rule);
@@ -1213,229 +1542,5 @@ package esn_ref_pkg;
     endfunction
 
   endclass
-
-  // ---- PLACEMENT PREDICTOR (start) ----
-  // Block costs, the chosen column and STS_PASSES by the interface
-  // document's Placement rules, over a column map the test reads from
-  // COLUMN_INFO.
-  typedef struct {
-    bit               valid;
-    int unsigned      rule;
-    logic [PrioW-1:0] prio;
-    bit               mac;  // the rule matches a MAC address
-  } ref_column_t;
-
-  typedef struct {
-    int          block;
-    int          column;  // R's column
-    int unsigned cost;
-    int          side;  // 0 gap, 1 upper, -1 lower
-    int          first;  // shifted columns, first to last, or -1
-    int          last;
-  } ref_spot_t;
-
-  typedef struct {
-    esn_status_e code;
-    int unsigned passes;  // STS_PASSES bits 15:0
-    bit          evict;  // STS_PASSES bit 16
-    bit          passed_over;  // a block with bad metadata was skipped
-    ref_spot_t   spot;  // R, in its block after any eviction
-    int unsigned evicted_rule;
-    int          evicted_from;
-    ref_spot_t   evicted_spot;
-  } ref_place_t;
-
-  class esn_place_model;
-    ref_column_t map[NumCols];
-    bit          bad_block[NumBlocks];
-
-    function new();
-      clear();
-    endfunction
-
-    function void clear();
-      foreach (map[c]) map[c] = '{0, 0, '0, 0};
-      foreach (bad_block[b]) bad_block[b] = 0;
-    endfunction
-
-    static function bit outranks(logic [PrioW-1:0] prio_a, int unsigned rule_a,
-                                 logic [PrioW-1:0] prio_b, int unsigned rule_b);
-      return prio_a > prio_b || (prio_a == prio_b && rule_a < rule_b);
-    endfunction
-
-    // Cost of block b for rule R. With only_free >= 0 that column is taken
-    // as the block's only free column (an eviction candidate). Returns 0
-    // when the block has no free column.
-    function bit block_spot(int unsigned b, int unsigned rule, logic [PrioW-1:0] prio,
-                            int only_free, output ref_spot_t spot);
-      int          a;
-      int          z;
-      int          u;
-      int          d;
-      int unsigned c;
-      bit          free_col[BlockCols];
-      bit          held[BlockCols];
-      spot = '{int'(b), -1, 0, 0, -1, -1};
-      for (int k = 0; k < BlockCols; k++) begin
-        c = b * BlockCols + k;
-        free_col[k] = (only_free >= 0) ? (int'(c) == only_free) : !map[c].valid;
-        held[k] = map[c].valid && !free_col[k];
-      end
-      a = -1;
-      z = BlockCols;
-      for (int k = 0; k < BlockCols; k++) begin
-        c = b * BlockCols + k;
-        if (held[k] && outranks(map[c].prio, map[c].rule, prio, rule)) a = k;
-      end
-      for (int k = BlockCols - 1; k >= 0; k--) begin
-        c = b * BlockCols + k;
-        if (held[k] && outranks(prio, rule, map[c].prio, map[c].rule)) z = k;
-      end
-      for (int k = a + 1; k < z; k++)
-        if (free_col[k]) begin
-          spot.column = b * BlockCols + k;
-          return 1;
-        end
-      u = -1;
-      for (int k = BlockCols - 1; k > a; k--) if (free_col[k]) u = k;
-      d = -1;
-      for (int k = 0; k <= a; k++) if (free_col[k]) d = k;
-      if (u < 0 && d < 0) return 0;
-      if (u >= 0 && (d < 0 || u - a - 1 <= a - d)) begin
-        spot.side = 1;
-        spot.cost = u - a - 1;
-        spot.column = b * BlockCols + a + 1;
-        spot.first = b * BlockCols + u - 1;
-        spot.last = b * BlockCols + a + 1;
-      end else begin
-        spot.side = -1;
-        spot.cost = a - d;
-        spot.column = b * BlockCols + a;
-        spot.first = b * BlockCols + d + 1;
-        spot.last = b * BlockCols + a;
-      end
-      return 1;
-    endfunction
-
-    // Least cost over the blocks of the search order, ties to the earlier.
-    function bit best_spot(int unsigned order[$], int unsigned rule, logic [PrioW-1:0] prio,
-                           output ref_spot_t spot, output bit passed_over);
-      ref_spot_t here;
-      bit        found;
-      found = 0;
-      passed_over = 0;
-      spot = '{-1, -1, 0, 0, -1, -1};
-      foreach (order[i]) begin
-        if (bad_block[order[i]]) begin
-          passed_over = 1;
-          continue;
-        end
-        if (!block_spot(order[i], rule, prio, -1, here)) continue;
-        if (!found || here.cost < spot.cost) spot = here;
-        found = 1;
-      end
-      return found;
-    endfunction
-
-    static function void search_order(bit mac, bit evicted, output int unsigned order[$]);
-      order.delete();
-      if (!mac) for (int b = NumMacBlocks; b < NumBlocks; b++) order.push_back(b);
-      if (mac || !evicted) for (int b = 0; b < NumMacBlocks; b++) order.push_back(b);
-    endfunction
-
-    function bit mac_block_free();
-      for (int c = 0; c < NumMacCols; c++) if (!map[c].valid && !bad_block[c / BlockCols]) return 1;
-      return 0;
-    endfunction
-
-    // Outcome of an insert, modify or move of rule R with priority prio.
-    // The old column of a modify or move stays in the map as a committed
-    // column with its old priority, as the rules say.
-    function ref_place_t predict(int unsigned rule, logic [PrioW-1:0] prio, bit mac);
-      ref_place_t  p;
-      int unsigned order[$];
-      bit          passed;
-      ref_spot_t   here;
-      ref_spot_t   e_spot;
-      bit          e_found;
-      bit          e_passed;
-      int unsigned c;
-      p = '{StOk, 0, 0, 0, '{-1, -1, 0, 0, -1, -1}, 0, -1, '{-1, -1, 0, 0, -1, -1}};
-      search_order(mac, 0, order);
-      if (best_spot(order, rule, prio, p.spot, passed)) begin
-        p.passed_over = passed;
-        p.passes = p.spot.cost + 1;
-        return p;
-      end
-      p.passed_over = passed;
-      if (mac && !mac_block_free()) begin
-        // eviction: least cost of R over the candidates, earlier block
-        // first, then the upper side
-        bit found;
-        found = 0;
-        for (int b = 0; b < NumMacBlocks; b++) begin
-          if (bad_block[b]) continue;
-          for (int k = BlockCols - 1; k >= 0; k--) begin
-            c = b * BlockCols + k;
-            if (!map[c].valid || map[c].mac) continue;
-            void'(block_spot(b, rule, prio, c, here));
-            if (!found || here.cost < p.spot.cost ||
-                (here.cost == p.spot.cost && here.block == p.spot.block && here.side > p.spot.side)) begin
-              p.spot = here;
-              p.evicted_from = c;
-            end
-            found = 1;
-          end
-        end
-        if (found) begin
-          p.evicted_rule = map[p.evicted_from].rule;
-          search_order(0, 1, order);
-          e_found = best_spot(order, map[p.evicted_from].rule, map[p.evicted_from].prio,
-                              e_spot, e_passed);
-          p.passed_over |= e_passed;
-          if (e_found) begin
-            p.evict = 1;
-            p.evicted_spot = e_spot;
-            p.passes = e_spot.cost + 1 + p.spot.cost + 1;
-            return p;
-          end
-        end
-      end
-      p.passes = 0;
-      p.spot = '{-1, -1, 0, 0, -1, -1};
-      if (p.passed_over) p.code = StTableError;
-      else if (mac) p.code = StMacFull;
-      else p.code = StRulesFull;
-      return p;
-    endfunction
-
-    // Moves the shifted columns of a spot by one and puts the rule in.
-    function void shift_in(ref_spot_t spot, int unsigned rule, logic [PrioW-1:0] prio, bit mac);
-      if (spot.side > 0)
-        for (int c = spot.first; c >= spot.last; c--) map[c+1] = map[c];
-      else if (spot.side < 0)
-        for (int c = spot.first; c <= spot.last; c++) map[c-1] = map[c];
-      map[spot.column] = '{1, rule, prio, mac};
-    endfunction
-
-    // The map after a command predicted OK. The old version of a modified
-    // or moved rule is freed where the shifts left it.
-    function void apply(ref_place_t p, int unsigned rule, logic [PrioW-1:0] prio, bit mac,
-                        bit replaces);
-      ref_column_t e;
-      if (p.code != StOk) return;
-      if (p.evict) begin
-        e = map[p.evicted_from];
-        map[p.evicted_from].valid = 0;
-        shift_in(p.evicted_spot, e.rule, e.prio, e.mac);
-      end
-      shift_in(p.spot, rule, prio, mac);
-      if (replaces)
-        foreach (map[c])
-          if (map[c].valid && map[c].rule == rule && int'(c) != p.spot.column) map[c].valid = 0;
-    endfunction
-  endclass
-  // ---- PLACEMENT PREDICTOR (end) ----
-
 
 endpackage

@@ -1923,7 +1923,7 @@ task automatic cuckoo_fill_one(input cuckoo_set_t set, input int unsigned bucket
           "the emptied bucket has a slot in use");
 endtask
 
-// PATHS OF THREE OR MORE MOVES
+// PATHS OF TWO OR MORE MOVES
 // Buckets n0, n1, ... nL alternate between table 0 and table 1, and the
 // entries in ni have their other bucket in ni+1. Only nL has free slots,
 // and x1, the new prefix's table-1 bucket, holds entries whose other bucket
@@ -2037,6 +2037,9 @@ task automatic test_cuckoo_chain();
   moves = plusarg_or("moves", 3 + pick(4));
   cuckoo_chain_phase(0, 0, 24, moves);
   cuckoo_chain_phase(1, 1, 64, 3 + pick(3));
+
+  // the shortest chain, in a group of its own
+  cuckoo_chain_phase(0, 0, 20, 2);
   cuckoo_summary("cuckoo_chain");
   pass();
 endtask

@@ -83,6 +83,8 @@ endfunction
 task automatic read_columns();
   logic [31:0] value;
   int unsigned delay_before;
+  ref_column_t seen[NumCols];
+  string       why;
   wait_commands();
   delay_before = host.max_delay;
   host.max_delay = 0;
@@ -96,15 +98,18 @@ task automatic read_columns();
       value[25:16] = 10'(full_true_rule);
     end
     full_columns[c] = '{value[31], int'(value[25:16]), value[15:0]};
+    seen[c] = '{value[31], int'(value[25:16]), value[15:0], 1'b0};
   end
   host.max_delay = delay_before;
   check_columns();
+  why = model.read_placement(seen);
+  if (why != "") fail({"COLUMN_INFO: ", why});
   full_columns_known = 1;
 endtask
 
 // PASS COUNTS
-// A command whose STS_PASSES is checked is pushed and resolved here, with
-// the status poller held, because the poller does not read STS_PASSES.
+// A command pushed alone, with the status poller held. Its STS_PASSES word
+// is returned and goes through the status check with the status.
 localparam logic [11:0] PassRegStsSeq = 12'h104;
 localparam logic [11:0] PassRegPacketsLo = 12'h108;
 localparam logic [11:0] PassRegPacketsHi = 12'h10C;
@@ -154,7 +159,7 @@ task automatic passes_cmd(input esn_cmd_t c, output esn_status_e code, output lo
   sts.packets = {packets_hi[3:0], packets_lo};
   sts.bytes = {bytes_hi[15:0], bytes_lo};
   status_seen++;
-  resolve_status(sts, keys_accepted);
+  resolve_status(sts, keys_accepted, longint'(passes));
   code = sts.code;
   poller_on = 1;
 endtask

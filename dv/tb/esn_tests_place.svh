@@ -574,9 +574,11 @@ task automatic test_place_meta_bad();
   p = place_predict(c);
   require(p.code == StTableError, $sformatf("TABLE_ERROR case predicted %s", placement_text(p)));
   place_step(c, p, code);
+  cover_meta_table_error(code);
   rule = full_columns[place_column(block, 5)].rule;
   place_step(make_cmd(OpMove, rule, model.rules[rule].prio - 16'd1, 0, any_spec()), p, code);
   require(code == StTableError, $sformatf("move in the passed-over block gave status %0d", code));
+  cover_meta_table_error(code);
   place_sweep(sweep, seen_after);
   foreach (seen_before[i])
     if (seen_before[i] != seen_after[i])

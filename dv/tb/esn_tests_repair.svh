@@ -348,16 +348,20 @@ endtask
 task automatic sync_columns();
   logic [31:0] value;
   string       why;
+  ref_column_t seen[NumCols];
   wait_commands();
   for (int c = 0; c < NumCols; c++) begin
     host.write(RegColumnSelect, 32'(c));
     host.read(RegColumnInfo, value);
     model.set_column(c, value[31], value[25:16]);
+    seen[c] = '{value[31], int'(value[25:16]), value[15:0], 1'b0};
     if (value[31] && model.rules[value[25:16]].prio != value[15:0])
       fail($sformatf("column %0d holds rule %0d with priority %0d, the rule has %0d", c,
                      value[25:16], value[15:0], model.rules[value[25:16]].prio));
   end
   why = model.check_columns();
+  if (why != "") fail({"column map: ", why});
+  why = model.read_placement(seen);
   if (why != "") fail({"column map: ", why});
 endtask
 

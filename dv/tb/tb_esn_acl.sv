@@ -177,6 +177,8 @@ module tb_esn_acl;
   int unsigned     cmd_requests_taken;
   int unsigned     cmd_requests_done;
   bit              passes_register;  // STS_PASSES answers OKAY in this design
+  int unsigned     passes_checked;
+  int unsigned     passes_open;  // OK placements the model's map does not fix
 
   // SCOREBOARD STATE
   typedef struct {
@@ -644,6 +646,23 @@ module tb_esn_acl;
     return opcode inside {OpInsert, OpModify, OpMove};
   endfunction
 
+  // STS_PASSES must hold the model's pass count and eviction bit for an OK
+  // insert, modify or move, and 0 for every other status.
+  function automatic void check_passes(input esn_cmd_t cmd, input esn_status_e code,
+                                       input logic [31:0] passes);
+    logic [31:0] wanted;
+    string       why;
+    if (!model.expected_passes(cmd, code, wanted, why)) begin
+      if (why != "") fail($sformatf("status %0d for %s, but %s", code, cmd_text(cmd), why));
+      passes_open++;
+      return;
+    end
+    if (passes != wanted)
+      fail($sformatf("STS_PASSES 0x%08h for %s with status %0d, expected 0x%08h", passes,
+                     cmd_text(cmd), code, wanted));
+    passes_checked++;
+  endfunction
+
   // STATUS CHECK
   // Every status goes through here, whichever path popped it. The code must
   // be one that the model allows before it applies the command. passes is
@@ -659,6 +678,7 @@ module tb_esn_acl;
       fail($sformatf("status %0d for %s%s, allowed codes 0x%08h", sts.code, cmd_text(cmd),
                      cmd.opcode inside {[OpRepairOpen : OpRebuildLabel]} ? {" ", target_text(cmd.target)} : "",
                      allowed));
+    if (passes >= 0) check_passes(cmd, sts.code, 32'(passes));
     model.apply(cmd, sts.code, push_key);
     code_count[sts.code[4:0]]++;
     last_code = sts.code;
@@ -978,6 +998,9 @@ module tb_esn_acl;
     if (dequeue_register)
       $display("%s: %0d CMD_DEQUEUED reads shortened %0d key windows", test_name, dequeue_reads,
                dequeue_tightened);
+    if (passes_register)
+      $display("%s: STS_PASSES checked for %0d statuses, %0d placements not predicted", test_name,
+               passes_checked, passes_open);
     if (latency >= 0)
       $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
     else $display("%s: latency not measured (no key with res_ready held high)", test_name);
@@ -1019,6 +1042,8 @@ module tb_esn_acl;
     dequeue_idle = 1;
     dequeue_register = 0;
     passes_register = 0;
+    passes_checked = 0;
+    passes_open = 0;
     dequeue_polling = 0;
     dequeue_reads = 0;
     dequeue_tightened = 0;
