@@ -685,11 +685,14 @@ back-to-back and random commands included. A block is passed over while a
 committed column of it holds metadata that a test has flipped, until a
 placement writes that column. Each time the testbench reads the whole map
 through COLUMN_INFO with no command running, the model's map must agree
-with it. Two outcomes are left open by the rules: two eviction candidates of
-one block with the same cost and side, and a modify that would evict its own
-old version. After either, the pass count is not checked and the map is
-unknown until the next full read, which the model then takes over unless a
-committed column holds flipped metadata there. Each test
+with it. The rules leave two cases open. Two eviction candidates of one
+block can have the same cost and side (the columns on both sides of the new
+rule's place, cost 0). Then either outcome's word passes, and the map follows
+the one that gives the word read, or becomes unknown when both give the same
+word or none was read. A modify that would evict its own old version is not
+predicted at all, and its word is not checked. An unknown map stays so until
+the next full read, which the model then takes over unless a committed
+column holds flipped metadata there. Each test
 prints how many statuses were checked and how many placements were left
 unpredicted.
 

@@ -340,6 +340,8 @@ package esn_ref_pkg;
     ref_column_t map[NumCols];
     bit          bad_block[NumBlocks];
     bit          unsure;  // the last prediction met a case the rules leave open
+    bit          other_valid;  // and the other outcome of that case is in other
+    ref_place_t  other;
 
     function new();
       clear();
@@ -448,12 +450,10 @@ package esn_ref_pkg;
       int unsigned order[$];
       bit          passed;
       ref_spot_t   here;
-      ref_spot_t   e_spot;
-      bit          e_found;
-      bit          e_passed;
       int unsigned c;
       p = '{StOk, 0, 0, 0, '{-1, -1, 0, 0, -1, -1}, 0, -1, '{-1, -1, 0, 0, -1, -1}};
       unsure = 0;
+      other_valid = 0;
       search_order(mac, 0, order);
       if (best_spot(order, rule, prio, p.spot, passed)) begin
         p.passed_over = passed;
@@ -465,9 +465,9 @@ package esn_ref_pkg;
         // eviction: least cost of R over the candidates, earlier block
         // first, then the upper side
         bit found;
-        bit tie;
+        int tie_with;
         found = 0;
-        tie = 0;
+        tie_with = -1;
         for (int b = 0; b < NumMacBlocks; b++) begin
           if (bad_block[b]) continue;
           for (int k = BlockCols - 1; k >= 0; k--) begin
@@ -478,29 +478,25 @@ package esn_ref_pkg;
                 (here.cost == p.spot.cost && here.block == p.spot.block && here.side > p.spot.side)) begin
               p.spot = here;
               p.evicted_from = c;
-              tie = 0;
+              tie_with = -1;
             end else if (here.cost == p.spot.cost && here.block == p.spot.block &&
                          here.side == p.spot.side) begin
-              tie = 1;
+              tie_with = c;
             end
             found = 1;
           end
         end
         if (found) begin
-          // Two candidates of one block at the same cost and side, and a
-          // modify that would evict its own old version, have no rule.
-          unsure = tie || map[p.evicted_from].rule == rule;
-          p.evicted_rule = map[p.evicted_from].rule;
-          search_order(0, 1, order);
-          e_found = best_spot(order, map[p.evicted_from].rule, map[p.evicted_from].prio,
-                              e_spot, e_passed);
-          p.passed_over |= e_passed;
-          if (e_found) begin
-            p.evict = 1;
-            p.evicted_spot = e_spot;
-            p.passes = e_spot.cost + 1 + p.spot.cost + 1;
-            return p;
+          // Two candidates of one block at the same cost and side (the two
+          // columns next to R's place, both cost 0) have no rule, so both
+          // outcomes are kept. A modify that would evict its own old
+          // version has none either.
+          unsure = tie_with >= 0 || map[p.evicted_from].rule == rule;
+          if (tie_with >= 0 && map[tie_with].rule != rule) begin
+            other = p;
+            other_valid = evict_outcome(tie_with, rule, prio, other);
           end
+          if (evict_outcome(p.evicted_from, rule, prio, p)) return p;
         end
       end
       p.passes = 0;
@@ -509,6 +505,27 @@ package esn_ref_pkg;
       else if (mac) p.code = StMacFull;
       else p.code = StRulesFull;
       return p;
+    endfunction
+
+    // R placed in column from of a MAC block once its rule E has moved to
+    // the blocks without MAC strides. Returns 0 when E finds no column.
+    function bit evict_outcome(int from, int unsigned rule, logic [PrioW-1:0] prio,
+                               inout ref_place_t p);
+      int unsigned order[$];
+      ref_spot_t   e_spot;
+      bit          e_passed;
+      bit          e_found;
+      void'(block_spot(from / BlockCols, rule, prio, from, p.spot));
+      p.evicted_from = from;
+      p.evicted_rule = map[from].rule;
+      search_order(0, 1, order);
+      e_found = best_spot(order, map[from].rule, map[from].prio, e_spot, e_passed);
+      p.passed_over |= e_passed;
+      if (!e_found) return 0;
+      p.evict = 1;
+      p.evicted_spot = e_spot;
+      p.passes = e_spot.cost + 1 + p.spot.cost + 1;
+      return 1;
     endfunction
 
     // Moves the shifted columns of a spot by one and puts the rule in.
@@ -568,6 +585,8 @@ package esn_ref_pkg;
     esn_place_model placement;
     bit             placement_known;  // cleared by an outcome the rules leave open
     bit             meta_bad[NumCols];  // metadata flipped and not rewritten since
+    logic [31:0]    passes_seen;  // STS_PASSES of the status being applied
+    bit             passes_read;
 
     // PART REPAIR AND REBUILDS
     // The column map is read from COLUMN_INFO by the test, because placement
@@ -620,6 +639,7 @@ package esn_ref_pkg;
       if (placement == null) placement = new();
       placement.clear();
       placement_known = 1;
+      passes_read = 0;
       foreach (meta_bad[i]) meta_bad[i] = 0;
     endfunction
 
@@ -834,8 +854,11 @@ package esn_ref_pkg;
     function void apply(esn_cmd_t c, esn_status_e code, int unsigned push_key_index);
       ref_rule_t old;
       int        index;
+      bit        read;
       index = -1;
       old = '0;
+      read = passes_read;
+      passes_read = 0;
       if (c.opcode >= OpRepairOpen && c.opcode <= OpRebuildLabel) begin
         repair_apply(c, code);
         delta_index.push_back(index);
@@ -844,7 +867,7 @@ package esn_ref_pkg;
         return;
       end
       if (c.opcode >= OpInsert && c.opcode <= OpMove) close_repair();
-      if (code == StOk && c.rule < NumRules) place_effects(c);
+      if (code == StOk && c.rule < NumRules) place_effects(c, read);
       if (code == StOk && c.rule < NumRules) column_effects(c);
       if (code == StOk && (c.opcode == OpDelete || c.opcode == OpModify)) release_value_flips(c);
       if (code == StOk && c.rule < NumRules) begin
@@ -899,29 +922,47 @@ package esn_ref_pkg;
       return placement.predict(c.rule, c.prio, command_mac(c));
     endfunction
 
-    // STS_PASSES for a status the design posted, before apply. Returns 0
-    // when the map does not fix the value: after an open case, or when the
-    // rules refuse a command that the design placed (why says so).
-    function bit expected_passes(esn_cmd_t c, esn_status_e code, output logic [31:0] passes,
-                                 output string why);
+    function logic [31:0] passes_word(ref_place_t p);
+      return {15'b0, p.evict, 16'(p.passes)};
+    endfunction
+
+    // STS_PASSES read with a status, before apply: the pass count and
+    // eviction bit of the Placement rules for an OK insert, modify or move,
+    // 0 for any other status. Returns 0 with why when the word is wrong.
+    // checked tells whether the map fixed the value. Of an eviction with two
+    // candidates either outcome passes, and the word tells apply which.
+    function bit check_passes(esn_cmd_t c, esn_status_e code, logic [31:0] passes,
+                              output bit checked, output string why);
       ref_place_t p;
-      passes = '0;
       why = "";
-      if (code != StOk || !places_rule(c)) return 1;
-      if (!placement_known) return 0;
+      checked = 1;
+      passes_seen = passes;
+      passes_read = 1;
+      if (code != StOk || !places_rule(c)) begin
+        if (passes != 0) why = "expected 0";
+        return passes == 0;
+      end
+      checked = 0;
+      if (!placement_known) return 1;
       p = predict_place(c);
-      if (placement.unsure) return 0;
       if (p.code != StOk) begin
         why = $sformatf("the Placement rules give status %0d", p.code);
         return 0;
       end
-      passes = {15'b0, p.evict, 16'(p.passes)};
-      return 1;
+      if (placement.unsure && !placement.other_valid) return 1;
+      checked = 1;
+      if (passes == passes_word(p)) return 1;
+      if (placement.unsure && passes == passes_word(placement.other)) return 1;
+      why = placement.unsure ?
+            $sformatf("expected 0x%08h or 0x%08h", passes_word(p), passes_word(placement.other)) :
+            $sformatf("expected 0x%08h", passes_word(p));
+      return 0;
     endfunction
 
     // The map after an OK command. A column that gets a rule gets fresh
-    // metadata.
-    function void place_effects(esn_cmd_t c);
+    // metadata. An open case leaves the map unknown, unless STS_PASSES was
+    // read and only one of the two outcomes gives the word seen.
+    function void place_effects(esn_cmd_t c, bit read);
       ref_place_t  p;
       ref_column_t earlier[NumCols];
       if (!placement_known) return;
@@ -932,7 +973,14 @@ package esn_ref_pkg;
       end
       if (!places_rule(c)) return;
       p = predict_place(c);
-      if (placement.unsure || p.code != StOk) begin
+      if (placement.unsure) begin
+        if (!placement.other_valid || !read || passes_word(p) == passes_word(placement.other)) begin
+          placement_known = 0;
+          return;
+        end
+        if (passes_seen == passes_word(placement.other)) p = placement.other;
+      end
+      if (p.code != StOk) begin
         placement_known = 0;
         return;
       end

@@ -646,23 +646,6 @@ module tb_esn_acl;
     return opcode inside {OpInsert, OpModify, OpMove};
   endfunction
 
-  // STS_PASSES must hold the model's pass count and eviction bit for an OK
-  // insert, modify or move, and 0 for every other status.
-  function automatic void check_passes(input esn_cmd_t cmd, input esn_status_e code,
-                                       input logic [31:0] passes);
-    logic [31:0] wanted;
-    string       why;
-    if (!model.expected_passes(cmd, code, wanted, why)) begin
-      if (why != "") fail($sformatf("status %0d for %s, but %s", code, cmd_text(cmd), why));
-      passes_open++;
-      return;
-    end
-    if (passes != wanted)
-      fail($sformatf("STS_PASSES 0x%08h for %s with status %0d, expected 0x%08h", passes,
-                     cmd_text(cmd), code, wanted));
-    passes_checked++;
-  endfunction
-
   // STATUS CHECK
   // Every status goes through here, whichever path popped it. The code must
   // be one that the model allows before it applies the command. passes is
@@ -670,6 +653,8 @@ module tb_esn_acl;
   function automatic void check_status(input esn_cmd_t cmd, input esn_sts_t sts, input int unsigned push_key,
                                        input longint passes = -1);
     ref_codes_t allowed;
+    bit         checked;
+    string      why;
     if (sts.seq != cmd.seq || sts.rule != cmd.rule || sts.opcode != cmd.opcode)
       fail($sformatf("status seq %0d rule %0d opcode %0d, expected seq %0d rule %0d opcode %0d",
                      sts.seq, sts.rule, sts.opcode, cmd.seq, cmd.rule, cmd.opcode));
@@ -678,7 +663,13 @@ module tb_esn_acl;
       fail($sformatf("status %0d for %s%s, allowed codes 0x%08h", sts.code, cmd_text(cmd),
                      cmd.opcode inside {[OpRepairOpen : OpRebuildLabel]} ? {" ", target_text(cmd.target)} : "",
                      allowed));
-    if (passes >= 0) check_passes(cmd, sts.code, 32'(passes));
+    if (passes >= 0) begin
+      if (!model.check_passes(cmd, sts.code, 32'(passes), checked, why))
+        fail($sformatf("STS_PASSES 0x%08h for %s with status %0d: %s", 32'(passes), cmd_text(cmd),
+                       sts.code, why));
+      if (checked) passes_checked++;
+      else passes_open++;
+    end
     model.apply(cmd, sts.code, push_key);
     code_count[sts.code[4:0]]++;
     last_code = sts.code;
