@@ -200,15 +200,22 @@ Behaviour to note
 Verification
 ------------
 
-* STS_PASSES is checked only for commands that a test pushes on its own. The
-  status poller does not read it, so the back-to-back and random commands of
-  ``full_openflow`` and the other tests are not checked for their pass count.
-* The predictor takes the higher column when two eviction candidates of one
-  block both cost 0 (the rule ranks between two adjacent rules without MAC
-  match). The interface document's tie rule (earlier block, then the upper
-  side) does not say which of the two is meant, and no test reaches the case.
-  A modify that turns a rule sitting in a MAC block into a MAC rule, which
-  evicts its own old version, is not predicted either.
+* STS_PASSES is checked for every status read with it, from the column map
+  that the model builds from reset (verification plan, Cover points). The
+  status poller reads it only before insert, modify and move statuses, so the
+  0 of a delete, counter read or repair status is checked only where a test
+  pushes the command on its own.
+* Two eviction candidates of one block can both cost 0 (the rule ranks
+  between two adjacent rules without MAC match). The interface document's
+  tie rule (earlier block, then the upper side) does not say which of the
+  two is meant. The status check accepts the pass count of either and
+  follows the one whose count was read, but the tests that predict a whole
+  command (``place_step``) take the higher column.
+* A modify that turns a rule sitting in a MAC block into a MAC rule, which
+  would evict its own old version, is not predicted. Its pass count is not
+  checked, and the model's map stays unknown until the next full read of
+  COLUMN_INFO. A test that never reads the whole map checks no pass count
+  after such a modify, or after a tie whose two outcomes give the same count.
 * ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
   on the reduced build only, because the metadata flip is built for that
   build. A flipped priority bit is not tested in placement.
@@ -229,14 +236,12 @@ Verification
 * Line and branch coverage leaves out the tests on the full-size file list,
   because they run in the simulator only. The figure comes from the unit
   tests and the reduced build, which reach the same source lines.
-* Cover points that no run hits yet are waived, each with its reason, in
-  ``dv/cover_waivers``. The shift-count and eviction points wait for
-  STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
-  calls ``cover_meta_table_error``, and the cuckoo path point of two moves
-  for an insert that makes such a path (``cuckoo_hot`` seed 1 made paths of
-  one). The one-move point (``cuckoo_hot``), the three-move point
-  (``cuckoo_chain``) and the MAC stride repair point (``repair_mac``) are no
-  longer waived, but no coverage run has read them yet.
+* No cover point is waived. The shift count of 0, the eviction point, the
+  metadata TABLE_ERROR point and the cuckoo path point of two moves were
+  last to go, each once a simulator run had printed it (``place_meta_bad``,
+  ``mac_evict`` and ``cuckoo_chain``). Like the one-move, three-move and MAC
+  stride repair points before them, they have not yet been read by a
+  coverage report, which needs the Verilator runs as well.
 * ``make ci`` with the shared test run has been timed once only, on a
   machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
@@ -270,9 +275,10 @@ Verification
   with another search order that still meets the interface would fail
   ``cuckoo_bound``.
 * Every checked cuckoo insert that moves entries samples
-  ``cover_cuckoo_path`` with the number of entries that changed place. Of
-  the tests with that call ``cuckoo_hot`` (seed 1) and ``cuckoo_chain``
-  (seed 3) have run; they sampled paths of one move and of three or more.
+  ``cover_cuckoo_path`` with the number of entries that changed place.
+  ``cuckoo_hot`` (seed 1) sampled paths of one move, and ``cuckoo_chain``
+  (seed 1) paths of two and of three or more. The path of two comes from a
+  directed last phase of ``cuckoo_chain`` in an IPv4 /20 source group.
 * The tests of MAC stride, parity-bit and reference-count faults and of the
   zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)

@@ -586,6 +586,7 @@ package esn_ref_pkg;
     bit             placement_known;  // cleared by an outcome the rules leave open
     bit             meta_bad[NumCols];  // metadata flipped and not rewritten since
     logic [31:0]    passes_seen;  // STS_PASSES of the status being applied
+    string          placement_lost;  // the command after which the map became unknown
     bit             passes_read;
 
     // PART REPAIR AND REBUILDS
@@ -639,6 +640,7 @@ package esn_ref_pkg;
       if (placement == null) placement = new();
       placement.clear();
       placement_known = 1;
+      placement_lost = "";
       passes_read = 0;
       foreach (meta_bad[i]) meta_bad[i] = 0;
     endfunction
@@ -976,12 +978,18 @@ package esn_ref_pkg;
       if (placement.unsure) begin
         if (!placement.other_valid || !read || passes_word(p) == passes_word(placement.other)) begin
           placement_known = 0;
+          placement_lost = $sformatf("version %0d, opcode %0d rule %0d: %s", version, c.opcode, c.rule,
+                                     !placement.other_valid ? "a modify evicting its own old version" :
+                                     !read ? "two eviction candidates, STS_PASSES not read" :
+                                     "two eviction candidates with the same pass count");
           return;
         end
         if (passes_seen == passes_word(placement.other)) p = placement.other;
       end
       if (p.code != StOk) begin
         placement_known = 0;
+        placement_lost = $sformatf("version %0d, opcode %0d rule %0d: placed where the rules refuse",
+                                   version, c.opcode, c.rule);
         return;
       end
       earlier = placement.map;

@@ -990,8 +990,9 @@ module tb_esn_acl;
       $display("%s: %0d CMD_DEQUEUED reads shortened %0d key windows", test_name, dequeue_reads,
                dequeue_tightened);
     if (passes_register)
-      $display("%s: STS_PASSES checked for %0d statuses, %0d placements not predicted", test_name,
-               passes_checked, passes_open);
+      $display("%s: STS_PASSES checked for %0d statuses, %0d placements not predicted%s", test_name,
+               passes_checked, passes_open,
+               (model.placement_lost != "") ? {", map last lost at ", model.placement_lost} : "");
     if (latency >= 0)
       $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
     else $display("%s: latency not measured (no key with res_ready held high)", test_name);
