@@ -102,6 +102,10 @@ module esn_commit_checker
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
     pass_s5 |-> !resolve_valid[pass_column]);
 
+  a_valid_after_pass :
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
+    (resolve_valid & ~finished_q) == '0 && !(open_q && resolve_valid[open_column_q]));
+
   a_commit_after_pass :
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
     commit_s6 && update_resolve_commit.set_en |->
