@@ -297,29 +297,35 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
-* The counter and commit proofs are held out of ``make formal``. On the
-  development machine, run with about a hundred other processes on eight
-  cores, neither finished: the k-induction of the counter proof was still
-  in its last step after an hour, and the PDR run of the commit proof had
-  spent over two minutes of processor time in the search. The counter
-  proof's base case passed. An earlier PDR run of the commit
-  proof found a trace in which a prefix manager asked for a commit slot,
-  which the harness now rules out. Each must be run alone on an idle
-  machine, its time measured against the CI budget of well under two
-  minutes, and then taken into ``make formal``, or its harness reduced.
+* The counter proof is held out of ``make formal``. On the development
+  machine, run with about a hundred other processes on eight cores, its
+  k-induction was still in its last step after an hour. Its base case
+  passed. It must be run alone on an idle machine, its time measured
+  against the CI budget of well under two minutes, and then taken into
+  ``make formal``, or its harness reduced.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the
   processor, and so did the intake and host proofs. Each proof's wall-clock
   limit is now an hour. A proof that reaches it still fails.
-* The proofs were not run against a broken copy of the design to the end,
-  for the same reason; their bounded runs on the broken copies had not
-  reached a failure when the session ended. The simulation copies did fail
-  on those copies (Verification plan, Formal proofs).
+* The counter proof was not run against a broken copy of the design to the
+  end, for the same reason; its bounded run on the broken copy had not
+  reached a failure when the session ended. The simulation copy did fail
+  on that copy (Verification plan, Formal proofs).
 * The commit proof assumes that a column pass never starts on a column in
   the valid mask. Keeping pass targets free is placement's work, and the
   placement logic is not proved; the assumption is checked only in
   simulation, by ``a_pass_target_free`` of the commit checker.
+* The commit proof rests on the invariants of its harness and on a base
+  case of two cycles, because one pass is 513 slots long. On a broken
+  design it fails in the induction step, on an invariant or a property, and
+  gives no trace from reset. Traces from reset were only seen on scratch
+  copies with three-step passes (Verification plan, Formal proofs).
+* The commit proof cuts the rule table, spec checks, rebuild scans and part
+  repair from the update engine and gives placement free block metadata,
+  so it covers none of their logic. It checks that the commit of a modify
+  or a move clears a column, but not that this column was set; the
+  simulation copy checks that (``a_move_both_bits``).
 * The counter proof watches one rule, assumes a single reset at the start
   and rule indices below NumRules in counted hits and counter reads. A reset
   under traffic is covered only in simulation, where the counter checker

@@ -815,10 +815,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
-is undecided or runs past its time-out fails. The counter and commit proofs
-are held out of ``make formal`` for now and run one at a time (``make
-formal-esn_action`` and so on), because neither was seen to finish on the
-development machine (see Known issues). The harnesses use the reduced
+is undecided or runs past its time-out fails. The counter proof is held out
+of ``make formal`` for now and runs on its own (``make formal-esn_action``),
+because it was not seen to finish on the development machine (see Known
+issues). The harnesses use the reduced
 build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
 slots, the harness drives them through a model of the intake's slot line, so
 slots move only on an advance, keep their order and alternate in parity as
@@ -856,11 +856,12 @@ otherwise.
        cycle
      - k-induction at k = 2, unbounded
    * - ``esn_commit``
-     - a commit sets a column only after that column's pass has finished
-       (every step left stage 5 in order, with no other pass in between),
-       and the commit of a modify or a move clears the old column in the
-       same slot
-     - PDR, not yet seen to close
+     - the valid mask holds a column only once that column's pass has
+       finished (every step left stage 5 in order, with no other pass in
+       between), a commit sets a column only after that pass, the commit of
+       a modify or a move clears the old column in the same slot, and the set
+       and the clear reach the mask on the same clock edge
+     - k-induction at k = 2, unbounded
 
 The counter proof keeps a ghost count per bank for the watched rule. A hit
 that leaves stage 12 adds one packet and its length to the bank of its
@@ -880,13 +881,27 @@ that is so (``a_best_hit``); the proof with that check did not finish
 within an hour on the development machine and was cut down to the first
 hits.
 
-The commit proof runs the whole update engine, with placement, against a
-slot line that grants its requests on any advance of the right parity. The
-rule table reads free data and the placement sees free block metadata, so
-the proof holds whatever the tables return. The valid mask is joined to it
-by the resolve proof. The one fact assumed in between is that a column pass
-never starts on a column in the valid mask, which is placement's to keep.
-It is checked in simulation only (``a_pass_target_free`` below).
+The commit proof runs the update engine, placement included, and the valid
+mask of ``esn_resolve`` against a slot line that grants requests on any
+advance of the right parity. It follows one column, chosen freely and then
+held. The rule table, the spec checks, the rebuild scans and the part repair
+are cut from the engine, and their outputs are free in every cycle, so the
+proof holds whatever they return. Placement reads free block metadata, and
+the prefix managers are free apart from asking only for label-row and
+prefix-engine slots. The one fact assumed about the design is that a column
+pass never starts on a column in the valid mask. Keeping pass targets free
+is placement's job, and it is checked in simulation only
+(``a_pass_target_free`` below).
+
+A pass is 513 slots long, far deeper than any search from reset, so the
+proof rests on the ``i_`` invariants of its harness. They tie the
+sequencer's state and step count to the opcode it runs, the pending slot
+request, the pass and commit slots in the line (steps in order, no pass
+behind a commit), the tracker, the posted pass and commit operands, and the
+placement search and shift walk. Three runs of ``make formal-esn_commit``
+took 33 to 35 s of processor time (48 to 60 s of wall time) on the loaded
+development machine, with Boolector. Yices took 60 s on the same harness,
+and PDR had proved 6 of its 13 assertions after 104 s and was stopped.
 
 Each proof has a copy in concurrent assertions, bound into the design for
 every simulation that compiles it:
