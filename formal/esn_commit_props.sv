@@ -101,28 +101,9 @@ module esn_commit_props
   esn_update u_update (.*);
 
   esn_resolve u_resolve (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .intake_adv               (intake_adv),
-      .intake_slot              (intake_slot),
-      .bvmem_resolve_match_s6   (bvmem_resolve_match_s6),
-      .bvmem_resolve_error_s6   (bvmem_resolve_error_s6),
-      .range_resolve_match_s6   (range_resolve_match_s6),
-      .range_resolve_error_s6   (range_resolve_error_s6),
-      .vmap_resolve_error_s2    (vmap_resolve_error_s2),
-      .pfx_resolve_error_s4     (pfx_resolve_error_s4),
-      .update_resolve_commit    (update_resolve_commit),
-      .update_resolve_meta      (update_resolve_meta),
-      .resolve_valid            (resolve_valid),
-      .resolve_scrub_err        (resolve_scrub_err),
-      .update_resolve_block     (update_resolve_block),
+      .*,
       .resolve_update_block_info(resolve_block_info),
-      .resolve_update_block_bad (resolve_block_bad),
-      .update_resolve_meta_rpt  (update_resolve_meta_rpt),
-      .host_resolve_column      (host_resolve_column),
-      .resolve_host_column_info (resolve_host_column_info),
-      .resolve_lookup_s11       (resolve_lookup_s11),
-      .resolve_lookup_s12       (resolve_lookup_s12)
+      .resolve_update_block_bad (resolve_block_bad)
   );
 
   // RESET AT START
@@ -261,7 +242,7 @@ module esn_commit_props
   // pass stands. None of these is part of the claim.
   seq_state_e state;
   logic [OpcodeW-1:0] opcode;
-  logic in_pass_tail;  // from the first pass step to the commit drain
+  logic in_pass_tail;  // from the first pass step to the commit request
   logic in_place_flow;
   logic flow_ok;
 
