@@ -318,9 +318,11 @@ Verification
   simulation, by ``a_pass_target_free`` of the commit checker.
 * The commit proof rests on the invariants of its harness and on a base
   case of two cycles, because one pass is 513 slots long. On a broken
-  design it fails in the induction step, on an invariant or a property, and
-  gives no trace from reset. Traces from reset were only seen on scratch
-  copies with three-step passes (Verification plan, Formal proofs).
+  design it usually fails in the induction step, on an invariant or a
+  property, with no trace from reset. A search from reset reaches only
+  faults that show before any pass ends (a delete's commit, for one);
+  other faults were traced from reset on copies with three-step passes
+  (Verification plan, Formal proofs).
 * The commit proof cuts the rule table, spec checks, rebuild scans and part
   repair from the update engine and gives placement free block metadata,
   so it covers none of their logic. It checks that the commit of a modify

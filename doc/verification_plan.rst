@@ -944,6 +944,36 @@ repository, and failed there:
        with the unit test's own result check made non-fatal
    * - ``esn_update_seq``: the pass state left after its first step
      - ``a_commit_after_pass`` in smoke
+   * - ``esn_update_slot``: the pass ending after step 511, its last step
+       never requested
+     - ``a_valid_after_pass`` and ``a_commit_after_pass`` in smoke
+
+The commit proof was run on broken copies as well, and failed on each. A
+search from reset cannot reach a commit in the real build, so the table
+also gives runs on copies whose passes are three steps long. Those searches
+used ABC's ``bmc3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - broken copy
+     - commit proof
+   * - ``esn_update_slot``: the pass ending after step 511
+     - the induction step fails on ``i_line_slots``. With three-step passes,
+       the search from reset fails at step 18 on the same invariant
+   * - ``esn_resolve``: the old column cleared one slot after the new one is
+       set
+     - the induction step fails on ``a_commit_flip``
+   * - ``esn_update_post``: the commit of a delete also setting its target
+       column
+     - the induction step fails on ``i_operands``, and the search from reset
+       at step 8. Without the ``i_`` invariants the search fails at step 15
+       on ``a_commit_after_pass``
+
+On the unbroken copy with three-step passes the proof closes as well, and a
+search from reset reaches the commit of a move that sets the followed column
+after its pass and clears the old one (step 35), with no assertion failing
+on the way. The assumptions therefore leave commits reachable.
 
 Limits of this plan
 -------------------
