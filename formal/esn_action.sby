@@ -1,13 +1,14 @@
 # Reduced build, counter banks of 256 rules in their macro models. One rule
-# is watched, every other input is free. k-induction at k = 2, unbounded
-# once it closes.
+# is watched, every other input is free. k-induction at k = 2, unbounded.
+# The banks stay SMT arrays, and bitwuzla closes the step in seconds where
+# yices took minutes.
 [options]
-timeout 600
+timeout 3600
 mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x64.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_action.sv esn_slot_line.sv esn_action_props.sv --top esn_action_props

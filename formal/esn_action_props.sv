@@ -71,22 +71,17 @@ module esn_action_props
   end
 
   // WATCHED BANK ENTRIES
+  // The row is read at the watched index, not by a loop over every row, so
+  // the solver keeps the banks as arrays.
   count_t [NumBanks-1:0] entry;
 
-  always_comb begin
-    entry = '0;
-    for (int row = 0; row < NumRules; row++) begin
-      if (watch_rule == RuleW'(row)) begin
-        entry[0] = u_action.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[row][$bits(count_t)-1:0];
-        entry[1] = u_action.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[row][$bits(count_t)-1:0];
-      end
-    end
-  end
+  assign entry[0] = u_action.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
+  assign entry[1] = u_action.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
 
   // ENVIRONMENT
   // Rule indices of counted hits and counter reads are below NumRules, as the
   // update engine and the metadata guarantee.
-  logic [PktLenW-1:0] length_q[NumStages];
+  logic [NumStages-1:1][PktLenW-1:0] length_q;
 
   always_comb begin
     assume (watch_rule < RuleW'(NumRules));
