@@ -297,23 +297,25 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
-* The counter and commit proofs are held out of ``make formal``. On the
-  development machine, run with about a hundred other processes on eight
-  cores, neither finished: the k-induction of the counter proof was still
-  in its last step after an hour, and the PDR run of the commit proof had
-  spent over two minutes of processor time in the search. The counter
-  proof's base case passed. An earlier PDR run of the commit
+* The commit proof is held out of ``make formal``. On the development
+  machine, run with about a hundred other processes on eight cores, its PDR
+  run had spent over two minutes of processor time in the search without
+  finishing. An earlier PDR run of the commit
   proof found a trace in which a prefix manager asked for a commit slot,
-  which the harness now rules out. Each must be run alone on an idle
+  which the harness now rules out. It must be run alone on an idle
   machine, its time measured against the CI budget of well under two
   minutes, and then taken into ``make formal``, or its harness reduced.
+* The counter proof is back in ``make formal``. Three runs of ``make
+  formal-esn_action`` on the development machine, at a load average of 30
+  to 40 on eight cores, took 12 to 19 s of wall time and 8 to 11 s of
+  processor time each.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the
   processor, and so did the intake and host proofs. Each proof's wall-clock
   limit is now an hour. A proof that reaches it still fails.
-* The proofs were not run against a broken copy of the design to the end,
-  for the same reason; their bounded runs on the broken copies had not
+* The proofs other than the counter proof were not run against a broken
+  copy of the design to the end, for the same reason; their bounded runs on the broken copies had not
   reached a failure when the session ended. The simulation copies did fail
   on those copies (Verification plan, Formal proofs).
 * The commit proof assumes that a column pass never starts on a column in
@@ -321,10 +323,20 @@ Verification
   placement logic is not proved; the assumption is checked only in
   simulation, by ``a_pass_target_free`` of the commit checker.
 * The counter proof watches one rule, assumes a single reset at the start
-  and rule indices below NumRules in counted hits and counter reads. A reset
+  and rule indices below NumRules in key hits and counter reads in stage 12
+  (the counter checker asserts the rule range in simulation). A reset
   under traffic is covered only in simulation, where the counter checker
   forgets its ghost counts at reset and checks a bank again once it has
   been read with clear.
+* The counter proof runs on the reduced build, where each counter bank is
+  one macro of 256 rows. The full-size banks of 1,024 rows are four rows of
+  macros behind a select of the last read's quarter, and that mapping is
+  covered only by the full-size simulation runs.
+* On a broken counter pipe the counter proof ends undecided rather than
+  failed, because its base case of two steps cannot reach stage 12 from
+  reset. Undecided counts as a failure, but the trace it leaves is an
+  induction trace, not a run from reset. A bounded run of about 20 steps is
+  needed to see the fault from reset.
 * The counter checker is not bound in the action unit test, whose wrap
   check preloads the counter banks through the hierarchy.
 * The resolve proof took 65 to 79 seconds of processor time, and up to 7.5

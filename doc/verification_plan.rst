@@ -815,10 +815,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
-is undecided or runs past its time-out fails. The counter and commit proofs
-are held out of ``make formal`` for now and run one at a time (``make
-formal-esn_action`` and so on), because neither was seen to finish on the
-development machine (see Known issues). The harnesses use the reduced
+is undecided or runs past its time-out fails. The commit proof is held out
+of ``make formal`` for now and runs on its own (``make formal-esn_commit``),
+because it was not seen to finish on the development machine (see Known
+issues). Any proof can be run alone with ``make formal-NAME``. The harnesses
+use the reduced
 build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
 slots, the harness drives them through a model of the intake's slot line, so
 slots move only on an advance, keep their order and alternate in parity as
@@ -847,7 +848,7 @@ otherwise.
        read left stage 12, for any mix of hits, reads and reads with clear
        on one watched rule, and a read with clear restarts that bank from
        zero
-     - k-induction at k = 2, not yet seen to close
+     - k-induction at k = 2, unbounded
    * - ``esn_resolve``
      - a key's result is the best of the first hits of its blocks (higher
        priority, then lower rule index, then lower column) for every
@@ -866,10 +867,28 @@ The counter proof keeps a ghost count per bank for the watched rule. A hit
 that leaves stage 12 adds one packet and its length to the bank of its
 slot, and a read with clear zeroes it. Because a counter read takes its two
 partial counts at two points, the property is stated per bank and the sum
-follows. The counter banks are the project's macro models, so the ghost
-counts start from whatever the banks hold at power-up. The proof assumes one
-reset at the start, and rule indices below NumRules in counted hits and
-counter reads.
+follows. The counter banks are the project's macro models at their full
+depth of 256 rules, so the ghost counts start from whatever the banks hold
+at power-up, and the other 255 rules are free to collide with the watched
+one in the pipe. The harness reads the watched rule's bank entries at that
+rule's index rather than through a loop over every row, so the solver keeps
+each bank as one array. With bitwuzla as the solver the induction step
+closes in a few seconds, where yices needed over a minute and a half. The
+harness adds helper assertions (names starting with ``i_``) that pin each
+watched operation to the pipe register that holds it, with the value it
+read, and the bank entry to the ghost count less the writes still in
+flight.
+
+The counter proof assumes exactly the following:
+
+* one reset, in the first cycle only, and none after it,
+* the watched rule is below NumRules and does not change,
+* a key slot in stage 12 whose lookup hit without an error names a rule
+  below NumRules, and so does a counter read in stage 12 (the counter
+  checker asserts both in simulation, ``a_hit_rule_range`` and
+  ``a_count_rule_range``),
+* the lookup result in stage 12 is the stage 11 result of the previous
+  advance, and slots move as the slot line model moves them.
 
 The resolve proof reads the priority of a column from the metadata array
 itself, at the cycle the key reads it, so it covers the selection and not
@@ -899,7 +918,8 @@ every simulation that compiles it:
      - file lists
    * - ``esn_action_mirror_checker``
      - ``esn_action``, with a ghost count per rule and bank that is checked
-       once the bank has been read with clear
+       once the bank has been read with clear, and the rule range that the
+       counter proof assumes
      - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``
    * - ``esn_resolve_mirror_checker``
      - ``esn_resolve``, one key at a time picked at random
@@ -911,6 +931,16 @@ every simulation that compiles it:
 
 The action unit test is left out, because its wrap check preloads the
 counter banks through the hierarchy, which no ghost count can follow.
+
+The counter proof was run against two broken copies of ``esn_action``,
+outside the repository. In the first, the forward of the sum register to the
+read of the same rule and bank two slots behind was removed. In the second,
+a read with clear no longer zeroed the count it wrote back. On each copy the
+proof ended undecided, because the induction step failed (on ``i_read_op``
+and on ``i_sum_op``), which counts as a failure. A bounded run of 22 steps
+with the ``i_`` helper assertions removed then found a trace on each copy in
+which ``a_count_rsp_value`` fails at step 19, a count read answering with a
+count that had lost a forwarded hit or had not been cleared.
 
 Each checker was run once against a broken copy of the design, outside the
 repository, and failed there:

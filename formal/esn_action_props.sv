@@ -79,22 +79,17 @@ module esn_action_props
   assign entry[1] = u_action.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
 
   // ENVIRONMENT
-  // Rule indices of counted hits and counter reads are below NumRules, as the
-  // update engine and the metadata guarantee.
-  logic [NumStages-1:1][PktLenW-1:0] length_q;
-
+  // A key hit without a lookup error and a counter read name a rule below
+  // NumRules in stage 12, where the counter pipe takes the rule. Rule indices
+  // are range-checked by the update engine before they reach the metadata or
+  // a slot, and the bound checker asserts the same in simulation.
   always_comb begin
     assume (watch_rule < RuleW'(NumRules));
-    assume (!resolve_lookup_s11.hit || resolve_lookup_s11.error
-        || resolve_lookup_s11.rule < RuleW'(NumRules));
-    assume (!resolve_lookup_s12.hit || resolve_lookup_s12.error
-        || resolve_lookup_s12.rule < RuleW'(NumRules));
-    for (int stage = 0; stage < NumStages; stage++) begin
-      assume (!(intake_slot[stage].kind == SlotUpdate && intake_slot[stage].uop == UopCount)
-          || intake_slot[stage].arg[RuleW-1:0] < RuleW'(NumRules));
-    end
-    assume (!(slot_issue.kind == SlotUpdate && slot_issue.uop == UopCount)
-        || slot_issue.arg[RuleW-1:0] < RuleW'(NumRules));
+    assume (!(intake_slot[StageResult].kind == SlotKey && resolve_lookup_s12.hit
+        && !resolve_lookup_s12.error) || resolve_lookup_s12.rule < RuleW'(NumRules));
+    assume (!(intake_slot[StageResult].kind == SlotUpdate
+        && intake_slot[StageResult].uop == UopCount)
+        || intake_slot[StageResult].arg[RuleW-1:0] < RuleW'(NumRules));
   end
 
   logic [RuleW-1:0] watch_rule_q;
@@ -108,6 +103,8 @@ module esn_action_props
   // PACKET LENGTHS
   // Stage k holds the length of the key taken k advances ago. The line has
   // no reset, so it starts equal to the design's.
+  logic [NumStages-1:1][PktLenW-1:0] length_q;
+
   always_ff @(posedge clk) begin
     if (intake_adv) begin
       length_q[1] <= intake_key_s0.pkt_len;

@@ -71,8 +71,10 @@ module esn_action_mirror_checker
         ghost_q[bank_s12][rule_s12].bytes <= ghost_q[bank_s12][rule_s12].bytes
             + ByteCountW'(length_q[StageResult]);
       end
-      if (count_s12 && int'(rule_s12) < int'(NumRules)) begin
+      if (count_s12) begin
         read_q.valid <= 1'b1;
+      end
+      if (count_s12 && int'(rule_s12) < int'(NumRules)) begin
         read_q.known <= known_q[bank_s12][rule_s12];
         read_q.value <= ghost_q[bank_s12][rule_s12];
         if (slot_s12.arg[CountClearBit]) begin
@@ -95,6 +97,17 @@ module esn_action_mirror_checker
     action_update_count_rsp.valid && data_q.known |->
         action_update_count_rsp.packets == data_q.value.packets
         && action_update_count_rsp.bytes == data_q.value.bytes);
+
+  // The formal proof assumes these two, so they are checked here.
+  a_count_rule_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    slot_s12.kind == SlotUpdate && slot_s12.uop == UopCount |->
+        int'(slot_s12.arg[RuleW-1:0]) < int'(NumRules));
+
+  a_hit_rule_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    slot_s12.kind == SlotKey && resolve_lookup_s12.hit && !resolve_lookup_s12.error |->
+        int'(resolve_lookup_s12.rule) < int'(NumRules));
 
   // REACHABILITY
   c_read_after_hits :

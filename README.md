@@ -115,8 +115,8 @@ starts first and alongside the others, and its report comes last:
 - `elab`: synthesis reads the whole design and checks it for latches, loops
   and undriven or multiply driven nets;
 - `formal`: SymbiYosys proofs of the FIFO, the intake slot rules, the host
-  queues and the resolve result at small sizes (the counter and commit
-  proofs are held out, see the known issues);
+  queues, the resolve result and the counters at small sizes (the commit
+  proof is held out, see the known issues);
 - `mutants`: 34 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst));
 - the coverage report: line and branch coverage of the RTL in Verilator, at
