@@ -328,10 +328,6 @@ Verification
   under traffic is covered only in simulation, where the counter checker
   forgets its ghost counts at reset and checks a bank again once it has
   been read with clear.
-* The counter proof runs on the reduced build, where each counter bank is
-  one macro of 256 rows. The full-size banks of 1,024 rows are four rows of
-  macros behind a select of the last read's quarter, and that mapping is
-  covered only by the full-size simulation runs.
 * On a broken counter pipe the counter proof ends undecided rather than
   failed, because its base case of two steps cannot reach stage 12 from
   reset. Undecided counts as a failure, but the trace it leaves is an

@@ -819,8 +819,8 @@ is undecided or runs past its time-out fails. The commit proof is held out
 of ``make formal`` for now and runs on its own (``make formal-esn_commit``),
 because it was not seen to finish on the development machine (see Known
 issues). Any proof can be run alone with ``make formal-NAME``. The harnesses
-use the reduced
-build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
+use the reduced build, because the sizes come from ``esn_pkg``. The counter
+proof also runs at full size. Where a unit reads pipeline
 slots, the harness drives them through a model of the intake's slot line, so
 slots move only on an advance, keep their order and alternate in parity as
 they do in the block. Every other input is free unless the table says
@@ -848,7 +848,7 @@ otherwise.
        read left stage 12, for any mix of hits, reads and reads with clear
        on one watched rule, and a read with clear restarts that bank from
        zero
-     - k-induction at k = 2, unbounded
+     - k-induction at k = 2, unbounded, reduced and full size
    * - ``esn_resolve``
      - a key's result is the best of the first hits of its blocks (higher
        priority, then lower rule index, then lower column) for every
@@ -867,10 +867,12 @@ The counter proof keeps a ghost count per bank for the watched rule. A hit
 that leaves stage 12 adds one packet and its length to the bank of its
 slot, and a read with clear zeroes it. Because a counter read takes its two
 partial counts at two points, the property is stated per bank and the sum
-follows. The counter banks are the project's macro models at their full
-depth of 256 rules, so the ghost counts start from whatever the banks hold
-at power-up, and the other 255 rules are free to collide with the watched
-one in the pipe. The harness reads the watched rule's bank entries at that
+follows. The counter banks are the project's macro models, so the ghost
+counts start from whatever the banks hold at power-up, and every other rule
+is free to collide with the watched one in the pipe. The proof runs twice,
+on the reduced build (one macro of 256 rows per bank) and at full size (four
+rows of macros per bank, 1,024 rules, behind the select of the last read's
+quarter). The harness reads the watched rule's bank entries at that
 rule's index rather than through a loop over every row, so the solver keeps
 each bank as one array. With bitwuzla as the solver the induction step
 closes in a few seconds, where yices needed over a minute and a half. The

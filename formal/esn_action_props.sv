@@ -72,11 +72,30 @@ module esn_action_props
 
   // WATCHED BANK ENTRIES
   // The row is read at the watched index, not by a loop over every row, so
-  // the solver keeps the banks as arrays.
+  // the solver keeps the banks as arrays. A bank of 1,024 rules is four rows
+  // of macros, one per quarter of the rule index.
+  localparam int unsigned MacroRows = 256;
+  localparam int unsigned MacroAddrW = 8;
+  localparam int unsigned NumQuarters = NumRules / MacroRows;
+
   count_t [NumBanks-1:0] entry;
 
-  assign entry[0] = u_action.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
-  assign entry[1] = u_action.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
+  if (NumQuarters > 1) begin : g_quarter_entry
+    localparam int unsigned QuarterW = $clog2(NumQuarters);
+
+    count_t [NumBanks-1:0][NumQuarters-1:0] quarter_entry;
+
+    for (genvar quarter = 0; quarter < NumQuarters; quarter++) begin : g_quarter
+      assign quarter_entry[0][quarter] = u_action.g_bank[0].u_ram.g_quarters.g_quarter[quarter].u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[MacroAddrW-1:0]][$bits(count_t)-1:0];
+      assign quarter_entry[1][quarter] = u_action.g_bank[1].u_ram.g_quarters.g_quarter[quarter].u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[MacroAddrW-1:0]][$bits(count_t)-1:0];
+    end
+
+    assign entry[0] = quarter_entry[0][watch_rule[CountAddrW-1-:QuarterW]];
+    assign entry[1] = quarter_entry[1][watch_rule[CountAddrW-1-:QuarterW]];
+  end else begin : g_row_entry
+    assign entry[0] = u_action.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
+    assign entry[1] = u_action.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
+  end
 
   // ENVIRONMENT
   // A key hit without a lookup error and a counter read name a rule below
@@ -84,12 +103,12 @@ module esn_action_props
   // are range-checked by the update engine before they reach the metadata or
   // a slot, and the bound checker asserts the same in simulation.
   always_comb begin
-    assume (watch_rule < RuleW'(NumRules));
+    assume (int'(watch_rule) < int'(NumRules));
     assume (!(intake_slot[StageResult].kind == SlotKey && resolve_lookup_s12.hit
-        && !resolve_lookup_s12.error) || resolve_lookup_s12.rule < RuleW'(NumRules));
+        && !resolve_lookup_s12.error) || int'(resolve_lookup_s12.rule) < int'(NumRules));
     assume (!(intake_slot[StageResult].kind == SlotUpdate
         && intake_slot[StageResult].uop == UopCount)
-        || intake_slot[StageResult].arg[RuleW-1:0] < RuleW'(NumRules));
+        || int'(intake_slot[StageResult].arg[RuleW-1:0]) < int'(NumRules));
   end
 
   logic [RuleW-1:0] watch_rule_q;
@@ -303,7 +322,7 @@ module esn_action_props
       && u_action.sum_bank_q == u_action.read_bank_q
       && u_action.sum_rule_q == u_action.read_rule_q[CountAddrW-1:0]));
   i_read_rules : assert property (@(posedge clk)
-      !rst_n || ((!u_action.read_valid_q || u_action.read_rule_q < RuleW'(NumRules))
-      && (!u_action.data_valid_q || u_action.data_rule_q < RuleW'(NumRules))));
+      !rst_n || ((!u_action.read_valid_q || int'(u_action.read_rule_q) < int'(NumRules))
+      && (!u_action.data_valid_q || int'(u_action.data_rule_q) < int'(NumRules))));
 
 endmodule
