@@ -305,10 +305,11 @@ Verification
   which the harness now rules out. It must be run alone on an idle
   machine, its time measured against the CI budget of well under two
   minutes, and then taken into ``make formal``, or its harness reduced.
-* The counter proof is back in ``make formal``. Three runs of ``make
-  formal-esn_action`` on the development machine, at a load average of 30
-  to 40 on eight cores, took 12 to 19 s of wall time and 8 to 11 s of
-  processor time each.
+* The counter proof is back in ``make formal``. Three runs of ``make -j2
+  formal-esn_action`` (reduced and full-size tasks) on the development
+  machine, at a load average of 23 to 33 on eight cores, took 29 to 31 s of
+  wall time and 31 s of processor time each. The reduced task alone took 8
+  to 11 s of processor time.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the

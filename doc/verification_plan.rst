@@ -937,12 +937,13 @@ counter banks through the hierarchy, which no ghost count can follow.
 The counter proof was run against two broken copies of ``esn_action``,
 outside the repository. In the first, the forward of the sum register to the
 read of the same rule and bank two slots behind was removed. In the second,
-a read with clear no longer zeroed the count it wrote back. On each copy the
-proof ended undecided, because the induction step failed (on ``i_read_op``
-and on ``i_sum_op``), which counts as a failure. A bounded run of 22 steps
-with the ``i_`` helper assertions removed then found a trace on each copy in
-which ``a_count_rsp_value`` fails at step 19, a count read answering with a
-count that had lost a forwarded hit or had not been cleared.
+a read with clear no longer zeroed the count it wrote back. On each copy
+both tasks of the proof ended undecided, because the induction step failed
+(on ``i_read_op`` and on ``i_sum_op``), which counts as a failure. A bounded
+run of 22 steps with the ``i_`` helper assertions removed then found a trace
+on each copy and in each build in which ``a_count_rsp_value`` fails at step
+19, a count read answering with a count that had lost a forwarded hit or had
+not been cleared.
 
 Each checker was run once against a broken copy of the design, outside the
 repository, and failed there:
@@ -955,6 +956,11 @@ repository, and failed there:
    * - ``esn_action``: the forward of the sum register to the read of the
        same rule and bank two slots behind removed
      - ``a_count_rsp_value`` in counters_hot
+   * - ``esn_update_check``: the rule index range check removed, with a
+       counter read of rule NumRules added to the start of rejects
+     - ``a_count_rule_range`` in rejects
+   * - ``esn_resolve``: bit 8 of the rule index set in every result
+     - ``a_hit_rule_range`` in counters_hot
    * - ``esn_resolve``: priority ties in the tree going to the higher rule
        index
      - ``a_first_hit_tree`` and ``a_best_hit`` in the resolve unit test,
