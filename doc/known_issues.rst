@@ -316,9 +316,10 @@ Verification
   processor, and so did the intake and host proofs. Each proof's wall-clock
   limit is now an hour. A proof that reaches it still fails.
 * The proofs other than the counter proof were not run against a broken
-  copy of the design to the end, for the same reason; their bounded runs on the broken copies had not
-  reached a failure when the session ended. The simulation copies did fail
-  on those copies (Verification plan, Formal proofs).
+  copy of the design to the end, for the same reason; their bounded runs on
+  the broken copies had not reached a failure when the session ended. The
+  simulation copies did fail on those copies (Verification plan, Formal
+  proofs).
 * The commit proof assumes that a column pass never starts on a column in
   the valid mask. Keeping pass targets free is placement's work, and the
   placement logic is not proved; the assumption is checked only in

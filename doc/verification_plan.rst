@@ -819,11 +819,11 @@ is undecided or runs past its time-out fails. The commit proof is held out
 of ``make formal`` for now and runs on its own (``make formal-esn_commit``),
 because it was not seen to finish on the development machine (see Known
 issues). Any proof can be run alone with ``make formal-NAME``. The harnesses
-use the reduced build, because the sizes come from ``esn_pkg``. The counter
-proof also runs at full size. Where a unit reads pipeline
-slots, the harness drives them through a model of the intake's slot line, so
-slots move only on an advance, keep their order and alternate in parity as
-they do in the block. Every other input is free unless the table says
+use the reduced build, because the sizes come from ``esn_pkg``, and the
+counter proof runs at full size as well. Where a unit reads pipeline slots,
+the harness drives them through a model of the intake's slot line, so slots
+move only on an advance, keep their order and alternate in parity as they do
+in the block. Every other input is free unless the table says
 otherwise.
 
 .. list-table::
@@ -868,8 +868,8 @@ that leaves stage 12 adds one packet and its length to the bank of its
 slot, and a read with clear zeroes it. Because a counter read takes its two
 partial counts at two points, the property is stated per bank and the sum
 follows. The counter banks are the project's macro models, so the ghost
-counts start from whatever the banks hold at power-up, and every other rule
-is free to collide with the watched one in the pipe. The proof runs twice,
+counts start from whatever the banks hold at power-up, and the other rules
+share the pipe and the banks with the watched one. The proof runs twice,
 on the reduced build (one macro of 256 rows per bank) and at full size (four
 rows of macros per bank, 1,024 rules, behind the select of the last read's
 quarter). The harness reads the watched rule's bank entries at that
@@ -939,7 +939,7 @@ outside the repository. In the first, the forward of the sum register to the
 read of the same rule and bank two slots behind was removed. In the second,
 a read with clear no longer zeroed the count it wrote back. On each copy
 both tasks of the proof ended undecided, because the induction step failed
-(on ``i_read_op`` and on ``i_sum_op``), which counts as a failure. A bounded
+(on ``i_read_op`` or ``i_sum_op``), which counts as a failure. A bounded
 run of 22 steps with the ``i_`` helper assertions removed then found a trace
 on each copy and in each build in which ``a_count_rsp_value`` fails at step
 19, a count read answering with a count that had lost a forwarded hit or had
