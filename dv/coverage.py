@@ -177,7 +177,7 @@ def main():
         exclusions = parse_exclusions(args.exclusions)
         waivers = parse_waivers(args.waivers)
         measured = [os.path.normpath(file) for file in rtl_files(args.rtl)]
-        results, _, _ = read_results(runs_dir / RESULTS)
+        results, _, _, _ = read_results(runs_dir / RESULTS)
     except (OSError, ListError) as error:
         sys.exit(f"coverage: {error}")
     if not tests:

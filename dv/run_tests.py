@@ -7,6 +7,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -93,6 +94,25 @@ WALL_FACTOR = 4
 CPU_SIGNALS = (signal.SIGXCPU, signal.SIGKILL)
 
 
+# Processor seconds of every command run, summed for the report.
+PROCESSOR_SECONDS = [0.0]
+PROCESSOR_LOCK = threading.Lock()
+
+
+def wait_counted(process, deadline):
+    """Wait for a process until the deadline; give its exit code, or None past the deadline."""
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            with PROCESSOR_LOCK:
+                PROCESSOR_SECONDS[0] += usage.ru_utime + usage.ru_stime
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode
+        if deadline is not None and time.monotonic() > deadline:
+            return None
+        time.sleep(0.2)
+
+
 def run_command(command, log_path, cwd, timeout, append=False, cpu_limit=None):
     """Run one command into a log; give (outcome, seconds), outcome None on a clean exit."""
     start = time.monotonic()
@@ -109,11 +129,10 @@ def run_command(command, log_path, cwd, timeout, append=False, cpu_limit=None):
         except OSError as error:
             log.write(f"cannot start: {error}\n")
             return f"cannot start {command[0] if command else 'an empty command'}", 0.0
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        code = wait_counted(process, start + timeout)
+        if code is None:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            wait_counted(process, None)
             return f"timeout after {timeout} s", time.monotonic() - start
     seconds = time.monotonic() - start
     if cpu_limit and -code in CPU_SIGNALS:
@@ -302,23 +321,24 @@ def run_all(tests, root, out, jobs, timeout, build_timeout):
     return results, build_times
 
 
-def write_results(path, results, build_times, seconds):
+def write_results(path, results, build_times, seconds, processor):
     runs = [dict(name=name, simulator=simulator, problem=problem, seconds=round(run_seconds, 1), data=data)
             for (name, simulator), (problem, run_seconds, data) in sorted(results.items())]
     builds = [dict(key=key, file_list=file_list, problem=problem, seconds=round(build_seconds, 1))
               for key, (file_list, problem, build_seconds) in sorted(build_times.items())]
-    path.write_text(json.dumps(dict(runs=runs, builds=builds, seconds=round(seconds, 1)), indent=1) + "\n")
+    path.write_text(json.dumps(dict(runs=runs, builds=builds, seconds=round(seconds, 1),
+                                    processor=round(processor, 1)), indent=1) + "\n")
 
 
 def read_results(path):
-    """Give (results, build times, seconds) of a results file; raise ListError when it cannot be read."""
+    """Give (results, build times, seconds, processor seconds) of a results file; raise ListError when it cannot be read."""
     try:
         data = json.loads(Path(path).read_text())
         results = {(run["name"], run["simulator"]): (run["problem"], run["seconds"], run["data"])
                    for run in data["runs"]}
         build_times = {build["key"]: (build["file_list"], build["problem"], build["seconds"])
                        for build in data["builds"]}
-        return results, build_times, data["seconds"]
+        return results, build_times, data["seconds"], data["processor"]
     except (OSError, ValueError, KeyError, TypeError) as error:
         raise ListError(f"cannot read the results of a test run in {path}: {error}")
 
@@ -326,7 +346,7 @@ def read_results(path):
 # REPORT
 # A test that the list runs in one simulator only is reported as not run
 # in the other, so that no skip goes unseen. A test without a result fails.
-def report(tests, known, results, build_times, seconds, out):
+def report(tests, known, results, build_times, seconds, processor, out):
     passed = failed = unexpected = 0
     where = {"simulator": "the simulator", "verilator": "Verilator"}
     for name, test in sorted(tests.items()):
@@ -352,7 +372,7 @@ def report(tests, known, results, build_times, seconds, out):
     for key, (file_list, problem, build_seconds) in sorted(build_times.items()):
         print(f"Verilator model {key} ({file_list}) built in {build_seconds:.0f} s"
               f"{', ' + problem if problem else ''}")
-    print(f"tests built and run in {seconds:.0f} s, logs in {out}")
+    print(f"tests built and run in {seconds:.0f} s, {processor:.0f} s of processor time, logs in {out}")
     for simulator in SIMULATORS:
         only = [name for name, test in tests.items() if test["simulators"] == (simulator,)]
         if only:
@@ -389,10 +409,10 @@ def main():
 
     if args.report_only:
         try:
-            results, build_times, seconds = read_results(out / RESULTS)
+            results, build_times, seconds, processor = read_results(out / RESULTS)
         except ListError as error:
             sys.exit(f"run_tests: {error}")
-        return report(tests, known, results, build_times, seconds, out)
+        return report(tests, known, results, build_times, seconds, processor, out)
 
     if "SIM_RUN" not in os.environ:
         sys.exit("run_tests: SIM_RUN is not set, run through make")
@@ -402,8 +422,8 @@ def main():
     start = time.monotonic()
     results, build_times = run_all(tests, root, out, args.jobs, args.timeout, args.build_timeout)
     seconds = time.monotonic() - start
-    write_results(out / RESULTS, results, build_times, seconds)
-    return report(tests, known, results, build_times, seconds, out)
+    write_results(out / RESULTS, results, build_times, seconds, PROCESSOR_SECONDS[0])
+    return report(tests, known, results, build_times, seconds, PROCESSOR_SECONDS[0], out)
 
 
 if __name__ == "__main__":
