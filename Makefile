@@ -118,7 +118,7 @@ mutants:
 	echo "mutants took $$(( $$(date +%s) - start )) s"; exit $$status
 
 check-tools:
-	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 bitwuzla; do \
+	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 bitwuzla boolector; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; status=1; }; \
 	done; exit $$status
 
