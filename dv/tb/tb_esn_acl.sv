@@ -1005,8 +1005,70 @@ module tb_esn_acl;
   `include "esn_tests_faults.svh"
   `include "esn_tests_place.svh"
 
+  // TEST GROUPS
+  // A file list may build the testbench for one group of tests. Verilator
+  // converts every task that a test calls into one coroutine, so a model of
+  // every group at once takes it far longer than one model per group.
+`ifndef ESN_TESTS_GROUP
+`define ESN_TESTS_LOOKUP
+`define ESN_TESTS_PROTECTION
+`define ESN_TESTS_CUCKOO
+`define ESN_TESTS_REPAIR
+`define ESN_TESTS_FAULTS
+`define ESN_TESTS_FULL
+`endif
+
+  task automatic run_lookup_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "ref_model": test_ref_model();
+      "smoke": test_smoke();
+      "random": test_random();
+      "adversarial": test_adversarial();
+      "updates": test_updates();
+      "nested_prefix": test_nested_prefix();
+      "port_ranges": test_port_ranges();
+      "prefix_edges": test_prefix_edges();
+      "zero_address": test_zero_address();
+      "modify_hot": test_modify_hot();
+      "delete_hot": test_delete_hot();
+      "counters_hot": test_counters_hot();
+      "rejects": test_rejects();
+      "queue_full": test_queue_full();
+      "reset_traffic": test_reset_traffic();
+      "throughput": test_throughput();
+      "insert_time": test_insert_time();
+      default: found = 0;
+    endcase
+  endtask
+
+  task automatic run_protection_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "parity_flip": test_parity_flip();
+      "stash_full": test_stash_full();
+      "field_forms": test_field_forms();
+      "mac_evict": test_mac_evict();
+      "heal_free": test_heal_free();
+      "vmap_parity": test_vmap_parity();
+      "stash_parity": test_stash_parity();
+      "log_stall": test_log_stall();
+      "cover_parity": test_cover_parity();
+      "default_action_traffic": test_default_action_traffic();
+      "place_model": test_place_model();
+      "place_near_side": test_place_near_side();
+      "place_later_block": test_place_later_block();
+      "place_one_block": test_place_one_block();
+      "place_evict_blocks": test_place_evict_blocks();
+      "place_meta_bad": test_place_meta_bad();
+      default: found = 0;
+    endcase
+  endtask
+
   // MAIN
   initial begin
+    bit found;
+
     model = new();
     gen = new();
     cycle = 0;
@@ -1071,50 +1133,26 @@ module tb_esn_acl;
       traffic();
     join_none
 
-    case (test_name)
-      "ref_model": test_ref_model();
-      "smoke": test_smoke();
-      "random": test_random();
-      "adversarial": test_adversarial();
-      "updates": test_updates();
-      "nested_prefix": test_nested_prefix();
-      "port_ranges": test_port_ranges();
-      "prefix_edges": test_prefix_edges();
-      "zero_address": test_zero_address();
-      "modify_hot": test_modify_hot();
-      "delete_hot": test_delete_hot();
-      "counters_hot": test_counters_hot();
-      "rejects": test_rejects();
-      "queue_full": test_queue_full();
-      "reset_traffic": test_reset_traffic();
-      "throughput": test_throughput();
-      "insert_time": test_insert_time();
-      "parity_flip": test_parity_flip();
-      "stash_full": test_stash_full();
-      "field_forms": test_field_forms();
-      "mac_evict": test_mac_evict();
-      "heal_free": test_heal_free();
-      "vmap_parity": test_vmap_parity();
-      "stash_parity": test_stash_parity();
-      "log_stall": test_log_stall();
-      "cover_parity": test_cover_parity();
-      "default_action_traffic": test_default_action_traffic();
-      "place_model": test_place_model();
-      "place_near_side": test_place_near_side();
-      "place_later_block": test_place_later_block();
-      "place_one_block": test_place_one_block();
-      "place_evict_blocks": test_place_evict_blocks();
-      "place_meta_bad": test_place_meta_bad();
-      default: begin
-        bit found;
-        found = 0;
-        if (!found) run_cuckoo_test(test_name, found);
-        if (!found) run_repair_test(test_name, found);
-        if (!found) run_fault_test(test_name, found);
-        if (!found) run_full_test(test_name, found);
-        if (!found) $fatal(1, "unknown test %s", test_name);
-      end
-    endcase
+    found = 0;
+`ifdef ESN_TESTS_LOOKUP
+    if (!found) run_lookup_test(test_name, found);
+`endif
+`ifdef ESN_TESTS_PROTECTION
+    if (!found) run_protection_test(test_name, found);
+`endif
+`ifdef ESN_TESTS_CUCKOO
+    if (!found) run_cuckoo_test(test_name, found);
+`endif
+`ifdef ESN_TESTS_REPAIR
+    if (!found) run_repair_test(test_name, found);
+`endif
+`ifdef ESN_TESTS_FAULTS
+    if (!found) run_fault_test(test_name, found);
+`endif
+`ifdef ESN_TESTS_FULL
+    if (!found) run_full_test(test_name, found);
+`endif
+    if (!found) $fatal(1, "unknown test %s", test_name);
   end
 
   // WATCHDOG
