@@ -1003,11 +1003,14 @@ package esn_ref_pkg;
     // must agree with it, and an unknown one is taken from it unless a
     // committed column has bad metadata. Returns what disagrees, or "".
     function string read_placement(ref_column_t seen[NumCols]);
-      foreach (seen[i])
-        seen[i].mac = seen[i].valid && seen[i].rule < NumRules && spec_uses_mac(rules[seen[i].rule].spec);
+      ref_column_t taken[NumCols];
       if (!placement_known) begin
         foreach (seen[i]) if (seen[i].valid && meta_bad[i]) return "";
-        placement.map = seen;
+        taken = seen;
+        foreach (taken[i])
+          taken[i].mac = taken[i].valid && taken[i].rule < NumRules &&
+                         spec_uses_mac(rules[taken[i].rule].spec);
+        placement.map = taken;
         placement_known = 1;
         return "";
       end
