@@ -673,8 +673,9 @@ The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
 STS_PASSES is read before the pop of each insert, modify and move status,
-only when a read of it at start-up answers OKAY. Tests that push a command
-alone read it for every opcode. Every word read is checked in the status
+only when a read of it at start-up answers OKAY. The placement and
+full-size tests, which pop the status of a command pushed alone themselves,
+read it for every opcode. Every word read is checked in the status
 check before it is sampled: an OK insert, modify or move must post the pass
 count and eviction bit of the interface document (Placement), and every
 other status must post 0.
@@ -692,9 +693,34 @@ the one that gives the word read, or becomes unknown when both give the same
 word or none was read. A modify that would evict its own old version is not
 predicted at all, and its word is not checked. An unknown map stays so until
 the next full read, which the model then takes over unless a committed
-column holds flipped metadata there. Each test
-prints how many statuses were checked and how many placements were left
-unpredicted.
+column holds flipped metadata there. Each test prints how many statuses
+were checked and how many placements were left unpredicted.
+
+The pass-count check and the map comparison were each run once against a
+broken copy, outside the repository, and failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - broken copy
+     - seen
+   * - mac_evict
+     - mutant m041 of the mutant table (update status post, eviction test
+       inverted)
+     - STS_PASSES 0x0001_0001 for the first insert of the fill
+   * - updates
+     - the model's pass count one too high
+     - STS_PASSES 1 where 2 was expected
+   * - place_near_side
+     - the model's map keeping deleted rules
+     - an OK insert where the model's map gives RULES_FULL
+   * - place_near_side
+     - the model's map giving each placed rule the wrong priority
+     - COLUMN_INFO disagreeing with the model's map after the fill
+
+cuckoo_chain was run once with its two-move phase expecting three moves
+and failed there.
 
 Every run that passes prints one line per bin it hit (``COVER`` followed by
 the bin's name as Verilator gives it and the count) and a closing line with
