@@ -212,10 +212,12 @@ Verification
   follows the one whose count was read, but the tests that predict a whole
   command (``place_step``) take the higher column.
 * A modify that turns a rule sitting in a MAC block into a MAC rule, which
-  would evict its own old version, is not predicted. Its pass count is not
-  checked, and the model's map stays unknown until the next full read of
-  COLUMN_INFO. A test that never reads the whole map checks no pass count
-  after such a modify, or after a tie whose two outcomes give the same count.
+  may evict its own old version (a third candidate of cost 0 in
+  ``mac_evict``), is not predicted. Its pass count is not checked, and the
+  model's map stays unknown until the next full read of COLUMN_INFO. A test
+  that never reads the whole map checks no pass count after such a modify,
+  or after a tie whose two outcomes give the same count. ``mac_evict`` reads
+  the map after each of its steps for this reason.
 * ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
   on the reduced build only, because the metadata flip is built for that
   build. A flipped priority bit is not tested in placement.

@@ -690,8 +690,9 @@ with it. The rules leave two cases open. Two eviction candidates of one
 block can have the same cost and side (the columns on both sides of the new
 rule's place, cost 0). Then either outcome's word passes, and the map follows
 the one that gives the word read, or becomes unknown when both give the same
-word or none was read. A modify that would evict its own old version is not
-predicted at all, and its word is not checked. An unknown map stays so until
+word or none was read. A modify or move whose old column ties with them, or
+that would evict its own old version, is not predicted at all, and its word
+is not checked. An unknown map stays so until
 the next full read, which the model then takes over unless a committed
 column holds flipped metadata there. Each test prints how many statuses
 were checked and how many placements were left unpredicted.

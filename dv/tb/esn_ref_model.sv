@@ -465,9 +465,8 @@ package esn_ref_pkg;
         // eviction: least cost of R over the candidates, earlier block
         // first, then the upper side
         bit found;
-        int tie_with;
+        int ties[$];
         found = 0;
-        tie_with = -1;
         for (int b = 0; b < NumMacBlocks; b++) begin
           if (bad_block[b]) continue;
           for (int k = BlockCols - 1; k >= 0; k--) begin
@@ -478,23 +477,23 @@ package esn_ref_pkg;
                 (here.cost == p.spot.cost && here.block == p.spot.block && here.side > p.spot.side)) begin
               p.spot = here;
               p.evicted_from = c;
-              tie_with = -1;
+              ties.delete();
             end else if (here.cost == p.spot.cost && here.block == p.spot.block &&
                          here.side == p.spot.side) begin
-              tie_with = c;
+              ties.push_back(c);
             end
             found = 1;
           end
         end
         if (found) begin
-          // Two candidates of one block at the same cost and side (the two
-          // columns next to R's place, both cost 0) have no rule, so both
-          // outcomes are kept. A modify that would evict its own old
-          // version has none either.
-          unsure = tie_with >= 0 || map[p.evicted_from].rule == rule;
-          if (tie_with >= 0 && map[tie_with].rule != rule) begin
+          // Candidates of one block at the same cost and side (the columns
+          // next to R's place, cost 0) have no rule. Of two, both outcomes
+          // are kept. The old version of a modified or moved rule is a
+          // third one there, and its eviction is not predicted.
+          unsure = ties.size() > 0 || map[p.evicted_from].rule == rule;
+          if (ties.size() == 1 && map[ties[0]].rule != rule && map[p.evicted_from].rule != rule) begin
             other = p;
-            other_valid = evict_outcome(tie_with, rule, prio, other);
+            other_valid = evict_outcome(ties[0], rule, prio, other);
           end
           if (evict_outcome(p.evicted_from, rule, prio, p)) return p;
         end
@@ -979,7 +978,7 @@ package esn_ref_pkg;
         if (!placement.other_valid || !read || passes_word(p) == passes_word(placement.other)) begin
           placement_known = 0;
           placement_lost = $sformatf("version %0d, opcode %0d rule %0d: %s", version, c.opcode, c.rule,
-                                     !placement.other_valid ? "a modify evicting its own old version" :
+                                     !placement.other_valid ? "an eviction between more than two candidates or of the rule's own old version" :
                                      !read ? "two eviction candidates, STS_PASSES not read" :
                                      "two eviction candidates with the same pass count");
           return;
