@@ -185,14 +185,6 @@ Behaviour to note
   two seeds make two one-shift updates and one eviction each (10,040 to
   35,077 cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were
   not read for update times after placement by least shifts.
-* ``vmap_s1`` fails in Verilator with seed 1 and is listed in
-  ``dv/known_failing.list``: after a flipped count bit is corrected,
-  protocol entry 12 holds a reference count of 2 in both copies where the
-  testbench's model expects 3. It passes in the simulator with seeds 1 to
-  10 and in Verilator with seeds 3 to 6. The failure appeared after the
-  correction moved to the cycle after its report and has not been
-  diagnosed. It may be a lost reference count, which would let an entry be
-  freed while a rule still uses it, or a fault of the testbench's model.
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.

@@ -86,6 +86,7 @@ module tb_esn_vmap;
   int unsigned                count_reports;
   int unsigned                count_fixed;
   int unsigned                count_by_update;  // flipped copies rewritten by a take or release
+  int unsigned                races;  // corrections placed beside a take or release
 
   // A take neither hits nor reuses an entry with bad parity.
   function automatic int unsigned eth_lookup(input logic [EthTypeW-1:0] value);
@@ -478,6 +479,35 @@ module tb_esn_vmap;
     model_edge();
   endtask
 
+  // One cycle with idle slots and at most one take or release, of one entry.
+  task automatic directed_cycle(input logic adv, input logic proto_table, input logic take,
+                                input logic drop, input int unsigned entry);
+    @(negedge clk);
+    check_stage2();
+    intake_slot[StageHash] = intake_adv ? intake_slot[StageKey] : intake_slot[StageHash];
+    intake_adv = adv;
+    intake_slot[StageKey] = '0;
+    intake_slot[StageKey].kind = SlotIdle;
+    eth_ctl = '0;
+    proto_ctl = '0;
+    if (proto_table) begin
+      proto_ctl.value = proto_value[entry];
+      proto_ctl.take = take;
+      proto_ctl.drop = drop;
+      proto_ctl.code = ProtoCodeW'(entry);
+    end else begin
+      eth_ctl.value = eth_value[entry];
+      eth_ctl.take = take;
+      eth_ctl.drop = drop;
+      eth_ctl.code = EthCodeW'(entry);
+    end
+    take_last = take;
+    #1;
+    check_query();
+    check_report();
+    model_edge();
+  endtask
+
   // PARITY ERRORS
   // A stored bit of one entry is flipped through the hierarchy, once, and
   // traffic runs. An entry that no rule references is zeroed by the block at
@@ -506,14 +536,13 @@ module tb_esn_vmap;
     end
   endtask
 
-  // WAY BACK
-  // A referenced entry goes bad (its parity bit, or its valid bit) and rules
-  // keep being taken and released. Takes of its value must go elsewhere, and
-  // the release of its last reference must zero it with good parity.
-  task automatic way_back_case(input logic proto_table, input logic valid_bit);
-    int unsigned entry;
+  // A referenced entry with at least two references and no error, picked
+  // under random traffic once every take has landed.
+  task automatic pick_referenced(input logic proto_table, output int unsigned entry,
+                                 output bit found);
     int unsigned guard;
     guard = 0;
+    found = 1'b0;
     do begin
       cycle(10, 60);
       // let a take land before the entry is picked and damaged
@@ -524,7 +553,21 @@ module tb_esn_vmap;
         fail("no referenced entry to damage");
         return;
       end
-    end while (proto_table ? (proto_count[entry] < 2) : (eth_count[entry] < 2));
+    end while ((proto_table ? (proto_count[entry] < 2) : (eth_count[entry] < 2))
+               || (proto_table ? proto_error(entry) : eth_error(entry)));
+    found = 1'b1;
+  endtask
+
+  // WAY BACK
+  // A referenced entry goes bad (its parity bit, or its valid bit) and rules
+  // keep being taken and released. Takes of its value must go elsewhere, and
+  // the release of its last reference must zero it with good parity.
+  task automatic way_back_case(input logic proto_table, input logic valid_bit);
+    int unsigned entry;
+    int unsigned guard;
+    bit found;
+    pick_referenced(proto_table, entry, found);
+    if (!found) return;
     @(posedge clk);
     #1;
     if (!proto_table && valid_bit) begin
@@ -562,8 +605,12 @@ module tb_esn_vmap;
     repeat (200) cycle(20, 40);
   endtask
 
-  // both copies hold the model's count with good parity
+  // Both copies hold the model's count with good parity. The model already
+  // holds the coming edge, so the entry is read after it, where a take
+  // pulsed in the last cycle has been written.
   task automatic check_counts(input logic proto_table, input int unsigned entry);
+    @(posedge clk);
+    #1;
     if (!proto_table && ((dut.eth_entry_q[entry].count != RefCountW'(eth_count[entry])) ||
         (dut.eth_entry_q[entry].count_copy != RefCountW'(eth_count[entry])) ||
         (^{dut.eth_entry_q[entry].count, dut.eth_entry_q[entry].count_parity}) ||
@@ -579,6 +626,35 @@ module tb_esn_vmap;
       fail($sformatf("proto entry %0d count %0d copy %0d after correction, expected %0d", entry,
                      dut.proto_entry_q[entry].count, dut.proto_entry_q[entry].count_copy,
                      proto_count[entry]));
+    end
+  endtask
+
+  // One bit of one count copy is flipped, the parity bit for index RefCountW.
+  task automatic flip_count_bit(input logic proto_table, input logic copy,
+                                input int unsigned bit_index, input int unsigned entry);
+    if (!proto_table) begin
+      if (copy && bit_index == RefCountW) begin
+        dut.eth_entry_q[entry].copy_parity = ~dut.eth_entry_q[entry].copy_parity;
+      end else if (copy) begin
+        dut.eth_entry_q[entry].count_copy[bit_index] = ~dut.eth_entry_q[entry].count_copy[bit_index];
+      end else if (bit_index == RefCountW) begin
+        dut.eth_entry_q[entry].count_parity = ~dut.eth_entry_q[entry].count_parity;
+      end else begin
+        dut.eth_entry_q[entry].count[bit_index] = ~dut.eth_entry_q[entry].count[bit_index];
+      end
+      eth_count_flip[entry] = 1'b1;
+    end else begin
+      if (copy && bit_index == RefCountW) begin
+        dut.proto_entry_q[entry].copy_parity = ~dut.proto_entry_q[entry].copy_parity;
+      end else if (copy) begin
+        dut.proto_entry_q[entry].count_copy[bit_index] =
+            ~dut.proto_entry_q[entry].count_copy[bit_index];
+      end else if (bit_index == RefCountW) begin
+        dut.proto_entry_q[entry].count_parity = ~dut.proto_entry_q[entry].count_parity;
+      end else begin
+        dut.proto_entry_q[entry].count[bit_index] = ~dut.proto_entry_q[entry].count[bit_index];
+      end
+      proto_count_flip[entry] = 1'b1;
     end
   endtask
 
@@ -607,30 +683,7 @@ module tb_esn_vmap;
     @(posedge clk);
     #1;
     bit_index = $urandom_range(RefCountW);
-    if (!proto_table) begin
-      if (copy && bit_index == RefCountW) begin
-        dut.eth_entry_q[entry].copy_parity = ~dut.eth_entry_q[entry].copy_parity;
-      end else if (copy) begin
-        dut.eth_entry_q[entry].count_copy[bit_index] = ~dut.eth_entry_q[entry].count_copy[bit_index];
-      end else if (bit_index == RefCountW) begin
-        dut.eth_entry_q[entry].count_parity = ~dut.eth_entry_q[entry].count_parity;
-      end else begin
-        dut.eth_entry_q[entry].count[bit_index] = ~dut.eth_entry_q[entry].count[bit_index];
-      end
-      eth_count_flip[entry] = 1'b1;
-    end else begin
-      if (copy && bit_index == RefCountW) begin
-        dut.proto_entry_q[entry].copy_parity = ~dut.proto_entry_q[entry].copy_parity;
-      end else if (copy) begin
-        dut.proto_entry_q[entry].count_copy[bit_index] =
-            ~dut.proto_entry_q[entry].count_copy[bit_index];
-      end else if (bit_index == RefCountW) begin
-        dut.proto_entry_q[entry].count_parity = ~dut.proto_entry_q[entry].count_parity;
-      end else begin
-        dut.proto_entry_q[entry].count[bit_index] = ~dut.proto_entry_q[entry].count[bit_index];
-      end
-      proto_count_flip[entry] = 1'b1;
-    end
+    flip_count_bit(proto_table, copy, bit_index, entry);
 
     // no takes or releases until the report has come
     reports_before = count_reports;
@@ -656,37 +709,14 @@ module tb_esn_vmap;
     int unsigned entry;
     int unsigned guard;
     int unsigned updates_before;
-    guard = 0;
-    do begin
-      cycle(10, 60);
-      // let a take land before the entry is picked and damaged
-      if (take_last) cycle(10, 0);
-      entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
-      guard++;
-      if (guard > 5000) begin
-        fail("no referenced entry to damage");
-        return;
-      end
-    end while ((proto_table ? (proto_count[entry] < 2) : (eth_count[entry] < 2))
-               || (proto_table ? proto_error(entry) : eth_error(entry)));
+    bit found;
+    pick_referenced(proto_table, entry, found);
+    if (!found) return;
     @(posedge clk);
     #1;
-    if (!proto_table && copy) begin
-      dut.eth_entry_q[entry].count_copy[0] = ~dut.eth_entry_q[entry].count_copy[0];
-    end else if (!proto_table) begin
-      dut.eth_entry_q[entry].count[0] = ~dut.eth_entry_q[entry].count[0];
-    end else if (copy) begin
-      dut.proto_entry_q[entry].count_copy[0] = ~dut.proto_entry_q[entry].count_copy[0];
-    end else begin
-      dut.proto_entry_q[entry].count[0] = ~dut.proto_entry_q[entry].count[0];
-    end
-    if (proto_table) begin
-      proto_count_flip[entry] = 1'b1;
-      drain_proto = entry;
-    end else begin
-      eth_count_flip[entry] = 1'b1;
-      drain_eth = entry;
-    end
+    flip_count_bit(proto_table, copy, 0, entry);
+    if (proto_table) drain_proto = entry;
+    else drain_eth = entry;
     updates_before = count_by_update;
     guard = 0;
     while (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
@@ -705,6 +735,56 @@ module tb_esn_vmap;
     cycle(10, 0);
     check_counts(proto_table, entry);
     repeat (200) cycle(20, 40);
+  endtask
+
+  // CORRECTION BESIDE A TAKE OR RELEASE
+  // A count copy of a referenced entry is flipped and the entry is reported
+  // in cycle 0, so its correction falls on the edge that ends cycle 1. One
+  // take or release of the same entry is placed around those edges, and
+  // both copies must then hold the model's count. Cycle 1 advances too, so
+  // the entry is reported a second time while its correction waits.
+  typedef enum int unsigned {
+    RaceTakeAtReport,  // pulsed in cycle -1, written on the report edge
+    RaceTakeAtFix,  // pulsed in cycle 0, written on the correction edge
+    RaceTakeAfterFix,  // pulsed in cycle 1, written the edge after
+    RaceDropAtReport,  // in cycle 0
+    RaceDropAtFix,  // in cycle 1
+    RaceDropAfterFix,  // in cycle 2
+    RaceCount
+  } race_e;
+
+  task automatic fix_race_case(input logic proto_table, input race_e race);
+    int unsigned entry;
+    int unsigned reports_before;
+    bit found;
+    pick_referenced(proto_table, entry, found);
+    if (!found) return;
+    if (any_eth_error() || any_proto_error()) begin
+      fail("a value-map error is left over before the correction case");
+      return;
+    end
+
+    // idle slots into stage 1, then hold
+    directed_cycle(1'b1, proto_table, 1'b0, 1'b0, entry);
+    directed_cycle(1'b1, proto_table, 1'b0, 1'b0, entry);
+    directed_cycle(1'b0, proto_table, 1'b0, 1'b0, entry);
+    @(posedge clk);
+    #1;
+    flip_count_bit(proto_table, 1'($urandom_range(1)), $urandom_range(RefCountW), entry);
+
+    reports_before = count_reports;
+    directed_cycle(1'b0, proto_table, race == RaceTakeAtReport, 1'b0, entry);
+    directed_cycle(1'b1, proto_table, race == RaceTakeAtFix, race == RaceDropAtReport, entry);
+    directed_cycle(1'b1, proto_table, race == RaceTakeAfterFix, race == RaceDropAtFix, entry);
+    directed_cycle(1'b0, proto_table, 1'b0, race == RaceDropAfterFix, entry);
+    directed_cycle(1'b0, proto_table, 1'b0, 1'b0, entry);
+    if (count_reports == reports_before) fail($sformatf("race %s: no count report", race.name()));
+    check_counts(proto_table, entry);
+    if (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
+      fail($sformatf("race %s: count flip of entry %0d left", race.name(), entry));
+    end
+    races++;
+    repeat (50) cycle(20, 40);
   endtask
 
   // WATCHDOG
@@ -741,6 +821,7 @@ module tb_esn_vmap;
     count_reports = 0;
     count_fixed = 0;
     count_by_update = 0;
+    races = 0;
     errors = 0;
     checks = 0;
     takes = 0;
@@ -806,10 +887,18 @@ module tb_esn_vmap;
     count_update_case(1'b1, 1'b1);
     if (count_fixed < 6) fail("count copies were not rewritten from the scrub");
 
+    // Corrections beside takes and releases, in both tables.
+    for (int race = 0; race < RaceCount; race++) begin
+      fix_race_case(1'b0, race_e'(race));
+      fix_race_case(1'b1, race_e'(race));
+    end
+    if (races != 2 * RaceCount) fail("a correction case did not run");
+
     $display("checks %0d takes %0d drops %0d full %0d reports %0d zeroed %0d", checks, takes,
              drops, full_seen, reports, zeroed);
     $display("count reports %0d, count copies rewritten by the scrub %0d, by updates %0d",
              count_reports, count_fixed, count_by_update);
+    $display("corrections beside a take or release %0d", races);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
