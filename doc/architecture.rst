@@ -652,13 +652,19 @@ can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
 ``scrub_update_logged`` (the entry, valid for one cycle) rise in the next
 cycle, when the entry is visible in the log.
 
+The value map answers the update engine's query (hit, room and code) from a
+register, in the cycle after the value is presented, so no path runs through
+the value map from the update engine's value to its answer. The answer
+reflects the entries as they read in the cycle of the query, before a take or
+release of that cycle's edge.
+
 A value-map take is written one cycle after its pulse, from a registered
 one-hot entry select, to keep the reference-count increment off the update
 engine's command path. The update engine sends no take or drop in that cycle,
 which its checker and the value-map checker assert. It loads the taken codes
-into the new rule entry in that cycle too, from the map answer it registered
-in the take cycle, so the value compare does not reach the entry's enable
-logic.
+into the new rule entry in that cycle too, from the answer the value map
+registered in the take cycle, so the value compare does not reach the entry's
+enable logic.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.

@@ -205,15 +205,13 @@ module esn_update
   );
 
   // VALUE MAP ROOM
-  // The map answers are registered, and so are the room and spec checks made
-  // from them, before they steer the sequencer. Both are only used in the
-  // map state, which is entered at least two cycles after the command's
-  // values were first presented to the maps. The codes of a take are loaded
-  // in the cycle after it from the answer registered in the take cycle,
-  // which is the entry the map takes, to keep the value compare off the
-  // rule entry's enable logic.
-  esn_vmap_eth_sts_t   eth_sts_q;
-  esn_vmap_proto_sts_t proto_sts_q;
+  // The value maps register their answers, and the room and spec checks made
+  // from them are registered here before they steer the sequencer. Both are
+  // only used in the map state, which is entered at least two cycles after
+  // the command's values were first presented to the maps. The codes of a
+  // take are loaded in the cycle after it from the answer registered in the
+  // take cycle, which is the entry the map takes, to keep the value compare
+  // off the rule entry's enable logic.
   logic                eth_needed;
   logic                proto_needed;
   logic                map_full;
@@ -223,19 +221,15 @@ module esn_update
 
   assign eth_needed = !check_pass.eth_any;
   assign proto_needed = !check_pass.proto_any;
-  assign map_full = (eth_needed && !eth_sts_q.hit && !eth_sts_q.room) ||
-      (proto_needed && !proto_sts_q.hit && !proto_sts_q.room);
+  assign map_full = (eth_needed && !vmap_update_eth_sts.hit && !vmap_update_eth_sts.room) ||
+      (proto_needed && !vmap_update_proto_sts.hit && !vmap_update_proto_sts.room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eth_sts_q     <= '0;
-      proto_sts_q   <= '0;
       map_full_q    <= 1'b0;
       spec_differ_q <= 1'b0;
       map_take_q    <= 1'b0;
     end else begin
-      eth_sts_q     <= vmap_update_eth_sts;
-      proto_sts_q   <= vmap_update_proto_sts;
       map_full_q    <= map_full;
       spec_differ_q <= spec_differ;
       map_take_q    <= (state_q == SeqTake);
@@ -572,8 +566,8 @@ module esn_update
       .derived_eth_code  (derived_eth_code),
       .derived_proto_code(derived_proto_code),
       .map_code_load     (map_take_q),
-      .map_eth_code      (eth_needed ? eth_sts_q.code : '0),
-      .map_proto_code    (proto_needed ? proto_sts_q.code : '0),
+      .map_eth_code      (eth_needed ? vmap_update_eth_sts.code : '0),
+      .map_proto_code    (proto_needed ? vmap_update_proto_sts.code : '0),
       .pm_done           (pm_done),
       .pm_skipped        (pm_skipped),
       .pm_engine         (pm_engine),
@@ -680,8 +674,8 @@ module esn_update
       .new_entry                (new_q),
       .check_pass               (check_pass),
       .check_mac                (check_mac),
-      .vmap_update_eth_sts      (eth_sts_q),
-      .vmap_update_proto_sts    (proto_sts_q),
+      .vmap_update_eth_sts      (vmap_update_eth_sts),
+      .vmap_update_proto_sts    (vmap_update_proto_sts),
       .probe_done               ((state_q == SeqPmCheck) && pm_done),
       .probe_engine             (pm_engine),
       .probe_skipped            (pm_skipped),

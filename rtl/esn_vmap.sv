@@ -138,35 +138,53 @@ module esn_vmap
     end
   end
 
+  esn_vmap_eth_sts_t   eth_query_sts;
+  esn_vmap_proto_sts_t proto_query_sts;
+
   always_comb begin
-    vmap_update_eth_sts = '0;
-    vmap_update_eth_sts.hit = |eth_query_hit;
-    vmap_update_eth_sts.room = |eth_free;
+    eth_query_sts = '0;
+    eth_query_sts.hit = |eth_query_hit;
+    eth_query_sts.room = |eth_free;
     for (int i = NumEthEntries - 1; i >= 0; i--) begin
-      if (eth_free[i] && !vmap_update_eth_sts.hit) begin
-        vmap_update_eth_sts.code = EthCodeW'(i);
+      if (eth_free[i] && !eth_query_sts.hit) begin
+        eth_query_sts.code = EthCodeW'(i);
       end
     end
     for (int i = 0; i < NumEthEntries; i++) begin
       if (eth_query_hit[i]) begin
-        vmap_update_eth_sts.code = EthCodeW'(i);
+        eth_query_sts.code = EthCodeW'(i);
       end
     end
   end
 
   always_comb begin
-    vmap_update_proto_sts = '0;
-    vmap_update_proto_sts.hit = |proto_query_hit;
-    vmap_update_proto_sts.room = |proto_free;
+    proto_query_sts = '0;
+    proto_query_sts.hit = |proto_query_hit;
+    proto_query_sts.room = |proto_free;
     for (int i = NumProtoEntries - 1; i >= 0; i--) begin
-      if (proto_free[i] && !vmap_update_proto_sts.hit) begin
-        vmap_update_proto_sts.code = ProtoCodeW'(i);
+      if (proto_free[i] && !proto_query_sts.hit) begin
+        proto_query_sts.code = ProtoCodeW'(i);
       end
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
       if (proto_query_hit[i]) begin
-        vmap_update_proto_sts.code = ProtoCodeW'(i);
+        proto_query_sts.code = ProtoCodeW'(i);
       end
+    end
+  end
+
+  // ANSWER REGISTER
+  // The answer leaves the unit from a register, so no path runs from the
+  // control input to the status output. The update engine reads it in the
+  // cycle after it presents the value, and a take or release of that edge
+  // is not yet in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vmap_update_eth_sts   <= '0;
+      vmap_update_proto_sts <= '0;
+    end else begin
+      vmap_update_eth_sts   <= eth_query_sts;
+      vmap_update_proto_sts <= proto_query_sts;
     end
   end
 
@@ -218,11 +236,11 @@ module esn_vmap
       eth_take_q <= eth_take_sel;
       proto_take_q <= proto_take_sel;
       if (update_vmap_eth_ctl.take) begin
-        eth_take_hit_q <= vmap_update_eth_sts.hit;
+        eth_take_hit_q <= eth_query_sts.hit;
         eth_take_value_q <= update_vmap_eth_ctl.value;
       end
       if (update_vmap_proto_ctl.take) begin
-        proto_take_hit_q <= vmap_update_proto_sts.hit;
+        proto_take_hit_q <= proto_query_sts.hit;
         proto_take_value_q <= update_vmap_proto_ctl.value;
       end
     end

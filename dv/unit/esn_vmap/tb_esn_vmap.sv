@@ -87,6 +87,13 @@ module tb_esn_vmap;
   int unsigned                count_fixed;
   int unsigned                count_by_update;  // flipped copies rewritten by a take or release
   int unsigned                races;  // corrections placed beside a take or release
+  bit                         query_valid;  // an answer is expected after the next edge
+  logic        [EthTypeW-1:0] query_eth_value;
+  int unsigned                query_eth_hit;
+  int unsigned                query_eth_free;
+  logic        [  ProtoW-1:0] query_proto_value;
+  int unsigned                query_proto_hit;
+  int unsigned                query_proto_free;
 
   // A take neither hits nor reuses an entry with bad parity.
   function automatic int unsigned eth_lookup(input logic [EthTypeW-1:0] value);
@@ -176,17 +183,31 @@ module tb_esn_vmap;
   endtask
 
   // QUERY CHECK
+  // The answer is registered. The one read after the falling edge is that of
+  // the values driven in the last cycle, against the entries as they read
+  // before the edge, so it is expected then and checked in the next cycle.
+  task automatic expect_query();
+    query_eth_value = eth_ctl.value;
+    query_eth_hit = eth_lookup(eth_ctl.value);
+    query_eth_free = eth_first_free();
+    query_proto_value = proto_ctl.value;
+    query_proto_hit = proto_lookup(proto_ctl.value);
+    query_proto_free = proto_first_free();
+    query_valid = 1'b1;
+  endtask
+
   task automatic check_query();
     int unsigned hit;
     int unsigned free;
-    hit  = eth_lookup(eth_ctl.value);
-    free = eth_first_free();
+    if (!query_valid) return;
+    hit  = query_eth_hit;
+    free = query_eth_free;
     checks++;
     if (hit < NumEthEntries) begin
       if (!eth_sts.hit || (eth_sts.code != EthCodeW'(hit))) begin
         fail($sformatf(
              "eth query %h: hit %0b code %0d, expected hit code %0d",
-             eth_ctl.value,
+             query_eth_value,
              eth_sts.hit,
              eth_sts.code,
              hit
@@ -196,20 +217,20 @@ module tb_esn_vmap;
                  ((free < NumEthEntries) && (eth_sts.code != EthCodeW'(free)))) begin
       fail($sformatf(
            "eth query %h: hit %0b room %0b code %0d, expected free %0d",
-           eth_ctl.value,
+           query_eth_value,
            eth_sts.hit,
            eth_sts.room,
            eth_sts.code,
            free
            ));
     end
-    hit  = proto_lookup(proto_ctl.value);
-    free = proto_first_free();
+    hit  = query_proto_hit;
+    free = query_proto_free;
     if (hit < NumProtoEntries) begin
       if (!proto_sts.hit || (proto_sts.code != ProtoCodeW'(hit))) begin
         fail($sformatf(
              "proto query %h: hit %0b code %0d, expected hit code %0d",
-             proto_ctl.value,
+             query_proto_value,
              proto_sts.hit,
              proto_sts.code,
              hit
@@ -219,7 +240,7 @@ module tb_esn_vmap;
                  ((free < NumProtoEntries) && (proto_sts.code != ProtoCodeW'(free)))) begin
       fail($sformatf(
            "proto query %h: hit %0b room %0b code %0d, expected free %0d",
-           proto_ctl.value,
+           query_proto_value,
            proto_sts.hit,
            proto_sts.room,
            proto_sts.code,
@@ -471,10 +492,11 @@ module tb_esn_vmap;
   task automatic cycle(input int unsigned stall_pct, input int unsigned op_pct);
     @(negedge clk);
     check_stage2();
+    check_query();
     intake_slot[StageHash] = intake_adv ? intake_slot[StageKey] : intake_slot[StageHash];
     drive_random(stall_pct, op_pct);
     #1;
-    check_query();
+    expect_query();
     check_report();
     model_edge();
   endtask
@@ -484,6 +506,7 @@ module tb_esn_vmap;
                                 input logic drop, input int unsigned entry);
     @(negedge clk);
     check_stage2();
+    check_query();
     intake_slot[StageHash] = intake_adv ? intake_slot[StageKey] : intake_slot[StageHash];
     intake_adv = adv;
     intake_slot[StageKey] = '0;
@@ -503,7 +526,7 @@ module tb_esn_vmap;
     end
     take_last = take;
     #1;
-    check_query();
+    expect_query();
     check_report();
     model_edge();
   endtask
@@ -822,6 +845,7 @@ module tb_esn_vmap;
     count_fixed = 0;
     count_by_update = 0;
     races = 0;
+    query_valid = 1'b0;
     errors = 0;
     checks = 0;
     takes = 0;
