@@ -633,7 +633,9 @@ default action, no hit and rule 0. Idle slots read row ``arg`` of every table
 and check it the same way. A unit reports at most one error per slot (the
 lowest table number), on the advance that moves the slot out of its check
 stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
-slots do not.
+slots do not. The value map registers its report, so it reaches esn_scrub one
+cycle after that advance and the advance enable does not run through the
+value map to the scrubber.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of

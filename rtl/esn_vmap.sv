@@ -465,18 +465,32 @@ module esn_vmap
     end
   end
 
+  esn_err_rpt_t report_s1;
+
   always_comb begin
-    vmap_scrub_err = '0;
+    report_s1 = '0;
     if (eth_report) begin
-      vmap_scrub_err.valid = 1'b1;
-      vmap_scrub_err.table_id = TblVmapEth;
-      vmap_scrub_err.part = ErrPartW'(eth_count_part);
-      vmap_scrub_err.row = ErrRowW'(eth_bad_row);
+      report_s1.valid = 1'b1;
+      report_s1.table_id = TblVmapEth;
+      report_s1.part = ErrPartW'(eth_count_part);
+      report_s1.row = ErrRowW'(eth_bad_row);
     end else if (proto_report) begin
-      vmap_scrub_err.valid = 1'b1;
-      vmap_scrub_err.table_id = TblVmapProto;
-      vmap_scrub_err.part = ErrPartW'(proto_count_part);
-      vmap_scrub_err.row = ErrRowW'(proto_bad_row);
+      report_s1.valid = 1'b1;
+      report_s1.table_id = TblVmapProto;
+      report_s1.part = ErrPartW'(proto_count_part);
+      report_s1.row = ErrRowW'(proto_bad_row);
+    end
+  end
+
+  // REPORT REGISTER
+  // The report leaves the unit from a register, so the advance enable and
+  // the stage 1 slot do not run through the unit to the scrubber. The error
+  // is logged one cycle later, and the correction keeps its own timing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vmap_scrub_err <= '0;
+    end else begin
+      vmap_scrub_err <= report_s1;
     end
   end
 

@@ -94,6 +94,10 @@ module tb_esn_vmap;
   logic        [  ProtoW-1:0] query_proto_value;
   int unsigned                query_proto_hit;
   int unsigned                query_proto_free;
+  logic                       report_valid;  // a report is expected after the next edge
+  logic                       report_proto_table;
+  int unsigned                report_row;
+  logic        [ErrPartW-1:0] report_part;
 
   // A take neither hits nor reuses an entry with bad parity.
   function automatic int unsigned eth_lookup(input logic [EthTypeW-1:0] value);
@@ -428,47 +432,41 @@ module tb_esn_vmap;
     end
   endtask
 
-  task automatic check_report();
-    int unsigned row;
-    logic expect_valid;
-    logic [ErrPartW-1:0] expect_part;
-    expect_valid = intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle}) &&
+  // REPORT CHECK
+  // The report is registered too, so it is expected from the entries and the
+  // slot of this cycle and checked after the edge.
+  task automatic expect_report();
+    report_valid = intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle}) &&
         (any_eth_error() || any_proto_error());
-    if (scrub_err.valid != expect_valid) begin
-      fail($sformatf("scrub report valid %0b, expected %0b", scrub_err.valid, expect_valid));
-    end else if (expect_valid) begin
-      reports++;
-      row = 0;
-      if (any_eth_error()) begin
-        while (!eth_error(row)) row++;
-        expect_part = eth_bad[row] ? 0 : 1;
-        if ((scrub_err.table_id != TblVmapEth) || (scrub_err.row != ErrRowW'(row)) ||
-            (scrub_err.part != expect_part)) begin
-          fail($sformatf(
-               "report table %0d part %0d row %0d, expected eth part %0d row %0d",
-               scrub_err.table_id,
-               scrub_err.part,
-               scrub_err.row,
-               expect_part,
-               row
-               ));
-        end
-      end else begin
-        while (!proto_error(row)) row++;
-        expect_part = proto_bad[row] ? 0 : 1;
-        if ((scrub_err.table_id != TblVmapProto) || (scrub_err.row != ErrRowW'(row)) ||
-            (scrub_err.part != expect_part)) begin
-          fail($sformatf(
-               "report table %0d part %0d row %0d, expected proto part %0d row %0d",
-               scrub_err.table_id,
-               scrub_err.part,
-               scrub_err.row,
-               expect_part,
-               row
-               ));
-        end
-      end
-      if (expect_part == 1) count_reports++;
+    if (!report_valid) return;
+    reports++;
+    report_row = 0;
+    report_proto_table = !any_eth_error();
+    if (!report_proto_table) begin
+      while (!eth_error(report_row)) report_row++;
+      report_part = eth_bad[report_row] ? 0 : 1;
+    end else begin
+      while (!proto_error(report_row)) report_row++;
+      report_part = proto_bad[report_row] ? 0 : 1;
+    end
+    if (report_part == 1) count_reports++;
+  endtask
+
+  task automatic check_report();
+    if (scrub_err.valid != report_valid) begin
+      fail($sformatf("scrub report valid %0b, expected %0b", scrub_err.valid, report_valid));
+    end else if (report_valid && ((scrub_err.table_id != (report_proto_table ? TblVmapProto :
+        TblVmapEth)) || (scrub_err.row != ErrRowW'(report_row)) ||
+        (scrub_err.part != report_part))) begin
+      fail($sformatf(
+           "report table %0d part %0d row %0d, expected %s part %0d row %0d",
+           scrub_err.table_id,
+           scrub_err.part,
+           scrub_err.row,
+           report_proto_table ? "proto" : "eth",
+           report_part,
+           report_row
+           ));
     end
   endtask
 
@@ -493,11 +491,12 @@ module tb_esn_vmap;
     @(negedge clk);
     check_stage2();
     check_query();
+    check_report();
     intake_slot[StageHash] = intake_adv ? intake_slot[StageKey] : intake_slot[StageHash];
     drive_random(stall_pct, op_pct);
     #1;
     expect_query();
-    check_report();
+    expect_report();
     model_edge();
   endtask
 
@@ -507,6 +506,7 @@ module tb_esn_vmap;
     @(negedge clk);
     check_stage2();
     check_query();
+    check_report();
     intake_slot[StageHash] = intake_adv ? intake_slot[StageKey] : intake_slot[StageHash];
     intake_adv = adv;
     intake_slot[StageKey] = '0;
@@ -527,7 +527,7 @@ module tb_esn_vmap;
     take_last = take;
     #1;
     expect_query();
-    check_report();
+    expect_report();
     model_edge();
   endtask
 
@@ -846,6 +846,7 @@ module tb_esn_vmap;
     count_by_update = 0;
     races = 0;
     query_valid = 1'b0;
+    report_valid = 1'b0;
     errors = 0;
     checks = 0;
     takes = 0;
