@@ -21,9 +21,15 @@ Timing
   to the RTL, except esn_pfxmgr, whose proof ended without an answer after
   its budget of 3,600 s with 565 compare points undecided, which counts as a
   failure. The proof ran without the synthesis stages as hints.
-* ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
-  ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
-  path through the value map from port to port.
+* ``make pnr``, esn_vmap, laid out again after its query answer and its
+  error report were registered: every net routed, no router DRC violation,
+  setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
+  and 19.5 ps at BC, and the routed netlist proved equal to the RTL. Every
+  output now comes from a register. The worst setup path runs from the input
+  ``update_vmap_eth_ctl`` to the answer register. This unit was run with one
+  core. A run between the two changes, with only the answer registered, met
+  setup by 15.5 ps at WC on the path from ``intake_adv`` to
+  ``vmap_scrub_err``.
 * ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths.
@@ -50,7 +56,7 @@ Timing
   setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
   ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
   through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
+* ``make pnr``, the feed-through paths of esn_update, esn_pfx and
   esn_resolve belong to those units and were not changed here.
 * ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
   size, past the 40,000 that one layout takes, and was stopped for lack of
@@ -81,8 +87,10 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
-  are of the earlier RTL of those units.
+  described below, so the figures of esn_pfxmgr and esn_update are of the
+  earlier RTL of those units. The update engine no longer registers the
+  value-map answer itself, because the value map now does. The esn_vmap
+  figures above are of the current RTL.
 * ``make synth``, last run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
