@@ -91,7 +91,19 @@ Timing
   earlier RTL of those units. The update engine no longer registers the
   value-map answer itself, because the value map now does. The esn_vmap
   figures above are of the current RTL.
-* ``make synth``, last run, after the value-map, prefix manager, update
+* ``make synth``, run again after the value map registered its answer and
+  its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
+  running from a bit-vector stride row to the scrubber's report register.
+  The report of the netlist as written misses by 142.1 ps (engine 0's prefix
+  manager, state register to row register), with 1,027 endpoints under
+  150 ps. In that report the value-map entries meet by 4.7 ps at their worst
+  (the -82.4 ps path of the run below), and the worst value-map endpoint is
+  the answer register, -40.7 ps from the update engine's command register
+  through the value compare (127 value-map endpoints under 150 ps). That is
+  the same logic as the path to the update engine's own answer register in
+  the runs before, which read between -69.8 ps and +149.2 ps. The prefix
+  manager paths of this run were not looked into.
+* ``make synth``, previous run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
   register. The report of the netlist as written (buffer trees, wires

@@ -79,8 +79,8 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
-| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 43 ps; the netlist report misses by 82 ps, 519 endpoints under 150 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation, and 9 of them proved equal to the RTL; 5 meet at both corners; 5 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
+| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 45 ps; the netlist report misses by 142 ps, 1,027 endpoints under 150 ps | full | `make synth` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation, and 9 of them proved equal to the RTL; 6 meet at both corners; 4 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
@@ -183,7 +183,9 @@ proved equal to its RTL, and the synthesized netlist of the whole reduced
 build runs a top-level test in the simulator from unknown state. The table
 that `make pnr` prints comes from `syn/pnr_report.py`. `PNR_JOBS` lays out
 that many units side by side and `PNR_CORES` sets the cores of each; the
-figures below come from runs of two cores each, up to ten units at once.
+figures below come from runs of two cores each, up to ten units at once,
+except esn_vmap, which was laid out again alone on one core after its answer
+to the update engine and its error report were registered.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -192,7 +194,7 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
 | esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
 | esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, no answer in 3,600 s | fails equivalence |
-| esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
+| esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
 | esn_range | 70,058 | 10 | 16.6 | -101.4 | 91.4 | -156.8 | all nets, 0, equal | fails hold |
 | esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
