@@ -589,17 +589,10 @@ bit          cuckoo_table_checks = 1;
 // Commands are run by one server process, so that its body is built once.
 esn_cmd_t    cuckoo_request;
 bit          cuckoo_request_valid;
-bit          cuckoo_server_on;
 esn_status_e cuckoo_reply_code;
 int unsigned cuckoo_reply_moved;
 
 task automatic cuckoo_cmd(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
-  if (!cuckoo_server_on) begin
-    cuckoo_server_on = 1;
-    fork
-      cuckoo_server();
-    join_none
-  end
   cuckoo_request = c;
   cuckoo_request_valid = 1;
   while (cuckoo_request_valid) @(posedge clk);
@@ -614,6 +607,10 @@ task automatic cuckoo_server();
     cuckoo_request_valid = 0;
   end
 endtask
+
+`ifdef ESN_TESTS_CUCKOO
+initial cuckoo_server();
+`endif
 
 task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
   ref_codes_t       allowed;

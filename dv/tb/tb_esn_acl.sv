@@ -1001,10 +1001,6 @@ module tb_esn_acl;
     end
   endtask
 
-  `include "esn_tests.svh"
-  `include "esn_tests_faults.svh"
-  `include "esn_tests_place.svh"
-
   // TEST GROUPS
   // A file list may build the testbench for one group of tests. Verilator
   // converts every task that a test calls into one coroutine, so a model of
@@ -1017,6 +1013,10 @@ module tb_esn_acl;
 `define ESN_TESTS_FAULTS
 `define ESN_TESTS_FULL
 `endif
+
+  `include "esn_tests.svh"
+  `include "esn_tests_faults.svh"
+  `include "esn_tests_place.svh"
 
   task automatic run_lookup_test(input string name, output bit found);
     found = 1;
