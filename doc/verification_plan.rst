@@ -815,16 +815,13 @@ Formal proofs
 -------------
 
 ``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
-is undecided or runs past its time-out fails. The commit proof is held out
-of ``make formal`` for now and runs on its own (``make formal-esn_commit``),
-because it was not seen to finish on the development machine (see Known
-issues). Any proof can be run alone with ``make formal-NAME``. The harnesses
-use the reduced build, because the sizes come from ``esn_pkg``, and the
-counter proof runs at full size as well. Where a unit reads pipeline slots,
-the harness drives them through a model of the intake's slot line, so slots
-move only on an advance, keep their order and alternate in parity as they do
-in the block. Every other input is free unless the table says
-otherwise.
+is undecided or runs past its time-out fails. Any proof can be run alone
+with ``make formal-NAME``. The harnesses use the reduced build, because the
+sizes come from ``esn_pkg``, and the counter proof runs at full size as
+well. Where a unit reads pipeline slots, the harness drives them through a
+model of the intake's slot line, so slots move only on an advance, keep
+their order and alternate in parity as they do in the block. Every other
+input is free unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -857,11 +854,12 @@ otherwise.
        cycle
      - k-induction at k = 2, unbounded
    * - ``esn_commit``
-     - a commit sets a column only after that column's pass has finished
-       (every step left stage 5 in order, with no other pass in between),
-       and the commit of a modify or a move clears the old column in the
-       same slot
-     - PDR, not yet seen to close
+     - the valid mask holds a column only once that column's pass has
+       finished (every step left stage 5 in order, with no other pass in
+       between), a commit sets a column only after that pass, the commit of
+       a modify or a move clears the old column in the same slot, and the set
+       and the clear reach the mask on the same clock edge
+     - k-induction at k = 2, unbounded
 
 The counter proof keeps a ghost count per bank for the watched rule. A hit
 that leaves stage 12 adds one packet and its length to the bank of its
@@ -901,13 +899,32 @@ that is so (``a_best_hit``); the proof with that check did not finish
 within an hour on the development machine and was cut down to the first
 hits.
 
-The commit proof runs the whole update engine, with placement, against a
-slot line that grants its requests on any advance of the right parity. The
-rule table reads free data and the placement sees free block metadata, so
-the proof holds whatever the tables return. The valid mask is joined to it
-by the resolve proof. The one fact assumed in between is that a column pass
-never starts on a column in the valid mask, which is placement's to keep.
-It is checked in simulation only (``a_pass_target_free`` below).
+The commit proof runs the update engine, placement included, and the valid
+mask of ``esn_resolve`` against the slot line model. It follows one column,
+chosen freely. The rule table, the spec checks, the rebuild scans and the
+part repair are cut from the engine, and their outputs are free in every
+cycle, so the proof holds whatever they return. Placement reads free block
+metadata. The commit proof assumes exactly the following:
+
+* a reset in the first cycle (later resets are free),
+* the followed column does not change,
+* the prefix managers ask only for label-row and prefix-engine slots (slot
+  operations from the label-row read to the prefix scan),
+* a pass step that leaves stage 5 never targets a column set in the valid
+  mask. Keeping pass targets free is placement's job, and it is checked in
+  simulation only (``a_pass_target_free`` below),
+* a request is granted only on an advance of a matching parity, and slots
+  move as the slot line model moves them.
+
+A pass is 513 slots long, far deeper than any search from reset, so the
+proof rests on the ``i_`` invariants of its harness. They tie the
+sequencer's state and step count to the opcode it runs, the pending slot
+request, the pass and commit slots in the line (steps in order, no pass
+behind a commit), the tracker, the posted pass and commit operands, and the
+placement search and shift walk. Four runs of ``make formal-esn_commit``
+took 33 to 35 s of processor time (48 to 63 s of wall time) on the loaded
+development machine, with Boolector. Yices took 60 s on the same harness,
+and PDR had proved 6 of its 13 assertions after 104 s and was stopped.
 
 Each proof has a copy in concurrent assertions, bound into the design for
 every simulation that compiles it:
@@ -967,6 +984,36 @@ repository, and failed there:
        with the unit test's own result check made non-fatal
    * - ``esn_update_seq``: the pass state left after its first step
      - ``a_commit_after_pass`` in smoke
+   * - ``esn_update_slot``: the pass ending after step 511, its last step
+       never requested
+     - ``a_valid_after_pass`` and ``a_commit_after_pass`` in smoke
+
+The commit proof was run on broken copies as well, and failed on each. A
+search from reset cannot reach a commit in the real build, so the table
+also gives runs on copies whose passes are three steps long. Those searches
+used ABC's ``bmc3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - broken copy
+     - commit proof
+   * - ``esn_update_slot``: the pass ending after step 511
+     - the induction step fails on ``i_line_slots``. With three-step passes,
+       the search from reset fails at step 18 on the same invariant
+   * - ``esn_resolve``: the old column cleared one slot after the new one is
+       set
+     - the induction step fails on ``a_commit_flip``
+   * - ``esn_update_post``: the commit of a delete also setting its target
+       column
+     - the induction step fails on ``i_operands``, and the search from reset
+       at step 8. Without the ``i_`` invariants the search fails at step 15
+       on ``a_commit_after_pass``
+
+On the unbroken copy with three-step passes the proof closes as well, and a
+search from reset reaches the commit of a move that sets the followed column
+after its pass and clears the old one (step 35), with no assertion failing
+on the way. The assumptions therefore leave commits reachable.
 
 Limits of this plan
 -------------------
