@@ -10,7 +10,13 @@ branch coverage.
 The same testbench compiles against both builds:
 
 * ``dv/tb/tb.f``, the reduced build (256 rules, 4 prefix groups per engine,
-  1 MAC block), runs most tests, because a test there is short.
+  1 MAC block), runs most tests, because a test there is short. The test
+  list names it through one file list per test group (``tb_lookup.f``,
+  ``tb_protection.f``, ``tb_cuckoo.f``, ``tb_repair.f``, ``tb_faults.f``),
+  each of which defines its group and reads ``tb.f``. Verilator inlines every
+  task that a test calls into one coroutine, and a model of all the groups
+  took it about an hour to convert. A model per group takes one to three
+  minutes, and the five are built side by side.
 * ``dv/tb/tb_full.f``, the full build (1,024 rules, 16 groups, 4 MAC blocks),
   runs the full-size tests. The requirements state their rule sets and
   targets at 1,024 rules, so every target figure is taken from this build.
