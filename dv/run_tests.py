@@ -228,7 +228,8 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
     apart = write_opt_makefile(model_dir)
     with open(log_path, "a") as log:
         log.write(f"compiled at {HUGE_FUNCTION_OPT}: {' '.join(apart) or 'none'}\n")
-    command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs)]
+    command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs),
+               "-l", str(jobs)]
     outcome, make_seconds = run_command(command, log_path, root, max(1, WALL_FACTOR * timeout - int(seconds)),
                                         append=True, cpu_limit=timeout)
     seconds += make_seconds
@@ -263,8 +264,10 @@ def run_verilator(test, binary, out, root, timeout):
 
 
 # ORDER
-# The longest simulator runs start first, so that they overlap the model
-# builds, and the builds that serve most tests start before the rest.
+# Model builds start first, those that serve most tests before the rest,
+# because every Verilator run waits for its model. The longest simulator
+# runs follow, so that they overlap the builds. Each build compiles with as
+# many jobs as the run has, and none starts while the load is above that.
 def simulator_order(tests, default_timeout):
     return sorted(tests, key=lambda test: -(test["timeout"] or default_timeout))
 
@@ -291,12 +294,12 @@ def run_all(tests, root, out, jobs, timeout, build_timeout):
 
     build_times = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        long_runs = [test for test in simulator_order(in_simulator, timeout) if test["timeout"]]
-        simulator_runs = {test["name"]: pool.submit(run_simulator, test, out, root, test["timeout"])
-                          for test in long_runs}
         build_runs = {key: pool.submit(verilator_build, key, builds[key], out, root, build_timeout, jobs,
                                        COVERAGE_OPTIONS)
                       for key in build_order(builds, in_verilator)}
+        long_runs = [test for test in simulator_order(in_simulator, timeout) if test["timeout"]]
+        simulator_runs = {test["name"]: pool.submit(run_simulator, test, out, root, test["timeout"])
+                          for test in long_runs}
         for test in in_simulator:
             if test["name"] not in simulator_runs:
                 simulator_runs[test["name"]] = pool.submit(run_simulator, test, out, root, timeout)
