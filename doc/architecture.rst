@@ -633,7 +633,9 @@ default action, no hit and rule 0. Idle slots read row ``arg`` of every table
 and check it the same way. A unit reports at most one error per slot (the
 lowest table number), on the advance that moves the slot out of its check
 stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
-slots do not.
+slots do not. The value map registers its report, so it reaches esn_scrub one
+cycle after that advance and the advance enable does not run through the
+value map to the scrubber.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of
@@ -652,13 +654,19 @@ can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
 ``scrub_update_logged`` (the entry, valid for one cycle) rise in the next
 cycle, when the entry is visible in the log.
 
+The value map answers the update engine's query (hit, room and code) from a
+register, in the cycle after the value is presented, so no path runs through
+the value map from the update engine's value to its answer. The answer
+reflects the entries as they read in the cycle of the query, before a take or
+release of that cycle's edge.
+
 A value-map take is written one cycle after its pulse, from a registered
 one-hot entry select, to keep the reference-count increment off the update
 engine's command path. The update engine sends no take or drop in that cycle,
 which its checker and the value-map checker assert. It loads the taken codes
-into the new rule entry in that cycle too, from the map answer it registered
-in the take cycle, so the value compare does not reach the entry's enable
-logic.
+into the new rule entry in that cycle too, from the answer the value map
+registered in the take cycle, so the value compare does not reach the entry's
+enable logic.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.
