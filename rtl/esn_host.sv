@@ -242,6 +242,10 @@ module esn_host
   logic [NumIrqBits-1:0] irq_enable_q;
   logic [ActionW-1:0] default_action_q;
   logic [ColW-1:0] column_select_q;
+  logic [ColW-1:0] column_select_next;
+
+  assign column_select_next = write_column_select ? ((column_select_q & ~write_bytes[ColW-1:0]) |
+      (w_data_q[ColW-1:0] & write_bytes[ColW-1:0])) : column_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,14 +270,15 @@ module esn_host
         default_action_q <= (default_action_q & ~write_bytes) | (w_data_q & write_bytes);
       end
       if (write_column_select) begin
-        column_select_q <= (column_select_q & ~write_bytes[ColW-1:0]) |
-            (w_data_q[ColW-1:0] & write_bytes[ColW-1:0]);
+        column_select_q <= column_select_next;
       end
     end
   end
 
   assign host_default_action = default_action_q;
-  assign host_resolve_column = column_select_q;
+  // The resolve unit registers the column info, so it is sent the column
+  // that COLUMN_SELECT holds from the next cycle.
+  assign host_resolve_column = column_select_next;
 
   // COMMAND ASSEMBLY
   esn_cmd_t staged_cmd;

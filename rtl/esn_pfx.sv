@@ -291,7 +291,19 @@ module esn_pfx
     error_report_s3.valid = intake_adv && (key_s3 || idle_s3) && error_s3;
   end
 
-  assign pfx_scrub_err = error_report_s3;
+  // The report is registered for the same reason as the response, and
+  // reaches the scrubber one cycle after its advance.
+  esn_err_rpt_t error_report_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_report_s4 <= '0;
+    end else begin
+      error_report_s4 <= error_report_s3;
+    end
+  end
+
+  assign pfx_scrub_err = error_report_s4;
 
   // STAGE 4 LONGEST HIT
   // Groups of one family have distinct lengths. The index only breaks ties
@@ -314,20 +326,6 @@ module esn_pfx
   always_ff @(posedge clk) begin
     if (intake_adv) begin
       group_label_s4 <= group_label_s3;
-    end
-  end
-
-  // PROBE HITS
-  // Probe hits are held apart from the key hits so that a probe never drives
-  // the lookup label. The manager reads them with the stage 4 labels in the
-  // cycle after the probe response.
-  logic [NumGroups-1:0] probe_hit_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_hit_s4 <= '0;
-    end else if (intake_adv) begin
-      probe_hit_s4 <= probe_s3 ? group_hit_s3 : '0;
     end
   end
 
@@ -360,27 +358,59 @@ module esn_pfx
   // RESPONSES
   // A write answers on leaving stage 2, every other op on leaving stage 3.
   // Update slots are never adjacent, so the two never meet.
+  esn_pfx_rsp_t response_s3;
+  logic         response_load_s3;
+
+  assign response_load_s3 = write_s2 || read_s3 || probe_s3 || scan_s3;
+
   always_comb begin
-    pfx_pfxmgr_rsp = '0;
-    pfx_pfxmgr_rsp.valid = intake_adv && (write_s2 || read_s3 || probe_s3 || scan_s3);
-    pfx_pfxmgr_rsp.uop = write_s2 ? UopPfxWrite : intake_slot[StageBucketCheck].uop;
-    pfx_pfxmgr_rsp.error = error_s3;
-    pfx_pfxmgr_rsp.group_hit = group_hit_s3;
-    pfx_pfxmgr_rsp.group_label = group_label_s3;
-    pfx_pfxmgr_rsp.probe_hit = probe_hit_s4;
-    pfx_pfxmgr_rsp.probe_label = group_label_s4;
+    response_s3 = '0;
+    response_s3.valid = intake_adv && response_load_s3;
+    response_s3.uop = write_s2 ? UopPfxWrite : intake_slot[StageBucketCheck].uop;
+    response_s3.error = error_s3;
+    response_s3.group_hit = group_hit_s3;
+    response_s3.group_label = group_label_s3;
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
-      pfx_pfxmgr_rsp.bucket[table_sel] = bucket_s3[{group_s3, 1'(table_sel)}];
-      pfx_pfxmgr_rsp.row[table_sel] = row_s3[{group_s3, 1'(table_sel)}];
+      response_s3.bucket[table_sel] = bucket_s3[{group_s3, 1'(table_sel)}];
+      response_s3.row[table_sel] = row_s3[{group_s3, 1'(table_sel)}];
     end
     for (int entry = 0; entry < NumEntries; entry++) begin
-      pfx_pfxmgr_rsp.entry_label[entry] = row_s3[entry/SlotsPerBucket][entry%SlotsPerBucket].label;
+      response_s3.entry_label[entry] = row_s3[entry/SlotsPerBucket][entry%SlotsPerBucket].label;
     end
-    pfx_pfxmgr_rsp.entry_cover = entry_cover_s3;
-    pfx_pfxmgr_rsp.entry_error = entry_error_s3;
-    pfx_pfxmgr_rsp.stash_label = stash_label_s3;
-    pfx_pfxmgr_rsp.stash_cover = stash_cover_s3;
-    pfx_pfxmgr_rsp.stash_error = stash_error_s3;
+    response_s3.entry_cover = entry_cover_s3;
+    response_s3.entry_error = entry_error_s3;
+    response_s3.stash_label = stash_label_s3;
+    response_s3.stash_cover = stash_cover_s3;
+    response_s3.stash_error = stash_error_s3;
+  end
+
+  // RESPONSE REGISTER
+  // The response reaches the manager one cycle after its advance, so no
+  // path runs from the slot inputs or the group table straight to the
+  // manager. The manager has one op out at a time, so the data still holds
+  // in the cycle after the response, where the probe hits are read.
+  esn_pfx_rsp_t response_q;
+  logic         response_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid_q <= 1'b0;
+    end else begin
+      response_valid_q <= response_s3.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (response_load_s3) begin
+      response_q <= response_s3;
+    end
+  end
+
+  always_comb begin
+    pfx_pfxmgr_rsp = response_q;
+    pfx_pfxmgr_rsp.valid = response_valid_q;
+    pfx_pfxmgr_rsp.probe_hit = response_q.group_hit;
+    pfx_pfxmgr_rsp.probe_label = response_q.group_label;
     pfx_pfxmgr_rsp.stash = stash_q;
   end
 

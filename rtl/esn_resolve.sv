@@ -326,16 +326,29 @@ module esn_resolve
     end
   end
 
+  // The report is registered, so it reaches the scrubber one cycle after
+  // its advance and no path runs from the advance straight to the port.
+  esn_err_rpt_t scrub_report_s9;
+  esn_err_rpt_t scrub_report_s10_q;
+
   always_comb begin
-    resolve_scrub_err = '0;
+    scrub_report_s9 = '0;
     if (key_report) begin
-      resolve_scrub_err.valid = 1'b1;
-      resolve_scrub_err.table_id = TblMeta;
-      resolve_scrub_err.row = ErrRowW'(meta_bad_column_s9);
+      scrub_report_s9.valid = 1'b1;
+      scrub_report_s9.table_id = TblMeta;
+      scrub_report_s9.row = ErrRowW'(meta_bad_column_s9);
     end else if (place_send) begin
-      resolve_scrub_err.valid = 1'b1;
-      resolve_scrub_err.table_id = TblMeta;
-      resolve_scrub_err.row = ErrRowW'(place_hold_q.column);
+      scrub_report_s9.valid = 1'b1;
+      scrub_report_s9.table_id = TblMeta;
+      scrub_report_s9.row = ErrRowW'(place_hold_q.column);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_report_s10_q <= '0;
+    end else begin
+      scrub_report_s10_q <= scrub_report_s9;
     end
   end
 
@@ -431,8 +444,14 @@ module esn_resolve
     end
   end
 
+  // HOST COLUMN READ
+  // The host drives the column that COLUMN_SELECT holds from the next cycle,
+  // and the answer is registered here, so a read still sees the selected
+  // column while the column select has a whole cycle.
   logic host_in_range;
   logic [ColIndexW-1:0] host_index;
+  esn_col_info_t host_info;
+  esn_col_info_t host_info_q;
 
   assign host_index = host_resolve_column[ColIndexW-1:0];
 
@@ -443,16 +462,26 @@ module esn_resolve
   end
 
   always_comb begin
-    resolve_host_column_info = '0;
+    host_info = '0;
     if (host_in_range && valid_q[host_index]) begin
-      resolve_host_column_info.valid = 1'b1;
-      resolve_host_column_info.prio  = meta_q[host_index].prio;
-      resolve_host_column_info.rule  = meta_q[host_index].rule;
+      host_info.valid = 1'b1;
+      host_info.prio  = meta_q[host_index].prio;
+      host_info.rule  = meta_q[host_index].rule;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_info_q <= '0;
+    end else begin
+      host_info_q <= host_info;
     end
   end
 
   // OUTPUTS
   assign resolve_valid      = valid_q;
+  assign resolve_scrub_err  = scrub_report_s10_q;
+  assign resolve_host_column_info = host_info_q;
   assign resolve_lookup_s11 = lookup_s11_q;
   assign resolve_lookup_s12 = lookup_s12_q;
 

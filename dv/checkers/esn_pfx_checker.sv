@@ -49,21 +49,29 @@ module esn_pfx_checker
   end
 
   // RESPONSES
+  // The response is registered and follows its advance by one cycle.
   a_rsp_on_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_pfxmgr_rsp.valid |-> intake_adv && (stage3_op || stage2_write))
+      pfx_pfxmgr_rsp.valid |-> $past(intake_adv && (stage3_op || stage2_write)))
   else $fatal(1, "prefix response without an update slot of this engine");
 
   a_rsp_on_every_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      intake_adv && (stage3_op || stage2_write) |-> pfx_pfxmgr_rsp.valid)
+      intake_adv && (stage3_op || stage2_write) |=> pfx_pfxmgr_rsp.valid)
   else $fatal(1, "update slot of this engine left without a response");
+
+  // the manager reads the probe hits in the cycle after the response
+  a_probe_hits_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe) |=>
+      $stable(pfx_pfxmgr_rsp.probe_hit) && $stable(pfx_pfxmgr_rsp.probe_label))
+  else $fatal(1, "probe hits changed in the cycle after the probe response");
 
   // ERROR REPORTS
   a_report_on_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_scrub_err.valid |-> intake_adv
-      && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle}))
+      pfx_scrub_err.valid |-> $past(intake_adv
+      && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle})))
   else $fatal(1, "scrub report outside an advancing key or idle slot");
 
   a_error_on_key :

@@ -87,8 +87,11 @@ module esn_resolve_checker
   ));
 
   // METADATA REPORT AND HEAL
+  // Reports are registered, so each follows its advance by one cycle.
   a_report_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) resolve_scrub_err.valid |-> intake_adv);
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_scrub_err.valid |-> $past(
+      intake_adv
+  ));
 
   a_report_names_column :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,15 +106,17 @@ module esn_resolve_checker
   assert property (@(posedge clk) disable iff (!rst_n) meta_s8 |=> meta_open_q);
 
   // PLACEMENT REPORTS
-  // A held placement report goes out on the first advance that carries no
-  // key or scrub report, naming its column.
+  // A held placement report goes out after the first advance that carries
+  // no key or scrub report, naming its column.
   a_place_report_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) place_send |->
-      (resolve_scrub_err.valid && (int'(resolve_scrub_err.row) == int'(place_hold_q.column))));
+  assert property (@(posedge clk) disable iff (!rst_n) place_send |=>
+      (resolve_scrub_err.valid && (int'(resolve_scrub_err.row) == int'($past(
+      place_hold_q.column
+  )))));
 
   a_place_report_not_stuck :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (place_hold_q.valid && intake_adv) |-> resolve_scrub_err.valid);
+      (place_hold_q.valid && intake_adv) |=> resolve_scrub_err.valid);
 
 endmodule
 

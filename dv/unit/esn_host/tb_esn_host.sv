@@ -163,10 +163,11 @@ module tb_esn_host;
   endfunction
 
   // COLUMN INFO STUB
-  always_comb begin
-    resolve_host_column_info.valid = host_resolve_column[0];
-    resolve_host_column_info.prio  = {host_resolve_column[5:0], host_resolve_column};
-    resolve_host_column_info.rule  = {host_resolve_column[4:0], host_resolve_column[9:5]};
+  // Registered, as the resolve unit answers a cycle after the column.
+  always @(posedge clk) begin
+    resolve_host_column_info.valid <= host_resolve_column[0];
+    resolve_host_column_info.prio  <= {host_resolve_column[5:0], host_resolve_column};
+    resolve_host_column_info.rule  <= {host_resolve_column[4:0], host_resolve_column[9:5]};
   end
 
   // INTAKE STUB AND SCRUB ROW CHECK
@@ -1063,6 +1064,42 @@ module tb_esn_host;
       write_reg(RegColumnSelect, 32'(column));
       expect_reg(RegColumnInfo, {column[0], 5'b0, column[4:0], column[9:5], column[5:0], column},
                  "COLUMN_INFO");
+    end
+
+    // COLUMN INFO AROUND A SELECT WRITE
+    // A read of COLUMN_SELECT raced against a write of it shows which column
+    // the register holds when a read is accepted. The same race with a read
+    // of COLUMN_INFO must answer for that column.
+    for (int ar_delay = 0; ar_delay < 5; ar_delay++) begin
+      logic [ColW-1:0] old_column;
+      logic [ColW-1:0] new_column;
+      logic [31:0] seen_select;
+      logic [31:0] seen_info;
+      logic [ 1:0] write_resp;
+      logic [ 1:0] read_resp;
+      old_column = ColW'($urandom);
+      new_column = ~old_column;
+      write_reg(RegColumnSelect, 32'(old_column));
+      @(posedge clk);
+      fork
+        axi_write(RegColumnSelect, 32'(new_column), 4'hF, 0, 0, 0, write_resp);
+        axi_read(RegColumnSelect, ar_delay, 0, seen_select, read_resp);
+      join
+      write_reg(RegColumnSelect, 32'(old_column));
+      @(posedge clk);
+      fork
+        axi_write(RegColumnSelect, 32'(new_column), 4'hF, 0, 0, 0, write_resp);
+        axi_read(RegColumnInfo, ar_delay, 0, seen_info, read_resp);
+      join
+      if (seen_select[ColW-1:0] !== old_column && seen_select[ColW-1:0] !== new_column) begin
+        fail($sformatf("COLUMN_SELECT read %h during a write of %h over %h", seen_select,
+                       new_column, old_column));
+      end
+      if (seen_info !== {seen_select[0], 5'b0, seen_select[4:0], seen_select[9:5],
+                         seen_select[5:0], seen_select[9:0]}) begin
+        fail($sformatf("COLUMN_INFO read %h with the read %0d cycles after the write, column %h",
+                       seen_info, ar_delay, seen_select[ColW-1:0]));
+      end
     end
 
     // DEQUEUE COUNT

@@ -626,8 +626,12 @@ module tb_esn_pfx;
     count_bad();
   endtask
 
+  logic report_adv_q;
+  esn_slot_t report_slot_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      report_adv_q = 1'b0;
       adv_q <= 1'b0;
       grant_roll_q <= 1'b0;
       // the intake leaves reset with init slots of row 0 in every stage
@@ -670,18 +674,20 @@ module tb_esn_pfx;
         keys_flagged++;
       end
 
-      // scrub reports
+      // scrub reports, registered, so they name the slot of the last advance
       if (pfx_scrub_err.valid) begin
-        if (!intake_adv || !(intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle}))
+        if (!report_adv_q || !(report_slot_q.kind inside {SlotKey, SlotIdle}))
           $fatal(1, "scrub report outside an advancing key or idle slot");
         if (!flipped.exists(report_key(pfx_scrub_err)))
           $fatal(1, "scrub report %p names no corrupted entry", pfx_scrub_err);
         if (pfx_scrub_err.table_id == TblSipBucket
-            && intake_slot[StageBucketCheck].kind == SlotIdle
-            && pfx_scrub_err.row[BucketW-1:0] != intake_slot[StageBucketCheck].arg[BucketW-1:0])
+            && report_slot_q.kind == SlotIdle
+            && pfx_scrub_err.row[BucketW-1:0] != report_slot_q.arg[BucketW-1:0])
           $fatal(1, "scrub report %p is not the idle slot's bucket", pfx_scrub_err);
         scrub_reports++;
       end
+      report_adv_q = intake_adv;
+      report_slot_q = intake_slot[StageBucketCheck];
       if (pfxmgr_scrub_err.valid) begin
         if (!intake_adv || label_flip == 0 || pfxmgr_scrub_err.table_id != TblSipLabelTab
             || pfxmgr_scrub_err.row != ErrRowW'(label_flip))

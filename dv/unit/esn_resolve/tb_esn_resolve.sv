@@ -207,6 +207,8 @@ module tb_esn_resolve;
   int unsigned meta_key_errors;
   int unsigned heals;
   int unsigned report_count[NumCols];
+  logic report_expected_q;
+  int unsigned report_column_q;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -215,22 +217,26 @@ module tb_esn_resolve;
       slot9 = intake_slot[9];
       report_expected = intake_adv && (is_key(slot9) || slot9.kind == SlotIdle)
           && model_check_s9.bad;
-      if (resolve_scrub_err.valid !== report_expected) begin
-        $fatal(1, "metadata report valid %0b, expected %0b (slot kind %0d arg %0d, column %0d)",
-               resolve_scrub_err.valid, report_expected, slot9.kind, slot9.arg,
-               model_check_s9.column);
+      // the report is registered and is checked a cycle after its advance
+      if (resolve_scrub_err.valid !== report_expected_q) begin
+        $fatal(1, "metadata report valid %0b, expected %0b (column %0d)",
+               resolve_scrub_err.valid, report_expected_q, report_column_q);
       end
-      if (report_expected && (resolve_scrub_err.table_id !== 6'd33
+      if (report_expected_q && (resolve_scrub_err.table_id !== 6'd33
           || resolve_scrub_err.part !== '0
-          || resolve_scrub_err.row !== ErrRowW'(model_check_s9.column))) begin
+          || resolve_scrub_err.row !== ErrRowW'(report_column_q))) begin
         $fatal(1, "metadata report table %0d part %0d row %0d, expected column %0d",
                resolve_scrub_err.table_id, resolve_scrub_err.part, resolve_scrub_err.row,
-               model_check_s9.column);
+               report_column_q);
       end
       if (report_expected) begin
         meta_reports++;
         report_count[model_check_s9.column]++;
       end
+      report_expected_q = report_expected;
+      report_column_q = model_check_s9.column;
+    end else begin
+      report_expected_q = 1'b0;
     end
     if (rst_n && intake_adv) begin
       esn_slot_t next_slot;
@@ -357,6 +363,23 @@ module tb_esn_resolve;
     end
   end
 
+  // HOST INFO EXPECTATION
+  // The answer is registered, so it is taken from the model and the column
+  // as they stand after the column changes, for the check a cycle later.
+  esn_col_info_t host_info_expected;
+  int unsigned host_column_asked;
+
+  always @(negedge clk) begin
+    #1;
+    host_column_asked = host_resolve_column;
+    host_info_expected = '0;
+    if (rst_n && host_column_asked < NumCols && model_valid[host_column_asked]) begin
+      host_info_expected.valid = 1'b1;
+      host_info_expected.prio = model_prio[host_column_asked];
+      host_info_expected.rule = model_rule[host_column_asked];
+    end
+  end
+
   // CHECKS
   always @(negedge clk) begin
     if (rst_n) begin
@@ -396,15 +419,9 @@ module tb_esn_resolve;
                  resolve_update_block_bad[column], model_valid[index], model_bad[index]);
         end
       end
-      if (host_resolve_column < NumCols) begin
-        if (resolve_host_column_info.valid !== model_valid[host_resolve_column]
-            || (model_valid[host_resolve_column]
-                && (resolve_host_column_info.prio !== model_prio[host_resolve_column]
-                    || resolve_host_column_info.rule !== model_rule[host_resolve_column]))) begin
-          $fatal(1, "host info of column %0d differs", host_resolve_column);
-        end
-      end else if (resolve_host_column_info.valid !== 1'b0) begin
-        $fatal(1, "host info valid for column %0d outside the table", host_resolve_column);
+      if (resolve_host_column_info !== host_info_expected) begin
+        $fatal(1, "host info of column %0d is %p, expected %p", host_column_asked,
+               resolve_host_column_info, host_info_expected);
       end
       info_checks++;
     end
