@@ -53,11 +53,24 @@ module esn_pfx
   assign read_s2 = slot_is_op(intake_slot[StageBucketRead], UopPfxRead);
   assign scan_s2 = slot_is_op(intake_slot[StageBucketRead], UopPfxScan);
 
-  assign key_s3 = (intake_slot[StageBucketCheck].kind == SlotKey);
-  assign idle_s3 = (intake_slot[StageBucketCheck].kind == SlotIdle);
-  assign probe_s3 = slot_is_op(intake_slot[StageBucketCheck], UopPfxProbe);
-  assign read_s3 = slot_is_op(intake_slot[StageBucketCheck], UopPfxRead);
-  assign scan_s3 = slot_is_op(intake_slot[StageBucketCheck], UopPfxScan);
+  // The stage 3 kinds are decoded a stage early and registered, so the slot
+  // port does not start the wide slot compare. The intake shifts its slots on
+  // the same advance, and comes out of reset with init slots in every stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_s3 <= 1'b0;
+      idle_s3 <= 1'b0;
+      probe_s3 <= 1'b0;
+      read_s3 <= 1'b0;
+      scan_s3 <= 1'b0;
+    end else if (intake_adv) begin
+      key_s3 <= key_s2;
+      idle_s3 <= idle_s2;
+      probe_s3 <= probe_s2;
+      read_s3 <= read_s2;
+      scan_s3 <= scan_s2;
+    end
+  end
 
   // GROUP MASKS
   esn_pfx_group_t [NumGroups-1:0] group_cfg;

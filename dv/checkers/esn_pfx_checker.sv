@@ -16,6 +16,11 @@ module esn_pfx_checker
     input logic         [NumGroups-1:0]             group_hit_s4,
     input logic         [NumGroups-1:0][LabelW-1:0] group_label_s4,
     input logic                                     pfx_resolve_error_s4,
+    input logic                                     key_s3,
+    input logic                                     idle_s3,
+    input logic                                     probe_s3,
+    input logic                                     read_s3,
+    input logic                                     scan_s3,
     input esn_err_rpt_t                             pfx_scrub_err,
     input esn_pfx_rsp_t                             pfx_pfxmgr_rsp
 );
@@ -34,6 +39,17 @@ module esn_pfx_checker
       intake_slot[StageBucketCheck], UopPfxScan
   );
   assign stage2_write = slot_is(intake_slot[StageBucketRead], UopPfxWrite);
+
+  // STAGE 3 DECODE
+  // The engine keeps its own copy of the stage 3 slot kinds.
+  a_stage3_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (key_s3 == (intake_slot[StageBucketCheck].kind == SlotKey))
+      && (idle_s3 == (intake_slot[StageBucketCheck].kind == SlotIdle))
+      && (probe_s3 == slot_is(intake_slot[StageBucketCheck], UopPfxProbe))
+      && (read_s3 == slot_is(intake_slot[StageBucketCheck], UopPfxRead))
+      && (scan_s3 == slot_is(intake_slot[StageBucketCheck], UopPfxScan)))
+  else $fatal(1, "stage 3 decode differs from the slot in stage 3");
 
   // HIT LABELS
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
@@ -94,6 +110,11 @@ bind esn_pfx esn_pfx_checker #(
     .group_hit_s4        (group_hit_s4),
     .group_label_s4      (group_label_s4),
     .pfx_resolve_error_s4(pfx_resolve_error_s4),
+    .key_s3              (key_s3),
+    .idle_s3             (idle_s3),
+    .probe_s3            (probe_s3),
+    .read_s3             (read_s3),
+    .scan_s3             (scan_s3),
     .pfx_scrub_err       (pfx_scrub_err),
     .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)
 );
