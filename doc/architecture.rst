@@ -178,8 +178,11 @@ Update operations (``esn_uop_e``) and where they act:
 
 Posted operands stay stable from the request of the first slot that uses
 them until the last such slot has passed its stage. Responses
-(``esn_act_rsp_t``, ``esn_count_rsp_t``, prefix responses) are valid for one
-cycle, on the advance that moves the slot out of the stage that produced them.
+(``esn_act_rsp_t``, ``esn_count_rsp_t``) are valid for one cycle, on the
+advance that moves the slot out of the stage that produced them. A prefix
+engine registers its response, so it is valid in the cycle after that
+advance, and its data holds until the engine's next op. The manager reads
+the probe hits from it in the cycle after a probe response.
 
 Memories
 --------
@@ -633,7 +636,8 @@ default action, no hit and rule 0. Idle slots read row ``arg`` of every table
 and check it the same way. A unit reports at most one error per slot (the
 lowest table number), on the advance that moves the slot out of its check
 stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
-slots do not.
+slots do not. The prefix engines and esn_resolve register their reports, which
+reach esn_scrub in the cycle after that advance.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of
@@ -708,6 +712,14 @@ stage 8 until a UopValid slot has passed stage 8, because the written column
 is not yet valid and zeroing it would commit the rule with priority 0 and rule
 index 0 under good parity. Placement and shifts read the metadata through
 ``resolve_update_block_info`` with a bad bit per column (see Update order).
+
+The host reads one column's metadata and valid bit through
+``resolve_host_column_info``, which esn_resolve registers. esn_host sends the
+column that COLUMN_SELECT holds from the next cycle, so a read of COLUMN_INFO
+still answers for the column selected when the read is accepted. The answer
+shows the valid mask and metadata as they stood one cycle earlier. A command's
+status is posted several cycles after its commit, so a read that follows the
+status sees the commit.
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update

@@ -41,17 +41,29 @@ Timing
   take both paths off the port, at one more cycle before the scrubber logs
   the error. The RTL was not changed, because a new layout of the unit could
   not be run in the time left to check it.
-* ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
-  misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
-  ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
-  ``pfx_pfxmgr_rsp``, through the unit from port to port. Paths that end on
-  its registers meet (56.5 ps at WC).
-* ``make pnr``, esn_resolve: every net routed and no DRC violation, but
-  setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
-  ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
-  through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
-  esn_resolve belong to those units and were not changed here.
+* ``make pnr-esn_pfx``, after the manager response, the scrub report and the
+  stage 3 slot kinds were registered: every net routed, no DRC violation,
+  setup met (167.0 ps at WC, 603.5 ps at BC), hold met (30.9 ps at WC,
+  24.9 ps at BC) and the routed netlist proved equal to the RTL. Every output
+  of the unit now starts at a register. The worst setup path runs from the
+  group table input ``pfxmgr_pfx_req[848]`` to the stash compare register
+  ``stash_hit_s3``. The unit grew from 54,132 to 65,472 cells after layout,
+  mostly for the response register.
+* ``make pnr-esn_resolve``, after the column info and the metadata report
+  were registered: every net routed, no DRC violation and the routed netlist
+  proved equal to the RTL, but setup misses by 393.8 ps at WC and 71.2 ps at
+  BC, from the input ``update_resolve_block`` to the output
+  ``resolve_update_block_bad``. This block read port of placement (a select
+  of 64 metadata entries from 4 blocks, 16 at full size, then the parity of
+  each) is the one path left in the unit from an input port to an output
+  port. It was there before, behind the column info path. Taking it off the
+  port needs the update engine's placement scan to send the block it reads
+  next, so that esn_resolve can register the answer as it does for the host,
+  or to take the answer a cycle later. The scan was not changed here. The
+  column info path now ends on a register, with 27.6 ps of setup slack at WC
+  and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
+* ``make pnr``, the feed-through paths of esn_vmap and esn_update belong to
+  those units and were not changed here.
 * ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
   size, past the 40,000 that one layout takes, and was stopped for lack of
   time and memory on a shared machine. Its synthesis estimate at unit level
@@ -82,7 +94,10 @@ Timing
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
   described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
-  are of the earlier RTL of those units.
+  are of the earlier RTL of those units. esn_pfx and esn_resolve were laid
+  out again, one at a time, after their port-to-port paths were registered.
+  The esn_host figures are of its RTL before it sent the resolve unit the
+  next value of COLUMN_SELECT.
 * ``make synth``, last run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride

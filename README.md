@@ -195,8 +195,8 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
 | esn_range | 70,058 | 10 | 16.6 | -101.4 | 91.4 | -156.8 | all nets, 0, equal | fails hold |
-| esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
-| esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
+| esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
+| esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
 | esn_bvmem | 104,344 synthesized | | | | | | not laid out | open |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
