@@ -58,17 +58,17 @@ module esn_pfx
   // the same advance, and comes out of reset with init slots in every stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      key_s3 <= 1'b0;
-      idle_s3 <= 1'b0;
+      key_s3   <= 1'b0;
+      idle_s3  <= 1'b0;
       probe_s3 <= 1'b0;
-      read_s3 <= 1'b0;
-      scan_s3 <= 1'b0;
+      read_s3  <= 1'b0;
+      scan_s3  <= 1'b0;
     end else if (intake_adv) begin
-      key_s3 <= key_s2;
-      idle_s3 <= idle_s2;
+      key_s3   <= key_s2;
+      idle_s3  <= idle_s2;
       probe_s3 <= probe_s2;
-      read_s3 <= read_s2;
-      scan_s3 <= scan_s2;
+      read_s3  <= read_s2;
+      scan_s3  <= scan_s2;
     end
   end
 
@@ -304,8 +304,8 @@ module esn_pfx
     error_report_s3.valid = intake_adv && (key_s3 || idle_s3) && error_s3;
   end
 
-  // The report is registered for the same reason as the response, and
-  // reaches the scrubber one cycle after its advance.
+  // The report is registered, so it reaches the scrubber one cycle after its
+  // advance and no path runs from the slot inputs straight to the port.
   esn_err_rpt_t error_report_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin

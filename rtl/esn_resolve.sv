@@ -146,17 +146,17 @@ module esn_resolve
   // COLUMN METADATA
   // Metadata is data and is not reset. Init slots zero index arg of every
   // block, so every entry has good parity before the first key.
-  esn_meta_entry_t [NumCols-1:0] meta_q;
-  esn_meta_entry_t               meta_write;
-  logic                          heal_now;
-  logic          [ColIndexW-1:0] heal_column_q;
-  logic          [BlockColW-1:0] init_index;
+  esn_meta_entry_t [  NumCols-1:0] meta_q;
+  esn_meta_entry_t                 meta_write;
+  logic                            heal_now;
+  logic            [ColIndexW-1:0] heal_column_q;
+  logic            [BlockColW-1:0] init_index;
 
   assign init_index = intake_slot[StageMetaSelect].arg[BlockColW-1:0];
 
   always_comb begin
-    meta_write.prio = update_resolve_meta.prio;
-    meta_write.rule = update_resolve_meta.rule;
+    meta_write.prio   = update_resolve_meta.prio;
+    meta_write.rule   = update_resolve_meta.rule;
     meta_write.parity = ^{update_resolve_meta.prio, update_resolve_meta.rule};
   end
 
@@ -221,7 +221,7 @@ module esn_resolve
     if (intake_adv) begin
       for (int block = 0; block < NumBlocks; block++) begin
         if (idle_s7) begin
-          first_s8_q[block].hit <= 1'b0;
+          first_s8_q[block].hit   <= 1'b0;
           first_s8_q[block].index <= intake_slot[StageFirstHit].arg[BlockColW-1:0];
         end else begin
           first_s8_q[block] <= first_hit(hit_s7_q[block*BlockCols+:BlockCols]);
@@ -257,8 +257,8 @@ module esn_resolve
       parity_s8[block] = 1'b0;
       cand_s8[block].hit = first_s8_q[block].hit;
       if (first_s8_q[block].hit || check_s8_q[block]) begin
-        cand_s8[block].prio   = meta_q[column].prio;
-        cand_s8[block].rule   = meta_q[column].rule;
+        cand_s8[block].prio = meta_q[column].prio;
+        cand_s8[block].rule = meta_q[column].rule;
         cand_s8[block].column[ColIndexW-1:0] = column;
         parity_s8[block] = meta_q[column].parity;
       end
@@ -267,7 +267,7 @@ module esn_resolve
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
-      cand_s9_q <= cand_s8;
+      cand_s9_q   <= cand_s8;
       parity_s9_q <= parity_s8;
     end
   end
@@ -302,7 +302,7 @@ module esn_resolve
     end
   end
 
-  assign meta_error_s9 = key_s9 && (|meta_bad_s9);
+  assign meta_error_s9  = key_s9 && (|meta_bad_s9);
   assign meta_report_s9 = (key_s9 || idle_s9) && (|meta_bad_s9);
 
   // PLACEMENT REPORTS
@@ -367,11 +367,11 @@ module esn_resolve
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heal_valid_q <= 1'b0;
+      heal_valid_q  <= 1'b0;
       heal_column_q <= '0;
-      meta_open_q <= 1'b0;
+      meta_open_q   <= 1'b0;
     end else if (intake_adv) begin
-      heal_valid_q <= meta_report_s9;
+      heal_valid_q  <= meta_report_s9;
       heal_column_q <= meta_bad_column_s9;
       if (commit_s8) begin
         meta_open_q <= 1'b0;
@@ -437,8 +437,8 @@ module esn_resolve
       resolve_update_block_bad[column] = 1'b0;
       if (valid_q[index]) begin
         resolve_update_block_info[column].valid = 1'b1;
-        resolve_update_block_info[column].prio  = meta_q[index].prio;
-        resolve_update_block_info[column].rule  = meta_q[index].rule;
+        resolve_update_block_info[column].prio = meta_q[index].prio;
+        resolve_update_block_info[column].rule = meta_q[index].rule;
         resolve_update_block_bad[column] = ^meta_q[index];
       end
     end
@@ -479,10 +479,10 @@ module esn_resolve
   end
 
   // OUTPUTS
-  assign resolve_valid      = valid_q;
-  assign resolve_scrub_err  = scrub_report_s10_q;
+  assign resolve_valid            = valid_q;
+  assign resolve_scrub_err        = scrub_report_s10_q;
   assign resolve_host_column_info = host_info_q;
-  assign resolve_lookup_s11 = lookup_s11_q;
-  assign resolve_lookup_s12 = lookup_s12_q;
+  assign resolve_lookup_s11       = lookup_s11_q;
+  assign resolve_lookup_s12       = lookup_s12_q;
 
 endmodule

@@ -46,9 +46,13 @@ module esn_pfx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (key_s3 == (intake_slot[StageBucketCheck].kind == SlotKey))
       && (idle_s3 == (intake_slot[StageBucketCheck].kind == SlotIdle))
-      && (probe_s3 == slot_is(intake_slot[StageBucketCheck], UopPfxProbe))
-      && (read_s3 == slot_is(intake_slot[StageBucketCheck], UopPfxRead))
-      && (scan_s3 == slot_is(intake_slot[StageBucketCheck], UopPfxScan)))
+      && (probe_s3 == slot_is(
+      intake_slot[StageBucketCheck], UopPfxProbe
+  )) && (read_s3 == slot_is(
+      intake_slot[StageBucketCheck], UopPfxRead
+  )) && (scan_s3 == slot_is(
+      intake_slot[StageBucketCheck], UopPfxScan
+  )))
   else $fatal(1, "stage 3 decode differs from the slot in stage 3");
 
   // HIT LABELS
@@ -67,8 +71,9 @@ module esn_pfx_checker
   // RESPONSES
   // The response is registered and follows its advance by one cycle.
   a_rsp_on_own_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_pfxmgr_rsp.valid |-> $past(intake_adv && (stage3_op || stage2_write)))
+  assert property (@(posedge clk) disable iff (!rst_n) pfx_pfxmgr_rsp.valid |-> $past(
+      intake_adv && (stage3_op || stage2_write)
+  ))
   else $fatal(1, "prefix response without an update slot of this engine");
 
   a_rsp_on_every_slot :
@@ -80,14 +85,18 @@ module esn_pfx_checker
   a_probe_hits_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe) |=>
-      $stable(pfx_pfxmgr_rsp.probe_hit) && $stable(pfx_pfxmgr_rsp.probe_label))
+      $stable(
+      pfx_pfxmgr_rsp.probe_hit
+  ) && $stable(
+      pfx_pfxmgr_rsp.probe_label
+  ))
   else $fatal(1, "probe hits changed in the cycle after the probe response");
 
   // ERROR REPORTS
   a_report_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_scrub_err.valid |-> $past(intake_adv
-      && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle})))
+  assert property (@(posedge clk) disable iff (!rst_n) pfx_scrub_err.valid |-> $past(
+      intake_adv && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle})
+  ))
   else $fatal(1, "scrub report outside an advancing key or idle slot");
 
   a_error_on_key :

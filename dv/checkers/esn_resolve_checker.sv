@@ -2,22 +2,22 @@
 module esn_resolve_checker
   import esn_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        intake_adv,
-    input esn_slot_t   [NumStages-1:0] intake_slot,
-    input esn_commit_t                 update_resolve_commit,
-    input logic        [  NumCols-1:0] resolve_valid,
-    input esn_lookup_t                 resolve_lookup_s11,
-    input esn_lookup_t                 resolve_lookup_s12,
-    input esn_err_rpt_t                resolve_scrub_err,
-    input logic                        heal_now,
-    input logic                        meta_open_q,
-    input logic                        meta_s8,
-    input esn_meta_rpt_t               place_hold_q,
-    input logic                        place_send,
-    input logic                        heal_valid_q,
-    input logic                        meta_report_s9
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          intake_adv,
+    input esn_slot_t     [NumStages-1:0] intake_slot,
+    input esn_commit_t                   update_resolve_commit,
+    input logic          [  NumCols-1:0] resolve_valid,
+    input esn_lookup_t                   resolve_lookup_s11,
+    input esn_lookup_t                   resolve_lookup_s12,
+    input esn_err_rpt_t                  resolve_scrub_err,
+    input logic                          heal_now,
+    input logic                          meta_open_q,
+    input logic                          meta_s8,
+    input esn_meta_rpt_t                 place_hold_q,
+    input logic                          place_send,
+    input logic                          heal_valid_q,
+    input logic                          meta_report_s9
 );
 
   // FREE ENTRY HEAL
