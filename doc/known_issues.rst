@@ -94,10 +94,9 @@ Timing
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
   described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
-  are of the earlier RTL of those units. esn_pfx and esn_resolve were laid
-  out again, one at a time, after their port-to-port paths were registered.
-  The esn_host figures are of its RTL before it sent the resolve unit the
-  next value of COLUMN_SELECT.
+  are of the earlier RTL of those units. esn_pfx, esn_resolve and esn_host
+  were laid out again, one at a time, after the prefix response and the
+  column info were registered.
 * ``make synth``, last run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride

@@ -190,7 +190,7 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_intake | 10,285 | 0 | 59.7 | 20.2 | 188.5 | 17.8 | all nets, 0, equal | pass |
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
-| esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
+| esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, no answer in 3,600 s | fails equivalence |
 | esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
