@@ -115,13 +115,22 @@ Timing
   * the host read data from ``s_axi_araddr``, -23.5 ps;
   * the update engine (+149.2 ps, the command register to the registered
     value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
-    engines' stage 3 group compare (+33.3 ps and +67.4 ps) and the
+    engines' stage 3 group compare (next item) and the
     bit-vector memory (+131.2 ps) are under the 150 ps margin.
 
   The two reports differ by several hundred picoseconds on the same path, and
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide. The value-map and prefix manager paths were
   worked on twice.
+* ``make synth``, run again after the prefix response, the scrub reports and
+  the column info were registered: in the report of the netlist as written,
+  the worst endpoint of the source prefix engine has 68.9 ps of slack and
+  that of the destination engine misses by 2.0 ps, both from the manager's
+  group table register through the stage 3 compare to the stage 4 label
+  register (+33.3 ps and +67.4 ps in the run before). The worst of
+  esn_resolve has 59.7 ps, from the host's write address register through
+  the column select to the registered column info. The layout estimate of
+  the whole design meets by 98.2 ps.
 
 Protection
 ----------
