@@ -21,9 +21,15 @@ Timing
   to the RTL, except esn_pfxmgr, whose proof ended without an answer after
   its budget of 3,600 s with 565 compare points undecided, which counts as a
   failure. The proof ran without the synthesis stages as hints.
-* ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
-  ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
-  path through the value map from port to port.
+* ``make pnr``, esn_vmap, laid out again after its query answer and its
+  error report were registered: every net routed, no router DRC violation,
+  setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
+  and 19.5 ps at BC, and the routed netlist proved equal to the RTL. Every
+  output now comes from a register. The worst setup path runs from the input
+  ``update_vmap_eth_ctl`` to the answer register. This unit was run with one
+  core. A run between the two changes, with only the answer registered, met
+  setup by 15.5 ps at WC on the path from ``intake_adv`` to
+  ``vmap_scrub_err``.
 * ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths.
@@ -62,8 +68,8 @@ Timing
   or to take the answer a cycle later. The scan was not changed here. The
   column info path now ends on a register, with 27.6 ps of setup slack at WC
   and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
-* ``make pnr``, the feed-through paths of esn_vmap and esn_update belong to
-  those units and were not changed here.
+* ``make pnr``, the feed-through paths of esn_update belong to that unit
+  and were not changed here.
 * ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
   size, past the 40,000 that one layout takes, and was stopped for lack of
   time and memory on a shared machine. Its synthesis estimate at unit level
@@ -93,11 +99,25 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
-  are of the earlier RTL of those units. esn_pfx, esn_resolve and esn_host
+  described below, so the figures of esn_pfxmgr and esn_update are of the
+  earlier RTL of those units. The update engine no longer registers the
+  value-map answer itself, because the value map now does. The esn_vmap
+  figures above are of the current RTL. esn_pfx, esn_resolve and esn_host
   were laid out again, one at a time, after the prefix response and the
   column info were registered.
-* ``make synth``, last run, after the value-map, prefix manager, update
+* ``make synth``, run again after the value map registered its answer and
+  its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
+  running from a bit-vector stride row to the scrubber's report register.
+  The report of the netlist as written misses by 142.1 ps (engine 0's prefix
+  manager, state register to row register), with 1,027 endpoints under
+  150 ps. In that report the value-map entries meet by 4.7 ps at their worst
+  (the -82.4 ps path of the run below), and the worst value-map endpoint is
+  the answer register, -40.7 ps from the update engine's command register
+  through the value compare (127 value-map endpoints under 150 ps). That is
+  the same logic as the path to the update engine's own answer register in
+  the runs before, which read between -69.8 ps and +149.2 ps. The prefix
+  manager paths of this run were not looked into.
+* ``make synth``, previous run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
   register. The report of the netlist as written (buffer trees, wires
@@ -122,15 +142,15 @@ Timing
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide. The value-map and prefix manager paths were
   worked on twice.
-* ``make synth``, run again after the prefix response, the scrub reports and
-  the column info were registered: in the report of the netlist as written,
-  the worst endpoint of the source prefix engine has 68.9 ps of slack and
-  that of the destination engine misses by 2.0 ps, both from the manager's
-  group table register through the stage 3 compare to the stage 4 label
-  register (+33.3 ps and +67.4 ps in the run before). The worst of
-  esn_resolve has 59.7 ps, from the host's write address register through
-  the column select to the registered column info. The layout estimate of
-  the whole design meets by 98.2 ps.
+* ``make synth`` on the RTL before the value map registered its answer, with
+  the prefix response, the scrub reports and the column info registered: in
+  the report of the netlist as written, the worst endpoint of the source
+  prefix engine has 68.9 ps of slack and that of the destination engine
+  misses by 2.0 ps, both from the manager's group table register through the
+  stage 3 compare to the stage 4 label register (+33.3 ps and +67.4 ps in the
+  run before). The worst of esn_resolve has 59.7 ps, from the host's write
+  address register through the column select to the registered column info.
+  The layout estimate of the whole design met by 98.2 ps in that run.
 
 Protection
 ----------
@@ -208,14 +228,6 @@ Behaviour to note
   two seeds make two one-shift updates and one eviction each (10,040 to
   35,077 cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were
   not read for update times after placement by least shifts.
-* ``vmap_s1`` fails in Verilator with seed 1 and is listed in
-  ``dv/known_failing.list``: after a flipped count bit is corrected,
-  protocol entry 12 holds a reference count of 2 in both copies where the
-  testbench's model expects 3. It passes in the simulator with seeds 1 to
-  10 and in Verilator with seeds 3 to 6. The failure appeared after the
-  correction moved to the cycle after its report and has not been
-  diagnosed. It may be a lost reference count, which would let an entry be
-  freed while a rule still uses it, or a fault of the testbench's model.
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
