@@ -635,6 +635,13 @@ lowest table number), on the advance that moves the slot out of its check
 stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
 slots do not.
 
+esn_bvmem and esn_range report one cycle later. Each stride and range table
+registers its own error, part and row on that advance, and the unit picks the
+lowest table among those registers. This keeps the macro read and the row
+parity off the report port. The report is valid for that one cycle only,
+whether or not the pipeline advances again, so a stall neither repeats nor
+loses it.
+
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of
 lower-numbered units that arrive in the same cycle. A match is a repeat and

@@ -271,7 +271,9 @@ module esn_bvmem
   logic [NumTables-1:0][StrideAddrW-1:0] row_s6;
   logic [NumTables-1:0]                  value_s6;
   logic [NumTables-1:0]                  error_s6;
-  logic [NumTables-1:0][   ErrPartW-1:0] error_part_s6;
+  logic [NumTables-1:0]                  report_s7;
+  logic [NumTables-1:0][   ErrPartW-1:0] report_part_s7;
+  logic [NumTables-1:0][StrideAddrW-1:0] report_row_s7;
   logic [NumTables-1:0][    NumCols-1:0] rdata_s6;
   logic [NumTables-1:0][   PartBits-1:0] part_data_s6;
   logic [NumTables-1:0]                  part_parity_s6;
@@ -316,9 +318,11 @@ module esn_bvmem
         .rdata_s6        (rdata_s6[index]),
         .row_s6          (row_s6[index]),
         .error_s6        (error_s6[index]),
-        .error_part_s6   (error_part_s6[index]),
         .part_data_s6    (part_data_s6[index]),
-        .part_parity_s6  (part_parity_s6[index])
+        .part_parity_s6  (part_parity_s6[index]),
+        .report_s7       (report_s7[index]),
+        .report_part_s7  (report_part_s7[index]),
+        .report_row_s7   (report_row_s7[index])
     );
   end
 
@@ -370,9 +374,11 @@ module esn_bvmem
         .rdata_s6        (rdata_s6[TableMac+stride][NumMacCols-1:0]),
         .row_s6          (row_s6[TableMac+stride]),
         .error_s6        (error_s6[TableMac+stride]),
-        .error_part_s6   (error_part_s6[TableMac+stride]),
         .part_data_s6    (part_data_s6[TableMac+stride]),
-        .part_parity_s6  (part_parity_s6[TableMac+stride])
+        .part_parity_s6  (part_parity_s6[TableMac+stride]),
+        .report_s7       (report_s7[TableMac+stride]),
+        .report_part_s7  (report_part_s7[TableMac+stride]),
+        .report_row_s7   (report_row_s7[TableMac+stride])
     );
 
     // blocks without MAC strides match any MAC
@@ -445,16 +451,18 @@ module esn_bvmem
   // ERRORS
   assign bvmem_resolve_error_s6 = (intake_slot[StageStrideCheck].kind == SlotKey) && (|error_s6);
 
+  // Each stride registers its own report, so only the priority below lies
+  // between those registers and the port.
   always_comb begin
     bvmem_scrub_err = '0;
     for (int index = NumTables - 1; index >= 0; index--) begin
-      if (error_s6[index]) begin
+      if (report_s7[index]) begin
         bvmem_scrub_err.table_id = 6'(index);
-        bvmem_scrub_err.part     = error_part_s6[index];
-        bvmem_scrub_err.row      = ErrRowW'(row_s6[index]);
+        bvmem_scrub_err.part     = report_part_s7[index];
+        bvmem_scrub_err.row      = ErrRowW'(report_row_s7[index]);
       end
     end
-    bvmem_scrub_err.valid = intake_adv && (|error_s6);
+    bvmem_scrub_err.valid = |report_s7;
   end
 
 endmodule

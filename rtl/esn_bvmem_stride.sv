@@ -42,9 +42,12 @@ module esn_bvmem_stride
     output logic [RowW-1:0] rdata_s6,
     output logic [StrideAddrW-1:0] row_s6,
     output logic error_s6,
-    output logic [ErrPartW-1:0] error_part_s6,
     output logic [PartBits-1:0] part_data_s6,  // repair part as read, freed columns masked
-    output logic part_parity_s6  // its parity bit with the freed columns folded in
+    output logic part_parity_s6,  // its parity bit with the freed columns folded in
+    // STAGE 7 ERROR REPORT
+    output logic report_s7,  // one cycle, after the advance out of stage 6
+    output logic [ErrPartW-1:0] report_part_s7,
+    output logic [StrideAddrW-1:0] report_row_s7
 );
 
   localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
@@ -381,6 +384,8 @@ module esn_bvmem_stride
   end
 
   // ERROR
+  logic [ErrPartW-1:0] error_part_s6;
+
   assign error_s6 = check_s6 && (|syndrome_s6);
 
   always_comb begin
@@ -389,6 +394,25 @@ module esn_bvmem_stride
       if (syndrome_s6[part]) begin
         error_part_s6 = ErrPartW'(part);
       end
+    end
+  end
+
+  // ERROR REPORT
+  // The report is registered here, one cycle after the advance that moves the
+  // slot out of stage 6, so the macro read and the parity trees end on a
+  // register and not on the unit's report port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_s7 <= 1'b0;
+    end else begin
+      report_s7 <= intake_adv && error_s6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_adv && check_s6) begin
+      report_part_s7 <= error_part_s6;
+      report_row_s7  <= row_s6;
     end
   end
 

@@ -137,7 +137,9 @@ module esn_range
   logic [ NumPorts-1:0][    L4PortW-1:0]                pass_hi;
   logic [NumTables-1:0][StrideAddrW-1:0]                row_s6;
   logic [NumTables-1:0]                                 error_s6;
-  logic [NumTables-1:0][   ErrPartW-1:0]                error_part_s6;
+  logic [NumTables-1:0]                                 report_s7;
+  logic [NumTables-1:0][   ErrPartW-1:0]                report_part_s7;
+  logic [NumTables-1:0][StrideAddrW-1:0]                report_row_s7;
   logic [ NumPorts-1:0][    NumCols-1:0][HighCodeW-1:0] high_s6;
   logic [ NumPorts-1:0][    NumCols-1:0][ LowCodeW-1:0] low_s6;
   logic [ NumPorts-1:0][    NumCols-1:0]                port_match_s6;
@@ -241,9 +243,11 @@ module esn_range
         .rdata_s6        (high_s6[port]),
         .row_s6          (row_s6[HighTable]),
         .error_s6        (error_s6[HighTable]),
-        .error_part_s6   (error_part_s6[HighTable]),
         .part_data_s6    (part_data_s6[HighTable]),
-        .part_parity_s6  (part_parity_s6[HighTable])
+        .part_parity_s6  (part_parity_s6[HighTable]),
+        .report_s7       (report_s7[HighTable]),
+        .report_part_s7  (report_part_s7[HighTable]),
+        .report_row_s7   (report_row_s7[HighTable])
     );
 
     esn_bvmem_stride #(
@@ -276,9 +280,11 @@ module esn_range
         .rdata_s6        (low_s6[port]),
         .row_s6          (row_s6[LowTable]),
         .error_s6        (error_s6[LowTable]),
-        .error_part_s6   (error_part_s6[LowTable]),
         .part_data_s6    (part_data_s6[LowTable]),
-        .part_parity_s6  (part_parity_s6[LowTable])
+        .part_parity_s6  (part_parity_s6[LowTable]),
+        .report_s7       (report_s7[LowTable]),
+        .report_part_s7  (report_part_s7[LowTable]),
+        .report_row_s7   (report_row_s7[LowTable])
     );
 
     // RANGE COMBINE
@@ -382,16 +388,18 @@ module esn_range
   // ERRORS
   assign range_resolve_error_s6 = (intake_slot[StageStrideCheck].kind == SlotKey) && (|error_s6);
 
+  // Each table registers its own report, so only the priority below lies
+  // between those registers and the port.
   always_comb begin
     range_scrub_err = '0;
     for (int index = NumTables - 1; index >= 0; index--) begin
-      if (error_s6[index]) begin
+      if (report_s7[index]) begin
         range_scrub_err.table_id = TblSportHigh + 6'(index);
-        range_scrub_err.part     = error_part_s6[index];
-        range_scrub_err.row      = ErrRowW'(row_s6[index]);
+        range_scrub_err.part     = report_part_s7[index];
+        range_scrub_err.row      = ErrRowW'(report_row_s7[index]);
       end
     end
-    range_scrub_err.valid = intake_adv && (|error_s6);
+    range_scrub_err.valid = |report_s7;
   end
 
 endmodule

@@ -291,6 +291,14 @@ module tb_esn_bvmem;
   esn_err_rpt_t expect_bvmem_report;
   esn_err_rpt_t expect_range_report;
 
+  // REPORTS DUE
+  // A report leaves the units in the cycle after the advance that moves its
+  // slot out of stage 6, whether or not that cycle advances.
+  esn_err_rpt_t due_bvmem_report = '0;
+  esn_err_rpt_t due_range_report = '0;
+  esn_slot_kind_e due_kind;
+  logic [SlotArgW-1:0] due_arg;
+
   // REPAIR WRITE EFFECT
   // Set before a rebuild or heal write is queued and applied to the parity
   // model when the write slot reads stage 5.
@@ -388,20 +396,30 @@ module tb_esn_bvmem;
     return random_key();
   endfunction
 
+  // REPORT CHECK
+  task automatic check_reports();
+    if (bvmem_report !== due_bvmem_report) begin
+      $fatal(1, "stride report %p, expected %p (slot kind %0d arg %0d)", bvmem_report,
+             due_bvmem_report, due_kind, due_arg);
+    end
+    if (range_report !== due_range_report) begin
+      $fatal(1, "range report %p, expected %p (slot kind %0d arg %0d)", range_report,
+             due_range_report, due_kind, due_arg);
+    end
+    if (due_bvmem_report.valid || due_range_report.valid) reports_checked++;
+    due_bvmem_report = '0;
+    due_range_report = '0;
+  endtask
+
   // STAGE 6 CHECK
   task automatic check_stage6();
     esn_slot_t slot;
     slot = intake_slot[StageStrideCheck];
 
-    if (bvmem_report !== expect_bvmem_report) begin
-      $fatal(1, "stride report %p, expected %p (slot kind %0d arg %0d)", bvmem_report,
-             expect_bvmem_report, slot.kind, slot.arg);
-    end
-    if (range_report !== expect_range_report) begin
-      $fatal(1, "range report %p, expected %p (slot kind %0d arg %0d)", range_report,
-             expect_range_report, slot.kind, slot.arg);
-    end
-    if (expect_bvmem_report.valid || expect_range_report.valid) reports_checked++;
+    due_bvmem_report = expect_bvmem_report;
+    due_range_report = expect_range_report;
+    due_kind = slot.kind;
+    due_arg = slot.arg;
 
     if (slot.kind == SlotKey) begin
       if (!expect_key) $fatal(1, "testbench lost a key");
@@ -596,12 +614,11 @@ module tb_esn_bvmem;
     cycle_count <= cycle_count + 1;
     if (cycle_count > WatchdogCycles) $fatal(1, "watchdog expired");
     if (rst_n) begin
+      check_reports();
       if (intake_adv) begin
         check_stage6();
         model_stage5();
         issue_slot();
-      end else if (bvmem_report.valid || range_report.valid) begin
-        $fatal(1, "error report without an advance");
       end
       intake_adv <= rand_range(0, 99) < adv_percent;
     end
