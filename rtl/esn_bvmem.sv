@@ -449,7 +449,19 @@ module esn_bvmem
   end
 
   // ERRORS
-  assign bvmem_resolve_error_s6 = (intake_slot[StageStrideCheck].kind == SlotKey) && (|error_s6);
+  // The key flag of stage 6 is kept here, so the slot input does not run
+  // through to the error output.
+  logic key_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_s6 <= 1'b0;
+    end else if (intake_adv) begin
+      key_s6 <= key_s5;
+    end
+  end
+
+  assign bvmem_resolve_error_s6 = key_s6 && (|error_s6);
 
   // Each stride registers its own report, so only the priority below lies
   // between those registers and the port.
