@@ -80,7 +80,8 @@ rows marked R.
        stopped cycle, defeat the duplicate filter and fill the error log.
      - low
      - A parity error is reported once per slot, on the advance that moves the
-       slot out of its check stage.
+       slot out of its check stage (the stride and range tables report in the
+       cycle after that advance).
      - top-level ``log_stall``; host and bit-vector unit tests
    * - R1
      - A bad free-column bit in a part that also holds rules is cleared by the

@@ -27,20 +27,15 @@ Timing
 * ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths.
-* ``make pnr``, esn_range: every net routed, no DRC violation, setup met
-  (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
-  RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
-  ``intake_adv`` to the output ``range_scrub_err[23]``, a path through one
-  gate from port to port. The unit's clock reaches its registers and macros
-  between 179 ps and 419 ps, and the port clock takes the earliest for
-  launches and the latest for captures, so this check asks for more than
-  200 ps of delay that the top level, where both ends sit on one tree, does
-  not need. The report output also carried the worst setup path (33.4 ps
-  short after the clock-tree step), from a range-table macro through the row
-  parity and the report priority. Registering the report in the unit would
-  take both paths off the port, at one more cycle before the scrubber logs
-  the error. The RTL was not changed, because a new layout of the unit could
-  not be run in the time left to check it.
+* ``make pnr-esn_range``: every net routed, no DRC violation, setup met
+  (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
+  and the routed netlist proved equal to the RTL. Each range table registers
+  its error report and the unit keeps its own stage 6 key flag, so no path
+  runs from an input port to an output port, and the report reaches the
+  scrubber one cycle later than before. The worst setup path at WC runs from
+  a table's report register through the table priority to
+  ``range_scrub_err``. Most of its delay is buffers that the hold repair
+  added for the port's hold check.
 * ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
   misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
   ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
@@ -52,11 +47,25 @@ Timing
   through the unit from port to port. Paths that end on its registers meet.
 * ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
   esn_resolve belong to those units and were not changed here.
-* ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
-  size, past the 40,000 that one layout takes, and was stopped for lack of
-  time and memory on a shared machine. Its synthesis estimate at unit level
-  is 168 ps short, from ``row_s6`` of a stride to ``bvmem_scrub_err``, the
-  same kind of path as in esn_range.
+* ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
+  104,344 cells at reduced size, past the 40,000 that one layout takes, so
+  one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
+  used for the code, label and small-field strides) stands for it. The stride
+  holds the macro reads, the row parity, the pass buffer and the registered
+  error report. Every net routed, no DRC violation, hold met (29.5 ps at WC,
+  11.7 ps at BC), setup met at BC (54.8 ps) and the routed netlist proved
+  equal to the RTL, but setup misses by 180.6 ps at WC from the input
+  ``pass_keep_s6[128]`` to the output ``part_parity_s6``, and by up to
+  137.6 ps from ``repair_part`` to ``part_data_s6``. These are port-to-port
+  paths of the stride alone. In esn_bvmem they run from the unit's inputs
+  through the target table select into the repair difference register, and
+  that path was not laid out. Paths that end on the stride's registers and
+  macros meet (189.9 ps at WC).
+* The stride does not cover the parts of esn_bvmem outside it: the AND of
+  19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
+  ``bvmem_resolve_error_s6``, the repair target select and the report
+  priority. The unit-level synthesis estimate below is the only timing of
+  those paths.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The

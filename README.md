@@ -80,7 +80,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 43 ps; the netlist report misses by 82 ps, 519 endpoints under 150 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation, and 9 of them proved equal to the RTL; 5 meet at both corners; 5 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides), and 10 of them proved equal to the RTL; 6 meet at both corners; 5 miss on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
@@ -194,10 +194,10 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, no answer in 3,600 s | fails equivalence |
 | esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
-| esn_range | 70,058 | 10 | 16.6 | -101.4 | 91.4 | -156.8 | all nets, 0, equal | fails hold |
+| esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
 | esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
-| esn_bvmem | 104,344 synthesized | | | | | | not laid out | open |
+| esn_bvmem, as one stride | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
 its top-level test in the simulator from unknown state, with every control
@@ -205,5 +205,9 @@ output low in reset and known after it.
 
 The destination prefix engine differs from the source engine only in a
 parameter and is not laid out again, and the reset synchronizer (two
-registers) is not laid out. What fails or was not run is in
+registers) is not laid out. esn_bvmem (104,344 cells synthesized) is past
+the size of one layout, so one of its two-bank strides (`esn_bvmem_stride`,
+`make pnr-esn_bvmem_stride`) stands for it. Its setup miss is on paths from
+the stride's inputs to its repair outputs, which in the whole unit end on a
+register. What fails or was not run is in
 [doc/known_issues.rst](doc/known_issues.rst).
