@@ -48,7 +48,7 @@ Timing
 * ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
   esn_resolve belong to those units and were not changed here.
 * ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
-  104,344 cells at reduced size, past the 40,000 that one layout takes, so
+  100,341 cells at reduced size, past the 40,000 that one layout takes, so
   one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
   used for the code, label and small-field strides) stands for it. The stride
   holds the macro reads, the row parity, the pass buffer and the registered
@@ -64,8 +64,13 @@ Timing
 * The stride does not cover the parts of esn_bvmem outside it: the AND of
   19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
   ``bvmem_resolve_error_s6``, the repair target select and the report
-  priority. The unit-level synthesis estimate below is the only timing of
-  those paths.
+  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them, and
+  its layout estimate misses by 63.6 ps from a stride macro through the row
+  parity and the OR of the 19 tables to ``bvmem_resolve_error_s6``, the key
+  error flag that esn_resolve uses in the same stage. The report port
+  ``bvmem_scrub_err`` was that estimate's latest path (168 ps short) before
+  the strides registered their reports. It now starts at those registers,
+  with 539.5 ps of slack in the netlist figures of the same run.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The

@@ -205,7 +205,7 @@ output low in reset and known after it.
 
 The destination prefix engine differs from the source engine only in a
 parameter and is not laid out again, and the reset synchronizer (two
-registers) is not laid out. esn_bvmem (104,344 cells synthesized) is past
+registers) is not laid out. esn_bvmem (100,341 cells synthesized) is past
 the size of one layout, so one of its two-bank strides (`esn_bvmem_stride`,
 `make pnr-esn_bvmem_stride`) stands for it. Its setup miss is on paths from
 the stride's inputs to its repair outputs, which in the whole unit end on a
