@@ -398,9 +398,9 @@ module esn_bvmem_stride
   end
 
   // ERROR REPORT
-  // The report is registered here, one cycle after the advance that moves the
-  // slot out of stage 6, so the macro read and the parity trees end on a
-  // register and not on the unit's report port.
+  // The report is registered on the advance that moves the slot out of
+  // stage 6, so the macro read and the parity trees end here and not on the
+  // unit's report port. The unit sees it in the cycle after that advance.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_s7 <= 1'b0;

@@ -25,7 +25,8 @@ module esn_bvmem_checker
     input logic [RowW-1:0]        next_data,
     input logic [NumParts-1:0]    next_base,
     input logic [NumParts-1:0]    next_zero,
-    input logic [NumParts-1:0][NumChunks-1:0] next_chunks
+    input logic [NumParts-1:0][NumChunks-1:0] next_chunks,
+    input logic                   report_s7
 );
 
   // BUFFER STATE
@@ -89,6 +90,13 @@ module esn_bvmem_checker
       intake_adv && load_s6 && part_s6 |-> $onehot0(part_sel_s6))
   else $fatal(1, "heal or rebuild load selects several parts");
 
+  // ERROR REPORT
+  // A report belongs to the advance just before it, so a stall neither holds
+  // nor repeats it.
+  report_after_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) report_s7 |-> $past(intake_adv))
+  else $fatal(1, "error report without an advance before it");
+
   // BANK PORTS
   // A read and a write in one slot must use different banks of the single-port macros.
   if (NumBanks > 1) begin : gen_banks
@@ -129,5 +137,6 @@ bind esn_bvmem_stride esn_bvmem_checker #(
     .next_data    (next_data),
     .next_base    (next_base),
     .next_zero    (next_zero),
-    .next_chunks  (next_chunks)
+    .next_chunks  (next_chunks),
+    .report_s7    (report_s7)
 );
