@@ -987,6 +987,10 @@ repository, and failed there:
    * - ``esn_update_slot``: the pass ending after step 511, its last step
        never requested
      - ``a_valid_after_pass`` and ``a_commit_after_pass`` in smoke
+   * - ``esn_bvmem_stride``: the error report registered on every cycle,
+       not only on an advance
+     - ``report_after_advance`` in the bit-vector unit test, with the unit
+       test's own report check removed
 
 The commit proof was run on broken copies as well, and failed on each. A
 search from reset cannot reach a commit in the real build, so the table

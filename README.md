@@ -197,7 +197,7 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
 | esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
-| esn_bvmem, as one stride | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
+| esn_bvmem_stride, for esn_bvmem | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
 its top-level test in the simulator from unknown state, with every control
