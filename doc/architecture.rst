@@ -637,12 +637,12 @@ slots do not. The value map registers its report, so it reaches esn_scrub one
 cycle after that advance and the advance enable does not run through the
 value map to the scrubber.
 
-esn_bvmem and esn_range also report one cycle later. Each stride and range table
-registers its own error, part and row on that advance, and the unit picks the
-lowest table among those registers. This keeps the macro read and the row
-parity off the report port. The report is valid for that one cycle only,
-whether or not the pipeline advances again, so a stall neither repeats nor
-loses it.
+esn_bvmem and esn_range also report one cycle later. Each stride and range
+table registers its own error, part and row on that advance, and the unit
+picks the lowest table among those registers. This keeps the macro read and
+the row parity off the report port. The report is valid for that one cycle
+only, whether or not the pipeline advances again, so a stall neither repeats
+nor loses it.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of
