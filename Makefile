@@ -168,10 +168,11 @@ coverage-report:
 # and SDC. The reset synchronizer (two registers) is not laid out, and the
 # destination prefix engine is the source engine with another parameter.
 # esn_bvmem is past that size even at reduced size, so one of its two-bank
-# strides (esn_bvmem_stride with its default parameters) stands for it. The
-# stride holds the macro reads, the row parity and the registered report.
+# strides (esn_bvmem_stride with its default parameters) stands for it, and
+# esn_bvmem itself is not laid out. The stride holds the macro reads, the
+# row parity and the registered report.
 PNR_UNITS ?= esn_intake esn_vmap esn_range esn_scrub esn_resolve esn_action esn_host \
-             esn_pfxmgr esn_update esn_bvmem esn_pfx esn_bvmem_stride
+             esn_pfxmgr esn_update esn_pfx esn_bvmem_stride
 PNR_DIR = $(abspath $(BUILD)/pnr)
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_SDC = syn/pnr/esn_acl.sdc
