@@ -33,36 +33,62 @@ Timing
 * ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths.
-* ``make pnr``, esn_range: every net routed, no DRC violation, setup met
-  (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
-  RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
-  ``intake_adv`` to the output ``range_scrub_err[23]``, a path through one
-  gate from port to port. The unit's clock reaches its registers and macros
-  between 179 ps and 419 ps, and the port clock takes the earliest for
-  launches and the latest for captures, so this check asks for more than
-  200 ps of delay that the top level, where both ends sit on one tree, does
-  not need. The report output also carried the worst setup path (33.4 ps
-  short after the clock-tree step), from a range-table macro through the row
-  parity and the report priority. Registering the report in the unit would
-  take both paths off the port, at one more cycle before the scrubber logs
-  the error. The RTL was not changed, because a new layout of the unit could
-  not be run in the time left to check it.
-* ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
-  misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
-  ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
-  ``pfx_pfxmgr_rsp``, through the unit from port to port. Paths that end on
-  its registers meet (56.5 ps at WC).
-* ``make pnr``, esn_resolve: every net routed and no DRC violation, but
-  setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
-  ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
-  through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_update, esn_pfx and
-  esn_resolve belong to those units and were not changed here.
-* ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
-  size, past the 40,000 that one layout takes, and was stopped for lack of
-  time and memory on a shared machine. Its synthesis estimate at unit level
-  is 168 ps short, from ``row_s6`` of a stride to ``bvmem_scrub_err``, the
-  same kind of path as in esn_range.
+* ``make pnr-esn_range``: every net routed, no DRC violation, setup met
+  (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
+  and the routed netlist proved equal to the RTL. Each range table registers
+  its error report and the unit keeps its own stage 6 key flag, so no path
+  runs from an input port to an output port, and the report reaches the
+  scrubber one cycle later than before. The worst setup path at WC runs from
+  a table's report register through the table priority to
+  ``range_scrub_err``. Most of its delay is buffers that the hold repair
+  added for the port's hold check.
+* ``make pnr-esn_pfx``, after the manager response, the scrub report and the
+  stage 3 slot kinds were registered: every net routed, no DRC violation,
+  setup met (167.0 ps at WC, 603.5 ps at BC), hold met (30.9 ps at WC,
+  24.9 ps at BC) and the routed netlist proved equal to the RTL. Every output
+  of the unit now starts at a register. The worst setup path runs from the
+  group table input ``pfxmgr_pfx_req[848]`` to the stash compare register
+  ``stash_hit_s3``. The unit grew from 54,132 to 65,472 cells after layout,
+  mostly for the response register.
+* ``make pnr-esn_resolve``, after the column info and the metadata report
+  were registered: every net routed, no DRC violation and the routed netlist
+  proved equal to the RTL, but setup misses by 393.8 ps at WC and 71.2 ps at
+  BC, from the input ``update_resolve_block`` to the output
+  ``resolve_update_block_bad``. This block read port of placement (a select
+  of 64 metadata entries from 4 blocks, 16 at full size, then the parity of
+  each) is the one path left in the unit from an input port to an output
+  port. It was there before, behind the column info path. Taking it off the
+  port needs the update engine's placement scan to send the block it reads
+  next, so that esn_resolve can register the answer as it does for the host,
+  or to take the answer a cycle later. The scan was not changed here. The
+  column info path now ends on a register, with 27.6 ps of setup slack at WC
+  and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
+* ``make pnr``, the feed-through paths of esn_update belong to that unit
+  and were not changed here.
+* ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
+  100,341 cells at reduced size, past the 40,000 that one layout takes, so
+  one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
+  used for the code, label and small-field strides) stands for it. The stride
+  holds the macro reads, the row parity, the pass buffer and the registered
+  error report. Every net routed, no DRC violation, hold met (29.5 ps at WC,
+  11.7 ps at BC), setup met at BC (54.8 ps) and the routed netlist proved
+  equal to the RTL, but setup misses by 180.6 ps at WC from the input
+  ``pass_keep_s6[128]`` to the output ``part_parity_s6``, and by up to
+  137.6 ps from ``repair_part`` to ``part_data_s6``. These are port-to-port
+  paths of the stride alone. In esn_bvmem they run from the unit's inputs
+  through the target table select into the repair difference register, and
+  that path was not laid out. Paths that end on the stride's registers and
+  macros meet (189.9 ps at WC).
+* The stride does not cover the parts of esn_bvmem outside it: the AND of
+  19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
+  ``bvmem_resolve_error_s6``, the repair target select and the report
+  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them, and
+  its layout estimate misses by 63.6 ps from a stride macro through the row
+  parity and the OR of the 19 tables to ``bvmem_resolve_error_s6``, the key
+  error flag that esn_resolve uses in the same stage. The report port
+  ``bvmem_scrub_err`` was that estimate's latest path (168 ps short) before
+  the strides registered their reports. It now starts at those registers,
+  with 539.5 ps of slack in the netlist figures of the same run.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
@@ -90,7 +116,9 @@ Timing
   described below, so the figures of esn_pfxmgr and esn_update are of the
   earlier RTL of those units. The update engine no longer registers the
   value-map answer itself, because the value map now does. The esn_vmap
-  figures above are of the current RTL.
+  figures above are of the current RTL. esn_pfx, esn_resolve and esn_host
+  were laid out again, one at a time, after the prefix response and the
+  column info were registered.
 * ``make synth``, run again after the value map registered its answer and
   its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
   running from a bit-vector stride row to the scrubber's report register.
@@ -121,13 +149,22 @@ Timing
   * the host read data from ``s_axi_araddr``, -23.5 ps;
   * the update engine (+149.2 ps, the command register to the registered
     value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
-    engines' stage 3 group compare (+33.3 ps and +67.4 ps) and the
+    engines' stage 3 group compare (next item) and the
     bit-vector memory (+131.2 ps) are under the 150 ps margin.
 
   The two reports differ by several hundred picoseconds on the same path, and
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide. The value-map and prefix manager paths were
   worked on twice.
+* ``make synth`` on the RTL before the value map registered its answer, with
+  the prefix response, the scrub reports and the column info registered: in
+  the report of the netlist as written, the worst endpoint of the source
+  prefix engine has 68.9 ps of slack and that of the destination engine
+  misses by 2.0 ps, both from the manager's group table register through the
+  stage 3 compare to the stage 4 label register (+33.3 ps and +67.4 ps in the
+  run before). The worst of esn_resolve has 59.7 ps, from the host's write
+  address register through the column select to the registered column info.
+  The layout estimate of the whole design met by 98.2 ps in that run.
 
 Protection
 ----------

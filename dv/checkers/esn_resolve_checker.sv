@@ -2,22 +2,22 @@
 module esn_resolve_checker
   import esn_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        intake_adv,
-    input esn_slot_t   [NumStages-1:0] intake_slot,
-    input esn_commit_t                 update_resolve_commit,
-    input logic        [  NumCols-1:0] resolve_valid,
-    input esn_lookup_t                 resolve_lookup_s11,
-    input esn_lookup_t                 resolve_lookup_s12,
-    input esn_err_rpt_t                resolve_scrub_err,
-    input logic                        heal_now,
-    input logic                        meta_open_q,
-    input logic                        meta_s8,
-    input esn_meta_rpt_t               place_hold_q,
-    input logic                        place_send,
-    input logic                        heal_valid_q,
-    input logic                        meta_report_s9
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          intake_adv,
+    input esn_slot_t     [NumStages-1:0] intake_slot,
+    input esn_commit_t                   update_resolve_commit,
+    input logic          [  NumCols-1:0] resolve_valid,
+    input esn_lookup_t                   resolve_lookup_s11,
+    input esn_lookup_t                   resolve_lookup_s12,
+    input esn_err_rpt_t                  resolve_scrub_err,
+    input logic                          heal_now,
+    input logic                          meta_open_q,
+    input logic                          meta_s8,
+    input esn_meta_rpt_t                 place_hold_q,
+    input logic                          place_send,
+    input logic                          heal_valid_q,
+    input logic                          meta_report_s9
 );
 
   // FREE ENTRY HEAL
@@ -87,8 +87,11 @@ module esn_resolve_checker
   ));
 
   // METADATA REPORT AND HEAL
+  // Reports are registered, so each follows its advance by one cycle.
   a_report_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) resolve_scrub_err.valid |-> intake_adv);
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_scrub_err.valid |-> $past(
+      intake_adv
+  ));
 
   a_report_names_column :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,15 +106,17 @@ module esn_resolve_checker
   assert property (@(posedge clk) disable iff (!rst_n) meta_s8 |=> meta_open_q);
 
   // PLACEMENT REPORTS
-  // A held placement report goes out on the first advance that carries no
-  // key or scrub report, naming its column.
+  // A held placement report goes out after the first advance that carries
+  // no key or scrub report, naming its column.
   a_place_report_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) place_send |->
-      (resolve_scrub_err.valid && (int'(resolve_scrub_err.row) == int'(place_hold_q.column))));
+  assert property (@(posedge clk) disable iff (!rst_n) place_send |=>
+      (resolve_scrub_err.valid && (int'(resolve_scrub_err.row) == int'($past(
+      place_hold_q.column
+  )))));
 
   a_place_report_not_stuck :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (place_hold_q.valid && intake_adv) |-> resolve_scrub_err.valid);
+      (place_hold_q.valid && intake_adv) |=> resolve_scrub_err.valid);
 
 endmodule
 
