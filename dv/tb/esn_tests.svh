@@ -66,6 +66,7 @@ function automatic void random_indices(input int unsigned count, output int unsi
   bit used[NumRules];
   int unsigned index;
   indices.delete();
+  /* verilator unroll_disable */
   foreach (used[i]) used[i] = 0;
   while (indices.size() < count) begin
     index = pick(NumRules);
@@ -289,6 +290,7 @@ task automatic test_ref_model();
 
   // placement codes
   model.reset();
+  /* verilator unroll_disable */
   for (int i = 0; i < NumRules; i++) model.apply(make_cmd(OpInsert, i, 0, 0, any_spec()), StOk, 0);
   c = make_cmd(OpModify, 0, 0, 0, any_spec());
   require(model.expected_codes(c) == (16'b1 << StRulesFull), "modify on a full table is not RULES_FULL");
@@ -386,6 +388,7 @@ task automatic test_smoke();
   start_traffic(KeysMixed, plusarg_or("keys", 1500));
   wait_keys_sent();
   drain();
+  /* verilator unroll_disable */
   foreach (indices[i])
     require(rule_hits[indices[i]] > 0, $sformatf("rule %0d never hit", indices[i]));
   require(model_misses > 0, "no miss seen");
@@ -437,6 +440,7 @@ task automatic test_adversarial();
   if (NumGroups >= 8) lengths = '{4, 8, 12, 16, 20, 24, 28, 32};
   else lengths = '{8, 16, 24, 32};
   for (int i = 0; i < 6; i++) chains.push_back({8'($urandom_range(223, 1)), 24'($urandom)});
+  /* verilator unroll_disable */
   foreach (chains[c])
     foreach (lengths[l]) begin
       specs.push_back(nested_spec(chains[c], lengths[l], 1));
@@ -453,6 +457,7 @@ task automatic test_adversarial();
   wait_commands();
 
   // keys along the chains, on crowded prefixes, and random
+  /* verilator unroll_disable */
   foreach (chains[c])
     for (int bit_index = 0; bit_index < 32; bit_index += 3) begin
       k = gen.random_key();
@@ -486,6 +491,7 @@ task automatic test_updates();
   set_default_action(32'hDEF0_0000 | seed[15:0]);
   gen.new_palette(NumGroups);
   random_indices(plusarg_or("rules", 32), indices);
+  /* verilator unroll_disable */
   foreach (indices[i]) begin
     specs.push_back(gen.openflow_spec());
     prios.push_back(random_prio());
@@ -506,6 +512,7 @@ task automatic test_updates();
     rule = pick(NumRules);
     if (kind >= 30) begin
       int unsigned live[$];
+      /* verilator unroll_disable */
       foreach (model.rules[i]) if (model.rules[i].valid) live.push_back(i);
       if (live.size() > 0) rule = live[pick(live.size())];
     end
@@ -533,6 +540,7 @@ task automatic test_nested_prefix();
 
   dips = '{32'h0A01_0205, 32'h0A01_02FF, 32'h0A01_0300, 32'h0A01_FFFF, 32'h0A01_0000,
            32'h0A00_FFFF, 32'h0A02_0201, 32'h0AFF_FFFF, 32'h0B01_0205, 32'h0901_0205};
+  /* verilator unroll_disable */
   foreach (dips[i]) key_list.push_back(ipv4_key($urandom, dips[i]));
   key_list.push_back(ipv6_key(random_addr(), {96'h0, 32'h0A01_0205}));
   sink.ready_percent = 90;
@@ -602,6 +610,7 @@ task automatic test_port_ranges();
     bounds.push_back(hi[i]);
     bounds.push_back(hi[i] + 16'd1);
   end
+  /* verilator unroll_disable */
   foreach (bounds[i]) begin
     k = gen.random_key();
     k.sport = bounds[i];
@@ -618,6 +627,7 @@ task automatic test_port_ranges();
   start_traffic(KeysList, 3 * key_list.size());
   wait_keys_sent();
   drain();
+  /* verilator unroll_disable */
   foreach (indices[i])
     require(rule_hits[indices[i]] > 0, $sformatf("port rule %0d never hit", indices[i]));
   pass();
@@ -676,6 +686,7 @@ task automatic test_prefix_edges();
   start_traffic(KeysList, 8 * key_list.size());
   wait_keys_sent();
   drain();
+  /* verilator unroll_disable */
   foreach (rule_hits[i])
     if (i < 7) require(rule_hits[i] > 0, $sformatf("edge rule %0d never hit", i));
   pass();
@@ -693,6 +704,7 @@ task automatic test_zero_address();
 
   sips = '{32'h0000_0000, 32'h0000_0001, 32'h0000_0100, 32'h0000_00FF, 32'h00FF_FFFF,
            32'h0100_0000, 32'h0A00_0000, 32'h0A00_FFFF, 32'h0A01_0000};
+  /* verilator unroll_disable */
   foreach (sips[i]) key_list.push_back(ipv4_key(sips[i], $urandom));
   key_list.push_back(ipv4_key(0, 0));
   key_list.push_back(ipv6_key('0, '0));
@@ -934,6 +946,7 @@ task automatic test_rejects();
   // SIP prefix groups
   lengths = '{12, 20, 28, 30, 31, 29, 27, 26, 25, 23, 22, 21, 19, 18, 17, 15, 14};
   rule = 100;
+  /* verilator unroll_disable */
   foreach (lengths[i]) begin
     c = make_cmd(OpInsert, rule, 16'd3, action_of(rule), ipv4_spec(32'h0B00_0000 + 32'(rule), lengths[i], 0, 0));
     if (model.expected_codes(c)[StGroupsFull]) break;
@@ -959,6 +972,7 @@ task automatic test_rejects();
 
   wait_commands();
   run_cycles(200);
+  /* verilator unroll_disable */
   foreach (code_count[i])
     if (i >= 1 && i <= 5 || i == 8 || i == 9)
       if (!(i == StBadIndex && NumRules >= 1024))
@@ -1038,6 +1052,7 @@ task automatic test_reset_traffic();
   set_default_action(32'hDEF0_0000 | seed[15:0]);
   gen.new_palette(NumGroups);
   random_indices(8, indices);
+  /* verilator unroll_disable */
   foreach (indices[i]) begin
     specs.push_back(gen.openflow_spec());
     prios.push_back(random_prio());
@@ -1166,6 +1181,7 @@ task automatic test_throughput();
   join
   worst = 8;
   ready_count = 0;
+  /* verilator unroll_disable */
   foreach (ready_log[i]) begin
     ready_count += ready_log[i];
     if (i >= 7) begin
@@ -1290,6 +1306,7 @@ task automatic test_parity_flip();
   set_default_action(32'hDEF0_0000 | seed[15:0]);
   gen.new_palette(NumGroups);
   random_indices(8, indices);
+  /* verilator unroll_disable */
   foreach (indices[i]) begin
     specs.push_back(gen.openflow_spec());
     prios.push_back(random_prio());
@@ -1301,6 +1318,7 @@ task automatic test_parity_flip();
   committed_columns(held);
   require(held.size() == indices.size(), $sformatf("%0d committed columns for %0d rules",
                                                    held.size(), indices.size()));
+  /* verilator unroll_disable */
   for (int c = 0; c < NumCols; c++) if (!column_held(held, c)) free.push_back(c);
 
   // a quarter of the keys read small stride 0 row 0, {policy 0, IPv4, in_port 0 to 4095}

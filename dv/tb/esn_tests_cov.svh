@@ -98,6 +98,7 @@ task automatic test_stash_full();
                   ipv4_spec(crowd_x[room + 2][31:0], 32, 0, 0)), StStashFull);
   run_cycles(400);
   drain();
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid) require(rule_hits[i] > 0, $sformatf("crowd rule %0d never hit", i));
   pass();
@@ -128,6 +129,7 @@ task automatic test_field_forms();
   specs.push_back(s);
   specs.push_back(ipv6_spec({32'h2001_0DB8, 32'h0, 32'h0, 32'h0000_0042}, 128, '0, 0));
   specs.push_back(ipv6_spec('0, 0, {32'h2001_0DB8, 32'hAB00_0000, 64'h0}, 64));
+  /* verilator unroll_disable */
   foreach (specs[i]) begin
     prios.push_back(16'(600 - 10 * i));
     indices.push_back(20 + i);
@@ -140,6 +142,7 @@ task automatic test_field_forms();
   start_traffic(KeysMixed, plusarg_or("keys", 2000));
   wait_keys_sent();
   drain();
+  /* verilator unroll_disable */
   foreach (indices[i])
     require(rule_hits[indices[i]] > 0, $sformatf("rule %0d never hit", indices[i]));
   pass();

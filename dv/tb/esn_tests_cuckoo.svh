@@ -384,6 +384,7 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
   while (level_table.size() > 0 && found_level < 0) begin
     next_table.delete();
     next_bucket.delete();
+    /* verilator unroll_disable */
     for (int index = 0; index < level_table.size() * SlotsPerBucket; index++) begin
         int i;
         int s;

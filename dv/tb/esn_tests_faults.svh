@@ -58,6 +58,7 @@ function automatic int unsigned flt_dip_label(input esn_key_t k);
   address = k.key_type ? k.dip : {96'b0, k.dip[31:0]};
   best_length = 0;
   label = 0;
+  /* verilator unroll_disable */
   foreach (flt_labels[i])
     if (flt_labels[i].ipv6 == k.key_type && (address & flt_labels[i].mask) == flt_labels[i].value &&
         prefix_length(flt_labels[i].mask) > best_length) begin
@@ -90,6 +91,7 @@ function automatic bit flt_reads_bad(input esn_key_t k, output bit reads);
   bit bad;
   reads = 0;
   bad = 0;
+  /* verilator unroll_disable */
   foreach (flt_rows[i])
     if (flt_reads_row(k, flt_rows[i].table_id, flt_rows[i].row)) begin
       reads = 1;
@@ -121,6 +123,7 @@ task automatic flt_check(input longint unsigned from, input longint unsigned upt
   while (prot_key_cycle.size() > 0 && prot_key_cycle[0] < upto) @(posedge clk);
   flagged = 0;
   clean_readers = 0;
+  /* verilator unroll_disable */
   foreach (prot_seen[i]) begin
     if (prot_seen[i].accepted >= upto) kept.push_back(prot_seen[i]);
     if (prot_seen[i].accepted < from || prot_seen[i].accepted >= upto) continue;
@@ -134,6 +137,7 @@ task automatic flt_check(input longint unsigned from, input longint unsigned upt
   end
   prot_seen = kept;
   any_bad = flt_bucket_bad || flt_stash_bad;
+  /* verilator unroll_disable */
   foreach (flt_rows[i]) if (model.row_bad(flt_rows[i].table_id, flt_rows[i].row)) any_bad = 1;
   $display("%s: %s, %0d flagged, %0d clean readers", test_name, what, flagged, clean_readers);
   if (!need_some) return;
@@ -294,6 +298,7 @@ task automatic flt_find_dip_labels();
   string            name;
   flt_labels.delete();
   fault.snap_buckets();
+  /* verilator unroll_disable */
   foreach (model.rules[i]) begin
     if (!model.rules[i].valid || !model.rules[i].spec.key_type_mask) continue;
     mask = model.rules[i].spec.dip_mask;
@@ -333,6 +338,7 @@ task automatic test_repair_dip_label();
   flt_setup();
   address = {8'($urandom_range(223, 1)), 8'($urandom_range(255, 1)), 8'($urandom_range(255, 1)), 8'd0};
   lengths = '{8, 16, 24};
+  /* verilator unroll_disable */
   foreach (lengths[l])
     for (int i = 0; i < 3; i++) begin
       s = rep_spec(60);
@@ -355,6 +361,7 @@ task automatic test_repair_dip_label();
   sync_columns();
   flt_find_dip_labels();
   label = 0;
+  /* verilator unroll_disable */
   foreach (flt_labels[i]) if (prefix_length(flt_labels[i].mask) == 24) label = flt_labels[i].label;
   require(label != 0, "the /24 DIP prefix has no label");
 
@@ -533,9 +540,11 @@ task automatic test_heal_fifth();
     bit seen;
     row = $urandom_range(511, 0);
     seen = 0;
+    /* verilator unroll_disable */
     foreach (rows[i]) if (rows[i] == row) seen = 1;
     if (!seen) rows.push_back(row);
   end
+  /* verilator unroll_disable */
   foreach (rows[i]) flt_rows.push_back('{3, rows[i]});
 
   // keys every cycle, none of them on the five rows, so neither a key nor
@@ -551,6 +560,7 @@ task automatic test_heal_fifth();
   start_traffic(KeysList);
   run_cycles(300);
   require(error_results == 0, "res_error before any flip");
+  /* verilator unroll_disable */
   foreach (rows[i]) flt_flip(3, rows[i], $urandom_range(BlockCols - 1, 0));
   run_cycles(20);
   host.read(RegStatus, value);
@@ -581,11 +591,14 @@ task automatic test_heal_fifth();
   end
   host.read(RegErrInfo, value);
   fifth = -1;
+  /* verilator unroll_disable */
   foreach (rows[i]) if (value == err_word(3, rows[i], 0)) fifth = i;
   require(fifth >= 0, $sformatf("the fifth log entry is 0x%08h, no flipped row", value));
+  /* verilator unroll_disable */
   foreach (popped[p]) begin
     bit known;
     known = 0;
+    /* verilator unroll_disable */
     foreach (rows[i]) if (i != fifth && popped[p] == err_word(3, rows[i], 0)) known = 1;
     require(known, $sformatf("log entry %0d is 0x%08h", p, popped[p]));
     model.heal_part(3, popped[p][11:0], 0);
@@ -808,12 +821,14 @@ task automatic test_zero_released();
   flt_bucket_bad = 0;
   flt_run(1500, "bad slot released");
   read_log(entries);
+  /* verilator unroll_disable */
   foreach (entries[i])
     require((entries[i] & ~32'h001F_0000) == err_word(23, (where_table / 2) << 6 | (where_table % 2) << 5 | where_bucket, 0),
             $sformatf("log entry 0x%08h", entries[i]));
   run_cycles(3000);
   expect_log(none, "after the slot was zeroed");
   flt_bucket_engine = -1;
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
   wait_commands();
@@ -844,12 +859,14 @@ task automatic zero_stash_phase();
     if (!found.exists(pair)) found[pair] = {};
     crowd = found[pair];
     repeated = 0;
+    /* verilator unroll_disable */
     foreach (crowd[i]) if (crowd[i] == address) repeated = 1;
     if (repeated) continue;
     crowd.push_back(address);
     found[pair] = crowd;
     if (crowd.size() > 2 * SlotsPerBucket) chosen = pair;
   end
+  /* verilator unroll_disable */
   foreach (crowd[i]) specs.push_back(ipv4_spec(crowd[i], 24, 0, 0));
   rep_load(specs, indices);
   entry = -1;
@@ -866,6 +883,7 @@ task automatic zero_stash_phase();
   flt_run(1500, "stash entry flipped");
   require(!fault.stash_zero(0, entry) && fault.stash_label(0, entry) != 0,
           "the bad stash entry lost its label before its release");
+  /* verilator unroll_disable */
   foreach (specs[i])
     if (specs[i].sip_value == in_stash)
       rep_plain_cmd(make_cmd(OpDelete, indices[i], 0, 0, any_spec()), StOk, "delete of the stashed prefix's rule");

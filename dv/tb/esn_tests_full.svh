@@ -31,6 +31,7 @@ function automatic bit is_mac_rule(input int unsigned rule);
 endfunction
 
 function automatic int column_of(input int unsigned rule);
+  /* verilator unroll_disable */
   foreach (full_columns[c]) if (full_columns[c].valid && full_columns[c].rule == rule) return c;
   return -1;
 endfunction
@@ -41,7 +42,9 @@ endfunction
 function automatic void check_columns();
   int where[NumRules];
   int previous;
+  /* verilator unroll_disable */
   foreach (where[r]) where[r] = -1;
+  /* verilator unroll_disable */
   foreach (full_columns[c]) begin
     if (!full_columns[c].valid) continue;
     if (!model.rules[full_columns[c].rule].valid)
@@ -59,11 +62,14 @@ function automatic void check_columns();
                      full_columns[c].rule, c));
     where[full_columns[c].rule] = c;
   end
+  /* verilator unroll_disable */
   foreach (model.rules[r])
     if (model.rules[r].valid && where[r] < 0)
       fail($sformatf("COLUMN_INFO: committed rule %0d is in no column", r));
+  /* verilator unroll_disable */
   for (int b = 0; b < NumBlocks; b++) begin
     previous = -1;
+    /* verilator unroll_disable */
     for (int k = 0; k < BlockCols; k++) begin
       int c;
       c = b * BlockCols + k;
@@ -86,6 +92,7 @@ task automatic read_columns();
   wait_commands();
   delay_before = host.max_delay;
   host.max_delay = 0;
+  /* verilator unroll_disable */
   for (int c = 0; c < NumCols; c++) begin
     host.write(RegColumnSelect, 32'(c));
     host.read(RegColumnInfo, value);
@@ -163,12 +170,14 @@ endtask
 // from the model.
 function automatic void place_from_mirror();
   if (place_model == null) place_model = new();
+  /* verilator unroll_disable */
   foreach (full_columns[c])
     place_model.map[c] = '{full_columns[c].valid, full_columns[c].rule, full_columns[c].prio,
                            full_columns[c].valid && is_mac_rule(full_columns[c].rule)};
 endfunction
 
 function automatic void place_to_mirror();
+  /* verilator unroll_disable */
   foreach (full_columns[c])
     full_columns[c] = '{place_model.map[c].valid, place_model.map[c].rule, place_model.map[c].prio};
 endfunction
@@ -235,6 +244,7 @@ task automatic compare_columns(input string what);
   column_t wanted[NumCols];
   wanted = full_columns;
   read_columns();
+  /* verilator unroll_disable */
   foreach (wanted[c])
     if (wanted[c].valid != full_columns[c].valid ||
         (wanted[c].valid && (wanted[c].rule != full_columns[c].rule ||
@@ -266,16 +276,20 @@ function automatic void gap_for(input int unsigned rule, input logic [PrioW-1:0]
   gap.delete();
   if (!mac) for (int b = NumMacBlocks; b < NumBlocks; b++) order.push_back(b);
   for (int b = 0; b < NumMacBlocks; b++) order.push_back(b);
+  /* verilator unroll_disable */
   foreach (order[i]) begin
     last_above = -1;
+    /* verilator unroll_disable */
     for (int k = 0; k < BlockCols; k++) begin
       column_t col;
       col = full_columns[order[i] * BlockCols + k];
       if (col.valid && outranks(col.prio, col.rule, prio, rule)) last_above = k;
     end
     first_below = BlockCols;
+    /* verilator unroll_disable */
     for (int k = BlockCols - 1; k > last_above; k--)
       if (full_columns[order[i] * BlockCols + k].valid) first_below = k;
+    /* verilator unroll_disable */
     for (int k = last_above + 1; k < first_below; k++) gap.push_back(order[i] * BlockCols + k);
     if (gap.size() > 0) return;
   end
@@ -295,18 +309,22 @@ function automatic bit in_place_prio(input int unsigned rule, input bit mac,
   int          above;
   int          below;
   int          c;
+  /* verilator unroll_disable */
   foreach (full_columns[i])
     if (!full_columns[i].valid && !taken[i] && column_allowed(i, mac)) frees.push_back(i);
   frees.shuffle();
+  /* verilator unroll_disable */
   foreach (frees[i]) begin
     c = frees[i];
     above = 65536;
     below = -1;
+    /* verilator unroll_disable */
     for (int k = c - 1; k >= (c / BlockCols) * BlockCols; k--)
       if (full_columns[k].valid) begin
         above = full_columns[k].prio;
         break;
       end
+    /* verilator unroll_disable */
     for (int k = c + 1; k < (c / BlockCols + 1) * BlockCols; k++)
       if (full_columns[k].valid) begin
         below = full_columns[k].prio;
@@ -327,9 +345,11 @@ function automatic bit moving_prio(input int unsigned rule, input bit mac,
   int unsigned frees[$];
   ref_place_t  p;
   int          a;
+  /* verilator unroll_disable */
   foreach (full_columns[i])
     if (!full_columns[i].valid && column_allowed(i, mac)) frees.push_back(i);
   frees.shuffle();
+  /* verilator unroll_disable */
   foreach (frees[i])
     for (int distance = 2; distance <= 5; distance++)
       for (int side = -1; side <= 1; side += 2) begin
@@ -352,6 +372,7 @@ task automatic confirm_in_place(input int unsigned rule, input logic [PrioW-1:0]
   logic [31:0] value;
   int          found;
   found = -1;
+  /* verilator unroll_disable */
   foreach (gap[i]) begin
     host.write(RegColumnSelect, 32'(gap[i]));
     host.read(RegColumnInfo, value);
@@ -384,19 +405,23 @@ endfunction
 
 // RULE PICKS
 function automatic bit listed(input int unsigned rule, input int unsigned rules[$]);
+  /* verilator unroll_disable */
   foreach (rules[i]) if (rules[i] == rule) return 1;
   return 0;
 endfunction
 
 // A rule index of a command not yet resolved.
 function automatic bit rule_in_flight(input int unsigned rule);
+  /* verilator unroll_disable */
   foreach (cmd_pending[i]) if (cmd_pending[i].rule == rule) return 1;
+  /* verilator unroll_disable */
   foreach (cmd_requests[i]) if (cmd_requests[i].rule == rule) return 1;
   return 0;
 endfunction
 
 function automatic int unsigned unused_rule();
   int unsigned free_rules[$];
+  /* verilator unroll_disable */
   foreach (model.rules[r]) if (!model.rules[r].valid) free_rules.push_back(r);
   if (free_rules.size() == 0) fail("no unused rule index");
   return free_rules[pick(free_rules.size())];
@@ -405,6 +430,7 @@ endfunction
 // A committed rule without MAC match, in a column at or above from.
 function automatic int unsigned plain_rule_from(input int unsigned from);
   int unsigned found[$];
+  /* verilator unroll_disable */
   for (int c = from; c < NumCols; c++)
     if (full_columns[c].valid && !is_mac_rule(full_columns[c].rule))
       found.push_back(full_columns[c].rule);
@@ -432,6 +458,7 @@ task automatic load_openflow(input int unsigned count, input logic [PrioW-1:0] p
   longint unsigned  start;
   start = cycle;
   random_indices(count, indices);
+  /* verilator unroll_disable */
   foreach (indices[i]) begin
     specs.push_back(gen.openflow_spec());
     prios.push_back(PrioW'($urandom_range(prio_high, prio_low)));
@@ -440,7 +467,9 @@ task automatic load_openflow(input int unsigned count, input logic [PrioW-1:0] p
   wait_commands();
   for (int round = 0; round < 4 && model.rules_held() < count; round++) begin
     retry.delete();
+    /* verilator unroll_disable */
     foreach (indices[i]) if (!model.rules[indices[i]].valid) retry.push_back(i);
+    /* verilator unroll_disable */
     foreach (retry[i])
       insert_rule(indices[retry[i]], prios[retry[i]], action_of(indices[retry[i]]), plain_spec());
     wait_commands();
@@ -499,7 +528,9 @@ task automatic measure_busy_throughput(input int unsigned rounds);
   int unsigned      gap[$];
   int unsigned      busy_rules[$];
 
+  /* verilator unroll_disable */
   foreach (taken[i]) taken[i] = 0;
+  /* verilator unroll_disable */
   foreach (kinds[i]) kinds[i] = 0;
   for (int i = 0; i < 5 * rounds; i++) begin
     esn_cmd_t c;
@@ -534,6 +565,7 @@ task automatic measure_busy_throughput(input int unsigned rounds);
         c = make_cmd(OpDelete, rule, 0, 0, any_spec());
       end
     endcase
+    /* verilator unroll_disable */
     foreach (gap[g]) taken[gap[g]] = 1;
     gap.delete();
     busy_rules.push_back(rule);
@@ -543,6 +575,7 @@ task automatic measure_busy_throughput(input int unsigned rounds);
   sampling = 0;
   fork
     begin
+      /* verilator unroll_disable */
       foreach (batch[i]) begin
         push_when_room(batch[i]);
         sampling = 1;
@@ -558,6 +591,7 @@ task automatic measure_busy_throughput(input int unsigned rounds);
   join
   worst = 8;
   ready_count = 0;
+  /* verilator unroll_disable */
   foreach (ready_log[i]) begin
     ready_count += ready_log[i];
     if (i >= 7) begin
@@ -584,6 +618,7 @@ task automatic timed_in_place(input int unsigned count);
   esn_cmd_t         c;
   esn_status_e      code;
   ref_place_t       p;
+  /* verilator unroll_disable */
   foreach (taken[i]) taken[i] = 0;
   for (int i = 0; i < count; i++) begin
     if (!full_columns_known) read_columns();
@@ -693,10 +728,12 @@ task automatic random_commands(input int unsigned count);
   esn_cmd_t         c;
   esn_spec_t        s;
   if (!full_columns_known) read_columns();
+  /* verilator unroll_disable */
   foreach (taken[i]) taken[i] = 0;
   repeat (count) begin
     kind = $urandom_range(99, 0);
     live.delete();
+    /* verilator unroll_disable */
     foreach (model.rules[i]) if (model.rules[i].valid) live.push_back(i);
     rule = live[pick(live.size())];
     s = gen.openflow_spec();
@@ -716,6 +753,7 @@ task automatic random_commands(input int unsigned count);
     end else begin
       c = make_cmd(OpDelete, rule, 0, 0, any_spec());
     end
+    /* verilator unroll_disable */
     foreach (gap[g]) taken[gap[g]] = 1;
     gap.delete();
     push_when_room(c);
@@ -790,6 +828,7 @@ task automatic test_full_openflow();
   $display("%s: targets measured by cycle %0d", test_name, cycle);
   print_target("update_in_place", full_in_place, UpdateLimit);
   print_target("update_moved", full_moved, 0);
+  /* verilator unroll_disable */
   foreach (full_by_shifts[k])
     if (full_by_shifts[k].count > 0)
       print_target($sformatf("update_shifts_%0d", k), full_by_shifts[k], 0);
@@ -849,6 +888,7 @@ task automatic test_full_adversarial();
   for (int field = 0; field < 2; field++)
     for (int i = 0; i < 2; i++) begin
       chains[field].push_back({8'($urandom_range(223, 1)), 24'($urandom)});
+      /* verilator unroll_disable */
       foreach (lengths[l]) begin
         specs.push_back(nested_spec(chains[field][i], lengths[l], field == 1));
         prios.push_back(PrioW'($urandom_range(62000, 40000)));
@@ -892,6 +932,7 @@ task automatic test_full_adversarial();
         prios.push_back(PrioW'($urandom_range(39000, 20000)));
       end
       indices.delete();
+      /* verilator unroll_disable */
       foreach (specs[i]) begin
         rule = unused_rule();
         while (listed(rule, indices)) rule = unused_rule();
@@ -916,6 +957,7 @@ task automatic test_full_adversarial();
   crowd_prefixes(32, 2 * SlotsPerBucket + StashDepth + 1, crowd);
   stash_full_at = -1;
   stored = 0;
+  /* verilator unroll_disable */
   foreach (crowd[i]) begin
     rule = unused_rule();
     run_cmd(make_cmd(OpInsert, rule, PrioW'(19900 - 10 * i), action_of(rule),
@@ -935,6 +977,7 @@ task automatic test_full_adversarial();
   // FILL, REUSING PREFIXES
   // Every fill rule ranks below the rules so far and they come in falling
   // priority, so the fill appends. The last ones land in the MAC blocks.
+  /* verilator unroll_disable */
   foreach (model.rules[r])
     if (model.rules[r].valid) begin
       s = plain_spec();
@@ -988,6 +1031,7 @@ task automatic test_full_adversarial();
   read_columns();
 
   key_list.delete();
+  /* verilator unroll_disable */
   foreach (chains[field])
     foreach (chains[field][i])
       for (int bit_index = 0; bit_index < 32; bit_index += 2) begin
@@ -998,6 +1042,7 @@ task automatic test_full_adversarial();
         else k.dip[31:0] = chains[field][i] ^ (32'h1 << bit_index);
         key_list.push_back(k);
       end
+  /* verilator unroll_disable */
   foreach (crowd[i]) key_list.push_back(ipv4_key($urandom, crowd[i]));
   for (int i = 0; i < 128; i++) key_list.push_back(live_or_random_key());
   key_list.shuffle();
@@ -1016,6 +1061,7 @@ task automatic test_full_adversarial();
     bit          taken[NumCols];
     int unsigned gap[$];
     logic [PrioW-1:0] prio;
+    /* verilator unroll_disable */
     foreach (taken[i]) taken[i] = 0;
     read_columns();
     rule = unused_rule();

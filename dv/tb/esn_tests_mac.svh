@@ -53,6 +53,7 @@ task automatic test_mac_evict();
   direct = '{0, 0, 0};
 
   // FILL
+  /* verilator unroll_disable */
   for (int i = 0; i < NumRules; i++) insert_rule(i, fill_prio(i), action_of(i), port_spec(i));
   wait_commands();
   require(code_count[StOk] == NumRules,
@@ -60,6 +61,7 @@ task automatic test_mac_evict();
 
   // Keys for every rule and every DMAC rule to come, so the scoreboard sees
   // each evicted and shifted rule while it is copied.
+  /* verilator unroll_disable */
   for (int i = 0; i < NumRules; i++) key_list.push_back(gen.key_for_spec(port_spec(i)));
   for (int j = 0; j < 8; j++) key_list.push_back(gen.key_for_spec(dmac_port_spec(j)));
   for (int j = 0; j < 16; j++) key_list.push_back(gen.random_key());
@@ -73,12 +75,14 @@ task automatic test_mac_evict();
   // The first freed column ends its block, so the rule evicted into it needs
   // no shift; the other two leave one and two columns to shift.
   freed = '{BlockCols - 1, 2 * BlockCols - 2, 3 * BlockCols - 3};
+  /* verilator unroll_disable */
   foreach (freed[i]) push_when_room(make_cmd(OpDelete, freed[i], 0, 0, any_spec()));
   wait_commands();
 
   // EVICTIONS
   // Each DMAC rule ranks just above a rule of the MAC block, which is the
   // one evicted, and then takes that rule's column.
+  /* verilator unroll_disable */
   foreach (freed[i]) begin
     c = make_cmd(OpInsert, freed[i], fill_prio(first_mac + 10 * i) + 2, action_of(freed[i]),
                  dmac_port_spec(i));

@@ -94,6 +94,7 @@ task automatic place_load(input esn_cmd_t cmds[$], input string what);
   int unsigned ok_before;
   stop_traffic();
   ok_before = code_count[StOk];
+  /* verilator unroll_disable */
   foreach (cmds[i]) begin
     place_from_mirror();
     p = place_model.predict(cmds[i].rule, cmds[i].prio, command_mac(cmds[i]));
@@ -115,6 +116,7 @@ task automatic place_fill();
   int unsigned indices[$];
   esn_cmd_t    cmds[$];
   random_indices(NumRules, indices);
+  /* verilator unroll_disable */
   for (int unsigned r = 0; r < NumRules; r++)
     cmds.push_back(make_cmd(OpInsert, indices[r], place_prio(r), action_of(indices[r]),
                             port_spec(indices[r])));
@@ -128,6 +130,7 @@ function automatic void model_fill(input esn_place_model m);
   int unsigned rank;
   m.clear();
   rank = 0;
+  /* verilator unroll_disable */
   for (int b = NumMacBlocks; b < NumBlocks + NumMacBlocks; b++)
     for (int k = 0; k < BlockCols; k++) begin
       m.map[(b % NumBlocks) * BlockCols + k] = '{1, rank, place_prio(rank), 0};
@@ -223,6 +226,7 @@ task automatic test_place_model();
   if (NumMacBlocks >= 4) begin
     bit plain_rank[int];
     m.clear();
+    /* verilator unroll_disable */
     for (int b = NumMacBlocks; b < NumBlocks; b++)
       model_case(m, 2000 + b, PrioW'(100 * (b - NumMacBlocks + 1)), 0, 0, StOk, b * 64, 0, 0, 1,
                  "anchor");
@@ -431,12 +435,14 @@ task automatic test_place_evict_blocks();
   // low anchors, one per block, in rising priority, then the MAC blocks in
   // rank order with rules without MAC match at block 0 column 60, block 1
   // column 62, block 2 column 20 and block 3 column 3
+  /* verilator unroll_disable */
   for (int b = NumMacBlocks; b < NumBlocks; b++) begin
     rule = indices.pop_front();
     cmds.push_back(make_cmd(OpInsert, rule, PrioW'(100 * (b - NumMacBlocks + 1)), action_of(rule),
                             port_spec(rule)));
   end
   wanted = '{60, BlockCols + 62, 2 * BlockCols + 20, 3 * BlockCols + 3};
+  /* verilator unroll_disable */
   foreach (wanted[i]) plain_rank[wanted[i]] = 1;
   for (rank = 0; rank < NumMacCols; rank++) begin
     rule = indices.pop_front();
@@ -444,9 +450,11 @@ task automatic test_place_evict_blocks();
                             place_spec(rule, !plain_rank.exists(rank))));
   end
   place_load(cmds, "anchors and MAC-block fill");
+  /* verilator unroll_disable */
   for (int b = NumMacBlocks; b < NumBlocks; b++)
     require(full_columns[b * BlockCols].valid && !full_columns[b * BlockCols + 1].valid,
             $sformatf("the anchor of block %0d is not alone in its first column", b));
+  /* verilator unroll_disable */
   foreach (wanted[i])
     require(!is_mac_rule(full_columns[wanted[i]].rule),
             $sformatf("column %0d holds a MAC rule", wanted[i]));
@@ -563,6 +571,7 @@ task automatic test_place_meta_bad();
   compare_columns("insert past bad metadata");
 
   // no other block: TABLE_ERROR and nothing changed
+  /* verilator unroll_disable */
   for (int i = 0; i < NumCols; i++)
     if (full_columns[i].valid) sweep.push_back(gen.key_for_spec(model.rules[full_columns[i].rule].spec));
   for (int i = 0; i < 64; i++) sweep.push_back(gen.random_key());
@@ -578,11 +587,13 @@ task automatic test_place_meta_bad();
   place_step(make_cmd(OpMove, rule, model.rules[rule].prio - 16'd1, 0, any_spec()), p, code);
   require(code == StTableError, $sformatf("move in the passed-over block gave status %0d", code));
   place_sweep(sweep, seen_after);
+  /* verilator unroll_disable */
   foreach (seen_before[i])
     if (seen_before[i] != seen_after[i])
       fail($sformatf("key %0d of the sweep gave 0x%0h before the refused commands, 0x%0h after", i,
                      seen_before[i], seen_after[i]));
   compare_columns("after TABLE_ERROR");
+  /* verilator unroll_disable */
   foreach (map_before[i])
     require(map_before[i].valid == full_columns[i].valid && map_before[i].rule == full_columns[i].rule &&
             map_before[i].prio == full_columns[i].prio,
@@ -602,6 +613,7 @@ task automatic test_place_meta_bad();
   run_cycles(3000);
   compare_columns("after the way back");
   read_log(entries);
+  /* verilator unroll_disable */
   foreach (entries[i])
     require(entries[i] == err_word(33, bad_column, 0), $sformatf("log entry 0x%08h", entries[i]));
   run_cycles(6000);

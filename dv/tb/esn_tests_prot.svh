@@ -88,6 +88,7 @@ task automatic prot_check(input longint unsigned from, input longint unsigned up
   while (prot_key_cycle.size() > 0 && prot_key_cycle[0] < upto) @(posedge clk);
   flagged = 0;
   clean_readers = 0;
+  /* verilator unroll_disable */
   foreach (prot_seen[i]) begin
     if (prot_seen[i].accepted >= upto) kept.push_back(prot_seen[i]);
     if (prot_seen[i].accepted < from || prot_seen[i].accepted >= upto) continue;
@@ -136,6 +137,7 @@ task automatic read_log(output logic [31:0] entries[$]);
     host.read(RegErrInfo, value);
     if (!value[31]) break;
     times = 0;
+    /* verilator unroll_disable */
     foreach (entries[i]) if (entries[i] == value) times++;
     if (times >= 2) break;
     entries.push_back(value);
@@ -147,6 +149,7 @@ endtask
 function automatic string log_text(input logic [31:0] entries[$]);
   string text;
   text = "";
+  /* verilator unroll_disable */
   foreach (entries[i]) text = {text, $sformatf(" 0x%08h", entries[i])};
   return text;
 endfunction
@@ -154,8 +157,10 @@ endfunction
 function automatic void log_distinct(input logic [31:0] entries[$], output logic [31:0] distinct[$]);
   bit seen;
   distinct.delete();
+  /* verilator unroll_disable */
   foreach (entries[i]) begin
     seen = 0;
+    /* verilator unroll_disable */
     foreach (distinct[d]) if (distinct[d] == entries[i]) seen = 1;
     if (!seen) distinct.push_back(entries[i]);
   end
@@ -166,6 +171,7 @@ function automatic void compare_log(input logic [31:0] entries[$], input logic [
   if (entries.size() != wanted.size())
     fail($sformatf("%s: %0d log entries (%s ), expected %0d (%s )", what, entries.size(),
                    log_text(entries), wanted.size(), log_text(wanted)));
+  /* verilator unroll_disable */
   foreach (wanted[i])
     if (entries[i] != wanted[i])
       fail($sformatf("%s: log entry %0d is 0x%08h, expected 0x%08h", what, i, entries[i],
@@ -198,8 +204,10 @@ task automatic expect_log_within(input logic [31:0] allowed[$], input string wha
   log_distinct(entries, distinct);
   if (distinct.size() != entries.size())
     fail($sformatf("%s: an entry came back after its pop:%s", what, log_text(entries)));
+  /* verilator unroll_disable */
   foreach (entries[i]) begin
     known = 0;
+    /* verilator unroll_disable */
     foreach (allowed[a]) if (allowed[a] == entries[i]) known = 1;
     if (!known) fail($sformatf("%s: log holds%s, allowed only%s", what, log_text(entries),
                                log_text(allowed)));
@@ -242,6 +250,7 @@ endtask
 task automatic committed_columns(output int unsigned columns[$]);
   logic [31:0] value;
   columns.delete();
+  /* verilator unroll_disable */
   for (int c = 0; c < NumCols; c++) begin
     host.write(RegColumnSelect, 32'(c));
     host.read(RegColumnInfo, value);
@@ -250,6 +259,7 @@ task automatic committed_columns(output int unsigned columns[$]);
 endtask
 
 function automatic bit column_held(input int unsigned held[$], input int unsigned column);
+  /* verilator unroll_disable */
   foreach (held[i]) if (held[i] == column) return 1;
   return 0;
 endfunction
@@ -277,6 +287,7 @@ task automatic free_heal_phase(input int unsigned table_id, input int unsigned r
   wait_logged(2000, what, logged_at);
   run_cycles(HealCycles + 1500);
   last_flagged = -1;
+  /* verilator unroll_disable */
   foreach (prot_seen[i]) if (prot_seen[i].error) last_flagged = int'(prot_seen[i].accepted - logged_at);
   prot_check(flipped_at, logged_at, ExpectReaders, {what, ", before the log"}, 0);
   prot_check(logged_at + HealCycles, cycle, ExpectClean, {what, ", after the heal"});
@@ -305,6 +316,7 @@ task automatic load_plain_rules(input int unsigned count, output int unsigned in
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   random_indices(count, indices);
+  /* verilator unroll_disable */
   foreach (indices[i]) begin
     specs.push_back(plain_spec());
     prios.push_back(PrioW'($urandom_range(65535, 2)));
@@ -321,6 +333,7 @@ endfunction
 
 function automatic esn_key_t live_or_random_key();
   int unsigned live[$];
+  /* verilator unroll_disable */
   foreach (model.rules[i]) if (model.rules[i].valid) live.push_back(i);
   if (live.size() > 0 && chance(70)) return gen.key_for_spec(model.rules[live[pick(live.size())]].spec);
   return gen.random_key();
@@ -395,8 +408,10 @@ task automatic test_heal_free();
   require(error_results == 0, "res_error before any flip");
 
   // small stride 0, a free column, in a part without rules where there is one
+  /* verilator unroll_disable */
   for (int p = 0; p < NumCols / PartBits; p++) begin
     part_empty = 1;
+    /* verilator unroll_disable */
     foreach (held[i]) if (held[i] / PartBits == p) part_empty = 0;
     if (part_empty) for (int c = p * PartBits; c < (p + 1) * PartBits; c++) free.push_back(c);
   end
@@ -438,6 +453,7 @@ task automatic test_heal_free();
   run_and_check(1000, ExpectReaders, "held column after an insert");
 
   // with every rule deleted the entry stays in the log, so no heal is queued
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
   wait_commands();
@@ -492,6 +508,7 @@ task automatic vmap_phase(input int unsigned table_id);
   prot_setup();
   errors_before = error_results;
   random_indices(8, indices);
+  /* verilator unroll_disable */
   foreach (indices[i]) begin
     s = plain_spec();
     s.ethertype_mask = 16'hFFFF;
@@ -535,6 +552,7 @@ task automatic vmap_phase(input int unsigned table_id);
 
   // way back
   modified = 0;
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid && (table_id == 27 ? model.rules[i].spec.ethertype_mask != 0 :
                                                   model.rules[i].spec.proto_mask != 0)) begin
@@ -621,6 +639,7 @@ task automatic stash_phase(input int unsigned engine);
     if (!found.exists(pair)) found[pair] = {};
     crowd = found[pair];
     repeated = 0;
+    /* verilator unroll_disable */
     foreach (crowd[i]) if (crowd[i] == address) repeated = 1;
     if (repeated) continue;
     crowd.push_back(address);
@@ -628,6 +647,7 @@ task automatic stash_phase(input int unsigned engine);
     if (crowd.size() > 2 * SlotsPerBucket) chosen = pair;
   end
   random_indices(crowd.size(), indices);
+  /* verilator unroll_disable */
   foreach (crowd[i]) begin
     if (engine == 0) specs.push_back(ipv4_spec(crowd[i], 24, 0, 0));
     else specs.push_back(ipv4_spec(0, 0, crowd[i], 24));
@@ -735,6 +755,7 @@ task automatic test_log_stall();
   for (int r = 0; r < Rounds; r++) begin
     start[r] = key_list.size();
     for (int i = 0; i < 16; i++) kinds[r].push_back((i % 4 == 0) ? 2 : (i % 4 == 2) ? 3 : 0);
+    /* verilator unroll_disable */
     for (int i = 0; i < kinds[r].size(); i++) begin
       do k = live_or_random_key(); while (prot_reads(k));
       if (kinds[r][i] == 3) k = with_small0(k, row_a);
@@ -787,6 +808,7 @@ task automatic test_log_stall();
     // a key accepted after the pops reports after them
     read_a = 0;
     read_b = 0;
+    /* verilator unroll_disable */
     foreach (prot_seen[i])
       if (prot_seen[i].accepted > popped_at) begin
         read_a |= int'(small0_slice(prot_seen[i].key)) == row_a;
@@ -794,10 +816,12 @@ task automatic test_log_stall();
       end
     require(!read_a || entry_a inside {after}, $sformatf("round %0d: row A read after the pops but not logged", r));
     require(!read_b || entry_b inside {after}, $sformatf("round %0d: row B read after the pops but not logged", r));
+    /* verilator unroll_disable */
     foreach (stalled[i]) begin
       seen_a |= stalled[i] == entry_a;
       seen_b |= stalled[i] == entry_b;
     end
+    /* verilator unroll_disable */
     foreach (after[i]) begin
       seen_a |= after[i] == entry_a;
       seen_b |= after[i] == entry_b;
@@ -859,6 +883,7 @@ task automatic test_cover_parity();
     specs.push_back(spec);
   end
   random_indices(specs.size(), indices);
+  /* verilator unroll_disable */
   foreach (specs[i]) prios.push_back(random_prio());
   load_rules(indices, specs, prios);
   wait_commands();
@@ -906,6 +931,7 @@ task automatic test_cover_parity();
   wanted = err_word(23, (where_table / 2) << 6 | (where_table % 2) << 5 | where_bucket, where_slot);
   read_log(entries);
   logged = 0;
+  /* verilator unroll_disable */
   foreach (entries[i]) if (entries[i] == wanted) logged = 1;
   require(logged, $sformatf("no log entry 0x%08h for the bad slot", wanted));
   expect_irq_logged();
@@ -957,7 +983,9 @@ task automatic default_watch();
       ready_at = (presented.size() > 0) ? presented[0] : cycle;
       low = 0;
       high = 0;
+      /* verilator unroll_disable */
       for (int i = 0; i < default_b_cycle.size(); i++) if (default_b_cycle[i] < accepted[0]) low = i + 1;
+      /* verilator unroll_disable */
       for (int i = 0; i < default_w_cycle.size(); i++) if (default_w_cycle[i] <= ready_at) high = i + 1;
       allowed = 0;
       for (int i = low; i <= high; i++) if (res_action == default_value[i]) allowed = 1;

@@ -41,6 +41,7 @@ int unsigned     rep_bucket_length;  // prefix length of the group of a watched 
 int unsigned     rep_bucket_table;
 
 function automatic bit rep_eth_held(input logic [EthTypeW-1:0] value);
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid && model.rules[i].spec.ethertype_mask == 16'hFFFF &&
         model.rules[i].spec.ethertype_value == value)
@@ -49,6 +50,7 @@ function automatic bit rep_eth_held(input logic [EthTypeW-1:0] value);
 endfunction
 
 function automatic bit rep_proto_held(input logic [ProtoW-1:0] value);
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid && model.rules[i].spec.proto_mask == 8'hFF &&
         model.rules[i].spec.proto_value == value)
@@ -63,6 +65,7 @@ function automatic bit rep_labelled(input esn_key_t k, input int unsigned field)
   logic [AddrW-1:0] value;
   logic [AddrW-1:0] mask;
   address = (field == 0) ? k.sip : k.dip;
+  /* verilator unroll_disable */
   foreach (model.rules[i]) begin
     if (!model.rules[i].valid) continue;
     s = model.rules[i].spec;
@@ -152,6 +155,7 @@ task automatic rep_watch();
       if (accepted > rep_since && rep_expect != RepExpectNone) begin
         reads = 0;
         bad = 0;
+        /* verilator unroll_disable */
         foreach (rep_rows[i])
           if (rep_reads_row(k, rep_rows[i].table_id, rep_rows[i].row)) begin
             reads = 1;
@@ -185,6 +189,7 @@ task automatic rep_run(input int unsigned cycles, input string what);
   bit any_bad;
   run_cycles(cycles);
   any_bad = 0;
+  /* verilator unroll_disable */
   foreach (rep_rows[i]) if (model.row_bad(rep_rows[i].table_id, rep_rows[i].row)) any_bad = 1;
   if (rep_expect == RepExpectReaders && any_bad)
     require(rep_flagged > 0, $sformatf("%s: no key was flagged", what));
@@ -229,9 +234,11 @@ endfunction
 task automatic rep_load(input esn_spec_t specs[$], output int unsigned indices[$]);
   logic [PrioW-1:0] prios[$];
   random_indices(specs.size(), indices);
+  /* verilator unroll_disable */
   foreach (specs[i]) prios.push_back(PrioW'($urandom_range(65535, 2)));
   load_rules(indices, specs, prios);
   wait_commands();
+  /* verilator unroll_disable */
   foreach (indices[i])
     require(model.rules[indices[i]].valid, $sformatf("rule %0d was not loaded", indices[i]));
 endtask
@@ -349,6 +356,7 @@ task automatic sync_columns();
   logic [31:0] value;
   string       why;
   wait_commands();
+  /* verilator unroll_disable */
   for (int c = 0; c < NumCols; c++) begin
     host.write(RegColumnSelect, 32'(c));
     host.read(RegColumnInfo, value);
@@ -366,11 +374,13 @@ function automatic void rep_committed(input int unsigned table_id, input int uns
   int unsigned all[$];
   columns.delete();
   part_columns(table_id, part, all);
+  /* verilator unroll_disable */
   foreach (all[i]) if (model.column_committed(all[i])) columns.push_back(all[i]);
 endfunction
 
 function automatic void rep_all_committed(output int unsigned columns[$]);
   columns.delete();
+  /* verilator unroll_disable */
   for (int unsigned c = 0; c < NumCols; c++) if (model.column_committed(c)) columns.push_back(c);
 endfunction
 
@@ -428,6 +438,7 @@ task automatic rep_exact_counts();
   esn_spec_t   s;
   logic [31:0] address;
 
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
   wait_commands();
@@ -440,6 +451,7 @@ task automatic rep_exact_counts();
     rep_plain_cmd(make_cmd(OpInsert, indices[g], random_prio(), action_of(indices[g]), s),
                   (g < NumGroups) ? StOk : StGroupsFull, $sformatf("prefix length %0d", 8 + 2 * g));
   end
+  /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid) push_when_room(make_cmd(OpDelete, i, 0, 0, any_spec()));
   wait_commands();
@@ -642,6 +654,7 @@ task automatic test_repair_straddle();
   rep_load(specs, indices);
   sync_columns();
   straddle = -1;
+  /* verilator unroll_disable */
   for (int c = 0; c < NumCols; c++)
     if ((HighCodeW * c) / PartBits != (HighCodeW * c + HighCodeW - 1) / PartBits &&
         model.column_committed(c) && straddle < 0)
@@ -962,6 +975,7 @@ task automatic test_log_hot_cold();
   $display("%s: ERR_OVERFLOW %0d", test_name, value[15:0]);
 
   rep_expect_from_now(RepExpectNone);
+  /* verilator unroll_disable */
   foreach (columns[i])
     push_when_room(make_cmd(OpDelete, model.column_rule[columns[i]], 0, 0, any_spec()));
   wait_commands();
@@ -1230,6 +1244,7 @@ task automatic test_way_back_action();
   sync_columns();
   rule = indices[0];
   top = 0;
+  /* verilator unroll_disable */
   foreach (indices[i])
     if (model.rules[indices[i]].prio > top) begin
       top = model.rules[indices[i]].prio;
@@ -1281,6 +1296,7 @@ task automatic test_way_back_action();
   run_cycles(6000);
   read_log(entries);
   require(entries.size() > 0, "no log entry for the action store");
+  /* verilator unroll_disable */
   foreach (entries[i])
     require(entries[i] == err_word(29, first_column, 0) || entries[i] == err_word(29, column, 0),
             $sformatf("log entry 0x%08h", entries[i]));
@@ -1407,12 +1423,14 @@ task automatic test_way_back_stash();
     if (!found.exists(pair)) found[pair] = {};
     crowd = found[pair];
     repeated = 0;
+    /* verilator unroll_disable */
     foreach (crowd[i]) if (crowd[i] == address) repeated = 1;
     if (repeated) continue;
     crowd.push_back(address);
     found[pair] = crowd;
     if (crowd.size() > 2 * SlotsPerBucket) chosen = pair;
   end
+  /* verilator unroll_disable */
   foreach (crowd[i]) specs.push_back(ipv4_spec(crowd[i], 24, 0, 0));
   rep_load(specs, indices);
   entry = -1;
@@ -1436,6 +1454,7 @@ task automatic test_way_back_stash();
   rep_expect_head(err_word(25, entry, 0), "stash entry flipped");
 
   rep_expect_from_now(RepExpectNone);
+  /* verilator unroll_disable */
   foreach (specs[i])
     if (specs[i].sip_value == in_stash) push_when_room(make_cmd(OpDelete, indices[i], 0, 0, any_spec()));
   wait_commands();
@@ -1472,6 +1491,7 @@ task automatic test_way_back_meta();
   sync_columns();
   rule = indices[0];
   top = 0;
+  /* verilator unroll_disable */
   foreach (indices[i])
     if (model.rules[indices[i]].prio > top) begin
       top = model.rules[indices[i]].prio;
@@ -1514,6 +1534,7 @@ task automatic test_way_back_meta();
   // the freed entry is zeroed after a report and then stays quiet
   run_cycles(6000);
   read_log(entries);
+  /* verilator unroll_disable */
   foreach (entries[i])
     require(entries[i] == err_word(33, column, 0), $sformatf("log entry 0x%08h", entries[i]));
   run_cycles(6000);

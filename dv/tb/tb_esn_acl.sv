@@ -398,6 +398,7 @@ module tb_esn_acl;
   endfunction
 
   function automatic void print_cover();
+    /* verilator unroll_disable */
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     $display("COVER END %0d", cover_hits.num());
   endfunction
@@ -407,6 +408,7 @@ module tb_esn_acl;
     $display("FAIL %s seed %0d cycle %0d", test_name, seed, cycle);
     $display("  %s", what);
     $display("  last commands:");
+    /* verilator unroll_disable */
     foreach (cmd_log[i]) $display("    %s", cmd_log[i]);
     $fatal(1, "%s: %s", test_name, what);
   endfunction
@@ -823,6 +825,7 @@ module tb_esn_acl;
       default: begin
         if (live_version != int'(model.version)) begin
           live_rules.delete();
+          /* verilator unroll_disable */
           foreach (model.rules[i]) if (model.rules[i].valid) live_rules.push_back(i);
           live_version = int'(model.version);
         end
@@ -913,9 +916,11 @@ module tb_esn_acl;
     dequeue_polling = 0;
     keys.clear_log();
     model.reset();
+    /* verilator unroll_disable */
     foreach (code_count[i]) code_count[i] = 0;
     model_hits = 0;
     model_misses = 0;
+    /* verilator unroll_disable */
     foreach (rule_hits[i]) begin
       rule_hits[i] = 0;
       rule_bytes[i] = 0;
@@ -993,8 +998,10 @@ module tb_esn_acl;
                             input logic [PrioW-1:0] prios[$]);
     longint unsigned order[$];
     int unsigned n;
+    /* verilator unroll_disable */
     foreach (specs[i]) order.push_back({16'b0, 16'(~prios[i]), 16'(indices[i]), 16'(i)});
     order.sort();
+    /* verilator unroll_disable */
     foreach (order[i]) begin
       n = order[i][15:0];
       insert_rule(indices[n], prios[n], action_of(indices[n]), specs[n]);
@@ -1004,7 +1011,9 @@ module tb_esn_acl;
   // TEST GROUPS
   // A file list may build the testbench for one group of tests. Verilator
   // converts every task that a test calls into one coroutine, so a model of
-  // every group at once takes it far longer than one model per group.
+  // every group at once takes it far longer than one model per group. Loops
+  // over columns, rules and blocks carry unroll_disable for the same reason,
+  // because an unrolled body is copied again into every inlined call.
 `ifndef ESN_TESTS_GROUP
 `define ESN_TESTS_LOOKUP
 `define ESN_TESTS_PROTECTION
@@ -1110,6 +1119,7 @@ module tb_esn_acl;
     stall_in_command = 0;
     last_code = StOk;
     last_status_cycle = 0;
+    /* verilator unroll_disable */
     foreach (code_count[i]) code_count[i] = 0;
     model.table_error_allowed = 0;
     clear_tb_state();

@@ -233,6 +233,7 @@ module tb_esn_update;
   assign resolve_valid = col_valid;
 
   always_comb begin
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       resolve_update_block_info[c].valid = col_valid[update_resolve_block*BlockCols+c];
       resolve_update_block_info[c].prio  = col_prio[update_resolve_block*BlockCols+c];
@@ -468,6 +469,7 @@ module tb_esn_update;
 
   function automatic int unsigned ref_prefixed(input int e);
     int unsigned n = 0;
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) begin
         if ((e == 0) && (ref_sip_len(ref_cmd[r].spec) != 0)) n++;
@@ -605,6 +607,7 @@ module tb_esn_update;
   endfunction
 
   function automatic bit block_bad(input int block);
+    /* verilator unroll_disable */
     for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
       if (col_valid[c] && col_bad[c]) return 1;
     end
@@ -612,6 +615,7 @@ module tb_esn_update;
   endfunction
 
   function automatic int lowest_bad(input int block);
+    /* verilator unroll_disable */
     for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
       if (col_valid[c] && col_bad[c]) return c;
     end
@@ -623,9 +627,11 @@ module tb_esn_update;
                                       input int unsigned rule, output int a, output int z);
     a = -1;
     z = BlockCols;
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       if (ranks_above(block * BlockCols + c, prio, rule)) a = c;
     end
+    /* verilator unroll_disable */
     for (int c = BlockCols - 1; c >= 0; c--) begin
       if (ranks_below(block * BlockCols + c, prio, rule)) z = c;
     end
@@ -656,6 +662,7 @@ module tb_esn_update;
       if (cost < 0) begin
         up = -1;
         down = -1;
+        /* verilator unroll_disable */
         for (int c = a + 1; c < BlockCols; c++) begin
           if (!col_valid[base+c]) begin
             up = c;
@@ -692,6 +699,7 @@ module tb_esn_update;
   // rule with a MAC spec. Eviction cases keep synthetic columns out of the
   // MAC blocks.
   function automatic bit column_mac(input int c);
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r] && (ref_column[r] == c)) begin
         return (ref_cmd[r].spec.dmac_mask != 0) || (ref_cmd[r].spec.smac_mask != 0);
@@ -723,6 +731,7 @@ module tb_esn_update;
           break;
         end
       end
+      /* verilator unroll_disable */
       for (int c = a + 1; c < BlockCols; c++) begin
         if (col_valid[block*BlockCols+c] && !column_mac(block * BlockCols + c)) begin
           cost = c - a - 1;
@@ -769,6 +778,7 @@ module tb_esn_update;
 
   function automatic int free_columns(input logic mac);
     int n = 0;
+    /* verilator unroll_disable */
     for (int c = 0; c < (mac ? NumMacCols : NumCols); c++) n += !col_valid[c];
     return n;
   endfunction
@@ -778,6 +788,7 @@ module tb_esn_update;
     int owner[int unsigned];  // by rule index, or by priority and index for synthetic columns
     for (int b = 0; b < NumBlocks; b++) begin
       int prev = -1;
+      /* verilator unroll_disable */
       for (int c = 0; c < BlockCols; c++) begin
         int col = b * BlockCols + c;
         int unsigned key;
@@ -797,6 +808,7 @@ module tb_esn_update;
         end
       end
     end
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r] && (!owner.exists(r) || (col_prio[owner[r]] != ref_cmd[r].prio))) begin
         fail($sformatf("rule %0d is not in a valid column with its priority", r));
@@ -1143,6 +1155,7 @@ module tb_esn_update;
 
   task automatic fill_block(input int block);
     @(negedge clk);
+    /* verilator unroll_disable */
     for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
       if (!col_valid[c]) begin
         col_valid[c] = 1'b1;
@@ -1154,6 +1167,7 @@ module tb_esn_update;
 
   task automatic clear_block(input int block);
     @(negedge clk);
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       if (col_rule[block*BlockCols+c] >= SyntheticRule) col_valid[block*BlockCols+c] = 1'b0;
     end
@@ -1211,6 +1225,7 @@ module tb_esn_update;
   int supplied[int];
 
   function automatic int next_owed(input int table_id, input int part);
+    /* verilator unroll_disable */
     for (int c = 0; c < NumCols; c++) begin
       if (col_valid[c] && in_part(table_id, part, c) && !supplied.exists(c)) return c;
     end
@@ -1219,6 +1234,7 @@ module tb_esn_update;
 
   function automatic string slot_text();
     string text = "";
+    /* verilator unroll_disable */
     foreach (slot_log[i]) text = {text, $sformatf(" %s/%0d", slot_log[i].uop.name(), slot_log[i].arg[0])};
     return text;
   endfunction
@@ -1329,9 +1345,11 @@ module tb_esn_update;
   endtask
 
   task automatic clear_all();
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
     @(negedge clk);
     col_bad = '0;
@@ -1339,6 +1357,7 @@ module tb_esn_update;
 
   // every block full except the ones named
   task automatic fill_except(input int first, input int second);
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) begin
       if ((b != first) && (b != second)) fill_block(b);
     end
@@ -1402,6 +1421,7 @@ module tb_esn_update;
 
     // Only the last block in the search order has a free column, below the
     // gap of rule 42 (between columns 9 and 10).
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) begin
       if (b != last) preload_block(b, 0, BlockCols - 1, 5000);
     end
@@ -1463,6 +1483,7 @@ module tb_esn_update;
   task automatic eviction_cases();
     int nonmac[4] = '{30, 114, 168, 202};
     clear_all();
+    /* verilator unroll_disable */
     for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 3000);
     for (int i = 0; i < NumMacCols; i++) begin
       insert_ok(200 + i, 4000 - i, (i inside {nonmac}) ? wildcard_spec() : mac_spec(), 1'b0);
@@ -1650,6 +1671,7 @@ module tb_esn_update;
     saved_valid = col_valid;
     saved_prio  = col_prio;
     saved_rule  = col_rule;
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) fill_block(b);
     expect_first(make_cmd(OpInsert, Target, 5, held_spec), StRulesFull,
                  "insert of held prefixes, table full");
@@ -1764,7 +1786,9 @@ module tb_esn_update;
     col_bad = '0;
     col_prio = '0;
     col_rule = '0;
+    /* verilator unroll_disable */
     for (int c = 0; c < NumCols; c++) act_store[c] = '0;
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       ref_valid[r] = 1'b0;
       ref_cmd[r] = '0;
@@ -2010,7 +2034,9 @@ module tb_esn_update;
 
     // COLUMN FULL CASES
     // Fill every block around the real rules with synthetic columns.
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) begin
+      /* verilator unroll_disable */
       for (int c = 0; c < BlockCols; c++) begin
         if (!col_valid[b*BlockCols+c]) begin
           @(negedge clk);
@@ -2024,6 +2050,7 @@ module tb_esn_update;
     expect_code(make_cmd(OpInsert, 51, 1, wildcard_spec()), StRulesFull, "table full");
     expect_code(make_cmd(OpModify, 33, 1, wildcard_spec()), StRulesFull, "modify, table full");
     expect_code(make_cmd(OpMove, 33, 1, '0), StRulesFull, "move, table full");
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
@@ -2031,14 +2058,17 @@ module tb_esn_update;
     // NEIGHBOUR SHIFT
     // The only free column is at the end of block 1; a rule ranked in the
     // middle of that block needs the columns after it shifted up.
+    /* verilator unroll_disable */
     for (int b = 1; b < NumBlocks; b++) clear_block(b);
     fill_block(0);
+    /* verilator unroll_disable */
     for (int b = 2; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 5000);
     preload_block(1, 0, BlockCols - 2, 3000);
     insert_ok(52, 3000 - 59, wildcard_spec(), 1'b0);
     if (ref_column[52] != BlockCols + 59) begin
       fail($sformatf("shifted insert landed in column %0d", ref_column[52]));
     end
+    /* verilator unroll_disable */
     for (int c = 60; c < BlockCols; c++) begin
       if (!col_valid[BlockCols+c] || (col_rule[BlockCols+c] != RuleW'(SyntheticRule + BlockCols + c - 1))) begin
         fail($sformatf(
@@ -2052,9 +2082,12 @@ module tb_esn_update;
     // match, and every other block is full of synthetic columns. Expected
     // columns below are worked out by hand from the placement rules: the
     // evicted rule is the one without MAC match nearest to the gap.
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
     for (int b = 1; b < NumMacBlocks; b++) fill_block(b);
+    /* verilator unroll_disable */
     for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 5000);
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       insert_ok(EvictRule + c, 5001 - c, ((c == 20) || (c == 60)) ? wildcard_spec() : mac_spec(),
                 1'b0);
@@ -2088,6 +2121,7 @@ module tb_esn_update;
            2 * BlockCols + 59
            ));
     end
+    /* verilator unroll_disable */
     for (int c = 60; c < BlockCols; c++) begin
       if (!col_valid[2*BlockCols+c] ||
           (col_rule[2*BlockCols+c] != RuleW'(SyntheticRule + 2 * BlockCols + c - 1))) begin
@@ -2117,9 +2151,11 @@ module tb_esn_update;
     end
     expect_code(make_cmd(OpInsert, EvictRule + 71, 4945, dmac_spec()), StMacFull,
                 "MAC rule, every MAC column holds a MAC rule");
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
     fill_block(0);
 
@@ -2129,6 +2165,7 @@ module tb_esn_update;
     // RULE TABLE PARITY
     // Rule 60 is written with a flipped parity bit; the rule stays in place
     // but every command that reads it gets TABLE_ERROR ahead of the state check.
+    /* verilator unroll_disable */
     for (int b = 1; b < NumBlocks; b++) clear_block(b);
     force dut.u_rtab.piece_wdata = {~(^dut.new_q), dut.new_q};
     insert_ok(60, 77, wildcard_spec(), 1'b0);
@@ -2195,6 +2232,7 @@ module tb_esn_update;
       spec.dip_value = 128'h0B00_0000;
       insert_ok(r, 400 - r, spec, 1'b0);
     end
+    /* verilator unroll_disable */
     for (int c = 0; c < NumCols; c++) begin
       if (update_written[c] != col_valid[c]) begin
         fail($sformatf("column %0d written %0b after a pass", c, update_written[c]));
