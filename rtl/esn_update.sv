@@ -126,18 +126,31 @@ module esn_update
 
   // COMMAND INTAKE
   // A waiting heal goes ahead of the next command, but never twice in a row
-  // while a command waits.
+  // while a command waits. The ready is registered so that no input reaches
+  // it within the cycle. It is decided a cycle ahead from the next state, and
+  // it stays low in the cycle after a status push, because that push may
+  // have filled the status queue.
   logic cmd_pop;
+  logic cmd_ready_next;
+  logic cmd_ready_q;
   logic heal_valid;
   logic heal_go;
   logic heal_last_q;
 
-  assign heal_go = (state_q == SeqIdle) && intake_init_done && heal_valid &&
-      !(heal_last_q && host_update_cmd_valid && host_update_sts_ready);
-  assign update_host_cmd_ready = (state_q == SeqIdle) && intake_init_done && host_update_sts_ready &&
-      !heal_go;
-  assign cmd_pop = update_host_cmd_ready && host_update_cmd_valid;
+  assign cmd_pop = cmd_ready_q && host_update_cmd_valid;
+  assign heal_go = (state_q == SeqIdle) && intake_init_done && heal_valid && !cmd_pop;
+  assign cmd_ready_next = (state_next == SeqIdle) && (state_q != SeqStatus) && intake_init_done &&
+      host_update_sts_ready && !(heal_valid && !heal_last_q);
+  assign update_host_cmd_ready = cmd_ready_q;
   assign update_host_busy = (state_q != SeqIdle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= cmd_ready_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,6 +166,7 @@ module esn_update
   logic                    index_bad;
   logic                    rtab_read;
   logic                    rtab_write;
+  logic                    rtab_keep_bad;
   logic        [RuleW-1:0] rtab_rule;
   rule_entry_t             rtab_wdata;
   rule_entry_t             rtab_rdata;
@@ -163,6 +177,10 @@ module esn_update
   assign rtab_read  = ((state_q == SeqRead) && !index_bad) || (state_q == SeqShiftRead) || scan_read;
   assign rtab_write = (state_q == SeqWrite) || (state_q == SeqShiftWrite);
 
+  // A shift writes the moved rule's entry with its new column. An entry that
+  // read bad keeps bad parity, so the shift never seals a flipped bit.
+  assign rtab_keep_bad = (state_q == SeqShiftWrite) && rtab_error;
+
   esn_update_rtab #(
       .EntryW($bits(rule_entry_t))
   ) u_rtab (
@@ -172,6 +190,7 @@ module esn_update
       .intake_slot_s0(intake_slot[StageKey]),
       .rtab_read     (rtab_read),
       .rtab_write    (rtab_write),
+      .rtab_keep_bad (rtab_keep_bad),
       .rtab_rule     (rtab_rule),
       .rtab_wdata    (rtab_wdata),
       .rtab_rdata    (rtab_rdata),
@@ -256,6 +275,9 @@ module esn_update
   logic                    shift_last;
   logic        [PrioW-1:0] move_prio_q;
   logic        [RuleW-1:0] move_rule_q;
+  logic                    move_bad_q;  // the moved column's metadata read bad
+  logic                    shift_checked;
+  logic                    shift_refused;
   logic                    copy_flow;
   esn_status_e             place_status;
   logic        [ ColW-1:0] place_column;
@@ -315,13 +337,20 @@ module esn_update
       .mark_mac                 (new_q.mac),
       .shift_latch              (state_q == SeqShiftStart),
       .shift_step               (state_q == SeqShiftWrite),
+      .shift_cancel             (state_q == SeqStatus),
       .shift_active             (shift_q),
       .shift_cursor             (shift_cursor),
       .shift_source             (move_source),
       .shift_last               (shift_last),
       .shift_prio               (move_prio_q),
-      .shift_rule               (move_rule_q)
+      .shift_rule               (move_rule_q),
+      .shift_bad                (move_bad_q)
   );
+
+  // The metadata of a moved column is read in the first cycle of the check
+  // state and its parity decides in the second.
+  assign shift_checked = (state_q == SeqShiftCheck) && !entered_q;
+  assign shift_refused = shift_checked && move_bad_q;
 
   // NEIGHBOUR SHIFT
   rule_entry_t            shift_entry;
@@ -504,6 +533,8 @@ module esn_update
       .shift_q          (shift_q),
       .evict_q          (evict_q),
       .shift_last       (shift_last),
+      .shift_checked    (shift_checked),
+      .shift_bad        (move_bad_q),
       .count_seen       (count_seen),
       .sts_ready        (host_update_sts_ready),
       .owed_valid       (owed_valid),
@@ -584,6 +615,7 @@ module esn_update
       .place_column      (place_column),
       .move_rule         (move_rule_q),
       .shift_cursor      (shift_cursor),
+      .shift_refused     (shift_refused),
       .owed_valid        (owed_valid),
       .meta_done         (meta_done),
       .meta_ok           (meta_ok),

@@ -45,6 +45,7 @@ package esn_update_pkg;
     SeqCount,
     SeqCountWait,
     SeqShiftStart,
+    SeqShiftCheck,
     SeqShiftRead,
     SeqShiftWrite,
     SeqShiftDone,

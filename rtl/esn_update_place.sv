@@ -25,12 +25,14 @@ module esn_update_place
     // SHIFT WALK
     input  logic                          shift_latch,
     input  logic                          shift_step,
+    input  logic                          shift_cancel,
     output logic                          shift_active,
     output logic          [     ColW-1:0] shift_cursor,
     output logic          [     ColW-1:0] shift_source,
     output logic                          shift_last,
     output logic          [    PrioW-1:0] shift_prio,
-    output logic          [    RuleW-1:0] shift_rule
+    output logic          [    RuleW-1:0] shift_rule,
+    output logic                          shift_bad
 );
 
   localparam int unsigned OrderW = BlockW + 1;
@@ -130,6 +132,8 @@ module esn_update_place
   // verilator lint_off UNUSEDSIGNAL
   esn_col_info_t source_info;  // a moved column is valid by construction
   // verilator lint_on UNUSEDSIGNAL
+  logic          source_bad;
+  logic          source_bad_q;  // the evicted rule's own entry read bad
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,10 +142,16 @@ module esn_update_place
       mac_q         <= 1'b0;
       other_q       <= 1'b0;
       source_take_q <= 1'b0;
+      source_bad_q  <= 1'b0;
       prio_q        <= '0;
       rule_q        <= '0;
     end else begin
       source_take_q <= place_start && place_evict;
+      if (place_start) begin
+        source_bad_q <= 1'b0;
+      end else if (source_take_q) begin
+        source_bad_q <= source_bad;
+      end
       if (place_start) begin
         issue_q <= 1'b1;
         order_q <= '0;
@@ -442,12 +452,19 @@ module esn_update_place
   end
 
   // BAD METADATA REPORT
+  // A scan reports the lowest bad column of a block. The read of a moved or
+  // evicted column's own entry reports that column when it reads bad.
+  logic shift_latch_q;
+  logic source_check;
+
+  assign source_check = source_take_q || shift_latch_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_report <= '0;
     end else begin
-      place_report.valid  <= valid_c_q && cost_c_q.bad;
-      place_report.column <= cost_c_q.bad_column;
+      place_report.valid  <= (valid_c_q && cost_c_q.bad) || (source_check && source_bad);
+      place_report.column <= source_check ? shift_source : cost_c_q.bad_column;
     end
   end
 
@@ -504,7 +521,13 @@ module esn_update_place
 
   // RESULT
   // An evicted rule that finds no column ends the command with MAC_FULL, or
-  // TABLE_ERROR when its search or the MAC rule's passed over a block.
+  // TABLE_ERROR when its search or the MAC rule's passed over a block. An
+  // evicted rule whose own metadata read bad is never moved, so its search
+  // ends with TABLE_ERROR whatever it found.
+  logic place_found;
+
+  assign place_found = found_q && !(other_q && source_bad_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_done <= 1'b0;
@@ -514,9 +537,11 @@ module esn_update_place
     end else begin
       place_done <= finish_q;
       if (finish_q) begin
-        place_shift <= found_q && best_shift_q;
+        place_shift <= place_found && best_shift_q;
         place_evict_ready <= !found_q && mac_q && evict_found_q;
-        if (found_q) begin
+        if (other_q && source_bad_q) begin
+          place_status <= StTableError;
+        end else if (found_q) begin
           place_status <= StOk;
         end else if (mac_q && evict_found_q) begin
           place_status <= StMacFull;
@@ -537,21 +562,22 @@ module esn_update_place
   // evicted rule ends with one more step that copies the evicted column into
   // the column the walk freed.
   // The moved column's metadata is taken one cycle after the latch request,
-  // once the registered block address has caught up with the new cursor.
+  // once the registered block address has caught up with the new cursor,
+  // together with its parity. A walk ended by a refusal is dropped.
   logic            evict_walk_q;
   logic            evict_step_q;
   logic [ColW-1:0] neighbour;
   logic            walk_start;
   logic            walk_fit;
-  logic            shift_latch_q;
 
   assign neighbour = (shift_cursor > place_column) ? shift_cursor - 1'b1 : shift_cursor + 1'b1;
   assign shift_source = (evict_step_q || !shift_active) ? evict_column_q : neighbour;
   assign shift_last = evict_walk_q ? evict_step_q : (neighbour == place_column);
   assign shift_move = shift_step && !evict_step_q;
   assign source_info = resolve_update_block_info[shift_source[BlockColW-1:0]];
-  assign walk_start = finish_q && found_q && best_shift_q;
-  assign walk_fit = finish_q && found_q && !best_shift_q && other_q;
+  assign source_bad = resolve_update_block_bad[shift_source[BlockColW-1:0]];
+  assign walk_start = finish_q && place_found && best_shift_q;
+  assign walk_fit = finish_q && place_found && !best_shift_q && other_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,12 +585,17 @@ module esn_update_place
       shift_cursor <= '0;
       shift_prio   <= '0;
       shift_rule   <= '0;
+      shift_bad    <= 1'b0;
       evict_walk_q <= 1'b0;
       evict_step_q <= 1'b0;
       shift_latch_q <= 1'b0;
     end else begin
       shift_latch_q <= shift_latch;
-      if (walk_start) begin
+      if (shift_cancel) begin
+        shift_active <= 1'b0;
+        evict_walk_q <= 1'b0;
+        evict_step_q <= 1'b0;
+      end else if (walk_start) begin
         shift_active <= 1'b1;
         shift_cursor <= place_free;
         evict_walk_q <= other_q;
@@ -588,6 +619,7 @@ module esn_update_place
       if (shift_latch_q) begin
         shift_prio <= source_info.prio;
         shift_rule <= source_info.rule;
+        shift_bad  <= source_bad;
       end
     end
   end

@@ -147,12 +147,32 @@ module esn_update_pm
   end
 
   // SLOT REQUEST MUX
-  assign update_intake_req = started_q ? pfxmgr_update_req[engine_q] : engine_req;
-  assign engine_grant = engine_req.valid && intake_update_grant && !started_q;
+  // The running manager's request and its grant are registered on the way
+  // through, so no path runs from port to port. A manager sees its grant a
+  // cycle late and still holds the granted request in that cycle, so the
+  // copy is left empty in the cycle of the grant and the one after it.
+  esn_slot_req_t                  pm_req_q;
+  logic                           pm_grant;
+  logic          [NumEngines-1:0] pm_grant_q;
 
-  always_comb begin
-    update_pfxmgr_grant = '0;
-    update_pfxmgr_grant[engine_q] = started_q && intake_update_grant;
+  assign pm_grant = started_q && intake_update_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pm_req_q   <= '0;
+      pm_grant_q <= '0;
+    end else begin
+      pm_req_q <= pfxmgr_update_req[engine_q];
+      if (pm_grant || (|pm_grant_q)) begin
+        pm_req_q.valid <= 1'b0;
+      end
+      pm_grant_q <= '0;
+      pm_grant_q[engine_q] <= pm_grant;
+    end
   end
+
+  assign update_intake_req = started_q ? pm_req_q : engine_req;
+  assign engine_grant = engine_req.valid && intake_update_grant && !started_q;
+  assign update_pfxmgr_grant = pm_grant_q;
 
 endmodule

@@ -40,6 +40,7 @@ module esn_update_regs
     input  logic        [           ColW-1:0] place_column,
     input  logic        [          RuleW-1:0] move_rule,
     input  logic        [           ColW-1:0] shift_cursor,
+    input  logic                              shift_refused,
     // REPAIR AND REBUILD
     input  logic                              owed_valid,
     input  logic                              meta_done,
@@ -188,6 +189,11 @@ module esn_update_regs
         SeqEvictPlace: begin
           if (place_done && (place_status != StOk)) begin
             code_q <= place_status;
+          end
+        end
+        SeqShiftCheck: begin
+          if (shift_refused) begin
+            code_q <= StTableError;
           end
         end
         SeqShiftWrite: begin

@@ -13,6 +13,7 @@ module esn_update_rtab
     // verilator lint_on UNUSEDSIGNAL
     input  logic                      rtab_read,
     input  logic                      rtab_write,
+    input  logic                      rtab_keep_bad,  // write with inverted parity
     input  logic         [ RuleW-1:0] rtab_rule,
     input  logic         [EntryW-1:0] rtab_wdata,
     output logic         [EntryW-1:0] rtab_rdata,
@@ -44,7 +45,7 @@ module esn_update_rtab
     piece_ce = '0;
     piece_we = 1'b0;
     piece_addr = rtab_rule[BankRowW-1:0];
-    piece_wdata = {^rtab_wdata, rtab_wdata};
+    piece_wdata = {(^rtab_wdata) ^ rtab_keep_bad, rtab_wdata};
     if (init_s0) begin
       piece_ce = '1;
       piece_we = 1'b1;
@@ -134,16 +135,28 @@ module esn_update_rtab
     end
   end
 
+  // The report is registered once more on its way out, a cycle after its
+  // advance, so that the advance input does not reach the port.
+  esn_err_rpt_t scrub_report;
+
   always_comb begin
-    rtab_scrub_err = '0;
+    scrub_report = '0;
     if (intake_adv && scrub_check_q && (|scrub_bad)) begin
-      rtab_scrub_err.valid = 1'b1;
-      rtab_scrub_err.table_id = TblRule;
-      rtab_scrub_err.row = scrub_bad_row;
+      scrub_report.valid = 1'b1;
+      scrub_report.table_id = TblRule;
+      scrub_report.row = scrub_bad_row;
     end else if (intake_adv && scrub_hold_q) begin
-      rtab_scrub_err.valid = 1'b1;
-      rtab_scrub_err.table_id = TblRule;
-      rtab_scrub_err.row = scrub_hold_row_q;
+      scrub_report.valid = 1'b1;
+      scrub_report.table_id = TblRule;
+      scrub_report.row = scrub_hold_row_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtab_scrub_err <= '0;
+    end else begin
+      rtab_scrub_err <= scrub_report;
     end
   end
 

@@ -42,6 +42,8 @@ module esn_update_seq
     input  logic        shift_q,
     input  logic        evict_q,
     input  logic        shift_last,
+    input  logic        shift_checked,  // the moved column's metadata has been read
+    input  logic        shift_bad,
     input  logic [1:0]  count_seen,
     input  logic        sts_ready,
     // REPAIR AND REBUILD
@@ -236,7 +238,14 @@ module esn_update_seq
         state_next = SeqStatus;
       end
       SeqShiftStart: begin
-        state_next = SeqPass;
+        state_next = SeqShiftCheck;
+      end
+      // A column whose metadata reads bad is never copied. The moves made so
+      // far stay, since each was complete.
+      SeqShiftCheck: begin
+        if (shift_checked) begin
+          state_next = shift_bad ? SeqStatus : SeqPass;
+        end
       end
       SeqShiftRead: begin
         state_next = SeqShiftWrite;

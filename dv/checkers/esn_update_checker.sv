@@ -156,9 +156,8 @@ module esn_update_checker
 
   // PLACEMENT
   // The moved column's metadata is read in the cycle after SeqShiftStart,
-  // when the read port has caught up with the walk. Placement passes over
-  // every block with a bad entry, so a shift never copies one under fresh
-  // parity.
+  // when the read port has caught up with the walk. A column whose entry
+  // reads bad then is never copied: the command posts TABLE_ERROR next.
   logic shift_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,12 +170,15 @@ module esn_update_checker
 
   a_shift_source_good :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_read_q |-> !resolve_update_block_bad[move_source[BlockColW-1:0]])
-  else $fatal(1, "a shift moves column %0d, whose metadata reads bad", move_source);
+      (shift_read_q && resolve_update_block_bad[move_source[BlockColW-1:0]]) |->
+      ##2 (update_host_sts_valid && (update_host_sts.code == StTableError)))
+  else $fatal(1, "a shift goes on to copy column %0d, whose metadata read bad", move_source);
 
+  // Only a TABLE_ERROR found after the first move (a moved column's metadata,
+  // the placement after an eviction, or the cover vector) follows passes.
   a_refused_no_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (update_host_sts_valid && (update_host_sts.code != StOk)) |->
+      (update_host_sts_valid && !(update_host_sts.code inside {StOk, StTableError})) |->
       ((update_host_sts.passes == '0) && !update_host_sts.evicted))
   else $fatal(1, "a refused command posted %0d column passes", update_host_sts.passes);
 
