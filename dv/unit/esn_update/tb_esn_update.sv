@@ -1502,6 +1502,184 @@ module tb_esn_update;
     clear_all();
   endtask
 
+  // METADATA FLIPS DURING MOVES
+  // A metadata bit flips after the scan that chose a placement and before a
+  // move reads the entry. The flips are timed from the engine's placement
+  // results and its eviction, because no port shows those windows.
+  int unsigned flip_columns[$];
+  int unsigned flip_after_run;  // flip after this placement result, 0 for none
+  bit          flip_after_evict;
+  int unsigned place_runs;
+
+  always @(posedge clk) begin
+    if (update_host_cmd_ready && host_update_cmd_valid) place_runs <= 0;
+    if (dut.u_place.place_done) place_runs <= place_runs + 1;
+    if (((flip_after_run != 0) && dut.u_place.place_done && (place_runs + 1 == flip_after_run)) ||
+        (flip_after_evict && (dut.state_q == esn_update_pkg::SeqShiftDone) && dut.evict_q)) begin
+      foreach (flip_columns[i]) col_bad[flip_columns[i]] <= 1'b1;
+      flip_after_run   <= 0;
+      flip_after_evict <= 1'b0;
+    end
+  end
+
+  // Runs a command that a flip refuses after some moves, and checks the
+  // status and the reports of the flipped entries.
+  task automatic expect_flip_refusal(input esn_cmd_t cmd, input int passes, input bit evicted,
+                                     input int unsigned reported[$], input string what);
+    int unsigned passes_before;
+    meta_reports.delete();
+    passes_before = passes_seen;
+    run_cmd(cmd);
+    if (last_sts.code != StTableError) begin
+      fail($sformatf("%s: status %s, expected TABLE_ERROR", what, last_sts.code.name()));
+    end
+    if ((last_sts.passes != PassCountW'(passes)) || (last_sts.evicted != evicted)) begin
+      fail($sformatf("%s: %0d passes, eviction %0b, expected %0d and %0b", what, last_sts.passes,
+                     last_sts.evicted, passes, evicted));
+    end
+    if (passes_seen - passes_before != passes * PassSteps) begin
+      fail($sformatf("%s: %0d pass slots, expected %0d", what, passes_seen - passes_before,
+                     passes * PassSteps));
+    end
+    foreach (reported[i]) begin
+      if (!meta_reports.exists(reported[i])) begin
+        fail($sformatf("%s: column %0d not reported, reports %p", what, reported[i],
+                       meta_reports));
+      end
+    end
+    if ((flip_after_run != 0) || flip_after_evict) fail($sformatf("%s: no flip happened", what));
+    flip_columns.delete();
+    check_columns();
+  endtask
+
+  task automatic expect_column(input int column, input bit valid, input int unsigned rule,
+                               input bit bad, input string what);
+    if ((col_valid[column] != valid) || (valid && (col_rule[column] != RuleW'(rule))) ||
+        (col_bad[column] != bad)) begin
+      fail($sformatf("%s: column %0d valid %0b rule %0d bad %0b, expected %0b %0d %0b", what,
+                     column, col_valid[column], col_rule[column], col_bad[column], valid, rule,
+                     bad));
+    end
+  endtask
+
+  // The MAC blocks hold rule 100 + i in column i with priority 4000 - i, all
+  // matching a MAC address but rule 123. The first block without MAC strides
+  // is empty and every other one full. A MAC rule 90 at priority 3980 ranks
+  // between columns 19 and 20, so rule 123 is evicted at a cost of three
+  // shifts, into the empty block at no cost, and rule 90 then takes column
+  // 20 after shifting columns 20 to 22 up by one.
+  localparam int unsigned MovedBase = 100;
+  localparam int unsigned MovedNonMac = 23;
+
+  task automatic eviction_setup();
+    int first;
+    first = NumMacBlocks;
+    clear_all();
+    for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 3000);
+    for (int i = 0; i < NumMacCols; i++) begin
+      insert_ok(MovedBase + i, 4000 - i, (i == MovedNonMac) ? wildcard_spec() : mac_spec(), 1'b0);
+      if (ref_column[MovedBase+i] != i) fail($sformatf("rule %0d not in column %0d", MovedBase + i, i));
+    end
+    clear_block(first);
+  endtask
+
+  task automatic moved_meta_cases();
+    int first;
+    int unsigned none[$];
+    int unsigned every_mac[$];
+    first = NumMacBlocks;
+    flip_after_run = 0;
+    flip_after_evict = 0;
+    flip_columns.delete();
+    for (int b = 0; b < NumMacBlocks; b++) every_mac.push_back(b * BlockCols + 5);
+
+    // Rule 40 at priority 2980 ranks between columns 19 and 20 of the first
+    // block, whose free column is 22: two shifts, 21 to 22 and 20 to 21.
+    // The source of the first shift turns bad after the scan: nothing moves.
+    clear_all();
+    fill_except(first, -1);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    set_column(first * BlockCols + 22, 0, 0, 0);
+    flip_columns.push_back(first * BlockCols + 21);
+    flip_after_run = 1;
+    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), 0, 0,
+                        '{first * BlockCols + 21}, "first shift source turns bad");
+    expect_column(first * BlockCols + 21, 1, synth_rule(first * BlockCols + 21), 1,
+                  "first shift source turns bad");
+    expect_column(first * BlockCols + 22, 0, 0, 0, "first shift source turns bad");
+
+    // The source of the second shift turns bad: the first shift stays.
+    @(negedge clk);
+    col_bad = '0;
+    flip_columns.push_back(first * BlockCols + 20);
+    flip_after_run = 1;
+    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), 1, 0,
+                        '{first * BlockCols + 20}, "second shift source turns bad");
+    expect_column(first * BlockCols + 22, 1, synth_rule(first * BlockCols + 21), 0,
+                  "second shift source turns bad");
+    expect_column(first * BlockCols + 21, 0, 0, 0, "second shift source turns bad");
+    expect_column(first * BlockCols + 20, 1, synth_rule(first * BlockCols + 20), 1,
+                  "second shift source turns bad");
+
+    // With the entry rewritten the insert goes through, one shift now.
+    @(negedge clk);
+    col_bad = '0;
+    place_case(40, 2980, first * BlockCols + 20, 2, "insert after the refused shifts");
+
+    // The evicted rule's own entry turns bad after the MAC rule's scan: the
+    // eviction is refused before anything moves.
+    eviction_setup();
+    flip_columns.push_back(MovedNonMac);
+    flip_after_run = 1;
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), 0, 0, '{MovedNonMac},
+                        "evicted rule's entry turns bad");
+    expect_column(MovedNonMac, 1, MovedBase + MovedNonMac, 1, "evicted rule's entry turns bad");
+
+    // A MAC-block entry turns bad after the eviction and before the MAC
+    // rule's second scan: every MAC block is passed over, and the eviction
+    // stays.
+    @(negedge clk);
+    col_bad = '0;
+    flip_columns = every_mac;
+    flip_after_evict = 1;
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), 1, 1, every_mac,
+                        "MAC block entry turns bad after the eviction");
+    if (ref_column[MovedBase+MovedNonMac] != first * BlockCols) begin
+      fail($sformatf("eviction before the refusal: rule %0d in column %0d",
+                     MovedBase + MovedNonMac, ref_column[MovedBase+MovedNonMac]));
+    end
+    expect_column(MovedNonMac, 0, 0, 0, "MAC block entry turns bad after the eviction");
+
+    // The evicted rule goes back to its column for the next case.
+    @(negedge clk);
+    col_bad = '0;
+    delete_ok(MovedBase + MovedNonMac);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    insert_ok(MovedBase + MovedNonMac, 4000 - MovedNonMac, wildcard_spec(), 1'b0);
+    if (ref_column[MovedBase+MovedNonMac] != MovedNonMac) fail("evicted rule not back in place");
+    clear_block(first);
+
+    // The source of the MAC rule's second shift turns bad after its second
+    // scan: the eviction and the first shift (22 to 23) stay.
+    flip_columns.push_back(21);
+    flip_after_run = 3;
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), 2, 1, '{21},
+                        "MAC rule's shift source turns bad after the eviction");
+    expect_column(23, 1, MovedBase + 22, 0, "MAC rule's shift source turns bad after the eviction");
+    expect_column(22, 0, 0, 0, "MAC rule's shift source turns bad after the eviction");
+    expect_column(21, 1, MovedBase + 21, 1, "MAC rule's shift source turns bad after the eviction");
+
+    // Good again, the MAC rule takes column 20 after two shifts.
+    @(negedge clk);
+    col_bad = '0;
+    insert_ok(90, 3980, dmac_spec(), 1'b0);
+    if ((ref_column[90] != 20) || (last_sts.passes != 3) || last_sts.evicted) begin
+      fail($sformatf("MAC rule after the refusals: column %0d, %0d passes, eviction %0b",
+                     ref_column[90], last_sts.passes, last_sts.evicted));
+    end
+    clear_all();
+  endtask
+
   // STATUS ORDER CASES
   // Each case meets two refusals, and the code expected is the first of them
   // in the status table of the interface document. A bad label-table entry is
@@ -1805,6 +1983,7 @@ module tb_esn_update;
     if ($test$plusargs("test=place")) begin
       placement_cases();
       if (NumMacBlocks > 1) eviction_cases();
+      moved_meta_cases();
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
       $finish;
@@ -2124,6 +2303,7 @@ module tb_esn_update;
     fill_block(0);
 
     placement_cases();
+    moved_meta_cases();
     fill_block(0);
 
     // RULE TABLE PARITY
