@@ -121,6 +121,14 @@ A request is held with its operands until ``intake_update_grant``, which is
 high in the cycle whose advance moves the request into stage 0. The requester
 changes its request only after the grant.
 
+The prefix managers' requests reach the intake through esn_update, which
+registers the running manager's request and sends the grant back from a
+register, a cycle after ``intake_update_grant``. The manager still holds the
+granted request in that cycle, so the registered copy is kept empty in the
+grant cycle and the one after it, and a manager gets at most one slot every
+three cycles. This keeps every path through esn_update from an input to an
+output behind a register.
+
 After reset the intake issues 256 init slots, one per cycle, with ``arg``
 counting 0 to 255. Every table clears row ``arg`` (all banks at once) to zero
 with good parity. ``key_ready`` stays low and no update slot is granted until
@@ -322,7 +330,13 @@ column takes zeros and parity 0. The write slot always writes.
 
 Heals are queued (four entries) from ``scrub_update_logged`` for tables 0 to
 22, and run between commands. A heal goes ahead of a waiting command, but not
-twice in a row while a command waits.
+twice in a row while a command waits. ``update_host_cmd_ready`` comes from a
+register, so no input of esn_update reaches it in the same cycle. It is set
+for the next cycle when the sequencer returns to idle, init is done, the
+status queue has room and no heal has the turn. A heal starts in an idle
+cycle in which no command is taken. The ready stays low in the cycle after a
+status push, because that push may have filled the status queue, so one
+idle cycle separates two commands.
 
 The owed columns of an open repair are the valid columns of the part at
 REPAIR_OPEN, kept as a 128-bit window at the part's first column with a
@@ -594,8 +608,8 @@ the same scan, shifted there if needed, and moved by a copy pass, action copy,
 metadata write and commit that keep its priority, as a move does. The MAC rule
 is placed again afterwards and finds the freed column. When the evicted rule
 finds no column, the command ends with MAC_FULL, or with TABLE_ERROR when the
-search for either rule passed over a block (below). Every check runs before
-the first shift, so such a command changes nothing.
+search for either rule passed over a block (below). Both are found before the
+first shift, so such a command changes nothing.
 
 The read port also returns a bad bit per column, set when a committed
 column's metadata fails parity. A block with any bad bit is passed over: it
@@ -605,8 +619,22 @@ lowest bad column of such a block to esn_resolve, which reports it as table 33
 through its own error source on the next advance that carries no key or scrub
 report. A newer placement report replaces one still waiting. When no block
 can take the rule and one was passed over, the command ends with TABLE_ERROR.
-A bit that flips in a block after its scan and before its shifts is not seen
-(see Known issues).
+
+A bit can flip in a block after its scan. Each shift therefore reads the
+entry of the column it moves once more: SeqShiftStart selects the column's
+block, the first cycle of SeqShiftCheck registers the entry with its bad bit,
+and the second starts the copy pass or, for a bad entry, posts TABLE_ERROR
+and drops the walk. The final step of an eviction is a shift of the same
+kind. The evicted rule's priority and index are taken in the cycle after its
+search starts, and a bad bit read with them ends that search with
+TABLE_ERROR before anything moves. Both reads send a bad entry to esn_resolve
+as a placement report. Moves made before the refusal stay, and STS_PASSES
+counts them (interface document, Placement).
+
+A shift rewrites the moved rule's rule-table entry with its new column, from
+the entry it has just read. An entry that read bad is written with inverted
+parity, so the flipped bit stays flagged. Keeping the old column would leave
+two bits wrong and the entry beyond REBUILD_RULE.
 
 esn_update_post counts the column passes of each command and the eviction
 flag, and both go into the status entry (STS_PASSES).
@@ -633,7 +661,8 @@ default action, no hit and rule 0. Idle slots read row ``arg`` of every table
 and check it the same way. A unit reports at most one error per slot (the
 lowest table number), on the advance that moves the slot out of its check
 stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
-slots do not.
+slots do not. The rule table's report leaves esn_update from a register, a
+cycle after that advance, so the advance does not reach the output port.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of

@@ -534,7 +534,8 @@ order for opcodes 6 to 9 is given with those commands):
      - TABLE_ERROR
      - insert, modify or move: no block that may take the rule can take it,
        and a block was passed over because a column metadata entry of a
-       committed column reads bad (Placement)
+       committed column reads bad, or the metadata entry of a column that a
+       shift or eviction is about to move reads bad (Placement)
    * - 7
      - MAC_FULL
      - a rule matching a MAC address (a nonzero DMAC or SMAC mask) finds
@@ -602,8 +603,10 @@ of the way first, so a MAC rule is not refused while such a column and a free
 column elsewhere exist. STASH_FULL and RULES_FULL also depend on placement; the
 specification only guarantees that RULES_FULL is not returned while a column is
 free in a block that the rule may use, and that STASH_FULL is returned only for
-a rule bringing a new prefix. A rejected command changes nothing that lookups
-or later commands can observe.
+a rule bringing a new prefix. A rejected command changes no rule and no lookup
+result. Only a TABLE_ERROR found after the command's first shift leaves the
+moves made before it (Placement), and every other rejected command changes
+nothing that lookups or later commands can observe.
 
 A new prefix whose two buckets are full costs up to 16 update slots for the
 path search in each of the check and take steps, plus two update slots for
@@ -663,18 +666,46 @@ A command posts in STS_PASSES the number of column passes it ran: for an
 insert, modify or move with cost *k* this is *k* + 1, and with an eviction
 *k*\ :sub:`E` + 1 + *k*\ :sub:`R` + 1, where *k*\ :sub:`E` is E's cost in
 its new block and *k*\ :sub:`R` R's cost once E has left. Bit 16 tells that
-an eviction ran. Other commands post 0. Every check of a command runs before
-its first shift, so a refused command posts 0 and changes nothing.
+an eviction ran. Other commands post 0. Every refusal of the status table but
+TABLE_ERROR is found before the first shift, so such a command posts 0 and
+changes nothing.
 
-A block in which a committed column's metadata entry (table 33) reads bad is
-passed over: no rule is placed in it, no column of it is shifted, and no rule
-is evicted from it. The placement reports the lowest such column of the block
-to the error log like a lookup does. When no other block can take the rule,
-the command ends with TABLE_ERROR before any change, whether or not the
-passed-over block had room. A rule matching a MAC address counts as taken
-when an eviction from a block that was not passed over frees a column for it.
-When the evicted rule E finds no column and a block was passed over in the
-search for R or for E, the command ends with TABLE_ERROR instead of MAC_FULL.
+A block in which a committed column's metadata entry (table 33) reads bad
+when the placement reads it is passed over: no rule is placed in it, and no
+rule is evicted from it. The placement reports the lowest such column of the
+block to the error log like a lookup does. When no other block can take the
+rule, the command ends with TABLE_ERROR, whether or not the passed-over block
+had room. A rule matching a MAC address counts as taken when an eviction from
+a block that was not passed over frees a column for it. When the evicted rule
+E finds no column and a block was passed over in the search for R or for E,
+the command ends with TABLE_ERROR instead of MAC_FULL.
+
+An entry can also turn bad after the placement has read its block. Every
+shift and the eviction of E therefore read the metadata entry of the column
+they move once more, just before the move, and E's entry is read again when
+E's search starts. A column whose entry reads bad then is never moved, and
+its rule-table entry is not written. The command ends with TABLE_ERROR before
+that move, and the entry is reported like a placement reports it:
+
+* the shifts and the eviction already made stay. Each was a complete move
+  that keeps the rule set, so no key sees a change, but COLUMN_INFO shows the
+  rules in their new columns;
+* STS_PASSES counts the column passes run, and bit 16 is set when E had been
+  moved;
+* E's entry read bad when its search starts ends the command before any
+  move, with STS_PASSES 0.
+
+R is placed again after E has left by a new search of the MAC blocks, which
+passes over a block as above. When an entry of the block that E left turns
+bad before that search and no other MAC block can take R, the command ends
+with TABLE_ERROR after the eviction, and E stays in its new column. The
+eviction is not undone, because moving E back would be a move into the block
+that now reads bad. In the full build that search can also evict a second rule from
+another MAC block, as the first search would have.
+
+The cover-vector check of a new prefix (Commands) also runs after the shifts,
+so its TABLE_ERROR leaves them in the same way. A command whose refusal
+leaves moves is told apart by a nonzero STS_PASSES.
 
 Consistency with traffic
 ------------------------
@@ -1220,9 +1251,13 @@ and evictions they cause). A column that gets metadata is committed by the
 same command, and a heal of a free column waits from the metadata write until
 that commit, so a heal never zeroes a column that is about to hold a rule.
 Placement passes over a block with a bad metadata entry in a committed
-column (Placement), so a shift or eviction never copies a bad entry under
-fresh parity. REBUILD_RULE ends with TABLE_ERROR and writes nothing when the
-metadata entry of the rule's column reads bad.
+column, and every shift and eviction reads the entry of the column it moves
+just before the move and ends the command with TABLE_ERROR when it reads bad
+(Placement), so a shift or eviction never copies a bad entry under fresh
+parity. A shift also rewrites the moved rule's rule-table entry with the new
+column. When that entry reads bad it is written with bad parity, so it stays
+flagged and REBUILD_RULE can rebuild it. REBUILD_RULE ends with TABLE_ERROR
+and writes nothing when the metadata entry of the rule's column reads bad.
 
 Reset
 -----

@@ -24,9 +24,12 @@ Timing
 * ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
   ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
   path through the value map from port to port.
-* ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
+* ``make pnr``, esn_update: hold at BC missed by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
-  more port-to-port paths.
+  more port-to-port paths. The command ready, the prefix managers' slot
+  request and grant and the rule table's error report now leave the unit from
+  registers, so no path runs from an input to an output. The unit has not
+  been laid out again since.
 * ``make pnr``, esn_range: every net routed, no DRC violation, setup met
   (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
   RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
@@ -50,8 +53,8 @@ Timing
   setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
   ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
   through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
-  esn_resolve belong to those units and were not changed here.
+* ``make pnr``, the feed-through paths of esn_vmap, esn_pfx and esn_resolve
+  belong to those units and were not changed here.
 * ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
   size, past the 40,000 that one layout takes, and was stopped for lack of
   time and memory on a shared machine. Its synthesis estimate at unit level
@@ -62,9 +65,9 @@ Timing
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
   hold repair of the clock-tree step hit its buffer limit in esn_intake and
   esn_update. A second hold repair with a larger allowance runs after it
-  (a layout hook), and esn_update still misses hold at BC on feed-through
-  paths. A timing mode for each corner would give each its own latency and
-  was not tried.
+  (a layout hook), and esn_update still missed hold at BC on its
+  port-to-port paths, which are now registered (above). A timing mode for
+  each corner would give each its own latency and was not tried.
 * The macros have one timing view, read by both corners.
 * ``make pnr`` runs a short top-level test of its own on the synthesized
   reduced build (395,506 cells), from unknown state: the control outputs low
@@ -112,15 +115,19 @@ Timing
 Protection
 ----------
 
-* Placement passes over a block with a bad column metadata entry, but checks
-  the block only when it scans it. A bit that flips in that block after the
-  scan and before a shift moves its column is copied with fresh parity, and
-  the shift writes the rule table of the rule index it read. The update
-  checker's ``a_shift_source_good`` fires in that case in simulation.
-* After an eviction has moved a rule out of a MAC block, a metadata entry of
-  that block that turns bad before the MAC rule is placed again ends the
-  command with TABLE_ERROR after the eviction, so that refused command has
-  changed the table. No test flips an entry in that window.
+* A metadata entry that turns bad after the placement scan and before a
+  shift or eviction moves its column ends the command with TABLE_ERROR, and
+  the moves made before it stay (interface document, Placement). So does an
+  entry of the MAC block that an eviction has left, turning bad before the
+  MAC rule's second search. Such a refused command has moved rules without
+  changing any lookup result, and its STS_PASSES is not 0. The update unit
+  test flips an entry in each of these windows. The case of the entry that
+  turns bad before the second search has the outcome the earlier RTL already
+  had, so on that RTL it fails only through the update checker's rule that a
+  refused command posts no passes, which the specification no longer makes.
+* The flips of the update unit test are timed from the engine's own
+  placement results and sequencer state, because no port shows these
+  windows. The top-level testbench has no case for them.
 * REBUILD_RULE refuses when the metadata of the rule's column reads bad, and
   delete, modify and move refuse a rule whose rule-table entry reads bad. A
   rule with both entries bad (two faults) therefore has no way back but a
@@ -154,6 +161,14 @@ Protection
 
 Behaviour to note
 -----------------
+
+* A prefix manager gets at most one update slot every three cycles, because
+  its request and grant pass through registers in esn_update. At full key
+  load the spacing rule allows one in eight anyway, so only updates with few
+  keys run slower.
+* The command engine takes a command at the earliest in the second idle
+  cycle after the previous status, because its ready is registered and waits
+  a cycle after each status push.
 
 * A persistent error is logged again after each pop of its entry, and sets
   IRQ_STATUS bit 1 each time, until it is repaired.
