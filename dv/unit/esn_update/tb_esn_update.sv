@@ -1552,6 +1552,16 @@ module tb_esn_update;
     check_columns();
   endtask
 
+  // Flips the low priority bit of the next rule-table write of a command's
+  // own entry, and of no shift's write.
+  task automatic flip_rule_write();
+    @(negedge clk);
+    while (dut.state_q != esn_update_pkg::SeqWrite) @(negedge clk);
+    force dut.u_rtab.piece_wdata = {^dut.new_q, dut.new_q ^ 2};
+    @(negedge clk);
+    release dut.u_rtab.piece_wdata;
+  endtask
+
   task automatic expect_column(input int column, input bit valid, input int unsigned rule,
                                input bit bad, input string what);
     if ((col_valid[column] != valid) || (valid && (col_rule[column] != RuleW'(rule))) ||
@@ -1621,10 +1631,31 @@ module tb_esn_update;
     expect_column(first * BlockCols + 20, 1, synth_rule(first * BlockCols + 20), 1,
                   "second shift source turns bad");
 
-    // With the entry rewritten the insert goes through, one shift now.
+    // With the entry rewritten the insert goes through, one shift now. Its
+    // rule-table entry is written with the low priority bit flipped.
     @(negedge clk);
     col_bad = '0;
+    fork
+      flip_rule_write();
+    join_none
     place_case(40, 2980, first * BlockCols + 20, 2, "insert after the refused shifts");
+
+    // With column 21 freed, rule 41 at priority 2990 shifts columns 10 to
+    // 20 up by one, rule 40 first. The shift rewrites rule 40's entry with
+    // column 21 and keeps it bad, so commands on rule 40 are refused until a
+    // rebuild.
+    set_column(first * BlockCols + 21, 0, 0, 0);
+    insert_ok(41, 2990, wildcard_spec(), 1'b0);
+    if ((ref_column[41] != first * BlockCols + 10) || (ref_column[40] != first * BlockCols + 21)) begin
+      fail($sformatf("shift of a bad rule-table entry: rules 41 and 40 in columns %0d and %0d",
+                     ref_column[41], ref_column[40]));
+    end
+    expect_code(make_cmd(OpDelete, 40, 0, '0), StTableError,
+                "delete a rule whose bad rule-table entry was shifted");
+    expect_code(make_cmd(OpRebuildRule, 40, 0, wildcard_spec()), StOk,
+                "rebuild a rule whose bad rule-table entry was shifted");
+    delete_ok(40);
+    delete_ok(41);
 
     // The evicted rule's own entry turns bad after the MAC rule's scan: the
     // eviction is refused before anything moves.
