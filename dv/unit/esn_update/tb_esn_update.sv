@@ -1522,11 +1522,17 @@ module tb_esn_update;
     end
   end
 
-  // Runs a command that a flip refuses after some moves, and checks the
-  // status and the reports of the flipped entries.
-  task automatic expect_flip_refusal(input esn_cmd_t cmd, input int passes, input bit evicted,
-                                     input int unsigned reported[$], input string what);
+  // Arms the flips of the given columns after the given placement result of
+  // the command, or after its eviction when that is 0, runs the command and
+  // checks that it is refused after the given moves and reports the entries.
+  task automatic expect_flip_refusal(input esn_cmd_t cmd, input int unsigned flips[$],
+                                     input int unsigned after_run, input int passes,
+                                     input bit evicted, input int unsigned reported[$],
+                                     input string what);
     int unsigned passes_before;
+    flip_columns = flips;
+    flip_after_run = after_run;
+    flip_after_evict = (after_run == 0);
     meta_reports.delete();
     passes_before = passes_seen;
     run_cmd(cmd);
@@ -1595,12 +1601,8 @@ module tb_esn_update;
 
   task automatic moved_meta_cases();
     int first;
-    int unsigned none[$];
     int unsigned every_mac[$];
     first = NumMacBlocks;
-    flip_after_run = 0;
-    flip_after_evict = 0;
-    flip_columns.delete();
     for (int b = 0; b < NumMacBlocks; b++) every_mac.push_back(b * BlockCols + 5);
 
     // Rule 40 at priority 2980 ranks between columns 19 and 20 of the first
@@ -1610,10 +1612,8 @@ module tb_esn_update;
     fill_except(first, -1);
     preload_block(first, 0, BlockCols - 1, 3000);
     set_column(first * BlockCols + 22, 0, 0, 0);
-    flip_columns.push_back(first * BlockCols + 21);
-    flip_after_run = 1;
-    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), 0, 0,
-                        '{first * BlockCols + 21}, "first shift source turns bad");
+    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), '{first * BlockCols + 21}, 1,
+                        0, 0, '{first * BlockCols + 21}, "first shift source turns bad");
     expect_column(first * BlockCols + 21, 1, synth_rule(first * BlockCols + 21), 1,
                   "first shift source turns bad");
     expect_column(first * BlockCols + 22, 0, 0, 0, "first shift source turns bad");
@@ -1621,10 +1621,8 @@ module tb_esn_update;
     // The source of the second shift turns bad: the first shift stays.
     @(negedge clk);
     col_bad = '0;
-    flip_columns.push_back(first * BlockCols + 20);
-    flip_after_run = 1;
-    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), 1, 0,
-                        '{first * BlockCols + 20}, "second shift source turns bad");
+    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), '{first * BlockCols + 20}, 1,
+                        1, 0, '{first * BlockCols + 20}, "second shift source turns bad");
     expect_column(first * BlockCols + 22, 1, synth_rule(first * BlockCols + 21), 0,
                   "second shift source turns bad");
     expect_column(first * BlockCols + 21, 0, 0, 0, "second shift source turns bad");
@@ -1660,10 +1658,8 @@ module tb_esn_update;
     // The evicted rule's own entry turns bad after the MAC rule's scan: the
     // eviction is refused before anything moves.
     eviction_setup();
-    flip_columns.push_back(MovedNonMac);
-    flip_after_run = 1;
-    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), 0, 0, '{MovedNonMac},
-                        "evicted rule's entry turns bad");
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), '{MovedNonMac}, 1, 0, 0,
+                        '{MovedNonMac}, "evicted rule's entry turns bad");
     expect_column(MovedNonMac, 1, MovedBase + MovedNonMac, 1, "evicted rule's entry turns bad");
 
     // A MAC-block entry turns bad after the eviction and before the MAC
@@ -1671,9 +1667,7 @@ module tb_esn_update;
     // stays.
     @(negedge clk);
     col_bad = '0;
-    flip_columns = every_mac;
-    flip_after_evict = 1;
-    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), 1, 1, every_mac,
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), every_mac, 0, 1, 1, every_mac,
                         "MAC block entry turns bad after the eviction");
     if (ref_column[MovedBase+MovedNonMac] != first * BlockCols) begin
       fail($sformatf("eviction before the refusal: rule %0d in column %0d",
@@ -1692,9 +1686,7 @@ module tb_esn_update;
 
     // The source of the MAC rule's second shift turns bad after its second
     // scan: the eviction and the first shift (22 to 23) stay.
-    flip_columns.push_back(21);
-    flip_after_run = 3;
-    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), 2, 1, '{21},
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), '{21}, 3, 2, 1, '{21},
                         "MAC rule's shift source turns bad after the eviction");
     expect_column(23, 1, MovedBase + 22, 0, "MAC rule's shift source turns bad after the eviction");
     expect_column(22, 0, 0, 0, "MAC rule's shift source turns bad after the eviction");
