@@ -13,6 +13,7 @@ module esn_update_checker
     input logic          host_update_sts_ready,
     input esn_slot_req_t update_intake_req,
     input logic          intake_update_grant,
+    input logic [NumEngines-1:0] update_pfxmgr_grant,
     input esn_vmap_eth_ctl_t update_vmap_eth_ctl,
     input esn_vmap_proto_ctl_t update_vmap_proto_ctl,
     input logic          intake_adv,
@@ -198,6 +199,31 @@ module esn_update_checker
       update_intake_req
   )));
 
+  // PREFIX MANAGER SLOTS
+  // A manager's request is passed on from a register and its grant returned
+  // from one, a cycle after the intake's grant. The granted request is not
+  // offered again while the manager still holds it.
+  logic granted_pfx;
+
+  assign granted_pfx = intake_update_grant && update_intake_req.valid &&
+      (update_intake_req.uop inside {UopPfxRead, UopPfxWrite, UopPfxProbe, UopPfxScan,
+                                     UopRowRead, UopRowWrite});
+
+  a_pfx_grant_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_pfx |=> ($countones(update_pfxmgr_grant) == 1))
+  else $fatal(1, "a prefix manager slot was granted without its grant a cycle later");
+
+  a_pfx_grant_only_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|update_pfxmgr_grant) |-> $past(granted_pfx))
+  else $fatal(1, "a prefix manager grant without a granted slot");
+
+  a_pfx_request_not_offered_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_pfx |=> !update_intake_req.valid [* 2])
+  else $fatal(1, "a granted prefix manager request was offered again");
+
 endmodule
 
 bind esn_update esn_update_checker u_update_checker (
@@ -211,6 +237,7 @@ bind esn_update esn_update_checker u_update_checker (
     .host_update_sts_ready(host_update_sts_ready),
     .update_intake_req    (update_intake_req),
     .intake_update_grant  (intake_update_grant),
+    .update_pfxmgr_grant  (update_pfxmgr_grant),
     .update_vmap_eth_ctl  (update_vmap_eth_ctl),
     .update_vmap_proto_ctl(update_vmap_proto_ctl),
     .intake_adv           (intake_adv),
