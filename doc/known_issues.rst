@@ -28,8 +28,11 @@ Timing
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths. The command ready, the prefix managers' slot
   request and grant and the rule table's error report now leave the unit from
-  registers, so no path runs from an input to an output. The unit has not
-  been laid out again since.
+  registers, so no path runs from an input to an output. ``make
+  pnr-esn_update`` was run again on that RTL: every net routed, no DRC
+  violation, setup met by 41.9 ps at WC and 679.0 ps at BC, hold met by
+  24.6 ps at WC and 18.4 ps at BC, and the routed netlist proved equal to
+  the RTL. The other units' figures below are of their earlier runs.
 * ``make pnr``, esn_range: every net routed, no DRC violation, setup met
   (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
   RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
@@ -84,8 +87,9 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
-  are of the earlier RTL of those units.
+  described below, so the figures of esn_vmap and esn_pfxmgr are of the
+  earlier RTL of those units. esn_update was laid out once more, alone, after
+  its ports were registered (above).
 * ``make synth``, last run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
