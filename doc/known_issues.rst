@@ -21,9 +21,15 @@ Timing
   to the RTL, except esn_pfxmgr, whose proof ended without an answer after
   its budget of 3,600 s with 565 compare points undecided, which counts as a
   failure. The proof ran without the synthesis stages as hints.
-* ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
-  ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
-  path through the value map from port to port.
+* ``make pnr``, esn_vmap, laid out again after its query answer and its
+  error report were registered: every net routed, no router DRC violation,
+  setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
+  and 19.5 ps at BC, and the routed netlist proved equal to the RTL. Every
+  output now comes from a register. The worst setup path runs from the input
+  ``update_vmap_eth_ctl`` to the answer register. This unit was run with one
+  core. A run between the two changes, with only the answer registered, met
+  setup by 15.5 ps at WC on the path from ``intake_adv`` to
+  ``vmap_scrub_err``.
 * ``make pnr``, esn_update: hold at BC missed by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths. The command ready, the prefix managers' slot
@@ -56,8 +62,8 @@ Timing
   setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
   ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
   through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_vmap, esn_pfx and esn_resolve
-  belong to those units and were not changed here.
+* ``make pnr``, the feed-through paths of esn_pfx and esn_resolve belong to
+  those units and were not changed here.
 * ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
   size, past the 40,000 that one layout takes, and was stopped for lack of
   time and memory on a shared machine. Its synthesis estimate at unit level
@@ -87,10 +93,24 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_vmap and esn_pfxmgr are of the
-  earlier RTL of those units. esn_update was laid out once more, alone, after
-  its ports were registered (above).
-* ``make synth``, last run, after the value-map, prefix manager, update
+  described below, so the figures of esn_pfxmgr are of the earlier RTL of
+  that unit. The update engine no longer registers the value-map answer
+  itself, because the value map now does. The esn_vmap figures above are of
+  the current RTL, and esn_update was laid out once more, alone, after its
+  ports were registered (above).
+* ``make synth``, run again after the value map registered its answer and
+  its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
+  running from a bit-vector stride row to the scrubber's report register.
+  The report of the netlist as written misses by 142.1 ps (engine 0's prefix
+  manager, state register to row register), with 1,027 endpoints under
+  150 ps. In that report the value-map entries meet by 4.7 ps at their worst
+  (the -82.4 ps path of the run below), and the worst value-map endpoint is
+  the answer register, -40.7 ps from the update engine's command register
+  through the value compare (127 value-map endpoints under 150 ps). That is
+  the same logic as the path to the update engine's own answer register in
+  the runs before, which read between -69.8 ps and +149.2 ps. The prefix
+  manager paths of this run were not looked into.
+* ``make synth``, previous run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
   register. The report of the netlist as written (buffer trees, wires
@@ -204,14 +224,6 @@ Behaviour to note
   two seeds make two one-shift updates and one eviction each (10,040 to
   35,077 cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were
   not read for update times after placement by least shifts.
-* ``vmap_s1`` fails in Verilator with seed 1 and is listed in
-  ``dv/known_failing.list``: after a flipped count bit is corrected,
-  protocol entry 12 holds a reference count of 2 in both copies where the
-  testbench's model expects 3. It passes in the simulator with seeds 1 to
-  10 and in Verilator with seeds 3 to 6. The failure appeared after the
-  correction moved to the cycle after its report and has not been
-  diagnosed. It may be a lost reference count, which would let an entry be
-  freed while a rule still uses it, or a fault of the testbench's model.
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
@@ -316,34 +328,53 @@ Verification
   ``syn/table_registers.list``. A group that matches nothing, or a flop-built
   RAM in no group, fails the count, but a new table built from plain
   registers under a new name is missed until it is listed.
-* The counter and commit proofs are held out of ``make formal``. On the
-  development machine, run with about a hundred other processes on eight
-  cores, neither finished: the k-induction of the counter proof was still
-  in its last step after an hour, and the PDR run of the commit proof had
-  spent over two minutes of processor time in the search. The counter
-  proof's base case passed. An earlier PDR run of the commit
-  proof found a trace in which a prefix manager asked for a commit slot,
-  which the harness now rules out. Each must be run alone on an idle
-  machine, its time measured against the CI budget of well under two
-  minutes, and then taken into ``make formal``, or its harness reduced.
+* The counter proof is back in ``make formal``. Three runs of ``make -j2
+  formal-esn_action`` (reduced and full-size tasks) on the development
+  machine, at a load average of 23 to 33 on eight cores, took 29 to 31 s of
+  wall time and 31 s of processor time each. The reduced task alone took 8
+  to 11 s of processor time.
+* The commit proof is now in ``make formal``. Its earlier PDR run had
+  spent over two minutes of processor time without finishing. The harness
+  now closes by k-induction, and four runs of ``make formal-esn_commit`` on
+  the loaded development machine took 33 to 35 s of processor time and 48
+  to 63 s of wall time.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the
   processor, and so did the intake and host proofs. Each proof's wall-clock
   limit is now an hour. A proof that reaches it still fails.
-* The proofs were not run against a broken copy of the design to the end,
-  for the same reason; their bounded runs on the broken copies had not
-  reached a failure when the session ended. The simulation copies did fail
-  on those copies (Verification plan, Formal proofs).
+* The proofs other than the counter and commit proofs were not run against
+  a broken copy of the design to the end, for the same reason; their
+  bounded runs on the broken copies had not reached a failure when the
+  session ended. The simulation copies did fail on those copies
+  (Verification plan, Formal proofs).
 * The commit proof assumes that a column pass never starts on a column in
   the valid mask. Keeping pass targets free is placement's work, and the
   placement logic is not proved; the assumption is checked only in
   simulation, by ``a_pass_target_free`` of the commit checker.
+* The commit proof rests on the invariants of its harness and on a base
+  case of two cycles, because one pass is 513 slots long. On a broken
+  design it usually fails in the induction step, on an invariant or a
+  property, with no trace from reset. A search from reset reaches only
+  faults that show before any pass ends (a delete's commit, for one);
+  other faults were traced from reset on copies with three-step passes
+  (Verification plan, Formal proofs).
+* The commit proof cuts the rule table, spec checks, rebuild scans and part
+  repair from the update engine and gives placement free block metadata,
+  so it covers none of their logic. It checks that the commit of a modify
+  or a move clears a column, but not that this column was set; the
+  simulation copy checks that (``a_move_both_bits``).
 * The counter proof watches one rule, assumes a single reset at the start
-  and rule indices below NumRules in counted hits and counter reads. A reset
+  and rule indices below NumRules in key hits and counter reads in stage 12
+  (the counter checker asserts the rule range in simulation). A reset
   under traffic is covered only in simulation, where the counter checker
   forgets its ghost counts at reset and checks a bank again once it has
   been read with clear.
+* On a broken counter pipe the counter proof ends undecided rather than
+  failed, because its base case of two steps cannot reach stage 12 from
+  reset. Undecided counts as a failure, but the trace it leaves is an
+  induction trace, not a run from reset. A bounded run of about 20 steps is
+  needed to see the fault from reset.
 * The counter checker is not bound in the action unit test, whose wrap
   check preloads the counter banks through the hierarchy.
 * The resolve proof took 65 to 79 seconds of processor time, and up to 7.5
