@@ -35,10 +35,12 @@ Timing
   more port-to-port paths. The command ready, the prefix managers' slot
   request and grant and the rule table's error report now leave the unit from
   registers, so no path runs from an input to an output. ``make
-  pnr-esn_update`` was run again on that RTL: every net routed, no DRC
-  violation, setup met by 41.9 ps at WC and 679.0 ps at BC, hold met by
-  24.6 ps at WC and 18.4 ps at BC, and the routed netlist proved equal to
-  the RTL. The other units' figures below are of their earlier runs.
+  pnr-esn_update`` was run again on that RTL, with the value map's
+  registered answer: every net routed, no DRC violation, setup met by
+  47.4 ps at WC and 650.0 ps at BC, hold met by 32.9 ps at WC and 19.6 ps at
+  BC, and the routed netlist proved equal to the RTL. A run before the value
+  map's change gave 41.9 ps and 679.0 ps of setup and 24.6 ps and 18.4 ps of
+  hold.
 * ``make pnr``, esn_range: every net routed, no DRC violation, setup met
   (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
   RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
