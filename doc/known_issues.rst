@@ -188,7 +188,10 @@ Protection
   refused command posts no passes, which the specification no longer makes.
 * The flips of the update unit test are timed from the engine's own
   placement results and sequencer state, because no port shows these
-  windows. The top-level testbench has no case for them.
+  windows. The top-level testbench and its placement predictor have no case
+  for them. These cases have run in the simulator only (``update_s1`` and
+  ``update_place_full``); a Verilator build of ``update_s1`` with them was
+  started but not finished.
 * REBUILD_RULE refuses when the metadata of the rule's column reads bad, and
   delete, modify and move refuse a rule whose rule-table entry reads bad. A
   rule with both entries bad (two faults) therefore has no way back but a
