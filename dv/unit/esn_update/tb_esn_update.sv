@@ -1537,6 +1537,7 @@ module tb_esn_update;
     if (dut.u_place.place_done) place_runs <= place_runs + 1;
     if (((flip_after_run != 0) && dut.u_place.place_done && (place_runs + 1 == flip_after_run)) ||
         (flip_after_evict && (dut.state_q == esn_update_pkg::SeqShiftDone) && dut.evict_q)) begin
+      /* verilator unroll_disable */
       foreach (flip_columns[i]) col_bad[flip_columns[i]] <= 1'b1;
       flip_after_run   <= 0;
       flip_after_evict <= 1'b0;
@@ -1568,6 +1569,7 @@ module tb_esn_update;
       fail($sformatf("%s: %0d pass slots, expected %0d", what, passes_seen - passes_before,
                      passes * PassSteps));
     end
+    /* verilator unroll_disable */
     foreach (reported[i]) begin
       if (!meta_reports.exists(reported[i])) begin
         fail($sformatf("%s: column %0d not reported, reports %p", what, reported[i],
@@ -1612,6 +1614,7 @@ module tb_esn_update;
     int first;
     first = NumMacBlocks;
     clear_all();
+    /* verilator unroll_disable */
     for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 3000);
     for (int i = 0; i < NumMacCols; i++) begin
       insert_ok(MovedBase + i, 4000 - i, (i == MovedNonMac) ? wildcard_spec() : mac_spec(), 1'b0);
@@ -1624,6 +1627,7 @@ module tb_esn_update;
     int first;
     int unsigned every_mac[$];
     first = NumMacBlocks;
+    /* verilator unroll_disable */
     for (int b = 0; b < NumMacBlocks; b++) every_mac.push_back(b * BlockCols + 5);
 
     // Rule 40 at priority 2980 ranks between columns 19 and 20 of the first
