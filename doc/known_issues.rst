@@ -30,9 +30,17 @@ Timing
   core. A run between the two changes, with only the answer registered, met
   setup by 15.5 ps at WC on the path from ``intake_adv`` to
   ``vmap_scrub_err``.
-* ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
+* ``make pnr``, esn_update: hold at BC missed by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
-  more port-to-port paths.
+  more port-to-port paths. The command ready, the prefix managers' slot
+  request and grant and the rule table's error report now leave the unit from
+  registers, so no path runs from an input to an output. ``make
+  pnr-esn_update`` was run again on that RTL, with the value map's
+  registered answer: every net routed, no DRC violation, setup met by
+  47.4 ps at WC and 650.0 ps at BC, hold met by 32.9 ps at WC and 19.6 ps at
+  BC, and the routed netlist proved equal to the RTL. A run before the value
+  map's change gave 41.9 ps and 679.0 ps of setup and 24.6 ps and 18.4 ps of
+  hold.
 * ``make pnr-esn_range``: every net routed, no DRC violation, setup met
   (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
   and the routed netlist proved equal to the RTL. Each range table registers
@@ -63,8 +71,6 @@ Timing
   or to take the answer a cycle later. The scan was not changed here. The
   column info path now ends on a register, with 27.6 ps of setup slack at WC
   and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
-* ``make pnr``, the feed-through paths of esn_update belong to that unit
-  and were not changed here.
 * ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
   100,341 cells at reduced size, past the 40,000 that one layout takes, so
   one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
@@ -94,9 +100,9 @@ Timing
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
   hold repair of the clock-tree step hit its buffer limit in esn_intake and
   esn_update. A second hold repair with a larger allowance runs after it
-  (a layout hook), and esn_update still misses hold at BC on feed-through
-  paths. A timing mode for each corner would give each its own latency and
-  was not tried.
+  (a layout hook), and esn_update still missed hold at BC on its
+  port-to-port paths, which are now registered (above). A timing mode for
+  each corner would give each its own latency and was not tried.
 * The macros have one timing view, read by both corners.
 * ``make pnr`` runs a short top-level test of its own on the synthesized
   reduced build (395,506 cells), from unknown state: the control outputs low
@@ -113,12 +119,13 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_pfxmgr and esn_update are of the
-  earlier RTL of those units. The update engine no longer registers the
+  described below, so the figures of esn_pfxmgr are of the earlier RTL of
+  that unit. The update engine no longer registers the
   value-map answer itself, because the value map now does. The esn_vmap
   figures above are of the current RTL. esn_pfx, esn_resolve and esn_host
   were laid out again, one at a time, after the prefix response and the
-  column info were registered.
+  column info were registered, and esn_update after its ports were
+  registered (above).
 * ``make synth``, run again after the value map registered its answer and
   its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
   running from a bit-vector stride row to the scrubber's report register.
@@ -169,15 +176,22 @@ Timing
 Protection
 ----------
 
-* Placement passes over a block with a bad column metadata entry, but checks
-  the block only when it scans it. A bit that flips in that block after the
-  scan and before a shift moves its column is copied with fresh parity, and
-  the shift writes the rule table of the rule index it read. The update
-  checker's ``a_shift_source_good`` fires in that case in simulation.
-* After an eviction has moved a rule out of a MAC block, a metadata entry of
-  that block that turns bad before the MAC rule is placed again ends the
-  command with TABLE_ERROR after the eviction, so that refused command has
-  changed the table. No test flips an entry in that window.
+* A metadata entry that turns bad after the placement scan and before a
+  shift or eviction moves its column ends the command with TABLE_ERROR, and
+  the moves made before it stay (interface document, Placement). So does an
+  entry of the MAC block that an eviction has left, turning bad before the
+  MAC rule's second search. Such a refused command has moved rules without
+  changing any lookup result, and its STS_PASSES is not 0. The update unit
+  test flips an entry in each of these windows. The case of the entry that
+  turns bad before the second search has the outcome the earlier RTL already
+  had, so on that RTL it fails only through the update checker's rule that a
+  refused command posts no passes, which the specification no longer makes.
+* The flips of the update unit test are timed from the engine's own
+  placement results and sequencer state, because no port shows these
+  windows. The top-level testbench and its placement predictor have no case
+  for them. These cases have run in the simulator only (``update_s1`` and
+  ``update_place_full``); a Verilator build of ``update_s1`` with them was
+  started but not finished.
 * REBUILD_RULE refuses when the metadata of the rule's column reads bad, and
   delete, modify and move refuse a rule whose rule-table entry reads bad. A
   rule with both entries bad (two faults) therefore has no way back but a
@@ -211,6 +225,14 @@ Protection
 
 Behaviour to note
 -----------------
+
+* A prefix manager gets at most one update slot every three cycles, because
+  its request and grant pass through registers in esn_update. At full key
+  load the spacing rule allows one in eight anyway, so only updates with few
+  keys run slower.
+* The command engine takes a command at the earliest in the second idle
+  cycle after the previous status, because its ready is registered and waits
+  a cycle after each status push.
 
 * A persistent error is logged again after each pop of its entry, and sets
   IRQ_STATUS bit 1 each time, until it is repaired.
