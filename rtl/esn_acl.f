@@ -37,3 +37,5 @@ rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv
 rtl/esn_pfxmgr_group.sv
 rtl/esn_pfxmgr_release.sv
+rtl/esn_pfxmgr_move.sv
+rtl/esn_pfxmgr_place.sv

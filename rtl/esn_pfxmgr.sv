@@ -23,7 +23,7 @@ module esn_pfxmgr
   localparam esn_table_e LabelTable = (Engine == 0) ? TblSipLabelTab : TblDipLabelTab;
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
 
-  typedef enum logic [5:0] {
+  typedef enum logic [4:0] {
     MgIdle,
     MgStart,
     MgProbeReq,
@@ -31,25 +31,12 @@ module esn_pfxmgr
     MgDecide,
     MgSearchReq,
     MgSearchWait,
-    MgMoveReadReq,
-    MgMoveReadWait,
-    MgMoveWriteReq,
-    MgMoveWriteWait,
-    MgMoveNext,
-    MgRowReadReq,
-    MgRowWriteReq,
-    MgRowWait,
-    MgEntryReq,
-    MgEntryWait,
-    MgDrain,
+    MgMove,
+    MgPlace,
     MgRelease,
     MgLabelRead,
     MgLabelCheck,
     MgLabelWrite,
-    MgOwnStart,
-    MgOwnWait,
-    MgRelocStart,
-    MgRelocWait,
     MgRebuildRead,
     MgRebuildCheck,
     MgScan,
@@ -90,12 +77,11 @@ module esn_pfxmgr
   // RELEASE SEQUENCE OUTPUTS
   // While a release runs, its own location drives the group table, the
   // label table and the engine operands.
-  logic release_start, release_busy, release_done, release_table, release_stash;
+  logic release_start, release_busy_q, release_done, release_table, release_stash;
   logic release_row_load, release_label_ce, release_label_we, release_own, release_move;
-  logic release_stash_free, release_give;
+  logic release_stash_free, release_give, release_group_load;
   esn_status_e release_status;
   esn_slot_req_t release_req;
-  logic [GroupW-1:0] release_group;
   logic [BucketW-1:0] release_bucket;
   logic [SlotW-1:0] release_slot;
   logic [StashW-1:0] release_entry;
@@ -103,10 +89,18 @@ module esn_pfxmgr
   esn_pfx_row_t release_row;
   esn_pfx_label_t release_label_wdata;
 
-  assign release_busy = (state_q == MgRelease);
+  // MOVE AND PLACEMENT OUTPUTS
+  logic move_start, move_source_load, move_row_load, move_own, move_reloc, move_next, move_done;
+  logic [LabelW-1:0] move_moved;
+  esn_slot_req_t move_req;
+  esn_pfx_row_t move_row;
+  logic place_start, place_fill, place_own, place_done;
+  esn_slot_req_t place_req;
+  esn_pfx_row_t place_row;
+  esn_pfx_stash_t place_stash_data;
 
   // GROUP TABLE
-  logic [GroupW-1:0] group_sel_q, group_sel;
+  logic [GroupW-1:0] group_sel_q;
   esn_pfx_group_t [NumGroups-1:0] group_cfg;
   logic [GroupW-1:0] group_found, group_free;
   logic group_found_any, group_free_any;
@@ -119,7 +113,7 @@ module esn_pfxmgr
       .pfxmgr_group_ipv6     (ipv6_q),
       .pfxmgr_group_length   (length_q),
       .pfxmgr_group_open     (group_open),
-      .pfxmgr_group_sel      (group_sel),
+      .pfxmgr_group_sel      (group_sel_q),
       .pfxmgr_group_add      (group_add),
       .pfxmgr_group_remove   (group_remove),
       .pfx_group_hit         (pfx_pfxmgr_rsp.probe_hit),
@@ -163,15 +157,14 @@ module esn_pfxmgr
 
   // LABEL TABLE
   logic label_ram_ce, label_ram_we, label_own, label_move, label_done;
-  logic [LabelW-1:0] reloc_label_q;
   logic [SlotsPerBucket-1:0] label_clear;
   esn_pfx_label_t label_ram_wdata_q, label_ram_rdata;
 
   assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite)
       || (state_q == MgRebuildRead) || release_label_ce;
   assign label_ram_we = (state_q == MgLabelWrite) || release_label_we;
-  assign label_own = (state_q == MgOwnStart) || release_own;
-  assign label_move = (state_q == MgRelocStart) || release_move;
+  assign label_own = move_own || place_own || release_own;
+  assign label_move = move_reloc || release_move;
 
   // WORKING REGISTERS
   logic table_q;
@@ -181,11 +174,9 @@ module esn_pfxmgr
   logic [StashW-1:0] entry_q;
   logic [LabelW-1:0] ancestor_q;
   esn_pfx_row_t row_q, source_row_q;
-  esn_pfx_stash_t stash_data_q;
   esn_status_e status_q;
   logic [LabelW-1:0] sts_label_q;
   esn_err_rpt_t scrub_err_q;
-  esn_pfxmgr_state_e own_next_q;
 
   // RESPONSE DECODE
   logic [1:0][SlotsPerBucket-1:0] probe_free, probe_free_q;
@@ -200,7 +191,7 @@ module esn_pfxmgr
       .pfx_pfxmgr_rsp          (pfx_pfxmgr_rsp),
       .pfxmgr_probe_prefix     (prefix_q),
       .pfxmgr_probe_label      (label_q),
-      .pfxmgr_probe_group      (group_sel),
+      .pfxmgr_probe_group      (group_sel_q),
       .pfxmgr_probe_stash_used (stash_used_q),
       .pfxmgr_probe_held_free  (probe_free_q),
       .probe_pfxmgr_free       (probe_free),
@@ -216,7 +207,7 @@ module esn_pfxmgr
   );
 
   logic row_write_s5, write_s4;
-  logic rsp_probe, rsp_write, rsp_read;
+  logic rsp_probe, rsp_read;
 
   assign row_write_s5 = intake_adv && (intake_slot[StageStrideRead].kind == SlotUpdate)
       && (intake_slot[StageStrideRead].uop == UopRowWrite)
@@ -225,7 +216,6 @@ module esn_pfxmgr
       && (intake_slot[StageLongest].uop == UopPfxWrite)
       && (intake_slot[StageLongest].engine == EngineBit);
   assign rsp_probe = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe);
-  assign rsp_write = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxWrite);
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
 
   // PATH SEARCH
@@ -240,7 +230,7 @@ module esn_pfxmgr
   assign path_root = (state_q == MgProbeWait) && rsp_probe;
   assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
   assign path_load = (state_q == MgSearchWait) && rsp_read;
-  assign path_back = (state_q == MgMoveNext);
+  assign path_back = move_next;
 
   esn_pfxmgr_path u_path (
       .clk                      (clk),
@@ -292,17 +282,17 @@ module esn_pfxmgr
       .pfxmgr_label_ce    (label_ram_ce),
       .pfxmgr_label_we    (label_ram_we),
       .pfxmgr_label_addr  (label_q),
-      .pfxmgr_label_wdata (release_busy ? release_label_wdata : label_ram_wdata_q),
+      .pfxmgr_label_wdata (release_busy_q ? release_label_wdata : label_ram_wdata_q),
       .pfxmgr_label_own   (label_own),
       .pfxmgr_label_move  (label_move),
       .pfxmgr_label_row   (row_q),
-      .pfxmgr_label_moved (release_busy ? release_moved : reloc_label_q),
+      .pfxmgr_label_moved (release_busy_q ? release_moved : move_moved),
       .pfxmgr_label_skip  (label_q),
       .pfxmgr_label_free  (label_free),
-      .pfxmgr_label_group (group_sel),
-      .pfxmgr_label_table (release_busy ? release_table : table_q),
-      .pfxmgr_label_bucket(release_busy ? release_bucket : bucket_q),
-      .pfxmgr_label_slot  (release_busy ? release_slot : slot_q),
+      .pfxmgr_label_group (group_sel_q),
+      .pfxmgr_label_table (release_busy_q ? release_table : table_q),
+      .pfxmgr_label_bucket(release_busy_q ? release_bucket : bucket_q),
+      .pfxmgr_label_slot  (release_busy_q ? release_slot : slot_q),
       .label_pfxmgr_rdata (label_ram_rdata),
       .label_pfxmgr_done  (label_done),
       .label_pfxmgr_clear (label_clear)
@@ -311,7 +301,6 @@ module esn_pfxmgr
   // RELEASE SEQUENCE
   assign release_start = (state_q == MgStart) && ((op_q == PmRelease) || (op_q == PmReleaseCheck))
       && (cmd_label_q != '0) && !label_free[cmd_label_q];
-  assign group_sel = release_busy ? release_group : group_sel_q;
 
   esn_pfxmgr_release u_release (
       .clk                       (clk),
@@ -319,6 +308,7 @@ module esn_pfxmgr
       .pfxmgr_release_start      (release_start),
       .pfxmgr_release_check      (op_q == PmReleaseCheck),
       .pfxmgr_release_row        (row_q),
+      .pfxmgr_release_group      (group_sel_q),
       .pfxmgr_release_stash_used (stash_used_q),
       .pfxmgr_release_write_s4   (write_s4),
       .pfx_pfxmgr_rsp            (pfx_pfxmgr_rsp),
@@ -326,11 +316,10 @@ module esn_pfxmgr
       .probe_pfxmgr_free         (probe_free),
       .label_pfxmgr_rdata        (label_ram_rdata),
       .label_pfxmgr_done         (label_done),
-      .label_pfxmgr_clear        (label_clear),
       .release_pfxmgr_done       (release_done),
       .release_pfxmgr_status     (release_status),
       .release_pfxmgr_req        (release_req),
-      .release_pfxmgr_group      (release_group),
+      .release_pfxmgr_group_load (release_group_load),
       .release_pfxmgr_table      (release_table),
       .release_pfxmgr_bucket     (release_bucket),
       .release_pfxmgr_slot       (release_slot),
@@ -351,7 +340,7 @@ module esn_pfxmgr
   // GROUP OPEN AND COUNT
   assign group_open = (state_q == MgStart) && (op_q == PmAcquire) && (length_q != '0)
       && !group_found_any && group_free_any && label_any;
-  assign group_add = (state_q == MgDrain) && write_s4;
+  assign group_add = place_done;
   assign group_remove = release_give;
 
   // LABEL TAKE AND GIVE
@@ -362,6 +351,62 @@ module esn_pfxmgr
       && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
   assign label_give = release_give;
 
+  // PATH MOVES
+  assign move_start = label_take && search_ends && path_found;
+
+  esn_pfxmgr_move u_move (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pfxmgr_move_start      (move_start),
+      .pfxmgr_move_row        (row_q),
+      .pfxmgr_move_bucket     (bucket_q),
+      .pfxmgr_move_slot       (slot_q),
+      .path_move_parent_table (path_parent_table),
+      .path_move_parent_bucket(path_parent_bucket),
+      .path_move_node_slot    (path_node_slot),
+      .path_move_parent_root  (path_parent_root),
+      .pfx_pfxmgr_rsp         (pfx_pfxmgr_rsp),
+      .update_pfxmgr_grant    (update_pfxmgr_grant),
+      .label_pfxmgr_done      (label_done),
+      .move_pfxmgr_req        (move_req),
+      .move_pfxmgr_source_load(move_source_load),
+      .move_pfxmgr_row_load   (move_row_load),
+      .move_pfxmgr_row        (move_row),
+      .move_pfxmgr_own        (move_own),
+      .move_pfxmgr_reloc      (move_reloc),
+      .move_pfxmgr_moved      (move_moved),
+      .move_pfxmgr_next       (move_next),
+      .move_pfxmgr_done       (move_done)
+  );
+
+  // PLACEMENT WRITE-BACK
+  assign place_start = (label_take && !move_start) || move_done;
+
+  esn_pfxmgr_place u_place (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pfxmgr_place_start       (place_start),
+      .pfxmgr_place_room        (room_q),
+      .pfxmgr_place_row         (row_q),
+      .pfxmgr_place_bucket      (bucket_q),
+      .pfxmgr_place_slot        (slot_q),
+      .pfxmgr_place_group       (group_sel_q),
+      .pfxmgr_place_prefix      (prefix_q),
+      .pfxmgr_place_label       (label_q),
+      .pfxmgr_place_ancestor    (ancestor_q),
+      .pfxmgr_place_row_write_s5(row_write_s5),
+      .pfxmgr_place_write_s4    (write_s4),
+      .pfx_pfxmgr_rsp           (pfx_pfxmgr_rsp),
+      .update_pfxmgr_grant      (update_pfxmgr_grant),
+      .label_pfxmgr_done        (label_done),
+      .place_pfxmgr_req         (place_req),
+      .place_pfxmgr_fill        (place_fill),
+      .place_pfxmgr_row         (place_row),
+      .place_pfxmgr_stash_data  (place_stash_data),
+      .place_pfxmgr_own         (place_own),
+      .place_pfxmgr_done        (place_done)
+  );
+
   // SOURCE ROW
   // Loaded in every cycle of the two waits, not only with the response, so
   // the response decode stays off the load enable of these 552 flops. Nothing
@@ -371,8 +416,53 @@ module esn_pfxmgr
       source_row_q <= '0;
     end else if (state_q == MgProbeWait) begin
       source_row_q <= pfx_pfxmgr_rsp.row[1];
-    end else if (state_q == MgMoveReadWait) begin
+    end else if (move_source_load) begin
       source_row_q <= pfx_pfxmgr_rsp.row[path_parent_table];
+    end
+  end
+
+  // ROW REGISTER
+  // Each sequence offers its next row with its own load, and the owner check's
+  // clears apply to whichever sequence started it.
+  logic own_busy_q, own_clear, probe_row_load, decide_row_load, search_row_load, row_load;
+  esn_pfx_row_t own_row, row_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_busy_q <= 1'b0;
+    end else if (label_own || label_done) begin
+      own_busy_q <= label_own;
+    end
+  end
+
+  assign own_clear = own_busy_q && label_done;
+  assign probe_row_load = (state_q == MgProbeWait) && rsp_probe && (op_q != PmRebuild);
+  assign decide_row_load = (state_q == MgDecide) && probe_table;
+  assign search_row_load = (state_q == MgSearchWait) && rsp_read;
+  assign row_load = probe_row_load || decide_row_load || search_row_load || move_row_load
+      || move_next || place_fill || release_row_load || own_clear;
+
+  always_comb begin
+    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+      own_row[slot] = label_clear[slot] ? '0 : row_q[slot];
+    end
+  end
+
+  always_comb begin
+    row_next = probe_row_load ? pfx_pfxmgr_rsp.row[0] : '0;
+    row_next |= (decide_row_load || move_next) ? source_row_q : '0;
+    row_next |= search_row_load ? pfx_pfxmgr_rsp.row[path_read_table] : '0;
+    row_next |= move_row_load ? move_row : '0;
+    row_next |= place_fill ? place_row : '0;
+    row_next |= release_row_load ? release_row : '0;
+    row_next |= own_clear ? own_row : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_q <= '0;
+    end else if (row_load) begin
+      row_q <= row_next;
     end
   end
 
@@ -390,7 +480,6 @@ module esn_pfxmgr
       fresh_q <= 1'b0;
       scrub_err_q <= '0;
       label_q <= '0;
-      reloc_label_q <= '0;
       group_sel_q <= '0;
       table_q <= 1'b0;
       bucket_q <= '0;
@@ -400,11 +489,9 @@ module esn_pfxmgr
       stash_sel_q <= 1'b0;
       entry_q <= '0;
       ancestor_q <= '0;
-      row_q <= '0;
       probe_free_q <= '0;
       probe_bucket_q <= '0;
-      stash_data_q <= '0;
-      own_next_q <= MgIdle;
+      release_busy_q <= 1'b0;
       label_ram_wdata_q <= '0;
     end else begin
       if (intake_adv) begin
@@ -450,6 +537,7 @@ module esn_pfxmgr
             PmRelease, PmReleaseCheck: begin
               label_q <= cmd_label_q;
               if (release_start) begin
+                release_busy_q <= 1'b1;
                 state_q <= MgRelease;
               end
             end
@@ -487,7 +575,6 @@ module esn_pfxmgr
             end else begin
               bucket_q <= pfx_pfxmgr_rsp.bucket[0];
               probe_bucket_q <= pfx_pfxmgr_rsp.bucket[1];
-              row_q <= pfx_pfxmgr_rsp.row[0];
               probe_free_q <= probe_free;
               state_q <= MgDecide;
             end
@@ -503,7 +590,6 @@ module esn_pfxmgr
           room_q <= probe_room;
           if (probe_table) begin
             bucket_q <= probe_bucket_q;
-            row_q <= source_row_q;
           end
           state_q <= MgDone;
           if (decide_hit) begin
@@ -519,7 +605,7 @@ module esn_pfxmgr
             fresh_q <= 1'b1;
             if (op_q == PmAcquire) begin
               label_q <= label_first;
-              state_q <= MgRowReadReq;
+              state_q <= MgPlace;
             end
           end
         end
@@ -539,7 +625,7 @@ module esn_pfxmgr
                 bucket_q <= path_node_bucket;
                 slot_q <= path_free_slot;
                 room_q <= 1'b1;
-                state_q <= MgMoveReadReq;
+                state_q <= MgMove;
               end
             end else if (&stash_used_q) begin
               status_q <= StStashFull;
@@ -547,7 +633,7 @@ module esn_pfxmgr
               fresh_q <= 1'b1;
               if (op_q == PmAcquire) begin
                 label_q <= label_first;
-                state_q <= MgRowReadReq;
+                state_q <= MgPlace;
               end
             end
           end else if (update_pfxmgr_grant) begin
@@ -557,112 +643,37 @@ module esn_pfxmgr
 
         MgSearchWait: begin
           if (rsp_read) begin
-            row_q <= pfx_pfxmgr_rsp.row[path_read_table];
             state_q <= MgSearchReq;
           end
         end
 
-        // MOVES
-        // A path runs from its free end back to the home bucket. Each move
-        // reads the source bucket, writes the destination with the entry as
-        // stored, then points the label at it. The source slot keeps its copy
-        // until the next move, or the new prefix, overwrites it.
-        MgMoveReadReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgMoveReadWait;
+        // MOVES AND PLACEMENT
+        // The move sequence leaves the cursor's parent as the next
+        // destination, and at the home bucket hands over to the placement.
+        MgMove: begin
+          if (move_next) begin
+            table_q <= path_parent_table;
+            bucket_q <= path_parent_bucket;
+            slot_q <= path_node_slot;
+          end
+          if (move_done) begin
+            state_q <= MgPlace;
           end
         end
 
-        MgMoveReadWait: begin
-          if (rsp_read) begin
-            row_q <= row_cleaned(row_q);
-            row_q[slot_q] <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot];
-            reloc_label_q <= pfx_pfxmgr_rsp.row[path_parent_table][path_node_slot].label;
-            own_next_q <= MgMoveWriteReq;
-            state_q <= MgOwnStart;
-          end
-        end
-
-        MgMoveWriteReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgMoveWriteWait;
-          end
-        end
-
-        MgMoveWriteWait: begin
-          if (rsp_write) begin
-            state_q <= MgRelocStart;
-          end
-        end
-
-        MgMoveNext: begin
-          row_q <= source_row_q;
-          table_q <= path_parent_table;
-          bucket_q <= path_parent_bucket;
-          slot_q <= path_node_slot;
-          state_q <= path_parent_root ? MgRowReadReq : MgMoveReadReq;
-        end
-
-        // ROW COPY
-        MgRowReadReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgRowWriteReq;
-          end
-        end
-
-        MgRowWriteReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgRowWait;
-          end
-        end
-
-        // ENTRY PLACEMENT
-        // The entry is written only after the row copy has left stage 5, so
-        // no key can find the new label before its row is in place.
-        MgRowWait: begin
-          if (row_write_s5) begin
+        MgPlace: begin
+          if (place_fill) begin
             stash_sel_q <= !room_q;
             entry_q <= stash_free;
-            row_q <= row_cleaned(row_q);
-            row_q[slot_q] <= '{
-                prefix: prefix_q,
-                label: label_q,
-                parity: slot_parity(prefix_q, label_q)
-            };
-            stash_data_q <= '{
-                group: group_sel_q,
-                prefix: prefix_q,
-                label: label_q,
-                parity: stash_parity(group_sel_q, prefix_q, label_q)
-            };
-            own_next_q <= MgEntryReq;
-            state_q <= room_q ? MgOwnStart : MgEntryReq;
           end
-        end
-
-        MgEntryReq: begin
-          if (update_pfxmgr_grant) begin
-            state_q <= MgEntryWait;
-          end
-        end
-
-        MgEntryWait: begin
-          if (rsp_write) begin
-            state_q <= MgDrain;
-          end
-        end
-
-        // The group table changes only once the write has left stage 4, so a
-        // key that read the old entry still finds the group it was compared in.
-        MgDrain: begin
-          if (write_s4) begin
-            state_q <= MgLabelWrite;
+          if (place_done) begin
             if (stash_sel_q) begin
               stash_used_q[entry_q] <= 1'b1;
             end
             label_ram_wdata_q <= label_entry(
                 RefCountW'(1), stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
             );
+            state_q <= MgLabelWrite;
           end
         end
 
@@ -696,38 +707,10 @@ module esn_pfxmgr
           state_q <= MgDone;
         end
 
-        // SLOT OWNERSHIP
-        // Bad slots of the row that no label in use points at are zeroed.
-        MgOwnStart: begin
-          state_q <= MgOwnWait;
-        end
-
-        MgOwnWait: begin
-          if (label_done) begin
-            for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-              if (label_clear[slot]) begin
-                row_q[slot] <= '0;
-              end
-            end
-            state_q <= own_next_q;
-          end
-        end
-
-        // LOCATION UPDATE
-        MgRelocStart: begin
-          state_q <= MgRelocWait;
-        end
-
-        MgRelocWait: begin
-          if (label_done) begin
-            state_q <= MgMoveNext;
-          end
-        end
-
         // RELEASE
         MgRelease: begin
-          if (release_row_load) begin
-            row_q <= release_row;
+          if (release_group_load) begin
+            group_sel_q <= label_ram_rdata.group;
           end
           if (release_stash_free) begin
             stash_used_q[release_entry] <= 1'b0;
@@ -738,6 +721,7 @@ module esn_pfxmgr
             if (release_status == StTableError) begin
               scrub_err_q <= label_error;
             end
+            release_busy_q <= 1'b0;
             state_q <= MgDone;
           end
         end
@@ -786,12 +770,8 @@ module esn_pfxmgr
     unique case (state_q)
       MgProbeReq: pfxmgr_update_req = slot_req(1'b1, UopPfxProbe, '0);
       MgSearchReq: pfxmgr_update_req = slot_req(path_read, UopPfxRead, SlotArgW'(path_read_bucket));
-      MgMoveReadReq: pfxmgr_update_req = slot_req(1'b1, UopPfxRead, SlotArgW'(path_parent_bucket));
-      MgRowReadReq: pfxmgr_update_req = slot_req(1'b1, UopRowRead, SlotArgW'(ancestor_q));
-      MgRowWriteReq: pfxmgr_update_req = slot_req(1'b1, UopRowWrite, SlotArgW'(label_q));
-      MgEntryReq, MgMoveWriteReq: begin
-        pfxmgr_update_req = slot_req(1'b1, UopPfxWrite, SlotArgW'(bucket_q));
-      end
+      MgMove: pfxmgr_update_req = move_req;
+      MgPlace: pfxmgr_update_req = place_req;
       MgRelease: pfxmgr_update_req = release_req;
       MgScan: pfxmgr_update_req = cover_req;
       default: pfxmgr_update_req = '0;
@@ -807,12 +787,12 @@ module esn_pfxmgr
     pfxmgr_pfx_req.ipv6 = ipv6_q;
     pfxmgr_pfx_req.length = length_q;
     pfxmgr_pfx_req.prefix = prefix_q;
-    pfxmgr_pfx_req.group = group_sel;
-    pfxmgr_pfx_req.table_sel = release_busy ? release_table : table_q;
-    pfxmgr_pfx_req.stash = release_busy ? release_stash : stash_sel_q;
-    pfxmgr_pfx_req.entry = release_busy ? release_entry : entry_q;
+    pfxmgr_pfx_req.group = group_sel_q;
+    pfxmgr_pfx_req.table_sel = release_busy_q ? release_table : table_q;
+    pfxmgr_pfx_req.stash = release_busy_q ? release_stash : stash_sel_q;
+    pfxmgr_pfx_req.entry = release_busy_q ? release_entry : entry_q;
     pfxmgr_pfx_req.row = row_q;
-    pfxmgr_pfx_req.stash_data = release_busy ? '0 : stash_data_q;
+    pfxmgr_pfx_req.stash_data = release_busy_q ? '0 : place_stash_data;
   end
 
   // STATUS

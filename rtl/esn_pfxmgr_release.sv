@@ -8,6 +8,7 @@ module esn_pfxmgr_release
     input logic pfxmgr_release_start,
     input logic pfxmgr_release_check,  // label check only
     input esn_pfx_row_t pfxmgr_release_row,
+    input logic [GroupW-1:0] pfxmgr_release_group,
     input logic [StashDepth-1:0] pfxmgr_release_stash_used,
     input logic pfxmgr_release_write_s4,
     input esn_pfx_rsp_t pfx_pfxmgr_rsp,
@@ -15,11 +16,10 @@ module esn_pfxmgr_release
     input logic [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
     input esn_pfx_label_t label_pfxmgr_rdata,
     input logic label_pfxmgr_done,
-    input logic [SlotsPerBucket-1:0] label_pfxmgr_clear,
     output logic release_pfxmgr_done,
     output esn_status_e release_pfxmgr_status,
     output esn_slot_req_t release_pfxmgr_req,
-    output logic [GroupW-1:0] release_pfxmgr_group,
+    output logic release_pfxmgr_group_load,  // group of the label's location
     output logic release_pfxmgr_table,
     output logic [BucketW-1:0] release_pfxmgr_bucket,
     output logic [SlotW-1:0] release_pfxmgr_slot,
@@ -57,7 +57,6 @@ module esn_pfxmgr_release
   } esn_release_state_e;
 
   esn_release_state_e state_q;
-  logic [GroupW-1:0] group_q;
   logic table_q;
   logic [BucketW-1:0] bucket_q;
   logic [SlotW-1:0] slot_q;
@@ -89,7 +88,7 @@ module esn_pfxmgr_release
   always_comb begin
     for (int entry = 0; entry < StashDepth; entry++) begin
       movable[entry] = pfxmgr_release_stash_used[entry]
-          && (pfx_pfxmgr_rsp.stash[entry].group == group_q)
+          && (pfx_pfxmgr_rsp.stash[entry].group == pfxmgr_release_group)
           && (pfx_pfxmgr_rsp.stash[entry].label != '0) && !(^pfx_pfxmgr_rsp.stash[entry])
           && (pfx_hash(pfx_pfxmgr_rsp.stash[entry].prefix, table_q) == bucket_q);
     end
@@ -112,7 +111,8 @@ module esn_pfxmgr_release
 
   // ROW UPDATES
   // The released slot is zeroed whatever it reads, because its own label
-  // points at it. Other slots go through the owner check.
+  // points at it. Other slots go through the owner check, whose clears the
+  // manager applies.
   always_comb begin
     release_pfxmgr_row = pfxmgr_release_row;
     release_pfxmgr_row_load = 1'b0;
@@ -129,14 +129,6 @@ module esn_pfxmgr_release
         release_pfxmgr_row_load = |movable_q;
         release_pfxmgr_row[slot_q] = slot_of_stash(pick_entry);
       end
-      RlOwnWait: begin
-        release_pfxmgr_row_load = label_pfxmgr_done;
-        for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-          if (label_pfxmgr_clear[slot]) begin
-            release_pfxmgr_row[slot] = '0;
-          end
-        end
-      end
       default: begin
       end
     endcase
@@ -146,7 +138,6 @@ module esn_pfxmgr_release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= RlIdle;
-      group_q <= '0;
       table_q <= 1'b0;
       bucket_q <= '0;
       slot_q <= '0;
@@ -194,7 +185,6 @@ module esn_pfxmgr_release
             );
             state_q <= RlLabelWrite;
           end else begin
-            group_q <= label_pfxmgr_rdata.group;
             table_q <= label_pfxmgr_rdata.table_sel;
             bucket_q <= label_pfxmgr_rdata.bucket;
             slot_q <= label_pfxmgr_rdata.slot;
@@ -313,7 +303,8 @@ module esn_pfxmgr_release
   // OUTPUTS
   assign release_pfxmgr_done = done_q;
   assign release_pfxmgr_status = status_q;
-  assign release_pfxmgr_group = group_q;
+  assign release_pfxmgr_group_load = (state_q == RlLabelCheck) && !(^label_pfxmgr_rdata)
+      && !pfxmgr_release_check && (label_pfxmgr_rdata.count == RefCountW'(1));
   assign release_pfxmgr_table = table_q;
   assign release_pfxmgr_bucket = bucket_q;
   assign release_pfxmgr_slot = slot_q;

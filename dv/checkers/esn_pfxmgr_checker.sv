@@ -226,7 +226,7 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .path_start         (path_start),
     .path_load          (path_load),
     .release_start      (release_start),
-    .release_busy       (release_busy),
+    .release_busy       (release_busy_q),
     .release_done       (release_done),
     .release_req_valid  (release_req.valid),
     .release_stash_free (release_stash_free),

@@ -15,6 +15,8 @@ rtl/esn_pfxmgr_path.sv
 rtl/esn_pfxmgr_probe.sv
 rtl/esn_pfxmgr_group.sv
 rtl/esn_pfxmgr_release.sv
+rtl/esn_pfxmgr_move.sv
+rtl/esn_pfxmgr_place.sv
 rtl/esn_pfxmgr.sv
 dv/checkers/esn_pfx_checker.sv
 dv/checkers/esn_pfxmgr_checker.sv
