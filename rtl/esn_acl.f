@@ -39,3 +39,4 @@ rtl/esn_pfxmgr_group.sv
 rtl/esn_pfxmgr_release.sv
 rtl/esn_pfxmgr_move.sv
 rtl/esn_pfxmgr_place.sv
+rtl/esn_pfxmgr_take.sv

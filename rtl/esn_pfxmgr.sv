@@ -89,15 +89,10 @@ module esn_pfxmgr
   esn_pfx_row_t release_row;
   esn_pfx_label_t release_label_wdata;
 
-  // MOVE AND PLACEMENT OUTPUTS
-  logic move_start, move_source_load, move_row_load, move_own, move_reloc, move_next, move_done;
-  logic [LabelW-1:0] move_moved;
-  esn_slot_req_t move_req;
-  esn_pfx_row_t move_row;
-  logic place_start, place_fill, place_own, place_done;
-  esn_slot_req_t place_req;
-  esn_pfx_row_t place_row;
-  esn_pfx_stash_t place_stash_data;
+  // TAKE OUTPUTS
+  logic take_own, take_reloc, take_fill, take_next, move_done, place_done, path_done, path_found;
+  logic [LabelW-1:0] take_moved;
+  esn_pfx_row_t row_q;
 
   // GROUP TABLE
   logic [GroupW-1:0] group_sel_q;
@@ -163,8 +158,8 @@ module esn_pfxmgr
   assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite)
       || (state_q == MgRebuildRead) || release_label_ce;
   assign label_ram_we = (state_q == MgLabelWrite) || release_label_we;
-  assign label_own = move_own || place_own || release_own;
-  assign label_move = move_reloc || release_move;
+  assign label_own = take_own || release_own;
+  assign label_move = take_reloc || release_move;
 
   // WORKING REGISTERS
   logic table_q;
@@ -173,7 +168,6 @@ module esn_pfxmgr
   logic room_q, hit_q, stash_sel_q, fresh_q;
   logic [StashW-1:0] entry_q;
   logic [LabelW-1:0] ancestor_q;
-  esn_pfx_row_t row_q, source_row_q;
   esn_status_e status_q;
   logic [LabelW-1:0] sts_label_q;
   esn_err_rpt_t scrub_err_q;
@@ -218,43 +212,6 @@ module esn_pfxmgr
   assign rsp_probe = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe);
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
 
-  // PATH SEARCH
-  logic path_root, path_start, path_load, path_back;
-  logic path_read, path_read_table, path_done, path_found;
-  logic [BucketW-1:0] path_read_bucket;
-  logic [SlotW-1:0] path_free_slot;
-  logic path_node_table, path_parent_table, path_parent_root;
-  logic [BucketW-1:0] path_node_bucket, path_parent_bucket;
-  logic [SlotW-1:0] path_node_slot;
-
-  assign path_root = (state_q == MgProbeWait) && rsp_probe;
-  assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
-  assign path_load = (state_q == MgSearchWait) && rsp_read;
-  assign path_back = move_next;
-
-  esn_pfxmgr_path u_path (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .pfxmgr_path_root         (path_root),
-      .pfxmgr_path_start        (path_start),
-      .pfxmgr_path_load         (path_load),
-      .pfxmgr_path_back         (path_back),
-      .pfxmgr_path_bucket       (pfx_pfxmgr_rsp.bucket),
-      .pfxmgr_path_row          (pfx_pfxmgr_rsp.row),
-      .path_pfxmgr_read         (path_read),
-      .path_pfxmgr_read_table   (path_read_table),
-      .path_pfxmgr_read_bucket  (path_read_bucket),
-      .path_pfxmgr_done         (path_done),
-      .path_pfxmgr_found        (path_found),
-      .path_pfxmgr_free_slot    (path_free_slot),
-      .path_pfxmgr_node_table   (path_node_table),
-      .path_pfxmgr_node_bucket  (path_node_bucket),
-      .path_pfxmgr_node_slot    (path_node_slot),
-      .path_pfxmgr_parent_table (path_parent_table),
-      .path_pfxmgr_parent_bucket(path_parent_bucket),
-      .path_pfxmgr_parent_root  (path_parent_root)
-  );
-
   // COVER SCAN
   logic cover_clear, cover_fill, cover_done, cover_error;
   esn_slot_req_t cover_req;
@@ -286,7 +243,7 @@ module esn_pfxmgr
       .pfxmgr_label_own   (label_own),
       .pfxmgr_label_move  (label_move),
       .pfxmgr_label_row   (row_q),
-      .pfxmgr_label_moved (release_busy_q ? release_moved : move_moved),
+      .pfxmgr_label_moved (release_busy_q ? release_moved : take_moved),
       .pfxmgr_label_skip  (label_q),
       .pfxmgr_label_free  (label_free),
       .pfxmgr_label_group (group_sel_q),
@@ -351,120 +308,62 @@ module esn_pfxmgr
       && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
   assign label_give = release_give;
 
-  // PATH MOVES
+  // PATH SEARCH, MOVES AND PLACEMENT
+  logic path_start, path_load, move_start, place_start;
+  logic take_table;
+  logic [BucketW-1:0] take_bucket;
+  logic [SlotW-1:0] take_slot;
+  esn_slot_req_t take_req;
+  esn_pfx_stash_t take_stash_data;
+
+  assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
+  assign path_load = (state_q == MgSearchWait) && rsp_read;
   assign move_start = label_take && search_ends && path_found;
-
-  esn_pfxmgr_move u_move (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .pfxmgr_move_start      (move_start),
-      .pfxmgr_move_row        (row_q),
-      .pfxmgr_move_bucket     (bucket_q),
-      .pfxmgr_move_slot       (slot_q),
-      .path_move_parent_table (path_parent_table),
-      .path_move_parent_bucket(path_parent_bucket),
-      .path_move_node_slot    (path_node_slot),
-      .path_move_parent_root  (path_parent_root),
-      .pfx_pfxmgr_rsp         (pfx_pfxmgr_rsp),
-      .update_pfxmgr_grant    (update_pfxmgr_grant),
-      .label_pfxmgr_done      (label_done),
-      .move_pfxmgr_req        (move_req),
-      .move_pfxmgr_source_load(move_source_load),
-      .move_pfxmgr_row_load   (move_row_load),
-      .move_pfxmgr_row        (move_row),
-      .move_pfxmgr_own        (move_own),
-      .move_pfxmgr_reloc      (move_reloc),
-      .move_pfxmgr_moved      (move_moved),
-      .move_pfxmgr_next       (move_next),
-      .move_pfxmgr_done       (move_done)
-  );
-
-  // PLACEMENT WRITE-BACK
   assign place_start = (label_take && !move_start) || move_done;
 
-  esn_pfxmgr_place u_place (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .pfxmgr_place_start       (place_start),
-      .pfxmgr_place_room        (room_q),
-      .pfxmgr_place_row         (row_q),
-      .pfxmgr_place_bucket      (bucket_q),
-      .pfxmgr_place_slot        (slot_q),
-      .pfxmgr_place_group       (group_sel_q),
-      .pfxmgr_place_prefix      (prefix_q),
-      .pfxmgr_place_label       (label_q),
-      .pfxmgr_place_ancestor    (ancestor_q),
-      .pfxmgr_place_row_write_s5(row_write_s5),
-      .pfxmgr_place_write_s4    (write_s4),
-      .pfx_pfxmgr_rsp           (pfx_pfxmgr_rsp),
-      .update_pfxmgr_grant      (update_pfxmgr_grant),
-      .label_pfxmgr_done        (label_done),
-      .place_pfxmgr_req         (place_req),
-      .place_pfxmgr_fill        (place_fill),
-      .place_pfxmgr_row         (place_row),
-      .place_pfxmgr_stash_data  (place_stash_data),
-      .place_pfxmgr_own         (place_own),
-      .place_pfxmgr_done        (place_done)
+  esn_pfxmgr_take u_take (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pfxmgr_take_root        ((state_q == MgProbeWait) && rsp_probe),
+      .pfxmgr_take_search      (path_start),
+      .pfxmgr_take_load        (path_load),
+      .pfxmgr_take_move        (move_start),
+      .pfxmgr_take_place       (place_start),
+      .pfxmgr_take_probe_wait  (state_q == MgProbeWait),
+      .pfxmgr_take_probe_row   ((state_q == MgProbeWait) && rsp_probe && (op_q != PmRebuild)),
+      .pfxmgr_take_decide_row  ((state_q == MgDecide) && probe_table),
+      .pfxmgr_take_room        (room_q),
+      .pfxmgr_take_bucket      (bucket_q),
+      .pfxmgr_take_slot        (slot_q),
+      .pfxmgr_take_group       (group_sel_q),
+      .pfxmgr_take_prefix      (prefix_q),
+      .pfxmgr_take_label       (label_q),
+      .pfxmgr_take_ancestor    (ancestor_q),
+      .pfxmgr_take_row_write_s5(row_write_s5),
+      .pfxmgr_take_write_s4    (write_s4),
+      .pfx_pfxmgr_rsp          (pfx_pfxmgr_rsp),
+      .update_pfxmgr_grant     (update_pfxmgr_grant),
+      .label_pfxmgr_own        (label_own),
+      .label_pfxmgr_done       (label_done),
+      .label_pfxmgr_clear      (label_clear),
+      .release_take_row_load   (release_row_load),
+      .release_take_row        (release_row),
+      .take_pfxmgr_row         (row_q),
+      .take_pfxmgr_req         (take_req),
+      .take_pfxmgr_search_done (path_done),
+      .take_pfxmgr_found       (path_found),
+      .take_pfxmgr_table       (take_table),
+      .take_pfxmgr_bucket      (take_bucket),
+      .take_pfxmgr_slot        (take_slot),
+      .take_pfxmgr_fill        (take_fill),
+      .take_pfxmgr_stash_data  (take_stash_data),
+      .take_pfxmgr_own         (take_own),
+      .take_pfxmgr_reloc       (take_reloc),
+      .take_pfxmgr_moved       (take_moved),
+      .take_pfxmgr_next        (take_next),
+      .take_pfxmgr_move_done   (move_done),
+      .take_pfxmgr_place_done  (place_done)
   );
-
-  // SOURCE ROW
-  // Loaded in every cycle of the two waits, not only with the response, so
-  // the response decode stays off the load enable of these 552 flops. Nothing
-  // reads the register during the waits.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_row_q <= '0;
-    end else if (state_q == MgProbeWait) begin
-      source_row_q <= pfx_pfxmgr_rsp.row[1];
-    end else if (move_source_load) begin
-      source_row_q <= pfx_pfxmgr_rsp.row[path_parent_table];
-    end
-  end
-
-  // ROW REGISTER
-  // Each sequence offers its next row with its own load, and the owner check's
-  // clears apply to whichever sequence started it.
-  logic own_busy_q, own_clear, probe_row_load, decide_row_load, search_row_load, row_load;
-  esn_pfx_row_t own_row, row_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      own_busy_q <= 1'b0;
-    end else if (label_own || label_done) begin
-      own_busy_q <= label_own;
-    end
-  end
-
-  assign own_clear = own_busy_q && label_done;
-  assign probe_row_load = (state_q == MgProbeWait) && rsp_probe && (op_q != PmRebuild);
-  assign decide_row_load = (state_q == MgDecide) && probe_table;
-  assign search_row_load = (state_q == MgSearchWait) && rsp_read;
-  assign row_load = probe_row_load || decide_row_load || search_row_load || move_row_load
-      || move_next || place_fill || release_row_load || own_clear;
-
-  always_comb begin
-    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-      own_row[slot] = label_clear[slot] ? '0 : row_q[slot];
-    end
-  end
-
-  always_comb begin
-    row_next = probe_row_load ? pfx_pfxmgr_rsp.row[0] : '0;
-    row_next |= (decide_row_load || move_next) ? source_row_q : '0;
-    row_next |= search_row_load ? pfx_pfxmgr_rsp.row[path_read_table] : '0;
-    row_next |= move_row_load ? move_row : '0;
-    row_next |= place_fill ? place_row : '0;
-    row_next |= release_row_load ? release_row : '0;
-    row_next |= own_clear ? own_row : '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_q <= '0;
-    end else if (row_load) begin
-      row_q <= row_next;
-    end
-  end
 
   // CONTROL
   esn_err_rpt_t label_error;
@@ -621,9 +520,9 @@ module esn_pfxmgr
               fresh_q <= 1'b1;
               if (op_q == PmAcquire) begin
                 label_q <= label_first;
-                table_q <= path_node_table;
-                bucket_q <= path_node_bucket;
-                slot_q <= path_free_slot;
+                table_q <= take_table;
+                bucket_q <= take_bucket;
+                slot_q <= take_slot;
                 room_q <= 1'b1;
                 state_q <= MgMove;
               end
@@ -651,10 +550,10 @@ module esn_pfxmgr
         // The move sequence leaves the cursor's parent as the next
         // destination, and at the home bucket hands over to the placement.
         MgMove: begin
-          if (move_next) begin
-            table_q <= path_parent_table;
-            bucket_q <= path_parent_bucket;
-            slot_q <= path_node_slot;
+          if (take_next) begin
+            table_q <= take_table;
+            bucket_q <= take_bucket;
+            slot_q <= take_slot;
           end
           if (move_done) begin
             state_q <= MgPlace;
@@ -662,7 +561,7 @@ module esn_pfxmgr
         end
 
         MgPlace: begin
-          if (place_fill) begin
+          if (take_fill) begin
             stash_sel_q <= !room_q;
             entry_q <= stash_free;
           end
@@ -769,9 +668,7 @@ module esn_pfxmgr
   always_comb begin
     unique case (state_q)
       MgProbeReq: pfxmgr_update_req = slot_req(1'b1, UopPfxProbe, '0);
-      MgSearchReq: pfxmgr_update_req = slot_req(path_read, UopPfxRead, SlotArgW'(path_read_bucket));
-      MgMove: pfxmgr_update_req = move_req;
-      MgPlace: pfxmgr_update_req = place_req;
+      MgSearchReq, MgMove, MgPlace: pfxmgr_update_req = take_req;
       MgRelease: pfxmgr_update_req = release_req;
       MgScan: pfxmgr_update_req = cover_req;
       default: pfxmgr_update_req = '0;
@@ -792,7 +689,7 @@ module esn_pfxmgr
     pfxmgr_pfx_req.stash = release_busy_q ? release_stash : stash_sel_q;
     pfxmgr_pfx_req.entry = release_busy_q ? release_entry : entry_q;
     pfxmgr_pfx_req.row = row_q;
-    pfxmgr_pfx_req.stash_data = release_busy_q ? '0 : place_stash_data;
+    pfxmgr_pfx_req.stash_data = release_busy_q ? '0 : take_stash_data;
   end
 
   // STATUS
