@@ -21,7 +21,6 @@ module esn_pfxmgr
 
   localparam logic EngineBit = Engine[0];
   localparam esn_table_e LabelTable = (Engine == 0) ? TblSipLabelTab : TblDipLabelTab;
-  localparam int unsigned GroupIndexW = $clog2(NumGroups);
 
   typedef enum logic [4:0] {
     MgIdle,
@@ -99,8 +98,9 @@ module esn_pfxmgr
   esn_pfx_group_t [NumGroups-1:0] group_cfg;
   logic [GroupW-1:0] group_found, group_free;
   logic group_found_any, group_free_any;
-  logic group_open, group_add, group_remove;
-  logic [LabelW-1:0] ancestor_label;
+  logic group_open;
+  logic [LabelW-1:0] ancestor_label, decide_label;
+  logic decide_hit;  // probe hit of the selected group
 
   esn_pfxmgr_group u_group (
       .clk                   (clk),
@@ -109,8 +109,8 @@ module esn_pfxmgr
       .pfxmgr_group_length   (length_q),
       .pfxmgr_group_open     (group_open),
       .pfxmgr_group_sel      (group_sel_q),
-      .pfxmgr_group_add      (group_add),
-      .pfxmgr_group_remove   (group_remove),
+      .pfxmgr_group_add      (place_done),
+      .pfxmgr_group_remove   (release_give),
       .pfx_group_hit         (pfx_pfxmgr_rsp.probe_hit),
       .pfx_group_label       (pfx_pfxmgr_rsp.probe_label),
       .group_pfxmgr_cfg      (group_cfg),
@@ -118,29 +118,22 @@ module esn_pfxmgr
       .group_pfxmgr_found_any(group_found_any),
       .group_pfxmgr_free     (group_free),
       .group_pfxmgr_free_any (group_free_any),
-      .group_pfxmgr_ancestor (ancestor_label)
+      .group_pfxmgr_ancestor (ancestor_label),
+      .group_pfxmgr_hit      (decide_hit),
+      .group_pfxmgr_hit_label(decide_label)
   );
-
-  // PROBE HIT OF THE GROUP
-  // Taken from the engine's stage 4 registers in the cycle after the probe
-  // response, so the group compare and the hit select fall in different cycles.
-  logic decide_hit;
-  logic [LabelW-1:0] decide_label;
-
-  assign decide_hit = pfx_pfxmgr_rsp.probe_hit[group_sel_q[GroupIndexW-1:0]];
-  assign decide_label = pfx_pfxmgr_rsp.probe_label[group_sel_q[GroupIndexW-1:0]];
 
   // LABEL FREE LIST
   logic [NumLabels-1:0] label_free;
   logic [LabelW-1:0] label_first;
   logic label_any;
-  logic label_take, label_give;
+  logic label_take;
 
   esn_pfxmgr_free u_free (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .pfxmgr_free_take      (label_take),
-      .pfxmgr_free_give      (label_give),
+      .pfxmgr_free_give      (release_give),
       .pfxmgr_free_give_label(label_q),
       .free_pfxmgr_first     (label_first),
       .free_pfxmgr_any       (label_any),
@@ -213,17 +206,14 @@ module esn_pfxmgr
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
 
   // COVER SCAN
-  logic cover_clear, cover_fill, cover_done, cover_error;
+  logic cover_done, cover_error;
   esn_slot_req_t cover_req;
-
-  assign cover_clear = (state_q == MgStart) && (op_q == PmCover) && (length_q != '0);
-  assign cover_fill = (state_q == MgStart) && (op_q == PmCover) && (length_q == '0);
 
   esn_pfxmgr_cover u_cover (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pfxmgr_cover_clear (cover_clear),
-      .pfxmgr_cover_fill  (cover_fill),
+      .pfxmgr_cover_clear ((state_q == MgStart) && (op_q == PmCover) && (length_q != '0)),
+      .pfxmgr_cover_fill  ((state_q == MgStart) && (op_q == PmCover) && (length_q == '0)),
       .pfx_pfxmgr_rsp     (pfx_pfxmgr_rsp),
       .update_pfxmgr_grant(update_pfxmgr_grant),
       .cover_pfxmgr_req   (cover_req),
@@ -294,19 +284,16 @@ module esn_pfxmgr
       .release_pfxmgr_give       (release_give)
   );
 
-  // GROUP OPEN AND COUNT
+  // GROUP OPEN
   assign group_open = (state_q == MgStart) && (op_q == PmAcquire) && (length_q != '0)
       && !group_found_any && group_free_any && label_any;
-  assign group_add = place_done;
-  assign group_remove = release_give;
 
-  // LABEL TAKE AND GIVE
+  // LABEL TAKE
   logic search_ends;
 
   assign search_ends = (state_q == MgSearchReq) && path_done;
   assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !decide_hit && label_any
       && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
-  assign label_give = release_give;
 
   // PATH SEARCH, MOVES AND PLACEMENT
   logic path_start, path_load, move_start, place_start;
@@ -324,13 +311,12 @@ module esn_pfxmgr
   esn_pfxmgr_take u_take (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .pfxmgr_take_root        ((state_q == MgProbeWait) && rsp_probe),
       .pfxmgr_take_search      (path_start),
       .pfxmgr_take_load        (path_load),
       .pfxmgr_take_move        (move_start),
       .pfxmgr_take_place       (place_start),
       .pfxmgr_take_probe_wait  (state_q == MgProbeWait),
-      .pfxmgr_take_probe_row   ((state_q == MgProbeWait) && rsp_probe && (op_q != PmRebuild)),
+      .pfxmgr_take_rebuild     (op_q == PmRebuild),
       .pfxmgr_take_decide_row  ((state_q == MgDecide) && probe_table),
       .pfxmgr_take_room        (room_q),
       .pfxmgr_take_bucket      (bucket_q),
@@ -701,11 +687,6 @@ module esn_pfxmgr
     pfxmgr_update_sts.label = sts_label_q;
     pfxmgr_update_sts.fresh = fresh_q;
   end
-
-  // The scan takes the engine's summary error bit, not the per-entry ones.
-  logic unused_rsp_bits;
-
-  assign unused_rsp_bits = ^{pfx_pfxmgr_rsp.entry_error, pfx_pfxmgr_rsp.stash_error};
 
   // The report waits for an advance so a stalled pipeline does not lose it.
   always_comb begin

@@ -18,7 +18,9 @@ module esn_pfxmgr_group
     output logic                                  group_pfxmgr_found_any,
     output logic           [   GroupW-1:0]        group_pfxmgr_free,
     output logic                                  group_pfxmgr_free_any,
-    output logic           [   LabelW-1:0]        group_pfxmgr_ancestor
+    output logic           [   LabelW-1:0]        group_pfxmgr_ancestor,
+    output logic                                  group_pfxmgr_hit,     // the selected group's
+    output logic           [   LabelW-1:0]        group_pfxmgr_hit_label
 );
 
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
@@ -33,6 +35,12 @@ module esn_pfxmgr_group
   logic unused_sel_bits;
 
   assign unused_sel_bits = ^pfxmgr_group_sel;
+
+  // PROBE HIT OF THE SELECTED GROUP
+  // Taken from the engine's stage 4 registers in the cycle after the probe
+  // response, so the group compare and the hit select fall in different cycles.
+  assign group_pfxmgr_hit = pfx_group_hit[sel_index];
+  assign group_pfxmgr_hit_label = pfx_group_label[sel_index];
 
   // LOOKUP
   always_comb begin

@@ -5,13 +5,12 @@ module esn_pfxmgr_take
 (
     input  logic                           clk,
     input  logic                           rst_n,
-    input  logic                           pfxmgr_take_root,          // probe response in
     input  logic                           pfxmgr_take_search,        // search start
     input  logic                           pfxmgr_take_load,          // search read response in
     input  logic                           pfxmgr_take_move,          // move start
     input  logic                           pfxmgr_take_place,         // placement start
     input  logic                           pfxmgr_take_probe_wait,
-    input  logic                           pfxmgr_take_probe_row,     // home row of table 0
+    input  logic                           pfxmgr_take_rebuild,       // probe for a rebuild
     input  logic                           pfxmgr_take_decide_row,    // home row of table 1
     input  logic                           pfxmgr_take_room,
     input  logic         [  BucketW-1:0]   pfxmgr_take_bucket,
@@ -46,6 +45,13 @@ module esn_pfxmgr_take
     output logic                           take_pfxmgr_place_done
 );
 
+  // PROBE RESPONSE
+  logic probe_root, probe_row;
+
+  assign probe_root = pfxmgr_take_probe_wait && pfx_pfxmgr_rsp.valid
+      && (pfx_pfxmgr_rsp.uop == UopPfxProbe);
+  assign probe_row = probe_root && !pfxmgr_take_rebuild;
+
   // PATH SEARCH
   logic path_read, path_read_table;
   logic [BucketW-1:0] path_read_bucket;
@@ -57,7 +63,7 @@ module esn_pfxmgr_take
   esn_pfxmgr_path u_path (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .pfxmgr_path_root         (pfxmgr_take_root),
+      .pfxmgr_path_root         (probe_root),
       .pfxmgr_path_start        (pfxmgr_take_search),
       .pfxmgr_path_load         (pfxmgr_take_load),
       .pfxmgr_path_back         (take_pfxmgr_next),
@@ -179,7 +185,7 @@ module esn_pfxmgr_take
   end
 
   assign own_clear = own_busy_q && label_pfxmgr_done;
-  assign row_load = pfxmgr_take_probe_row || pfxmgr_take_decide_row || pfxmgr_take_load
+  assign row_load = probe_row || pfxmgr_take_decide_row || pfxmgr_take_load
       || move_row_load || take_pfxmgr_next || take_pfxmgr_fill || release_take_row_load
       || own_clear;
 
@@ -190,7 +196,7 @@ module esn_pfxmgr_take
   end
 
   always_comb begin
-    row_next = pfxmgr_take_probe_row ? pfx_pfxmgr_rsp.row[0] : '0;
+    row_next = probe_row ? pfx_pfxmgr_rsp.row[0] : '0;
     row_next |= (pfxmgr_take_decide_row || take_pfxmgr_next) ? source_row_q : '0;
     row_next |= pfxmgr_take_load ? pfx_pfxmgr_rsp.row[path_read_table] : '0;
     row_next |= move_row_load ? move_row : '0;
