@@ -474,6 +474,16 @@ A move costs two update slots (source read and destination write), so a
 prefix whose buckets are full costs up to 16 read slots in each of the check
 and take steps plus two slots per move.
 
+The manager's bucket row register sits in esn_pfxmgr_take, together with the
+path search (esn_pfxmgr_path), the moves (esn_pfxmgr_move) and the placement
+write-back (esn_pfxmgr_place), which covers the row copy, the entry write and
+the wait for the write to leave stage 4. Each of these, the probe and the
+release offers its next row with a load of its own, and the register takes
+their OR under a single enable. The clears of an owner check are applied when
+the check ends, whichever sequence started it. The moves and the placement
+run as sub-sequences of esn_pfxmgr, which waits in one state for each and
+keeps the location, label and stash registers they read.
+
 Release and re-placement
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -488,8 +498,11 @@ with bad parity stays where it is.
 
 The release sequence (label read, bucket read-modify-write, stash pick, label
 write, location update and clear) runs in esn_pfxmgr_release. While it runs,
-its own location registers drive the group table, the label table and the
-engine operands, and it loads the manager's row register. The stash entries
+its own location registers drive the label table and the engine operands, and
+it loads the manager's row register. The manager's group register takes the
+group of the label's location in the cycle the release reads it, so the group
+select of the engine's free-slot flags comes straight from a register. The
+stash entries
 that may move back are flagged from the stash registers and the hash in every
 cycle of the bucket read, and the flags are registered. The cycle after the
 response picks the lowest flagged entry from that register, so the hash and

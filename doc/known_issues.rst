@@ -343,10 +343,12 @@ Verification
 Style
 -----
 
-* ``esn_pfxmgr`` holds about 700 lines of logic, above the team's guide of
-  about 600 per module, after its release sequence moved to
-  ``esn_pfxmgr_release`` (about 290 lines) and its bucket scan to
-  ``esn_pfxmgr_cover``. The remaining sequences share the row, location and
-  label registers, so each further cut costs about 50 lines of ports and
-  selects. The moves of a cuckoo path and the placement write-back are the
-  next candidates.
+* ``esn_pfxmgr`` holds 606 lines of logic (non-blank lines that are not
+  comments), just above the team's guide of about 600 per module. The
+  release sequence, the bucket scan, the moves of a cuckoo path and the
+  placement write-back are modules of their own, and the row register moved
+  with the path search, moves and placement to ``esn_pfxmgr_take``. What
+  remains is the command dispatch, the probe decision, the label-table count
+  and rebuild steps, and the instances of nine units, whose port connections
+  take 143 lines. The label-table count and rebuild
+  steps are the next candidate, at a cost of about 20 lines of ports.

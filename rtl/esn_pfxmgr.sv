@@ -175,22 +175,22 @@ module esn_pfxmgr
   logic [StashW-1:0] locate_entry, stash_free;
 
   esn_pfxmgr_probe u_probe (
-      .pfx_pfxmgr_rsp          (pfx_pfxmgr_rsp),
-      .pfxmgr_probe_prefix     (prefix_q),
-      .pfxmgr_probe_label      (label_q),
-      .pfxmgr_probe_group      (group_sel_q),
-      .pfxmgr_probe_stash_used (stash_used_q),
-      .pfxmgr_probe_held_free  (probe_free_q),
-      .probe_pfxmgr_free       (probe_free),
-      .probe_pfxmgr_room       (probe_room),
-      .probe_pfxmgr_table      (probe_table),
-      .probe_pfxmgr_slot       (probe_slot),
-      .probe_pfxmgr_found      (locate_found),
-      .probe_pfxmgr_in_stash   (locate_stash),
-      .probe_pfxmgr_at_table   (locate_table),
-      .probe_pfxmgr_at_slot    (locate_slot),
-      .probe_pfxmgr_at_entry   (locate_entry),
-      .probe_pfxmgr_stash_free (stash_free)
+      .pfx_pfxmgr_rsp         (pfx_pfxmgr_rsp),
+      .pfxmgr_probe_prefix    (prefix_q),
+      .pfxmgr_probe_label     (label_q),
+      .pfxmgr_probe_group     (group_sel_q),
+      .pfxmgr_probe_stash_used(stash_used_q),
+      .pfxmgr_probe_held_free (probe_free_q),
+      .probe_pfxmgr_free      (probe_free),
+      .probe_pfxmgr_room      (probe_room),
+      .probe_pfxmgr_table     (probe_table),
+      .probe_pfxmgr_slot      (probe_slot),
+      .probe_pfxmgr_found     (locate_found),
+      .probe_pfxmgr_in_stash  (locate_stash),
+      .probe_pfxmgr_at_table  (locate_table),
+      .probe_pfxmgr_at_slot   (locate_slot),
+      .probe_pfxmgr_at_entry  (locate_entry),
+      .probe_pfxmgr_stash_free(stash_free)
   );
 
   logic row_write_s5, write_s4;
@@ -303,9 +303,9 @@ module esn_pfxmgr
   esn_slot_req_t take_req;
   esn_pfx_stash_t take_stash_data;
 
-  assign path_start = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
-  assign path_load = (state_q == MgSearchWait) && rsp_read;
-  assign move_start = label_take && search_ends && path_found;
+  assign path_start  = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
+  assign path_load   = (state_q == MgSearchWait) && rsp_read;
+  assign move_start  = label_take && search_ends && path_found;
   assign place_start = (label_take && !move_start) || move_done;
 
   esn_pfxmgr_take u_take (
@@ -505,12 +505,12 @@ module esn_pfxmgr
             if (path_found) begin
               fresh_q <= 1'b1;
               if (op_q == PmAcquire) begin
-                label_q <= label_first;
-                table_q <= take_table;
+                label_q  <= label_first;
+                table_q  <= take_table;
                 bucket_q <= take_bucket;
-                slot_q <= take_slot;
-                room_q <= 1'b1;
-                state_q <= MgMove;
+                slot_q   <= take_slot;
+                room_q   <= 1'b1;
+                state_q  <= MgMove;
               end
             end else if (&stash_used_q) begin
               status_q <= StStashFull;
@@ -537,9 +537,9 @@ module esn_pfxmgr
         // destination, and at the home bucket hands over to the placement.
         MgMove: begin
           if (take_next) begin
-            table_q <= take_table;
+            table_q  <= take_table;
             bucket_q <= take_bucket;
-            slot_q <= take_slot;
+            slot_q   <= take_slot;
           end
           if (move_done) begin
             state_q <= MgPlace;
@@ -621,9 +621,12 @@ module esn_pfxmgr
           label_ram_wdata_q <= label_entry(
               cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
           );
-          if (hit_q && one_bit_apart(label_entry(
-                  cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
-              ), label_ram_rdata)) begin
+          if (hit_q && one_bit_apart(
+                  label_entry(
+                      cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
+                  ),
+                  label_ram_rdata
+              )) begin
             state_q <= MgLabelWrite;
           end else begin
             status_q <= StMismatch;

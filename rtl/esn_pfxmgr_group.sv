@@ -3,24 +3,24 @@ module esn_pfxmgr_group
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  pfxmgr_group_ipv6,
-    input  logic           [  PfxLenW-1:0]        pfxmgr_group_length,
-    input  logic                                  pfxmgr_group_open,    // configure the free group
-    input  logic           [   GroupW-1:0]        pfxmgr_group_sel,
-    input  logic                                  pfxmgr_group_add,
-    input  logic                                  pfxmgr_group_remove,
-    input  logic           [NumGroups-1:0]        pfx_group_hit,
-    input  logic           [NumGroups-1:0][LabelW-1:0] pfx_group_label,
-    output esn_pfx_group_t [NumGroups-1:0]        group_pfxmgr_cfg,
-    output logic           [   GroupW-1:0]        group_pfxmgr_found,
-    output logic                                  group_pfxmgr_found_any,
-    output logic           [   GroupW-1:0]        group_pfxmgr_free,
-    output logic                                  group_pfxmgr_free_any,
-    output logic           [   LabelW-1:0]        group_pfxmgr_ancestor,
-    output logic                                  group_pfxmgr_hit,     // the selected group's
-    output logic           [   LabelW-1:0]        group_pfxmgr_hit_label
+    input logic clk,
+    input logic rst_n,
+    input logic pfxmgr_group_ipv6,
+    input logic [PfxLenW-1:0] pfxmgr_group_length,
+    input logic pfxmgr_group_open,  // configure the free group
+    input logic [GroupW-1:0] pfxmgr_group_sel,
+    input logic pfxmgr_group_add,
+    input logic pfxmgr_group_remove,
+    input logic [NumGroups-1:0] pfx_group_hit,
+    input logic [NumGroups-1:0][LabelW-1:0] pfx_group_label,
+    output esn_pfx_group_t [NumGroups-1:0] group_pfxmgr_cfg,
+    output logic [GroupW-1:0] group_pfxmgr_found,
+    output logic group_pfxmgr_found_any,
+    output logic [GroupW-1:0] group_pfxmgr_free,
+    output logic group_pfxmgr_free_any,
+    output logic [LabelW-1:0] group_pfxmgr_ancestor,
+    output logic group_pfxmgr_hit,  // the selected group's
+    output logic [LabelW-1:0] group_pfxmgr_hit_label
 );
 
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
@@ -85,7 +85,7 @@ module esn_pfxmgr_group
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_cfg_q <= '0;
+      group_cfg_q   <= '0;
       group_count_q <= '0;
     end else begin
       if (pfxmgr_group_open) begin

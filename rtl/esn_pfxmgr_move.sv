@@ -3,28 +3,28 @@ module esn_pfxmgr_move
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         pfxmgr_move_start,
-    input  esn_pfx_row_t                 pfxmgr_move_row,           // destination row
-    input  logic         [BucketW-1:0]   pfxmgr_move_bucket,        // destination bucket
-    input  logic         [  SlotW-1:0]   pfxmgr_move_slot,
-    input  logic                         path_move_parent_table,
-    input  logic         [BucketW-1:0]   path_move_parent_bucket,
-    input  logic         [  SlotW-1:0]   path_move_node_slot,
-    input  logic                         path_move_parent_root,
-    input  esn_pfx_rsp_t                 pfx_pfxmgr_rsp,
-    input  logic                         update_pfxmgr_grant,
-    input  logic                         label_pfxmgr_done,
-    output esn_slot_req_t                move_pfxmgr_req,
-    output logic                         move_pfxmgr_source_load,   // every cycle of the source read
-    output logic                         move_pfxmgr_row_load,
-    output esn_pfx_row_t                 move_pfxmgr_row,
-    output logic                         move_pfxmgr_own,
-    output logic                         move_pfxmgr_reloc,
-    output logic         [ LabelW-1:0]   move_pfxmgr_moved,
-    output logic                         move_pfxmgr_next,          // cursor to the parent
-    output logic                         move_pfxmgr_done
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        pfxmgr_move_start,
+    input  esn_pfx_row_t                pfxmgr_move_row,          // destination row
+    input  logic          [BucketW-1:0] pfxmgr_move_bucket,       // destination bucket
+    input  logic          [  SlotW-1:0] pfxmgr_move_slot,
+    input  logic                        path_move_parent_table,
+    input  logic          [BucketW-1:0] path_move_parent_bucket,
+    input  logic          [  SlotW-1:0] path_move_node_slot,
+    input  logic                        path_move_parent_root,
+    input  esn_pfx_rsp_t                pfx_pfxmgr_rsp,
+    input  logic                        update_pfxmgr_grant,
+    input  logic                        label_pfxmgr_done,
+    output esn_slot_req_t               move_pfxmgr_req,
+    output logic                        move_pfxmgr_source_load,  // every cycle of the source read
+    output logic                        move_pfxmgr_row_load,
+    output esn_pfx_row_t                move_pfxmgr_row,
+    output logic                        move_pfxmgr_own,
+    output logic                        move_pfxmgr_reloc,
+    output logic          [ LabelW-1:0] move_pfxmgr_moved,
+    output logic                        move_pfxmgr_next,         // cursor to the parent
+    output logic                        move_pfxmgr_done
 );
 
   typedef enum logic [3:0] {

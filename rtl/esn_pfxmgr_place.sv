@@ -3,28 +3,28 @@ module esn_pfxmgr_place
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        pfxmgr_place_start,
-    input  logic                        pfxmgr_place_room,       // bucket slot, else the stash
-    input  esn_pfx_row_t                pfxmgr_place_row,
-    input  logic         [BucketW-1:0]  pfxmgr_place_bucket,
-    input  logic         [  SlotW-1:0]  pfxmgr_place_slot,
-    input  logic         [ GroupW-1:0]  pfxmgr_place_group,
-    input  logic         [  AddrW-1:0]  pfxmgr_place_prefix,
-    input  logic         [ LabelW-1:0]  pfxmgr_place_label,
-    input  logic         [ LabelW-1:0]  pfxmgr_place_ancestor,   // row copy source
-    input  logic                        pfxmgr_place_row_write_s5,
-    input  logic                        pfxmgr_place_write_s4,
-    input  esn_pfx_rsp_t                pfx_pfxmgr_rsp,
-    input  logic                        update_pfxmgr_grant,
-    input  logic                        label_pfxmgr_done,
-    output esn_slot_req_t               place_pfxmgr_req,
-    output logic                        place_pfxmgr_fill,       // row and stash entry load
-    output esn_pfx_row_t                place_pfxmgr_row,
-    output esn_pfx_stash_t              place_pfxmgr_stash_data,
-    output logic                        place_pfxmgr_own,
-    output logic                        place_pfxmgr_done
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         pfxmgr_place_start,
+    input  logic                         pfxmgr_place_room,          // bucket slot, else the stash
+    input  esn_pfx_row_t                 pfxmgr_place_row,
+    input  logic           [BucketW-1:0] pfxmgr_place_bucket,
+    input  logic           [  SlotW-1:0] pfxmgr_place_slot,
+    input  logic           [ GroupW-1:0] pfxmgr_place_group,
+    input  logic           [  AddrW-1:0] pfxmgr_place_prefix,
+    input  logic           [ LabelW-1:0] pfxmgr_place_label,
+    input  logic           [ LabelW-1:0] pfxmgr_place_ancestor,      // row copy source
+    input  logic                         pfxmgr_place_row_write_s5,
+    input  logic                         pfxmgr_place_write_s4,
+    input  esn_pfx_rsp_t                 pfx_pfxmgr_rsp,
+    input  logic                         update_pfxmgr_grant,
+    input  logic                         label_pfxmgr_done,
+    output esn_slot_req_t                place_pfxmgr_req,
+    output logic                         place_pfxmgr_fill,          // row and stash entry load
+    output esn_pfx_row_t                 place_pfxmgr_row,
+    output esn_pfx_stash_t               place_pfxmgr_stash_data,
+    output logic                         place_pfxmgr_own,
+    output logic                         place_pfxmgr_done
 );
 
   typedef enum logic [3:0] {

@@ -3,46 +3,46 @@ module esn_pfxmgr_take
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           pfxmgr_take_search,        // search start
-    input  logic                           pfxmgr_take_load,          // search read response in
-    input  logic                           pfxmgr_take_move,          // move start
-    input  logic                           pfxmgr_take_place,         // placement start
-    input  logic                           pfxmgr_take_probe_wait,
-    input  logic                           pfxmgr_take_rebuild,       // probe for a rebuild
-    input  logic                           pfxmgr_take_decide_row,    // home row of table 1
-    input  logic                           pfxmgr_take_room,
-    input  logic         [  BucketW-1:0]   pfxmgr_take_bucket,
-    input  logic         [    SlotW-1:0]   pfxmgr_take_slot,
-    input  logic         [   GroupW-1:0]   pfxmgr_take_group,
-    input  logic         [    AddrW-1:0]   pfxmgr_take_prefix,
-    input  logic         [   LabelW-1:0]   pfxmgr_take_label,
-    input  logic         [   LabelW-1:0]   pfxmgr_take_ancestor,
-    input  logic                           pfxmgr_take_row_write_s5,
-    input  logic                           pfxmgr_take_write_s4,
-    input  esn_pfx_rsp_t                   pfx_pfxmgr_rsp,
-    input  logic                           update_pfxmgr_grant,
-    input  logic                           label_pfxmgr_own,
-    input  logic                           label_pfxmgr_done,
-    input  logic    [SlotsPerBucket-1:0]   label_pfxmgr_clear,
-    input  logic                           release_take_row_load,
-    input  esn_pfx_row_t                   release_take_row,
-    output esn_pfx_row_t                   take_pfxmgr_row,
-    output esn_slot_req_t                  take_pfxmgr_req,
-    output logic                           take_pfxmgr_search_done,
-    output logic                           take_pfxmgr_found,
-    output logic                           take_pfxmgr_table,         // next destination
-    output logic         [  BucketW-1:0]   take_pfxmgr_bucket,
-    output logic         [    SlotW-1:0]   take_pfxmgr_slot,
-    output logic                           take_pfxmgr_fill,
-    output esn_pfx_stash_t                 take_pfxmgr_stash_data,
-    output logic                           take_pfxmgr_own,
-    output logic                           take_pfxmgr_reloc,
-    output logic         [   LabelW-1:0]   take_pfxmgr_moved,
-    output logic                           take_pfxmgr_next,
-    output logic                           take_pfxmgr_move_done,
-    output logic                           take_pfxmgr_place_done
+    input logic clk,
+    input logic rst_n,
+    input logic pfxmgr_take_search,  // search start
+    input logic pfxmgr_take_load,  // search read response in
+    input logic pfxmgr_take_move,  // move start
+    input logic pfxmgr_take_place,  // placement start
+    input logic pfxmgr_take_probe_wait,
+    input logic pfxmgr_take_rebuild,  // probe for a rebuild
+    input logic pfxmgr_take_decide_row,  // home row of table 1
+    input logic pfxmgr_take_room,
+    input logic [BucketW-1:0] pfxmgr_take_bucket,
+    input logic [SlotW-1:0] pfxmgr_take_slot,
+    input logic [GroupW-1:0] pfxmgr_take_group,
+    input logic [AddrW-1:0] pfxmgr_take_prefix,
+    input logic [LabelW-1:0] pfxmgr_take_label,
+    input logic [LabelW-1:0] pfxmgr_take_ancestor,
+    input logic pfxmgr_take_row_write_s5,
+    input logic pfxmgr_take_write_s4,
+    input esn_pfx_rsp_t pfx_pfxmgr_rsp,
+    input logic update_pfxmgr_grant,
+    input logic label_pfxmgr_own,
+    input logic label_pfxmgr_done,
+    input logic [SlotsPerBucket-1:0] label_pfxmgr_clear,
+    input logic release_take_row_load,
+    input esn_pfx_row_t release_take_row,
+    output esn_pfx_row_t take_pfxmgr_row,
+    output esn_slot_req_t take_pfxmgr_req,
+    output logic take_pfxmgr_search_done,
+    output logic take_pfxmgr_found,
+    output logic take_pfxmgr_table,  // next destination
+    output logic [BucketW-1:0] take_pfxmgr_bucket,
+    output logic [SlotW-1:0] take_pfxmgr_slot,
+    output logic take_pfxmgr_fill,
+    output esn_pfx_stash_t take_pfxmgr_stash_data,
+    output logic take_pfxmgr_own,
+    output logic take_pfxmgr_reloc,
+    output logic [LabelW-1:0] take_pfxmgr_moved,
+    output logic take_pfxmgr_next,
+    output logic take_pfxmgr_move_done,
+    output logic take_pfxmgr_place_done
 );
 
   // PROBE RESPONSE
@@ -55,7 +55,7 @@ module esn_pfxmgr_take
   // PATH SEARCH
   logic path_read, path_read_table;
   logic [BucketW-1:0] path_read_bucket;
-  logic [SlotW-1:0] path_free_slot;
+  logic [  SlotW-1:0] path_free_slot;
   logic path_node_table, path_parent_table, path_parent_root;
   logic [BucketW-1:0] path_node_bucket, path_parent_bucket;
   logic [SlotW-1:0] path_node_slot;
@@ -84,14 +84,14 @@ module esn_pfxmgr_take
   );
 
   // The free end of the path first, then the parent of each move.
-  assign take_pfxmgr_table = take_pfxmgr_next ? path_parent_table : path_node_table;
+  assign take_pfxmgr_table  = take_pfxmgr_next ? path_parent_table : path_node_table;
   assign take_pfxmgr_bucket = take_pfxmgr_next ? path_parent_bucket : path_node_bucket;
-  assign take_pfxmgr_slot = take_pfxmgr_next ? path_node_slot : path_free_slot;
+  assign take_pfxmgr_slot   = take_pfxmgr_next ? path_node_slot : path_free_slot;
 
   // PATH MOVES
   logic move_source_load, move_row_load, move_own;
   esn_slot_req_t move_req;
-  esn_pfx_row_t move_row;
+  esn_pfx_row_t  move_row;
 
   esn_pfxmgr_move u_move (
       .clk                    (clk),
@@ -150,8 +150,9 @@ module esn_pfxmgr_take
 
   // Only one of the three sequences runs at a time, and an idle one asks for
   // nothing. The manager takes the search request only while it waits for it.
-  assign take_pfxmgr_req = (path_read ? slot_req(1'b1, UopPfxRead, SlotArgW'(path_read_bucket)) : '0)
-      | move_req | place_req;
+  assign take_pfxmgr_req = (path_read ? slot_req(
+      1'b1, UopPfxRead, SlotArgW'(path_read_bucket)
+  ) : '0) | move_req | place_req;
   assign take_pfxmgr_own = move_own || place_own;
 
   // SOURCE ROW

@@ -7,27 +7,34 @@ module esn_pfxmgr_checker
 #(
     parameter int unsigned Engine = 0
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          intake_adv,
-    input esn_slot_t     [NumStages-1:0] intake_slot,
-    input esn_pm_cmd_t                   update_pfxmgr_cmd,
-    input esn_pm_sts_t                   pfxmgr_update_sts,
-    input esn_slot_req_t                 pfxmgr_update_req,
-    input logic                          update_pfxmgr_grant,
-    input esn_pfx_req_t                  pfxmgr_pfx_req,
-    input esn_pfx_rsp_t                  pfx_pfxmgr_rsp,
-    input esn_pm_op_e                    op_q,
-    input logic          [ LabelW-1:0]   label_q,
-    input logic                          path_start,
-    input logic                          path_load,
-    input logic                          release_start,
-    input logic                          release_busy,
-    input logic                          release_done,
-    input logic                          release_req_valid,
-    input logic                          release_stash_free,
-    input logic          [ StashW-1:0]   release_entry,
-    input logic          [StashDepth-1:0] stash_used
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           intake_adv,
+    input esn_slot_t     [ NumStages-1:0] intake_slot,
+    input esn_pm_cmd_t                    update_pfxmgr_cmd,
+    input esn_pm_sts_t                    pfxmgr_update_sts,
+    input esn_slot_req_t                  pfxmgr_update_req,
+    input logic                           update_pfxmgr_grant,
+    input esn_pfx_req_t                   pfxmgr_pfx_req,
+    input esn_pfx_rsp_t                   pfx_pfxmgr_rsp,
+    input esn_pm_op_e                     op_q,
+    input logic          [    LabelW-1:0] label_q,
+    input logic                           path_start,
+    input logic                           path_load,
+    input logic                           release_start,
+    input logic                           release_busy,
+    input logic                           release_done,
+    input logic                           release_req_valid,
+    input logic                           release_stash_free,
+    input logic          [    StashW-1:0] release_entry,
+    input logic          [StashDepth-1:0] stash_used,
+    input logic                           release_state,
+    input logic                           move_state,
+    input logic                           place_state,
+    input logic                           move_next,
+    input logic                           move_done,
+    input logic                           place_fill,
+    input logic                           place_done
 );
 
   localparam int unsigned MaxSearchReads = 16;
@@ -74,6 +81,20 @@ module esn_pfxmgr_checker
   a_release_req_busy :
   assert property (@(posedge clk) disable iff (!rst_n) release_req_valid |-> release_busy)
   else $fatal(1, "release slot request outside a release");
+
+  // The release flag is a register of its own beside the state.
+  a_release_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) release_busy == release_state)
+  else $fatal(1, "release flag differs from the manager state");
+
+  // SUB-SEQUENCES
+  a_move_in_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (move_next || move_done) |-> move_state)
+  else $fatal(1, "path move step outside the move state");
+
+  a_place_in_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (place_fill || place_done) |-> place_state)
+  else $fatal(1, "placement step outside the placement state");
 
   // A release frees only a stash entry that a label points at.
   a_release_frees_used :
@@ -231,5 +252,12 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .release_req_valid  (release_req.valid),
     .release_stash_free (release_stash_free),
     .release_entry      (release_entry),
-    .stash_used         (stash_used_q)
+    .stash_used         (stash_used_q),
+    .release_state      (state_q == MgRelease),
+    .move_state         (state_q == MgMove),
+    .place_state        (state_q == MgPlace),
+    .move_next          (take_next),
+    .move_done          (move_done),
+    .place_fill         (take_fill),
+    .place_done         (place_done)
 );
