@@ -118,7 +118,7 @@ mutants:
 	echo "mutants took $$(( $$(date +%s) - start )) s"; exit $$status
 
 check-tools:
-	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys; do \
+	@status=0; for tool in $(CI_TOOLS) verilator verilator_coverage slang sby yosys yosys-abc yices-smt2 bitwuzla boolector; do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; status=1; }; \
 	done; exit $$status
 
@@ -132,7 +132,7 @@ clean:
 # Proofs not yet seen to close within the CI time are held out of make formal
 # and run one at a time with make formal-NAME. The known issues say why.
 FORMAL_PROOFS = $(basename $(notdir $(wildcard formal/*.sby)))
-FORMAL_HELD = esn_action esn_commit
+FORMAL_HELD =
 FORMAL_JOBS = $(filter-out $(FORMAL_HELD),$(FORMAL_PROOFS))
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%)

@@ -815,15 +815,13 @@ Formal proofs
 -------------
 
 ``make formal`` runs the proofs in ``formal/`` with SymbiYosys. A proof that
-is undecided or runs past its time-out fails. The counter and commit proofs
-are held out of ``make formal`` for now and run one at a time (``make
-formal-esn_action`` and so on), because neither was seen to finish on the
-development machine (see Known issues). The harnesses use the reduced
-build, because the sizes come from ``esn_pkg``. Where a unit reads pipeline
-slots, the harness drives them through a model of the intake's slot line, so
-slots move only on an advance, keep their order and alternate in parity as
-they do in the block. Every other input is free unless the table says
-otherwise.
+is undecided or runs past its time-out fails. Any proof can be run alone
+with ``make formal-NAME``. The harnesses use the reduced build, because the
+sizes come from ``esn_pkg``, and the counter proof runs at full size as
+well. Where a unit reads pipeline slots, the harness drives them through a
+model of the intake's slot line, so slots move only on an advance, keep
+their order and alternate in parity as they do in the block. Every other
+input is free unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -847,7 +845,7 @@ otherwise.
        read left stage 12, for any mix of hits, reads and reads with clear
        on one watched rule, and a read with clear restarts that bank from
        zero
-     - k-induction at k = 2, not yet seen to close
+     - k-induction at k = 2, unbounded, reduced and full size
    * - ``esn_resolve``
      - a key's result is the best of the first hits of its blocks (higher
        priority, then lower rule index, then lower column) for every
@@ -856,20 +854,41 @@ otherwise.
        cycle
      - k-induction at k = 2, unbounded
    * - ``esn_commit``
-     - a commit sets a column only after that column's pass has finished
-       (every step left stage 5 in order, with no other pass in between),
-       and the commit of a modify or a move clears the old column in the
-       same slot
-     - PDR, not yet seen to close
+     - the valid mask holds a column only once that column's pass has
+       finished (every step left stage 5 in order, with no other pass in
+       between), a commit sets a column only after that pass, the commit of
+       a modify or a move clears the old column in the same slot, and the set
+       and the clear reach the mask on the same clock edge
+     - k-induction at k = 2, unbounded
 
 The counter proof keeps a ghost count per bank for the watched rule. A hit
 that leaves stage 12 adds one packet and its length to the bank of its
 slot, and a read with clear zeroes it. Because a counter read takes its two
 partial counts at two points, the property is stated per bank and the sum
 follows. The counter banks are the project's macro models, so the ghost
-counts start from whatever the banks hold at power-up. The proof assumes one
-reset at the start, and rule indices below NumRules in counted hits and
-counter reads.
+counts start from whatever the banks hold at power-up, and the other rules
+share the pipe and the banks with the watched one. The proof runs twice,
+on the reduced build (one macro of 256 rows per bank) and at full size (four
+rows of macros per bank, 1,024 rules, behind the select of the last read's
+quarter). The harness reads the watched rule's bank entries at that
+rule's index rather than through a loop over every row, so the solver keeps
+each bank as one array. With bitwuzla as the solver the induction step
+closes in a few seconds, where yices needed over a minute and a half. The
+harness adds helper assertions (names starting with ``i_``) that pin each
+watched operation to the pipe register that holds it, with the value it
+read, and the bank entry to the ghost count less the writes still in
+flight.
+
+The counter proof assumes exactly the following:
+
+* one reset, in the first cycle only, and none after it,
+* the watched rule is below NumRules and does not change,
+* a key slot in stage 12 whose lookup hit without an error names a rule
+  below NumRules, and so does a counter read in stage 12 (the counter
+  checker asserts both in simulation, ``a_hit_rule_range`` and
+  ``a_count_rule_range``),
+* the lookup result in stage 12 is the stage 11 result of the previous
+  advance, and slots move as the slot line model moves them.
 
 The resolve proof reads the priority of a column from the metadata array
 itself, at the cycle the key reads it, so it covers the selection and not
@@ -880,13 +899,32 @@ that is so (``a_best_hit``); the proof with that check did not finish
 within an hour on the development machine and was cut down to the first
 hits.
 
-The commit proof runs the whole update engine, with placement, against a
-slot line that grants its requests on any advance of the right parity. The
-rule table reads free data and the placement sees free block metadata, so
-the proof holds whatever the tables return. The valid mask is joined to it
-by the resolve proof. The one fact assumed in between is that a column pass
-never starts on a column in the valid mask, which is placement's to keep.
-It is checked in simulation only (``a_pass_target_free`` below).
+The commit proof runs the update engine, placement included, and the valid
+mask of ``esn_resolve`` against the slot line model. It follows one column,
+chosen freely. The rule table, the spec checks, the rebuild scans and the
+part repair are cut from the engine, and their outputs are free in every
+cycle, so the proof holds whatever they return. Placement reads free block
+metadata. The commit proof assumes exactly the following:
+
+* a reset in the first cycle (later resets are free),
+* the followed column does not change,
+* the prefix managers ask only for label-row and prefix-engine slots (slot
+  operations from the label-row read to the prefix scan),
+* a pass step that leaves stage 5 never targets a column set in the valid
+  mask. Keeping pass targets free is placement's job, and it is checked in
+  simulation only (``a_pass_target_free`` below),
+* a request is granted only on an advance of a matching parity, and slots
+  move as the slot line model moves them.
+
+A pass is 513 slots long, far deeper than any search from reset, so the
+proof rests on the ``i_`` invariants of its harness. They tie the
+sequencer's state and step count to the opcode it runs, the pending slot
+request, the pass and commit slots in the line (steps in order, no pass
+behind a commit), the tracker, the posted pass and commit operands, and the
+placement search and shift walk. Four runs of ``make formal-esn_commit``
+took 33 to 35 s of processor time (48 to 63 s of wall time) on the loaded
+development machine, with Boolector. Yices took 60 s on the same harness,
+and PDR had proved 6 of its 13 assertions after 104 s and was stopped.
 
 Each proof has a copy in concurrent assertions, bound into the design for
 every simulation that compiles it:
@@ -899,7 +937,8 @@ every simulation that compiles it:
      - file lists
    * - ``esn_action_mirror_checker``
      - ``esn_action``, with a ghost count per rule and bank that is checked
-       once the bank has been read with clear
+       once the bank has been read with clear, and the rule range that the
+       counter proof assumes
      - ``dv/tb/tb.f``, ``dv/tb/tb_full.f``
    * - ``esn_resolve_mirror_checker``
      - ``esn_resolve``, one key at a time picked at random
@@ -912,6 +951,17 @@ every simulation that compiles it:
 The action unit test is left out, because its wrap check preloads the
 counter banks through the hierarchy, which no ghost count can follow.
 
+The counter proof was run against two broken copies of ``esn_action``,
+outside the repository. In the first, the forward of the sum register to the
+read of the same rule and bank two slots behind was removed. In the second,
+a read with clear no longer zeroed the count it wrote back. On each copy
+both tasks of the proof ended undecided, because the induction step failed
+(on ``i_read_op`` or ``i_sum_op``), which counts as a failure. A bounded
+run of 22 steps with the ``i_`` helper assertions removed then found a trace
+on each copy and in each build in which ``a_count_rsp_value`` fails at step
+19, a count read answering with a count that had lost a forwarded hit or had
+not been cleared.
+
 Each checker was run once against a broken copy of the design, outside the
 repository, and failed there:
 
@@ -923,12 +973,47 @@ repository, and failed there:
    * - ``esn_action``: the forward of the sum register to the read of the
        same rule and bank two slots behind removed
      - ``a_count_rsp_value`` in counters_hot
+   * - ``esn_update_check``: the rule index range check removed, with a
+       counter read of rule NumRules added to the start of rejects
+     - ``a_count_rule_range`` in rejects
+   * - ``esn_resolve``: bit 8 of the rule index set in every result
+     - ``a_hit_rule_range`` in counters_hot
    * - ``esn_resolve``: priority ties in the tree going to the higher rule
        index
      - ``a_first_hit_tree`` and ``a_best_hit`` in the resolve unit test,
        with the unit test's own result check made non-fatal
    * - ``esn_update_seq``: the pass state left after its first step
      - ``a_commit_after_pass`` in smoke
+   * - ``esn_update_slot``: the pass ending after step 511, its last step
+       never requested
+     - ``a_valid_after_pass`` and ``a_commit_after_pass`` in smoke
+
+The commit proof was run on broken copies as well, and failed on each. A
+search from reset cannot reach a commit in the real build, so the table
+also gives runs on copies whose passes are three steps long. Those searches
+used ABC's ``bmc3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - broken copy
+     - commit proof
+   * - ``esn_update_slot``: the pass ending after step 511
+     - the induction step fails on ``i_line_slots``. With three-step passes,
+       the search from reset fails at step 18 on the same invariant
+   * - ``esn_resolve``: the old column cleared one slot after the new one is
+       set
+     - the induction step fails on ``a_commit_flip``
+   * - ``esn_update_post``: the commit of a delete also setting its target
+       column
+     - the induction step fails on ``i_operands``, and the search from reset
+       at step 8. Without the ``i_`` invariants the search fails at step 15
+       on ``a_commit_after_pass``
+
+On the unbroken copy with three-step passes the proof closes as well, and a
+search from reset reaches the commit of a move that sets the followed column
+after its pass and clears the old one (step 35), with no assertion failing
+on the way. The assumptions therefore leave commits reachable.
 
 Limits of this plan
 -------------------
