@@ -97,7 +97,8 @@ Timing
     the entry's own compare and write-back;
   * the prefix manager's state register to its row register, -78.1 ps in
     engine 1 (278 under 150 ps) and -36.0 ps in engine 0, through the
-    response decode after the release sequence moved to its own module;
+    response decode after the release sequence moved to its own module
+    (see the next item for the run after the manager's split);
   * the host read data from ``s_axi_araddr``, -23.5 ps;
   * the update engine (+149.2 ps, the command register to the registered
     value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
@@ -108,6 +109,21 @@ Timing
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide. The value-map and prefix manager paths were
   worked on twice.
+* ``make synth`` after the prefix manager's split: the layout estimate meets
+  2,083 ps by 48.3 ps, its latest path in the destination engine's path
+  search. The netlist report misses by 123.6 ps in the value map's Ethernet
+  entries, with 321 endpoints under 150 ps, on the value-map RTL of that
+  time. In the prefix managers the release flag and the engine's group
+  select now come from registers, so the state-to-row path is gone from the
+  list, and the row register's worst endpoint has +166.5 ps in engine 1 and
+  +278.9 ps in engine 0. Engine 1's worst path is now the owner check's
+  candidate counter in ``esn_pfxmgr_label`` (slot register to candidate
+  register through the row's slot select and the free-list lookup),
+  -36.8 ps with 12 endpoints under 150 ps. That module did not change, and
+  a synthesis of the manager alone at full size gives the same path
+  +483 ps. Holding the checked slot's stored label in a register for the
+  check would take the slot select off the path; this was not done. Engine 0's worst is +77.3 ps, and 169 of its 170 endpoints
+  under 150 ps are the cover scan's vector.
 
 Protection
 ----------
