@@ -18,9 +18,13 @@ Timing
 * ``make pnr``, last run: esn_intake, esn_action, esn_scrub, esn_host and
   esn_pfxmgr have every net routed, no router DRC violation and no negative
   setup or hold slack at WC and BC. Their routed netlists were proved equal
-  to the RTL, except esn_pfxmgr, whose proof ended without an answer after
-  its budget of 3,600 s with 565 compare points undecided, which counts as a
-  failure. The proof ran without the synthesis stages as hints.
+  to the RTL. The proof of esn_pfxmgr had ended without an answer after its
+  budget of 3,600 s, with 565 compare points undecided, on the manager's RTL
+  before its split. After the split, one run of ``make pnr-esn_pfxmgr`` with
+  two cores routed every net with no DRC violation, met setup and hold at WC
+  and BC (34.9 ps, 23.5 ps, 165.8 ps and 6.3 ps) and proved the netlist
+  equal in about a minute, with no hints. The reference of that proof lists
+  one x constant in esn_pfxmgr, as the reference before the split did.
 * ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
   ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
   path through the value map from port to port.
@@ -81,8 +85,9 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_vmap, esn_pfxmgr and esn_update
-  are of the earlier RTL of those units.
+  described below, so the figures of esn_vmap and esn_update are of the
+  earlier RTL of those units. esn_pfxmgr ran again after its split, alone on
+  two cores.
 * ``make synth``, last run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride

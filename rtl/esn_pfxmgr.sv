@@ -74,8 +74,8 @@ module esn_pfxmgr
   end
 
   // RELEASE SEQUENCE OUTPUTS
-  // While a release runs, its own location drives the group table, the
-  // label table and the engine operands.
+  // While a release runs, its own location drives the label table and the
+  // engine operands. It loads the group register when it reads the location.
   logic release_start, release_busy_q, release_done, release_table, release_stash;
   logic release_row_load, release_label_ce, release_label_we, release_own, release_move;
   logic release_stash_free, release_give, release_group_load;

@@ -183,7 +183,8 @@ proved equal to its RTL, and the synthesized netlist of the whole reduced
 build runs a top-level test in the simulator from unknown state. The table
 that `make pnr` prints comes from `syn/pnr_report.py`. `PNR_JOBS` lays out
 that many units side by side and `PNR_CORES` sets the cores of each; the
-figures below come from runs of two cores each, up to ten units at once.
+figures below come from runs of two cores each, up to ten units at once,
+and the esn_pfxmgr row from a later run of that unit alone.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -191,7 +192,7 @@ figures below come from runs of two cores each, up to ten units at once.
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
 | esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
-| esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, no answer in 3,600 s | fails equivalence |
+| esn_pfxmgr | 46,526 | 4 | 34.9 | 23.5 | 165.8 | 6.3 | all nets, 0, equal | pass |
 | esn_vmap | 13,982 | 0 | -91.4 | 48.8 | 102.8 | 18.8 | all nets, 0, equal | fails setup |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
 | esn_range | 70,058 | 10 | 16.6 | -101.4 | 91.4 | -156.8 | all nets, 0, equal | fails hold |
