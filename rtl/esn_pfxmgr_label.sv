@@ -40,6 +40,7 @@ module esn_pfxmgr_label
 
   esn_label_state_e state_q;
   logic [SlotW-1:0] own_slot_q;
+  logic [LabelW-1:0] own_stored_q;  // label of the slot under check
   logic [OwnCandW-1:0] own_cand_q;
   logic own_hit_q;
   logic [SlotsPerBucket-1:0] clear_q;
@@ -57,8 +58,11 @@ module esn_pfxmgr_label
   logic own_bad, own_done, own_last_slot, own_read;
   esn_pfx_label_t rdata;
 
-  assign own_label = (own_cand_q == OwnCandW'(LabelW)) ? pfxmgr_label_row[own_slot_q].label
-      : pfxmgr_label_row[own_slot_q].label ^ (LabelW'(1) << own_cand_q);
+  // The stored label is taken into a register as the check of its slot
+  // starts, so the slot select stays off the candidate count. The row does
+  // not change while a check runs.
+  assign own_label = (own_cand_q == OwnCandW'(LabelW)) ? own_stored_q
+      : own_stored_q ^ (LabelW'(1) << own_cand_q);
   assign own_bad = ^pfxmgr_label_row[own_slot_q];
   assign own_done = own_hit_q || (own_cand_q == OwnCandW'(OwnCands));
   assign own_last_slot = (own_slot_q == SlotW'(SlotsPerBucket - 1));
@@ -96,6 +100,7 @@ module esn_pfxmgr_label
     if (!rst_n) begin
       state_q <= LtIdle;
       own_slot_q <= '0;
+      own_stored_q <= '0;
       own_cand_q <= '0;
       own_hit_q <= 1'b0;
       clear_q <= '0;
@@ -119,6 +124,7 @@ module esn_pfxmgr_label
           own_cand_q <= '0;
           own_hit_q  <= 1'b0;
           if (own_bad) begin
+            own_stored_q <= pfxmgr_label_row[own_slot_q].label;
             state_q <= LtOwnCand;
           end else if (own_last_slot) begin
             done_q  <= 1'b1;

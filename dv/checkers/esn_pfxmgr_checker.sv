@@ -34,7 +34,9 @@ module esn_pfxmgr_checker
     input logic                           move_next,
     input logic                           move_done,
     input logic                           place_fill,
-    input logic                           place_done
+    input logic                           place_done,
+    input logic                           own_start,
+    input logic                           own_end
 );
 
   localparam int unsigned MaxSearchReads = 16;
@@ -95,6 +97,26 @@ module esn_pfxmgr_checker
   a_place_in_state :
   assert property (@(posedge clk) disable iff (!rst_n) (place_fill || place_done) |-> place_state)
   else $fatal(1, "placement step outside the placement state");
+
+  // OWNER CHECK
+  // The label table holds the checked slot's stored label from the start of
+  // its check, so the row must not change until the check ends.
+  logic own_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_busy_q <= 1'b0;
+    end else if (own_start || own_end) begin
+      own_busy_q <= own_start;
+    end
+  end
+
+  a_row_held_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (own_start || (own_busy_q && !own_end)) |=> $stable(
+      pfxmgr_pfx_req.row
+  ))
+  else $fatal(1, "row changed during an owner check");
 
   // A release frees only a stash entry that a label points at.
   a_release_frees_used :
@@ -259,5 +281,7 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .move_next          (take_next),
     .move_done          (move_done),
     .place_fill         (take_fill),
-    .place_done         (place_done)
+    .place_done         (place_done),
+    .own_start          (label_own),
+    .own_end            (label_done)
 );
