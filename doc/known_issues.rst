@@ -114,21 +114,24 @@ Timing
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide. The value-map and prefix manager paths were
   worked on twice.
-* ``make synth`` after the prefix manager's split: the layout estimate meets
-  2,083 ps by 48.3 ps, its latest path in the destination engine's path
-  search. The netlist report misses by 123.6 ps in the value map's Ethernet
-  entries, with 321 endpoints under 150 ps, on the value-map RTL of that
-  time. In the prefix managers the release flag and the engine's group
-  select now come from registers, so the state-to-row path is gone from the
-  list, and the row register's worst endpoint has +166.5 ps in engine 1 and
-  +278.9 ps in engine 0. Engine 1's worst path is now the owner check's
-  candidate counter in ``esn_pfxmgr_label`` (slot register to candidate
-  register through the row's slot select and the free-list lookup),
-  -36.8 ps with 12 endpoints under 150 ps. That module did not change, and
-  a synthesis of the manager alone at full size gives the same path
-  +483 ps. Holding the checked slot's stored label in a register for the
-  check would take the slot select off the path; this was not done. Engine 0's worst is +77.3 ps, and 169 of its 170 endpoints
-  under 150 ps are the cover scan's vector.
+* ``make synth`` after the prefix manager's split and its owner-check
+  change: the layout estimate meets 2,083 ps by 52.7 ps, its latest path
+  ending in a range-table repair register. The netlist report misses by
+  60.5 ps in the value map's Ethernet entries (101 endpoints under 150 ps),
+  with 286 endpoints under 150 ps in all, on the value-map RTL of that time.
+  In the prefix managers the release flag and the engine's group select now
+  come from registers, so the state-to-row path is gone from the list, and
+  the row register's worst endpoint has +186.2 ps in engine 0 and +382.5 ps
+  in engine 1. Neither manager has a negative endpoint. Their worst is the
+  label free list's first-free register (+12.9 ps in engine 0 with 14
+  endpoints under 150 ps, +54.7 ps in engine 1 with 5), followed by the
+  path search's entry flags from the engine's stage 3 group register. A run
+  between the split and the owner-check change had engine 1's worst at
+  -36.8 ps, from the checked slot's select to the owner check's candidate
+  register, which is why that check now holds the slot's stored label in a
+  register. The source engine's stage 4 group label missed by 43.5 ps in
+  the last run, from the manager's group table. The owner-check change did
+  not touch that path, which had +118.7 ps in the run before it.
 
 Protection
 ----------
