@@ -25,26 +25,27 @@ Timing
   and BC (34.9 ps, 23.5 ps, 165.8 ps and 6.3 ps) and proved the netlist
   equal in about a minute, with no hints. The reference of that proof lists
   one x constant in esn_pfxmgr, as the reference before the split did.
-* ``make pnr``, esn_vmap: setup at WC misses by 91.4 ps, from the input
-  ``update_vmap_eth_ctl[15]`` to the output ``vmap_update_eth_sts[1]``, a
-  path through the value map from port to port.
+* ``make pnr``, esn_vmap, laid out again after its query answer and its
+  error report were registered: every net routed, no router DRC violation,
+  setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
+  and 19.5 ps at BC, and the routed netlist proved equal to the RTL. Every
+  output now comes from a register. The worst setup path runs from the input
+  ``update_vmap_eth_ctl`` to the answer register. This unit was run with one
+  core. A run between the two changes, with only the answer registered, met
+  setup by 15.5 ps at WC on the path from ``intake_adv`` to
+  ``vmap_scrub_err``.
 * ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths.
-* ``make pnr``, esn_range: every net routed, no DRC violation, setup met
-  (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
-  RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
-  ``intake_adv`` to the output ``range_scrub_err[23]``, a path through one
-  gate from port to port. The unit's clock reaches its registers and macros
-  between 179 ps and 419 ps, and the port clock takes the earliest for
-  launches and the latest for captures, so this check asks for more than
-  200 ps of delay that the top level, where both ends sit on one tree, does
-  not need. The report output also carried the worst setup path (33.4 ps
-  short after the clock-tree step), from a range-table macro through the row
-  parity and the report priority. Registering the report in the unit would
-  take both paths off the port, at one more cycle before the scrubber logs
-  the error. The RTL was not changed, because a new layout of the unit could
-  not be run in the time left to check it.
+* ``make pnr-esn_range``: every net routed, no DRC violation, setup met
+  (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
+  and the routed netlist proved equal to the RTL. Each range table registers
+  its error report and the unit keeps its own stage 6 key flag, so no path
+  runs from an input port to an output port, and the report reaches the
+  scrubber one cycle later than before. The worst setup path at WC runs from
+  a table's report register through the table priority to
+  ``range_scrub_err``. Most of its delay is buffers that the hold repair
+  added for the port's hold check.
 * ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
   misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
   ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
@@ -54,13 +55,32 @@ Timing
   setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
   ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
   through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_vmap, esn_update, esn_pfx and
+* ``make pnr``, the feed-through paths of esn_update, esn_pfx and
   esn_resolve belong to those units and were not changed here.
-* ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
-  size, past the 40,000 that one layout takes, and was stopped for lack of
-  time and memory on a shared machine. Its synthesis estimate at unit level
-  is 168 ps short, from ``row_s6`` of a stride to ``bvmem_scrub_err``, the
-  same kind of path as in esn_range.
+* ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
+  100,341 cells at reduced size, past the 40,000 that one layout takes, so
+  one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
+  used for the code, label and small-field strides) stands for it. The stride
+  holds the macro reads, the row parity, the pass buffer and the registered
+  error report. Every net routed, no DRC violation, hold met (29.5 ps at WC,
+  11.7 ps at BC), setup met at BC (54.8 ps) and the routed netlist proved
+  equal to the RTL, but setup misses by 180.6 ps at WC from the input
+  ``pass_keep_s6[128]`` to the output ``part_parity_s6``, and by up to
+  137.6 ps from ``repair_part`` to ``part_data_s6``. These are port-to-port
+  paths of the stride alone. In esn_bvmem they run from the unit's inputs
+  through the target table select into the repair difference register, and
+  that path was not laid out. Paths that end on the stride's registers and
+  macros meet (189.9 ps at WC).
+* The stride does not cover the parts of esn_bvmem outside it: the AND of
+  19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
+  ``bvmem_resolve_error_s6``, the repair target select and the report
+  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them, and
+  its layout estimate misses by 63.6 ps from a stride macro through the row
+  parity and the OR of the 19 tables to ``bvmem_resolve_error_s6``, the key
+  error flag that esn_resolve uses in the same stage. The report port
+  ``bvmem_scrub_err`` was that estimate's latest path (168 ps short) before
+  the strides registered their reports. It now starts at those registers,
+  with 539.5 ps of slack in the netlist figures of the same run.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
@@ -85,10 +105,24 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_vmap and esn_update are of the
-  earlier RTL of those units. esn_pfxmgr ran again after its split, alone on
-  two cores.
-* ``make synth``, last run, after the value-map, prefix manager, update
+  described below, so the figures of esn_update are of the earlier RTL of
+  that unit. The update engine no longer registers the value-map answer
+  itself, because the value map now does. The esn_vmap figures above are of
+  the current RTL, and esn_pfxmgr ran again after its split, alone on two
+  cores.
+* ``make synth``, run again after the value map registered its answer and
+  its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
+  running from a bit-vector stride row to the scrubber's report register.
+  The report of the netlist as written misses by 142.1 ps (engine 0's prefix
+  manager, state register to row register), with 1,027 endpoints under
+  150 ps. In that report the value-map entries meet by 4.7 ps at their worst
+  (the -82.4 ps path of the run below), and the worst value-map endpoint is
+  the answer register, -40.7 ps from the update engine's command register
+  through the value compare (127 value-map endpoints under 150 ps). That is
+  the same logic as the path to the update engine's own answer register in
+  the runs before, which read between -69.8 ps and +149.2 ps. The prefix
+  manager paths of this run were not looked into.
+* ``make synth``, previous run, after the value-map, prefix manager, update
   engine and placement changes of this round: the layout estimate meets
   2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
   register. The report of the netlist as written (buffer trees, wires
@@ -118,7 +152,9 @@ Timing
   change: the layout estimate meets 2,083 ps by 52.7 ps, its latest path
   ending in a range-table repair register. The netlist report misses by
   60.5 ps in the value map's Ethernet entries (101 endpoints under 150 ps),
-  with 286 endpoints under 150 ps in all, on the value-map RTL of that time.
+  with 286 endpoints under 150 ps in all. This run and the one before it
+  took the value map before it registered its answer and its report, so
+  their value-map figures are of that earlier RTL.
   In the prefix managers the release flag and the engine's group select now
   come from registers, so the state-to-row path is gone from the list, and
   the row register's worst endpoint has +186.2 ps in engine 0 and +382.5 ps
@@ -209,14 +245,6 @@ Behaviour to note
   two seeds make two one-shift updates and one eviction each (10,040 to
   35,077 cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were
   not read for update times after placement by least shifts.
-* ``vmap_s1`` fails in Verilator with seed 1 and is listed in
-  ``dv/known_failing.list``: after a flipped count bit is corrected,
-  protocol entry 12 holds a reference count of 2 in both copies where the
-  testbench's model expects 3. It passes in the simulator with seeds 1 to
-  10 and in Verilator with seeds 3 to 6. The failure appeared after the
-  correction moved to the cycle after its report and has not been
-  diagnosed. It may be a lost reference count, which would let an entry be
-  freed while a rule still uses it, or a fault of the testbench's model.
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
