@@ -20,11 +20,14 @@ Timing
   setup or hold slack at WC and BC. Their routed netlists were proved equal
   to the RTL. The proof of esn_pfxmgr had ended without an answer after its
   budget of 3,600 s, with 565 compare points undecided, on the manager's RTL
-  before its split. After the split, one run of ``make pnr-esn_pfxmgr`` with
-  two cores routed every net with no DRC violation, met setup and hold at WC
-  and BC (34.9 ps, 23.5 ps, 165.8 ps and 6.3 ps) and proved the netlist
-  equal in about a minute, with no hints. The reference of that proof lists
-  one x constant in esn_pfxmgr, as the reference before the split did.
+  before its split. After the split, ``make pnr-esn_pfxmgr`` with two cores
+  routed every net with no DRC violation, met setup and hold at WC and BC
+  and proved the netlist equal in one to two minutes, with no hints. It ran
+  twice: after the split (setup 34.9 ps and hold 23.5 ps at WC, 165.8 ps and
+  6.3 ps at BC) and after the owner-check change (17.5 ps, 23.4 ps,
+  154.1 ps and 11.0 ps, the figures in the README). The reference of the
+  proof lists one x constant in esn_pfxmgr, as the reference before the
+  split did.
 * ``make pnr``, esn_vmap, laid out again after its query answer and its
   error report were registered: every net routed, no router DRC violation,
   setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC

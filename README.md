@@ -194,7 +194,7 @@ which was laid out again alone on two cores after its split.
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
 | esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
-| esn_pfxmgr | 46,526 | 4 | 34.9 | 23.5 | 165.8 | 6.3 | all nets, 0, equal | pass |
+| esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
 | esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
