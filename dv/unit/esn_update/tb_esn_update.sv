@@ -233,6 +233,7 @@ module tb_esn_update;
   assign resolve_valid = col_valid;
 
   always_comb begin
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       resolve_update_block_info[c].valid = col_valid[update_resolve_block*BlockCols+c];
       resolve_update_block_info[c].prio  = col_prio[update_resolve_block*BlockCols+c];
@@ -468,6 +469,7 @@ module tb_esn_update;
 
   function automatic int unsigned ref_prefixed(input int e);
     int unsigned n = 0;
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) begin
         if ((e == 0) && (ref_sip_len(ref_cmd[r].spec) != 0)) n++;
@@ -605,6 +607,7 @@ module tb_esn_update;
   endfunction
 
   function automatic bit block_bad(input int block);
+    /* verilator unroll_disable */
     for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
       if (col_valid[c] && col_bad[c]) return 1;
     end
@@ -612,6 +615,7 @@ module tb_esn_update;
   endfunction
 
   function automatic int lowest_bad(input int block);
+    /* verilator unroll_disable */
     for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
       if (col_valid[c] && col_bad[c]) return c;
     end
@@ -623,9 +627,11 @@ module tb_esn_update;
                                       input int unsigned rule, output int a, output int z);
     a = -1;
     z = BlockCols;
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       if (ranks_above(block * BlockCols + c, prio, rule)) a = c;
     end
+    /* verilator unroll_disable */
     for (int c = BlockCols - 1; c >= 0; c--) begin
       if (ranks_below(block * BlockCols + c, prio, rule)) z = c;
     end
@@ -656,6 +662,7 @@ module tb_esn_update;
       if (cost < 0) begin
         up = -1;
         down = -1;
+        /* verilator unroll_disable */
         for (int c = a + 1; c < BlockCols; c++) begin
           if (!col_valid[base+c]) begin
             up = c;
@@ -692,6 +699,7 @@ module tb_esn_update;
   // rule with a MAC spec. Eviction cases keep synthetic columns out of the
   // MAC blocks.
   function automatic bit column_mac(input int c);
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r] && (ref_column[r] == c)) begin
         return (ref_cmd[r].spec.dmac_mask != 0) || (ref_cmd[r].spec.smac_mask != 0);
@@ -723,6 +731,7 @@ module tb_esn_update;
           break;
         end
       end
+      /* verilator unroll_disable */
       for (int c = a + 1; c < BlockCols; c++) begin
         if (col_valid[block*BlockCols+c] && !column_mac(block * BlockCols + c)) begin
           cost = c - a - 1;
@@ -769,6 +778,7 @@ module tb_esn_update;
 
   function automatic int free_columns(input logic mac);
     int n = 0;
+    /* verilator unroll_disable */
     for (int c = 0; c < (mac ? NumMacCols : NumCols); c++) n += !col_valid[c];
     return n;
   endfunction
@@ -778,6 +788,7 @@ module tb_esn_update;
     int owner[int unsigned];  // by rule index, or by priority and index for synthetic columns
     for (int b = 0; b < NumBlocks; b++) begin
       int prev = -1;
+      /* verilator unroll_disable */
       for (int c = 0; c < BlockCols; c++) begin
         int col = b * BlockCols + c;
         int unsigned key;
@@ -797,6 +808,7 @@ module tb_esn_update;
         end
       end
     end
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r] && (!owner.exists(r) || (col_prio[owner[r]] != ref_cmd[r].prio))) begin
         fail($sformatf("rule %0d is not in a valid column with its priority", r));
@@ -1143,6 +1155,7 @@ module tb_esn_update;
 
   task automatic fill_block(input int block);
     @(negedge clk);
+    /* verilator unroll_disable */
     for (int c = block * BlockCols; c < (block + 1) * BlockCols; c++) begin
       if (!col_valid[c]) begin
         col_valid[c] = 1'b1;
@@ -1154,6 +1167,7 @@ module tb_esn_update;
 
   task automatic clear_block(input int block);
     @(negedge clk);
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       if (col_rule[block*BlockCols+c] >= SyntheticRule) col_valid[block*BlockCols+c] = 1'b0;
     end
@@ -1211,6 +1225,7 @@ module tb_esn_update;
   int supplied[int];
 
   function automatic int next_owed(input int table_id, input int part);
+    /* verilator unroll_disable */
     for (int c = 0; c < NumCols; c++) begin
       if (col_valid[c] && in_part(table_id, part, c) && !supplied.exists(c)) return c;
     end
@@ -1219,6 +1234,7 @@ module tb_esn_update;
 
   function automatic string slot_text();
     string text = "";
+    /* verilator unroll_disable */
     foreach (slot_log[i]) text = {text, $sformatf(" %s/%0d", slot_log[i].uop.name(), slot_log[i].arg[0])};
     return text;
   endfunction
@@ -1329,9 +1345,11 @@ module tb_esn_update;
   endtask
 
   task automatic clear_all();
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
     @(negedge clk);
     col_bad = '0;
@@ -1339,6 +1357,7 @@ module tb_esn_update;
 
   // every block full except the ones named
   task automatic fill_except(input int first, input int second);
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) begin
       if ((b != first) && (b != second)) fill_block(b);
     end
@@ -1402,6 +1421,7 @@ module tb_esn_update;
 
     // Only the last block in the search order has a free column, below the
     // gap of rule 42 (between columns 9 and 10).
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) begin
       if (b != last) preload_block(b, 0, BlockCols - 1, 5000);
     end
@@ -1463,6 +1483,7 @@ module tb_esn_update;
   task automatic eviction_cases();
     int nonmac[4] = '{30, 114, 168, 202};
     clear_all();
+    /* verilator unroll_disable */
     for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 3000);
     for (int i = 0; i < NumMacCols; i++) begin
       insert_ok(200 + i, 4000 - i, (i inside {nonmac}) ? wildcard_spec() : mac_spec(), 1'b0);
@@ -1498,6 +1519,211 @@ module tb_esn_update;
         || (last_sts.passes != 10) || !last_sts.evicted) begin
       fail($sformatf("eviction: rule 151 in %0d, rule 314 in %0d, %0d passes", ref_column[151],
                      ref_column[314], last_sts.passes));
+    end
+    clear_all();
+  endtask
+
+  // METADATA FLIPS DURING MOVES
+  // A metadata bit flips after the scan that chose a placement and before a
+  // move reads the entry. The flips are timed from the engine's placement
+  // results and its eviction, because no port shows those windows.
+  int unsigned flip_columns[$];
+  int unsigned flip_after_run;  // flip after this placement result, 0 for none
+  bit          flip_after_evict;
+  int unsigned place_runs;
+
+  always @(posedge clk) begin
+    if (update_host_cmd_ready && host_update_cmd_valid) place_runs <= 0;
+    if (dut.u_place.place_done) place_runs <= place_runs + 1;
+    if (((flip_after_run != 0) && dut.u_place.place_done && (place_runs + 1 == flip_after_run)) ||
+        (flip_after_evict && (dut.state_q == esn_update_pkg::SeqShiftDone) && dut.evict_q)) begin
+      /* verilator unroll_disable */
+      foreach (flip_columns[i]) col_bad[flip_columns[i]] <= 1'b1;
+      flip_after_run   <= 0;
+      flip_after_evict <= 1'b0;
+    end
+  end
+
+  // Arms the flips of the given columns after the given placement result of
+  // the command, or after its eviction when that is 0, runs the command and
+  // checks that it is refused after the given moves and reports the entries.
+  task automatic expect_flip_refusal(input esn_cmd_t cmd, input int unsigned flips[$],
+                                     input int unsigned after_run, input int passes,
+                                     input bit evicted, input int unsigned reported[$],
+                                     input string what);
+    int unsigned passes_before;
+    flip_columns = flips;
+    flip_after_run = after_run;
+    flip_after_evict = (after_run == 0);
+    meta_reports.delete();
+    passes_before = passes_seen;
+    run_cmd(cmd);
+    if (last_sts.code != StTableError) begin
+      fail($sformatf("%s: status %s, expected TABLE_ERROR", what, last_sts.code.name()));
+    end
+    if ((last_sts.passes != PassCountW'(passes)) || (last_sts.evicted != evicted)) begin
+      fail($sformatf("%s: %0d passes, eviction %0b, expected %0d and %0b", what, last_sts.passes,
+                     last_sts.evicted, passes, evicted));
+    end
+    if (passes_seen - passes_before != passes * PassSteps) begin
+      fail($sformatf("%s: %0d pass slots, expected %0d", what, passes_seen - passes_before,
+                     passes * PassSteps));
+    end
+    /* verilator unroll_disable */
+    foreach (reported[i]) begin
+      if (!meta_reports.exists(reported[i])) begin
+        fail($sformatf("%s: column %0d not reported, reports %p", what, reported[i],
+                       meta_reports));
+      end
+    end
+    if ((flip_after_run != 0) || flip_after_evict) fail($sformatf("%s: no flip happened", what));
+    flip_columns.delete();
+    check_columns();
+  endtask
+
+  // Flips the low priority bit of the next rule-table write of a command's
+  // own entry, and of no shift's write.
+  task automatic flip_rule_write();
+    @(negedge clk);
+    while (dut.state_q != esn_update_pkg::SeqWrite) @(negedge clk);
+    force dut.u_rtab.piece_wdata = {^dut.new_q, dut.new_q ^ 2};
+    @(negedge clk);
+    release dut.u_rtab.piece_wdata;
+  endtask
+
+  task automatic expect_column(input int column, input bit valid, input int unsigned rule,
+                               input bit bad, input string what);
+    if ((col_valid[column] != valid) || (valid && (col_rule[column] != RuleW'(rule))) ||
+        (col_bad[column] != bad)) begin
+      fail($sformatf("%s: column %0d valid %0b rule %0d bad %0b, expected %0b %0d %0b", what,
+                     column, col_valid[column], col_rule[column], col_bad[column], valid, rule,
+                     bad));
+    end
+  endtask
+
+  // The MAC blocks hold rule 100 + i in column i with priority 4000 - i, all
+  // matching a MAC address but rule 123. The first block without MAC strides
+  // is empty and every other one full. A MAC rule 90 at priority 3980 ranks
+  // between columns 19 and 20, so rule 123 is evicted at a cost of three
+  // shifts, into the empty block at no cost, and rule 90 then takes column
+  // 20 after shifting columns 20 to 22 up by one.
+  localparam int unsigned MovedBase = 100;
+  localparam int unsigned MovedNonMac = 23;
+
+  task automatic eviction_setup();
+    int first;
+    first = NumMacBlocks;
+    clear_all();
+    /* verilator unroll_disable */
+    for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 3000);
+    for (int i = 0; i < NumMacCols; i++) begin
+      insert_ok(MovedBase + i, 4000 - i, (i == MovedNonMac) ? wildcard_spec() : mac_spec(), 1'b0);
+      if (ref_column[MovedBase+i] != i) fail($sformatf("rule %0d not in column %0d", MovedBase + i, i));
+    end
+    clear_block(first);
+  endtask
+
+  task automatic moved_meta_cases();
+    int first;
+    int unsigned every_mac[$];
+    first = NumMacBlocks;
+    /* verilator unroll_disable */
+    for (int b = 0; b < NumMacBlocks; b++) every_mac.push_back(b * BlockCols + 5);
+
+    // Rule 40 at priority 2980 ranks between columns 19 and 20 of the first
+    // block, whose free column is 22: two shifts, 21 to 22 and 20 to 21.
+    // The source of the first shift turns bad after the scan: nothing moves.
+    clear_all();
+    fill_except(first, -1);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    set_column(first * BlockCols + 22, 0, 0, 0);
+    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), '{first * BlockCols + 21}, 1,
+                        0, 0, '{first * BlockCols + 21}, "first shift source turns bad");
+    expect_column(first * BlockCols + 21, 1, synth_rule(first * BlockCols + 21), 1,
+                  "first shift source turns bad");
+    expect_column(first * BlockCols + 22, 0, 0, 0, "first shift source turns bad");
+
+    // The source of the second shift turns bad: the first shift stays.
+    @(negedge clk);
+    col_bad = '0;
+    expect_flip_refusal(make_cmd(OpInsert, 40, 2980, wildcard_spec()), '{first * BlockCols + 20}, 1,
+                        1, 0, '{first * BlockCols + 20}, "second shift source turns bad");
+    expect_column(first * BlockCols + 22, 1, synth_rule(first * BlockCols + 21), 0,
+                  "second shift source turns bad");
+    expect_column(first * BlockCols + 21, 0, 0, 0, "second shift source turns bad");
+    expect_column(first * BlockCols + 20, 1, synth_rule(first * BlockCols + 20), 1,
+                  "second shift source turns bad");
+
+    // With the entry rewritten the insert goes through, one shift now. Its
+    // rule-table entry is written with the low priority bit flipped.
+    @(negedge clk);
+    col_bad = '0;
+    fork
+      flip_rule_write();
+    join_none
+    place_case(40, 2980, first * BlockCols + 20, 2, "insert after the refused shifts");
+
+    // With column 21 freed, rule 41 at priority 2990 shifts columns 10 to
+    // 20 up by one, rule 40 first. The shift rewrites rule 40's entry with
+    // column 21 and keeps it bad, so commands on rule 40 are refused until a
+    // rebuild.
+    set_column(first * BlockCols + 21, 0, 0, 0);
+    insert_ok(41, 2990, wildcard_spec(), 1'b0);
+    if ((ref_column[41] != first * BlockCols + 10) || (ref_column[40] != first * BlockCols + 21)) begin
+      fail($sformatf("shift of a bad rule-table entry: rules 41 and 40 in columns %0d and %0d",
+                     ref_column[41], ref_column[40]));
+    end
+    expect_code(make_cmd(OpDelete, 40, 0, '0), StTableError,
+                "delete a rule whose bad rule-table entry was shifted");
+    expect_code(make_cmd(OpRebuildRule, 40, 0, wildcard_spec()), StOk,
+                "rebuild a rule whose bad rule-table entry was shifted");
+    delete_ok(40);
+    delete_ok(41);
+
+    // The evicted rule's own entry turns bad after the MAC rule's scan: the
+    // eviction is refused before anything moves.
+    eviction_setup();
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), '{MovedNonMac}, 1, 0, 0,
+                        '{MovedNonMac}, "evicted rule's entry turns bad");
+    expect_column(MovedNonMac, 1, MovedBase + MovedNonMac, 1, "evicted rule's entry turns bad");
+
+    // A MAC-block entry turns bad after the eviction and before the MAC
+    // rule's second scan: every MAC block is passed over, and the eviction
+    // stays.
+    @(negedge clk);
+    col_bad = '0;
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), every_mac, 0, 1, 1, every_mac,
+                        "MAC block entry turns bad after the eviction");
+    if (ref_column[MovedBase+MovedNonMac] != first * BlockCols) begin
+      fail($sformatf("eviction before the refusal: rule %0d in column %0d",
+                     MovedBase + MovedNonMac, ref_column[MovedBase+MovedNonMac]));
+    end
+    expect_column(MovedNonMac, 0, 0, 0, "MAC block entry turns bad after the eviction");
+
+    // The evicted rule goes back to its column for the next case.
+    @(negedge clk);
+    col_bad = '0;
+    delete_ok(MovedBase + MovedNonMac);
+    preload_block(first, 0, BlockCols - 1, 3000);
+    insert_ok(MovedBase + MovedNonMac, 4000 - MovedNonMac, wildcard_spec(), 1'b0);
+    if (ref_column[MovedBase+MovedNonMac] != MovedNonMac) fail("evicted rule not back in place");
+    clear_block(first);
+
+    // The source of the MAC rule's second shift turns bad after its second
+    // scan: the eviction and the first shift (22 to 23) stay.
+    expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), '{21}, 3, 2, 1, '{21},
+                        "MAC rule's shift source turns bad after the eviction");
+    expect_column(23, 1, MovedBase + 22, 0, "MAC rule's shift source turns bad after the eviction");
+    expect_column(22, 0, 0, 0, "MAC rule's shift source turns bad after the eviction");
+    expect_column(21, 1, MovedBase + 21, 1, "MAC rule's shift source turns bad after the eviction");
+
+    // Good again, the MAC rule takes column 20 after two shifts.
+    @(negedge clk);
+    col_bad = '0;
+    insert_ok(90, 3980, dmac_spec(), 1'b0);
+    if ((ref_column[90] != 20) || (last_sts.passes != 3) || last_sts.evicted) begin
+      fail($sformatf("MAC rule after the refusals: column %0d, %0d passes, eviction %0b",
+                     ref_column[90], last_sts.passes, last_sts.evicted));
     end
     clear_all();
   endtask
@@ -1650,6 +1876,7 @@ module tb_esn_update;
     saved_valid = col_valid;
     saved_prio  = col_prio;
     saved_rule  = col_rule;
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) fill_block(b);
     expect_first(make_cmd(OpInsert, Target, 5, held_spec), StRulesFull,
                  "insert of held prefixes, table full");
@@ -1764,7 +1991,9 @@ module tb_esn_update;
     col_bad = '0;
     col_prio = '0;
     col_rule = '0;
+    /* verilator unroll_disable */
     for (int c = 0; c < NumCols; c++) act_store[c] = '0;
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       ref_valid[r] = 1'b0;
       ref_cmd[r] = '0;
@@ -1805,6 +2034,7 @@ module tb_esn_update;
     if ($test$plusargs("test=place")) begin
       placement_cases();
       if (NumMacBlocks > 1) eviction_cases();
+      moved_meta_cases();
       if (errors != 0) $fatal(1, "%0d errors", errors);
       $display("TEST PASSED");
       $finish;
@@ -2010,7 +2240,9 @@ module tb_esn_update;
 
     // COLUMN FULL CASES
     // Fill every block around the real rules with synthetic columns.
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) begin
+      /* verilator unroll_disable */
       for (int c = 0; c < BlockCols; c++) begin
         if (!col_valid[b*BlockCols+c]) begin
           @(negedge clk);
@@ -2024,6 +2256,7 @@ module tb_esn_update;
     expect_code(make_cmd(OpInsert, 51, 1, wildcard_spec()), StRulesFull, "table full");
     expect_code(make_cmd(OpModify, 33, 1, wildcard_spec()), StRulesFull, "modify, table full");
     expect_code(make_cmd(OpMove, 33, 1, '0), StRulesFull, "move, table full");
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
@@ -2031,14 +2264,17 @@ module tb_esn_update;
     // NEIGHBOUR SHIFT
     // The only free column is at the end of block 1; a rule ranked in the
     // middle of that block needs the columns after it shifted up.
+    /* verilator unroll_disable */
     for (int b = 1; b < NumBlocks; b++) clear_block(b);
     fill_block(0);
+    /* verilator unroll_disable */
     for (int b = 2; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 5000);
     preload_block(1, 0, BlockCols - 2, 3000);
     insert_ok(52, 3000 - 59, wildcard_spec(), 1'b0);
     if (ref_column[52] != BlockCols + 59) begin
       fail($sformatf("shifted insert landed in column %0d", ref_column[52]));
     end
+    /* verilator unroll_disable */
     for (int c = 60; c < BlockCols; c++) begin
       if (!col_valid[BlockCols+c] || (col_rule[BlockCols+c] != RuleW'(SyntheticRule + BlockCols + c - 1))) begin
         fail($sformatf(
@@ -2052,9 +2288,12 @@ module tb_esn_update;
     // match, and every other block is full of synthetic columns. Expected
     // columns below are worked out by hand from the placement rules: the
     // evicted rule is the one without MAC match nearest to the gap.
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
     for (int b = 1; b < NumMacBlocks; b++) fill_block(b);
+    /* verilator unroll_disable */
     for (int b = NumMacBlocks; b < NumBlocks; b++) preload_block(b, 0, BlockCols - 1, 5000);
+    /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
       insert_ok(EvictRule + c, 5001 - c, ((c == 20) || (c == 60)) ? wildcard_spec() : mac_spec(),
                 1'b0);
@@ -2088,6 +2327,7 @@ module tb_esn_update;
            2 * BlockCols + 59
            ));
     end
+    /* verilator unroll_disable */
     for (int c = 60; c < BlockCols; c++) begin
       if (!col_valid[2*BlockCols+c] ||
           (col_rule[2*BlockCols+c] != RuleW'(SyntheticRule + 2 * BlockCols + c - 1))) begin
@@ -2117,18 +2357,22 @@ module tb_esn_update;
     end
     expect_code(make_cmd(OpInsert, EvictRule + 71, 4945, dmac_spec()), StMacFull,
                 "MAC rule, every MAC column holds a MAC rule");
+    /* verilator unroll_disable */
     for (int r = 0; r < NumRules; r++) begin
       if (ref_valid[r]) delete_ok(r);
     end
+    /* verilator unroll_disable */
     for (int b = 0; b < NumBlocks; b++) clear_block(b);
     fill_block(0);
 
     placement_cases();
+    moved_meta_cases();
     fill_block(0);
 
     // RULE TABLE PARITY
     // Rule 60 is written with a flipped parity bit; the rule stays in place
     // but every command that reads it gets TABLE_ERROR ahead of the state check.
+    /* verilator unroll_disable */
     for (int b = 1; b < NumBlocks; b++) clear_block(b);
     force dut.u_rtab.piece_wdata = {~(^dut.new_q), dut.new_q};
     insert_ok(60, 77, wildcard_spec(), 1'b0);
@@ -2195,6 +2439,7 @@ module tb_esn_update;
       spec.dip_value = 128'h0B00_0000;
       insert_ok(r, 400 - r, spec, 1'b0);
     end
+    /* verilator unroll_disable */
     for (int c = 0; c < NumCols; c++) begin
       if (update_written[c] != col_valid[c]) begin
         fail($sformatf("column %0d written %0b after a pass", c, update_written[c]));

@@ -193,13 +193,13 @@ which was laid out again alone on two cores after its split.
 | esn_intake | 10,285 | 0 | 59.7 | 20.2 | 188.5 | 17.8 | all nets, 0, equal | pass |
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
-| esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
+| esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
 | esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
-| esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
-| esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
+| esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
+| esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
 | esn_bvmem_stride, for esn_bvmem | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
