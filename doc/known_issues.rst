@@ -460,7 +460,7 @@ Verification
 Style
 -----
 
-* ``esn_pfxmgr`` holds 606 lines of logic (non-blank lines that are not
+* ``esn_pfxmgr`` holds 609 lines of logic (non-blank lines that are not
   comments), just above the team's guide of about 600 per module. The
   release sequence, the bucket scan, the moves of a cuckoo path and the
   placement write-back are modules of their own, and the row register moved
