@@ -18,9 +18,16 @@ Timing
 * ``make pnr``, last run: esn_intake, esn_action, esn_scrub, esn_host and
   esn_pfxmgr have every net routed, no router DRC violation and no negative
   setup or hold slack at WC and BC. Their routed netlists were proved equal
-  to the RTL, except esn_pfxmgr, whose proof ended without an answer after
-  its budget of 3,600 s with 565 compare points undecided, which counts as a
-  failure. The proof ran without the synthesis stages as hints.
+  to the RTL. The proof of esn_pfxmgr had ended without an answer after its
+  budget of 3,600 s, with 565 compare points undecided, on the manager's RTL
+  before its split. After the split, ``make pnr-esn_pfxmgr`` with two cores
+  routed every net with no DRC violation, met setup and hold at WC and BC
+  and proved the netlist equal in one to two minutes, with no hints. It ran
+  twice: after the split (setup 34.9 ps and hold 23.5 ps at WC, 165.8 ps and
+  6.3 ps at BC) and after the owner-check change (17.5 ps, 23.4 ps,
+  154.1 ps and 11.0 ps, the figures in the README). The reference of the
+  proof lists one x constant in esn_pfxmgr, as the reference before the
+  split did.
 * ``make pnr``, esn_vmap, laid out again after its query answer and its
   error report were registered: every net routed, no router DRC violation,
   setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
@@ -119,13 +126,12 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_pfxmgr are of the earlier RTL of
-  that unit. The update engine no longer registers the
-  value-map answer itself, because the value map now does. The esn_vmap
-  figures above are of the current RTL. esn_pfx, esn_resolve and esn_host
-  were laid out again, one at a time, after the prefix response and the
-  column info were registered, and esn_update after its ports were
-  registered (above).
+  described below. The update engine no longer registers the value-map
+  answer itself, because the value map now does. The esn_vmap figures above
+  are of the current RTL. esn_pfx, esn_resolve and esn_host were laid out
+  again, one at a time, after the prefix response and the column info were
+  registered, and esn_update after its ports were registered (above).
+  esn_pfxmgr ran again after its split, alone on two cores.
 * ``make synth``, run again after the value map registered its answer and
   its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
   running from a bit-vector stride row to the scrubber's report register.
@@ -152,7 +158,8 @@ Timing
     the entry's own compare and write-back;
   * the prefix manager's state register to its row register, -78.1 ps in
     engine 1 (278 under 150 ps) and -36.0 ps in engine 0, through the
-    response decode after the release sequence moved to its own module;
+    response decode after the release sequence moved to its own module
+    (see the next item for the run after the manager's split);
   * the host read data from ``s_axi_araddr``, -23.5 ps;
   * the update engine (+149.2 ps, the command register to the registered
     value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
@@ -172,6 +179,26 @@ Timing
   run before). The worst of esn_resolve has 59.7 ps, from the host's write
   address register through the column select to the registered column info.
   The layout estimate of the whole design met by 98.2 ps in that run.
+* ``make synth`` after the prefix manager's split and its owner-check
+  change: the layout estimate meets 2,083 ps by 52.7 ps, its latest path
+  ending in a range-table repair register. The netlist report misses by
+  60.5 ps in the value map's Ethernet entries (101 endpoints under 150 ps),
+  with 286 endpoints under 150 ps in all. This run and the one before it
+  took the value map before it registered its answer and its report, so
+  their value-map figures are of that earlier RTL.
+  In the prefix managers the release flag and the engine's group select now
+  come from registers, so the state-to-row path is gone from the list, and
+  the row register's worst endpoint has +186.2 ps in engine 0 and +382.5 ps
+  in engine 1. Neither manager has a negative endpoint. Their worst is the
+  label free list's first-free register (+12.9 ps in engine 0 with 14
+  endpoints under 150 ps, +54.7 ps in engine 1 with 5), followed by the
+  path search's entry flags from the engine's stage 3 group register. A run
+  between the split and the owner-check change had engine 1's worst at
+  -36.8 ps, from the checked slot's select to the owner check's candidate
+  register, which is why that check now holds the slot's stored label in a
+  register. The source engine's stage 4 group label missed by 43.5 ps in
+  the last run, from the manager's group table. The owner-check change did
+  not touch that path, which had +118.7 ps in the run before it.
 
 Protection
 ----------
@@ -441,10 +468,12 @@ Verification
 Style
 -----
 
-* ``esn_pfxmgr`` holds about 700 lines of logic, above the team's guide of
-  about 600 per module, after its release sequence moved to
-  ``esn_pfxmgr_release`` (about 290 lines) and its bucket scan to
-  ``esn_pfxmgr_cover``. The remaining sequences share the row, location and
-  label registers, so each further cut costs about 50 lines of ports and
-  selects. The moves of a cuckoo path and the placement write-back are the
-  next candidates.
+* ``esn_pfxmgr`` holds 609 lines of logic (non-blank lines that are not
+  comments), just above the team's guide of about 600 per module. The
+  release sequence, the bucket scan, the moves of a cuckoo path and the
+  placement write-back are modules of their own, and the row register moved
+  with the path search, moves and placement to ``esn_pfxmgr_take``. What
+  remains is the command dispatch, the probe decision, the label-table count
+  and rebuild steps, and the instances of nine units, whose port connections
+  take 143 lines. The label-table count and rebuild
+  steps are the next candidate, at a cost of about 20 lines of ports.
