@@ -273,6 +273,41 @@ Verification
 * Verilator puts every top-level test into one coroutine of over 100,000
   lines. The model builds compile that file at -O0 and the rest at -O2, so
   the test code itself runs unoptimised.
+* The group models of the reduced top-level testbench have been run in
+  Verilator once, on a machine at a load average of 40 to 60. Only the
+  lookup and protection models were built, with the test runner's
+  conversion options, and most of their C++ was compiled at -O0 rather than
+  at -O2 and -O1, to save time. The optimisation level changes no
+  behaviour, but the tests ran slower than a CI build would run them. Each
+  test ran with the runner's own command line, seed and plusargs.
+
+  * Passed in Verilator: ``ref_model``, ``smoke``, ``random`` (seed 1),
+    ``reset_traffic``, ``throughput``, ``queue_full``, ``rejects``,
+    ``parity_flip``, ``vmap_parity`` (seed 1), ``stash_parity``,
+    ``cover_parity`` and ``heal_free``.
+  * ``insert_time`` was stopped after 17 processor minutes without an end
+    or a failure message. It passes in the simulator with about 140,000
+    keys, and its crowded-prefix search runs as unoptimised test code in
+    the model, so this may be the model's speed rather than a hang. That is
+    unconfirmed, and the test may reach the 1,200-second processor time-out
+    in Verilator.
+  * Not run in Verilator for lack of time: the other lookup tests
+    (``random`` seed 2, ``adversarial``, ``updates``, ``nested_prefix``,
+    ``port_ranges``, ``prefix_edges``, ``zero_address``, ``modify_hot``,
+    ``delete_hot``, ``counters_hot``), the other protection tests
+    (``vmap_parity`` seed 2, ``log_stall``, ``default_action_traffic``,
+    ``mac_evict``, ``stash_full``, ``field_forms`` and the five placement
+    tests, of which ``place_meta_bad`` was stopped unfinished after two
+    processor minutes), and every test of the cuckoo, repair and fault
+    groups, whose models were not built.
+
+  No test failed in Verilator, so no test was added to the known-failing
+  list and the testbench was not changed.
+* The protection model's initial coroutine is 742,574 lines of C++, against
+  63,719 in the lookup model. Its compile at -O0 took 29 minutes of wall
+  time on the loaded machine, and the whole protection model about 50
+  minutes with one compile job. Which protection tests make the coroutine
+  that large has not been found out.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models.
 * ``cuckoo_chain`` and ``cuckoo_bound`` build their buckets from the
@@ -292,10 +327,10 @@ Verification
   full build.
 * The new fault and cuckoo tests (``repair_mac`` to ``zero_released``,
   ``cuckoo_chain``, ``cuckoo_bound``) and the cuckoo parity tests with keys of
-  both families were run in the simulator only, with two seeds each. The one
-  Verilator build made for them was stopped by its
-  3,600-second build time-out on a loaded machine, so none has run in
-  Verilator. Of them only ``repair_mac``, ``heal_fifth`` and
+  both families were run in the simulator only, with two seeds each. No
+  Verilator model of the cuckoo or fault group has been built yet (see the
+  Verilator run of the group models below), so none has run in Verilator.
+  Of them only ``repair_mac``, ``heal_fifth`` and
   ``cuckoo_chain`` were run against a broken copy (verification plan, Part
   repair and rebuilds), and the mutant used for ``cuckoo_chain`` survived
   it.
