@@ -168,17 +168,16 @@ def build_key(test):
 # Every model build gets all cores, because the builds only overlap at the
 # start and the largest one would otherwise compile alone on one core. The
 # generated C++ is split into many files, which the model's makefile compiles
-# in parallel at OPT_FAST and OPT_SLOW. Verilator puts every test of the
-# top-level testbench into one coroutine of over 100,000 lines, which takes
-# gcc over fifteen minutes at -O1. A file that holds initial or coroutine code
-# longer than HUGE_FUNCTION_LINES is therefore compiled at HUGE_FUNCTION_OPT.
-# Long functions of the clocked logic keep the common flags, because the
-# model spends its time there.
+# in parallel at OPT_FAST and OPT_SLOW. The compile of the models costs more
+# processor time than their runs, so the clocked logic is compiled at -O1 and
+# the code that runs once at -O0. Verilator puts every test of a top-level
+# test group into one coroutine, and a file that holds initial or coroutine
+# code longer than HUGE_FUNCTION_LINES is compiled at HUGE_FUNCTION_OPT.
 VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                      "--x-assign", "unique", "--x-initial", "unique",
                      "--output-split", "5000", "--output-split-cfuncs", "5000"]
-OPT_FAST = "-O2"
-OPT_SLOW = "-O1"
+OPT_FAST = "-O1"
+OPT_SLOW = "-O0"
 HUGE_FUNCTION_OPT = "-O0"
 HUGE_FUNCTION_LINES = 20000
 
