@@ -30,47 +30,79 @@ Timing
   core. A run between the two changes, with only the answer registered, met
   setup by 15.5 ps at WC on the path from ``intake_adv`` to
   ``vmap_scrub_err``.
-* ``make pnr``, esn_update: hold at BC misses by 12.8 ps, from the input
+* ``make pnr``, esn_update: hold at BC missed by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
-  more port-to-port paths.
-* ``make pnr``, esn_range: every net routed, no DRC violation, setup met
-  (16.6 ps at WC, 91.4 ps at BC) and the routed netlist proved equal to the
-  RTL, but hold misses by 101.4 ps at WC and 156.8 ps at BC from the input
-  ``intake_adv`` to the output ``range_scrub_err[23]``, a path through one
-  gate from port to port. The unit's clock reaches its registers and macros
-  between 179 ps and 419 ps, and the port clock takes the earliest for
-  launches and the latest for captures, so this check asks for more than
-  200 ps of delay that the top level, where both ends sit on one tree, does
-  not need. The report output also carried the worst setup path (33.4 ps
-  short after the clock-tree step), from a range-table macro through the row
-  parity and the report priority. Registering the report in the unit would
-  take both paths off the port, at one more cycle before the scrubber logs
-  the error. The RTL was not changed, because a new layout of the unit could
-  not be run in the time left to check it.
-* ``make pnr``, esn_pfx: every net routed and no DRC violation, but setup
-  misses by 564.4 ps at WC and 159.9 ps at BC, from the inputs
-  ``intake_slot[123]`` and ``pfxmgr_pfx_req[853]`` to the response output
-  ``pfx_pfxmgr_rsp``, through the unit from port to port. Paths that end on
-  its registers meet (56.5 ps at WC).
-* ``make pnr``, esn_resolve: every net routed and no DRC violation, but
-  setup misses by 317.0 ps at WC and 52.1 ps at BC, from the input
-  ``host_resolve_column[5]`` to the output ``resolve_host_column_info``,
-  through the unit from port to port. Paths that end on its registers meet.
-* ``make pnr``, the feed-through paths of esn_update, esn_pfx and
-  esn_resolve belong to those units and were not changed here.
-* ``make pnr``, esn_bvmem: not laid out. It is 104,344 cells at reduced
-  size, past the 40,000 that one layout takes, and was stopped for lack of
-  time and memory on a shared machine. Its synthesis estimate at unit level
-  is 168 ps short, from ``row_s6`` of a stride to ``bvmem_scrub_err``, the
-  same kind of path as in esn_range.
+  more port-to-port paths. The command ready, the prefix managers' slot
+  request and grant and the rule table's error report now leave the unit from
+  registers, so no path runs from an input to an output. ``make
+  pnr-esn_update`` was run again on that RTL, with the value map's
+  registered answer: every net routed, no DRC violation, setup met by
+  47.4 ps at WC and 650.0 ps at BC, hold met by 32.9 ps at WC and 19.6 ps at
+  BC, and the routed netlist proved equal to the RTL. A run before the value
+  map's change gave 41.9 ps and 679.0 ps of setup and 24.6 ps and 18.4 ps of
+  hold.
+* ``make pnr-esn_range``: every net routed, no DRC violation, setup met
+  (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
+  and the routed netlist proved equal to the RTL. Each range table registers
+  its error report and the unit keeps its own stage 6 key flag, so no path
+  runs from an input port to an output port, and the report reaches the
+  scrubber one cycle later than before. The worst setup path at WC runs from
+  a table's report register through the table priority to
+  ``range_scrub_err``. Most of its delay is buffers that the hold repair
+  added for the port's hold check.
+* ``make pnr-esn_pfx``, after the manager response, the scrub report and the
+  stage 3 slot kinds were registered: every net routed, no DRC violation,
+  setup met (167.0 ps at WC, 603.5 ps at BC), hold met (30.9 ps at WC,
+  24.9 ps at BC) and the routed netlist proved equal to the RTL. Every output
+  of the unit now starts at a register. The worst setup path runs from the
+  group table input ``pfxmgr_pfx_req[848]`` to the stash compare register
+  ``stash_hit_s3``. The unit grew from 54,132 to 65,472 cells after layout,
+  mostly for the response register.
+* ``make pnr-esn_resolve``, after the column info and the metadata report
+  were registered: every net routed, no DRC violation and the routed netlist
+  proved equal to the RTL, but setup misses by 393.8 ps at WC and 71.2 ps at
+  BC, from the input ``update_resolve_block`` to the output
+  ``resolve_update_block_bad``. This block read port of placement (a select
+  of 64 metadata entries from 4 blocks, 16 at full size, then the parity of
+  each) is the one path left in the unit from an input port to an output
+  port. It was there before, behind the column info path. Taking it off the
+  port needs the update engine's placement scan to send the block it reads
+  next, so that esn_resolve can register the answer as it does for the host,
+  or to take the answer a cycle later. The scan was not changed here. The
+  column info path now ends on a register, with 27.6 ps of setup slack at WC
+  and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
+* ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
+  100,341 cells at reduced size, past the 40,000 that one layout takes, so
+  one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
+  used for the code, label and small-field strides) stands for it. The stride
+  holds the macro reads, the row parity, the pass buffer and the registered
+  error report. Every net routed, no DRC violation, hold met (29.5 ps at WC,
+  11.7 ps at BC), setup met at BC (54.8 ps) and the routed netlist proved
+  equal to the RTL, but setup misses by 180.6 ps at WC from the input
+  ``pass_keep_s6[128]`` to the output ``part_parity_s6``, and by up to
+  137.6 ps from ``repair_part`` to ``part_data_s6``. These are port-to-port
+  paths of the stride alone. In esn_bvmem they run from the unit's inputs
+  through the target table select into the repair difference register, and
+  that path was not laid out. Paths that end on the stride's registers and
+  macros meet (189.9 ps at WC).
+* The stride does not cover the parts of esn_bvmem outside it: the AND of
+  19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
+  ``bvmem_resolve_error_s6``, the repair target select and the report
+  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them, and
+  its layout estimate misses by 63.6 ps from a stride macro through the row
+  parity and the OR of the 19 tables to ``bvmem_resolve_error_s6``, the key
+  error flag that esn_resolve uses in the same stage. The report port
+  ``bvmem_scrub_err`` was that estimate's latest path (168 ps short) before
+  the strides registered their reports. It now starts at those registers,
+  with 539.5 ps of slack in the netlist figures of the same run.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
   hold repair of the clock-tree step hit its buffer limit in esn_intake and
   esn_update. A second hold repair with a larger allowance runs after it
-  (a layout hook), and esn_update still misses hold at BC on feed-through
-  paths. A timing mode for each corner would give each its own latency and
-  was not tried.
+  (a layout hook), and esn_update still missed hold at BC on its
+  port-to-port paths, which are now registered (above). A timing mode for
+  each corner would give each its own latency and was not tried.
 * The macros have one timing view, read by both corners.
 * ``make pnr`` runs a short top-level test of its own on the synthesized
   reduced build (395,506 cells), from unknown state: the control outputs low
@@ -87,10 +119,13 @@ Timing
   with other jobs. The units action, scrub, host and vmap ran twice, first
   without the second hold repair, with the same pass or fail. They were
   taken before the value-map, prefix manager and update engine changes
-  described below, so the figures of esn_pfxmgr and esn_update are of the
-  earlier RTL of those units. The update engine no longer registers the
+  described below, so the figures of esn_pfxmgr are of the earlier RTL of
+  that unit. The update engine no longer registers the
   value-map answer itself, because the value map now does. The esn_vmap
-  figures above are of the current RTL.
+  figures above are of the current RTL. esn_pfx, esn_resolve and esn_host
+  were laid out again, one at a time, after the prefix response and the
+  column info were registered, and esn_update after its ports were
+  registered (above).
 * ``make synth``, run again after the value map registered its answer and
   its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
   running from a bit-vector stride row to the scrubber's report register.
@@ -121,26 +156,42 @@ Timing
   * the host read data from ``s_axi_araddr``, -23.5 ps;
   * the update engine (+149.2 ps, the command register to the registered
     value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
-    engines' stage 3 group compare (+33.3 ps and +67.4 ps) and the
+    engines' stage 3 group compare (next item) and the
     bit-vector memory (+131.2 ps) are under the 150 ps margin.
 
   The two reports differ by several hundred picoseconds on the same path, and
   repeated runs on unchanged RTL moved some paths by about 100 ps, so single
   figures are only a guide. The value-map and prefix manager paths were
   worked on twice.
+* ``make synth`` on the RTL before the value map registered its answer, with
+  the prefix response, the scrub reports and the column info registered: in
+  the report of the netlist as written, the worst endpoint of the source
+  prefix engine has 68.9 ps of slack and that of the destination engine
+  misses by 2.0 ps, both from the manager's group table register through the
+  stage 3 compare to the stage 4 label register (+33.3 ps and +67.4 ps in the
+  run before). The worst of esn_resolve has 59.7 ps, from the host's write
+  address register through the column select to the registered column info.
+  The layout estimate of the whole design met by 98.2 ps in that run.
 
 Protection
 ----------
 
-* Placement passes over a block with a bad column metadata entry, but checks
-  the block only when it scans it. A bit that flips in that block after the
-  scan and before a shift moves its column is copied with fresh parity, and
-  the shift writes the rule table of the rule index it read. The update
-  checker's ``a_shift_source_good`` fires in that case in simulation.
-* After an eviction has moved a rule out of a MAC block, a metadata entry of
-  that block that turns bad before the MAC rule is placed again ends the
-  command with TABLE_ERROR after the eviction, so that refused command has
-  changed the table. No test flips an entry in that window.
+* A metadata entry that turns bad after the placement scan and before a
+  shift or eviction moves its column ends the command with TABLE_ERROR, and
+  the moves made before it stay (interface document, Placement). So does an
+  entry of the MAC block that an eviction has left, turning bad before the
+  MAC rule's second search. Such a refused command has moved rules without
+  changing any lookup result, and its STS_PASSES is not 0. The update unit
+  test flips an entry in each of these windows. The case of the entry that
+  turns bad before the second search has the outcome the earlier RTL already
+  had, so on that RTL it fails only through the update checker's rule that a
+  refused command posts no passes, which the specification no longer makes.
+* The flips of the update unit test are timed from the engine's own
+  placement results and sequencer state, because no port shows these
+  windows. The top-level testbench and its placement predictor have no case
+  for them. These cases have run in the simulator only (``update_s1`` and
+  ``update_place_full``); a Verilator build of ``update_s1`` with them was
+  started but not finished.
 * REBUILD_RULE refuses when the metadata of the rule's column reads bad, and
   delete, modify and move refuse a rule whose rule-table entry reads bad. A
   rule with both entries bad (two faults) therefore has no way back but a
@@ -174,6 +225,14 @@ Protection
 
 Behaviour to note
 -----------------
+
+* A prefix manager gets at most one update slot every three cycles, because
+  its request and grant pass through registers in esn_update. At full key
+  load the spacing rule allows one in eight anyway, so only updates with few
+  keys run slower.
+* The command engine takes a command at the earliest in the second idle
+  cycle after the previous status, because its ready is registered and waits
+  a cycle after each status push.
 
 * A persistent error is logged again after each pop of its entry, and sets
   IRQ_STATUS bit 1 each time, until it is repaired.
@@ -212,15 +271,24 @@ Behaviour to note
 Verification
 ------------
 
-* STS_PASSES is checked only for commands that a test pushes on its own. The
-  status poller does not read it, so the back-to-back and random commands of
-  ``full_openflow`` and the other tests are not checked for their pass count.
-* The predictor takes the higher column when two eviction candidates of one
-  block both cost 0 (the rule ranks between two adjacent rules without MAC
-  match). The interface document's tie rule (earlier block, then the upper
-  side) does not say which of the two is meant, and no test reaches the case.
-  A modify that turns a rule sitting in a MAC block into a MAC rule, which
-  evicts its own old version, is not predicted either.
+* STS_PASSES is checked for every status read with it, from the column map
+  that the model builds from reset (verification plan, Cover points). The
+  status poller reads it only before insert, modify and move statuses, so the
+  0 of a delete, counter read or repair status is checked only where a test
+  pushes the command on its own.
+* Two eviction candidates of one block can both cost 0 (the rule ranks
+  between two adjacent rules without MAC match). The interface document's
+  tie rule (earlier block, then the upper side) does not say which of the
+  two is meant. The status check accepts the pass count of either and
+  follows the one whose count was read, but the tests that predict a whole
+  command (``place_step``) take the higher column.
+* A modify that turns a rule sitting in a MAC block into a MAC rule, which
+  may evict its own old version (a third candidate of cost 0 in
+  ``mac_evict``), is not predicted. Its pass count is not checked, and the
+  model's map stays unknown until the next full read of COLUMN_INFO. A test
+  that never reads the whole map checks no pass count after such a modify,
+  or after a tie whose two outcomes give the same count. ``mac_evict`` reads
+  the map after each of its steps for this reason.
 * ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
   on the reduced build only, because the metadata flip is built for that
   build. A flipped priority bit is not tested in placement.
@@ -241,14 +309,12 @@ Verification
 * Line and branch coverage leaves out the tests on the full-size file list,
   because they run in the simulator only. The figure comes from the unit
   tests and the reduced build, which reach the same source lines.
-* Cover points that no run hits yet are waived, each with its reason, in
-  ``dv/cover_waivers``. The shift-count and eviction points wait for
-  STS_PASSES in the design, the metadata TABLE_ERROR point for a test that
-  calls ``cover_meta_table_error``, and the cuckoo path point of two moves
-  for an insert that makes such a path (``cuckoo_hot`` seed 1 made paths of
-  one). The one-move point (``cuckoo_hot``), the three-move point
-  (``cuckoo_chain``) and the MAC stride repair point (``repair_mac``) are no
-  longer waived, but no coverage run has read them yet.
+* No cover point is waived. The shift count of 0, the eviction point, the
+  metadata TABLE_ERROR point and the cuckoo path point of two moves were
+  last to go, each once a simulator run had printed it (``place_meta_bad``,
+  ``mac_evict`` and ``cuckoo_chain``). Like the one-move, three-move and MAC
+  stride repair points before them, they have not yet been read by a
+  coverage report, which needs the Verilator runs as well.
 * ``make ci`` with the shared test run has been timed once only, on a
   machine loaded well past its 8 cores, where it took 89 minutes and the
   top-level Verilator model build and the full-size runs reached the
@@ -317,9 +383,10 @@ Verification
   with another search order that still meets the interface would fail
   ``cuckoo_bound``.
 * Every checked cuckoo insert that moves entries samples
-  ``cover_cuckoo_path`` with the number of entries that changed place. Of
-  the tests with that call ``cuckoo_hot`` (seed 1) and ``cuckoo_chain``
-  (seed 3) have run; they sampled paths of one move and of three or more.
+  ``cover_cuckoo_path`` with the number of entries that changed place.
+  ``cuckoo_hot`` (seed 1) sampled paths of one move, and ``cuckoo_chain``
+  (seed 1) paths of two and of three or more. The path of two comes from a
+  directed last phase of ``cuckoo_chain`` in an IPv4 /20 source group.
 * The tests of MAC stride, parity-bit and reference-count faults and of the
   zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)

@@ -667,17 +667,67 @@ samples ``cg_command`` and the placement and repair points.
    * - ``cg_table_error``
      - ``table_error``: TABLE_ERROR from bad column metadata, sampled by
        ``cover_meta_table_error`` with the code of a command that a test
-       expects to fail that way
+       expects to fail that way (the insert and the move of place_meta_bad
+       that find no other block)
    * - ``cg_cuckoo``
      - ``cuckoo_path``: displacement paths of one, two, and three or more
        moves, sampled by ``cover_cuckoo_path`` from the cuckoo tests' own hash
-       computation
+       computation. The last phase of cuckoo_chain builds a chain of two
+       moves in a group of IPv4 /20 source prefixes of its own
 
 The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
 
 STS_PASSES is read before the pop of each insert, modify and move status,
-only when a read of it at start-up answers OKAY.
+only when a read of it at start-up answers OKAY. The placement and
+full-size tests, which pop the status of a command pushed alone themselves,
+read it for every opcode. Every word read is checked in the status
+check before it is sampled: an OK insert, modify or move must post the pass
+count and eviction bit of the interface document (Placement), and every
+other status must post 0.
+
+The model predicts the pass count from a column map of its own. The map is
+empty after reset and each OK status changes it as the Placement rules say,
+back-to-back and random commands included. A block is passed over while a
+committed column of it holds metadata that a test has flipped, until a
+placement writes that column. Each time the testbench reads the whole map
+through COLUMN_INFO with no command running, the model's map must agree
+with it. The rules leave two cases open. Two eviction candidates of one
+block can have the same cost and side (the columns on both sides of the new
+rule's place, cost 0). Then either outcome's word passes, and the map follows
+the one that gives the word read, or becomes unknown when both give the same
+word or none was read. A modify or move whose old column ties with them, or
+that would evict its own old version, is not predicted at all, and its word
+is not checked. An unknown map stays so until
+the next full read, which the model then takes over unless a committed
+column holds flipped metadata there. Each test prints how many statuses
+were checked and how many placements were left unpredicted.
+
+The pass-count check and the map comparison were each run once against a
+broken copy, outside the repository, and failed there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - broken copy
+     - seen
+   * - mac_evict
+     - mutant m041 of the mutant table (update status post, eviction test
+       inverted)
+     - STS_PASSES 0x0001_0001 for the first insert of the fill
+   * - updates
+     - the model's pass count one too high
+     - STS_PASSES 1 where 2 was expected
+   * - place_near_side
+     - the model's map keeping deleted rules
+     - an OK insert where the model's map gives RULES_FULL
+   * - place_near_side
+     - the model's map giving each placed rule the wrong priority
+     - COLUMN_INFO disagreeing with the model's map after the fill
+
+cuckoo_chain was run once with its two-move phase expecting three moves
+and failed there.
 
 Every run that passes prints one line per bin it hit (``COVER`` followed by
 the bin's name as Verilator gives it and the count) and a closing line with
@@ -993,6 +1043,10 @@ repository, and failed there:
    * - ``esn_update_slot``: the pass ending after step 511, its last step
        never requested
      - ``a_valid_after_pass`` and ``a_commit_after_pass`` in smoke
+   * - ``esn_bvmem_stride``: the error report registered on every cycle,
+       not only on an advance
+     - ``report_after_advance`` in the bit-vector unit test, with the unit
+       test's own report check removed
 
 The commit proof was run on broken copies as well, and failed on each. A
 search from reset cannot reach a commit in the real build, so the table

@@ -146,17 +146,17 @@ module esn_resolve
   // COLUMN METADATA
   // Metadata is data and is not reset. Init slots zero index arg of every
   // block, so every entry has good parity before the first key.
-  esn_meta_entry_t [NumCols-1:0] meta_q;
-  esn_meta_entry_t               meta_write;
-  logic                          heal_now;
-  logic          [ColIndexW-1:0] heal_column_q;
-  logic          [BlockColW-1:0] init_index;
+  esn_meta_entry_t [  NumCols-1:0] meta_q;
+  esn_meta_entry_t                 meta_write;
+  logic                            heal_now;
+  logic            [ColIndexW-1:0] heal_column_q;
+  logic            [BlockColW-1:0] init_index;
 
   assign init_index = intake_slot[StageMetaSelect].arg[BlockColW-1:0];
 
   always_comb begin
-    meta_write.prio = update_resolve_meta.prio;
-    meta_write.rule = update_resolve_meta.rule;
+    meta_write.prio   = update_resolve_meta.prio;
+    meta_write.rule   = update_resolve_meta.rule;
     meta_write.parity = ^{update_resolve_meta.prio, update_resolve_meta.rule};
   end
 
@@ -221,7 +221,7 @@ module esn_resolve
     if (intake_adv) begin
       for (int block = 0; block < NumBlocks; block++) begin
         if (idle_s7) begin
-          first_s8_q[block].hit <= 1'b0;
+          first_s8_q[block].hit   <= 1'b0;
           first_s8_q[block].index <= intake_slot[StageFirstHit].arg[BlockColW-1:0];
         end else begin
           first_s8_q[block] <= first_hit(hit_s7_q[block*BlockCols+:BlockCols]);
@@ -257,8 +257,8 @@ module esn_resolve
       parity_s8[block] = 1'b0;
       cand_s8[block].hit = first_s8_q[block].hit;
       if (first_s8_q[block].hit || check_s8_q[block]) begin
-        cand_s8[block].prio   = meta_q[column].prio;
-        cand_s8[block].rule   = meta_q[column].rule;
+        cand_s8[block].prio = meta_q[column].prio;
+        cand_s8[block].rule = meta_q[column].rule;
         cand_s8[block].column[ColIndexW-1:0] = column;
         parity_s8[block] = meta_q[column].parity;
       end
@@ -267,7 +267,7 @@ module esn_resolve
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
-      cand_s9_q <= cand_s8;
+      cand_s9_q   <= cand_s8;
       parity_s9_q <= parity_s8;
     end
   end
@@ -302,7 +302,7 @@ module esn_resolve
     end
   end
 
-  assign meta_error_s9 = key_s9 && (|meta_bad_s9);
+  assign meta_error_s9  = key_s9 && (|meta_bad_s9);
   assign meta_report_s9 = (key_s9 || idle_s9) && (|meta_bad_s9);
 
   // PLACEMENT REPORTS
@@ -326,16 +326,29 @@ module esn_resolve
     end
   end
 
+  // The report is registered, so it reaches the scrubber one cycle after
+  // its advance and no path runs from the advance straight to the port.
+  esn_err_rpt_t scrub_report_s9;
+  esn_err_rpt_t scrub_report_s10_q;
+
   always_comb begin
-    resolve_scrub_err = '0;
+    scrub_report_s9 = '0;
     if (key_report) begin
-      resolve_scrub_err.valid = 1'b1;
-      resolve_scrub_err.table_id = TblMeta;
-      resolve_scrub_err.row = ErrRowW'(meta_bad_column_s9);
+      scrub_report_s9.valid = 1'b1;
+      scrub_report_s9.table_id = TblMeta;
+      scrub_report_s9.row = ErrRowW'(meta_bad_column_s9);
     end else if (place_send) begin
-      resolve_scrub_err.valid = 1'b1;
-      resolve_scrub_err.table_id = TblMeta;
-      resolve_scrub_err.row = ErrRowW'(place_hold_q.column);
+      scrub_report_s9.valid = 1'b1;
+      scrub_report_s9.table_id = TblMeta;
+      scrub_report_s9.row = ErrRowW'(place_hold_q.column);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_report_s10_q <= '0;
+    end else begin
+      scrub_report_s10_q <= scrub_report_s9;
     end
   end
 
@@ -354,11 +367,11 @@ module esn_resolve
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      heal_valid_q <= 1'b0;
+      heal_valid_q  <= 1'b0;
       heal_column_q <= '0;
-      meta_open_q <= 1'b0;
+      meta_open_q   <= 1'b0;
     end else if (intake_adv) begin
-      heal_valid_q <= meta_report_s9;
+      heal_valid_q  <= meta_report_s9;
       heal_column_q <= meta_bad_column_s9;
       if (commit_s8) begin
         meta_open_q <= 1'b0;
@@ -424,15 +437,21 @@ module esn_resolve
       resolve_update_block_bad[column] = 1'b0;
       if (valid_q[index]) begin
         resolve_update_block_info[column].valid = 1'b1;
-        resolve_update_block_info[column].prio  = meta_q[index].prio;
-        resolve_update_block_info[column].rule  = meta_q[index].rule;
+        resolve_update_block_info[column].prio = meta_q[index].prio;
+        resolve_update_block_info[column].rule = meta_q[index].rule;
         resolve_update_block_bad[column] = ^meta_q[index];
       end
     end
   end
 
+  // HOST COLUMN READ
+  // The host drives the column that COLUMN_SELECT holds from the next cycle,
+  // and the answer is registered here, so a read still sees the selected
+  // column while the column select has a whole cycle.
   logic host_in_range;
   logic [ColIndexW-1:0] host_index;
+  esn_col_info_t host_info;
+  esn_col_info_t host_info_q;
 
   assign host_index = host_resolve_column[ColIndexW-1:0];
 
@@ -443,17 +462,27 @@ module esn_resolve
   end
 
   always_comb begin
-    resolve_host_column_info = '0;
+    host_info = '0;
     if (host_in_range && valid_q[host_index]) begin
-      resolve_host_column_info.valid = 1'b1;
-      resolve_host_column_info.prio  = meta_q[host_index].prio;
-      resolve_host_column_info.rule  = meta_q[host_index].rule;
+      host_info.valid = 1'b1;
+      host_info.prio  = meta_q[host_index].prio;
+      host_info.rule  = meta_q[host_index].rule;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_info_q <= '0;
+    end else begin
+      host_info_q <= host_info;
     end
   end
 
   // OUTPUTS
-  assign resolve_valid      = valid_q;
-  assign resolve_lookup_s11 = lookup_s11_q;
-  assign resolve_lookup_s12 = lookup_s12_q;
+  assign resolve_valid            = valid_q;
+  assign resolve_scrub_err        = scrub_report_s10_q;
+  assign resolve_host_column_info = host_info_q;
+  assign resolve_lookup_s11       = lookup_s11_q;
+  assign resolve_lookup_s12       = lookup_s12_q;
 
 endmodule

@@ -16,6 +16,11 @@ module esn_pfx_checker
     input logic         [NumGroups-1:0]             group_hit_s4,
     input logic         [NumGroups-1:0][LabelW-1:0] group_label_s4,
     input logic                                     pfx_resolve_error_s4,
+    input logic                                     key_s3,
+    input logic                                     idle_s3,
+    input logic                                     probe_s3,
+    input logic                                     read_s3,
+    input logic                                     scan_s3,
     input esn_err_rpt_t                             pfx_scrub_err,
     input esn_pfx_rsp_t                             pfx_pfxmgr_rsp
 );
@@ -35,6 +40,21 @@ module esn_pfx_checker
   );
   assign stage2_write = slot_is(intake_slot[StageBucketRead], UopPfxWrite);
 
+  // STAGE 3 DECODE
+  // The engine keeps its own copy of the stage 3 slot kinds.
+  a_stage3_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (key_s3 == (intake_slot[StageBucketCheck].kind == SlotKey))
+      && (idle_s3 == (intake_slot[StageBucketCheck].kind == SlotIdle))
+      && (probe_s3 == slot_is(
+      intake_slot[StageBucketCheck], UopPfxProbe
+  )) && (read_s3 == slot_is(
+      intake_slot[StageBucketCheck], UopPfxRead
+  )) && (scan_s3 == slot_is(
+      intake_slot[StageBucketCheck], UopPfxScan
+  )))
+  else $fatal(1, "stage 3 decode differs from the slot in stage 3");
+
   // HIT LABELS
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
     a_hit_label_s3 :
@@ -49,21 +69,34 @@ module esn_pfx_checker
   end
 
   // RESPONSES
+  // The response is registered and follows its advance by one cycle.
   a_rsp_on_own_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_pfxmgr_rsp.valid |-> intake_adv && (stage3_op || stage2_write))
+  assert property (@(posedge clk) disable iff (!rst_n) pfx_pfxmgr_rsp.valid |-> $past(
+      intake_adv && (stage3_op || stage2_write)
+  ))
   else $fatal(1, "prefix response without an update slot of this engine");
 
   a_rsp_on_every_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      intake_adv && (stage3_op || stage2_write) |-> pfx_pfxmgr_rsp.valid)
+      intake_adv && (stage3_op || stage2_write) |=> pfx_pfxmgr_rsp.valid)
   else $fatal(1, "update slot of this engine left without a response");
+
+  // the manager reads the probe hits in the cycle after the response
+  a_probe_hits_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe) |=>
+      $stable(
+      pfx_pfxmgr_rsp.probe_hit
+  ) && $stable(
+      pfx_pfxmgr_rsp.probe_label
+  ))
+  else $fatal(1, "probe hits changed in the cycle after the probe response");
 
   // ERROR REPORTS
   a_report_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_scrub_err.valid |-> intake_adv
-      && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle}))
+  assert property (@(posedge clk) disable iff (!rst_n) pfx_scrub_err.valid |-> $past(
+      intake_adv && (intake_slot[StageBucketCheck].kind inside {SlotKey, SlotIdle})
+  ))
   else $fatal(1, "scrub report outside an advancing key or idle slot");
 
   a_error_on_key :
@@ -86,6 +119,11 @@ bind esn_pfx esn_pfx_checker #(
     .group_hit_s4        (group_hit_s4),
     .group_label_s4      (group_label_s4),
     .pfx_resolve_error_s4(pfx_resolve_error_s4),
+    .key_s3              (key_s3),
+    .idle_s3             (idle_s3),
+    .probe_s3            (probe_s3),
+    .read_s3             (read_s3),
+    .scan_s3             (scan_s3),
     .pfx_scrub_err       (pfx_scrub_err),
     .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)
 );

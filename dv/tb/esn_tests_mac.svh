@@ -25,10 +25,14 @@ function automatic logic [PrioW-1:0] fill_prio(int unsigned rule);
   return 16'(5000 - 4 * rule);
 endfunction
 
+// The whole map is read after each step. It must agree with the model's
+// map, and it sets that map again where an eviction tie or a modify that
+// evicts its own old version left it unknown.
 task automatic mac_step(input esn_cmd_t c, input esn_status_e want, inout duration_t stats);
   esn_status_e code;
   run_cmd(c, code);
   if (code != want) fail($sformatf("status %0d, wanted %0d for %s", code, want, cmd_text(c)));
+  read_columns();
   if (code == StOk) begin
     stats.count++;
     stats.total += last_duration;
@@ -53,6 +57,7 @@ task automatic test_mac_evict();
   direct = '{0, 0, 0};
 
   // FILL
+  /* verilator unroll_disable */
   for (int i = 0; i < NumRules; i++) insert_rule(i, fill_prio(i), action_of(i), port_spec(i));
   wait_commands();
   require(code_count[StOk] == NumRules,
@@ -60,6 +65,7 @@ task automatic test_mac_evict();
 
   // Keys for every rule and every DMAC rule to come, so the scoreboard sees
   // each evicted and shifted rule while it is copied.
+  /* verilator unroll_disable */
   for (int i = 0; i < NumRules; i++) key_list.push_back(gen.key_for_spec(port_spec(i)));
   for (int j = 0; j < 8; j++) key_list.push_back(gen.key_for_spec(dmac_port_spec(j)));
   for (int j = 0; j < 16; j++) key_list.push_back(gen.random_key());
@@ -73,12 +79,14 @@ task automatic test_mac_evict();
   // The first freed column ends its block, so the rule evicted into it needs
   // no shift; the other two leave one and two columns to shift.
   freed = '{BlockCols - 1, 2 * BlockCols - 2, 3 * BlockCols - 3};
+  /* verilator unroll_disable */
   foreach (freed[i]) push_when_room(make_cmd(OpDelete, freed[i], 0, 0, any_spec()));
   wait_commands();
 
   // EVICTIONS
   // Each DMAC rule ranks just above a rule of the MAC block, which is the
   // one evicted, and then takes that rule's column.
+  /* verilator unroll_disable */
   foreach (freed[i]) begin
     c = make_cmd(OpInsert, freed[i], fill_prio(first_mac + 10 * i) + 2, action_of(freed[i]),
                  dmac_port_spec(i));

@@ -177,6 +177,8 @@ module tb_esn_acl;
   int unsigned     cmd_requests_taken;
   int unsigned     cmd_requests_done;
   bit              passes_register;  // STS_PASSES answers OKAY in this design
+  int unsigned     passes_checked;
+  int unsigned     passes_open;  // OK placements the model's map does not fix
 
   // SCOREBOARD STATE
   typedef struct {
@@ -398,6 +400,7 @@ module tb_esn_acl;
   endfunction
 
   function automatic void print_cover();
+    /* verilator unroll_disable */
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     $display("COVER END %0d", cover_hits.num());
   endfunction
@@ -407,6 +410,7 @@ module tb_esn_acl;
     $display("FAIL %s seed %0d cycle %0d", test_name, seed, cycle);
     $display("  %s", what);
     $display("  last commands:");
+    /* verilator unroll_disable */
     foreach (cmd_log[i]) $display("    %s", cmd_log[i]);
     $fatal(1, "%s: %s", test_name, what);
   endfunction
@@ -651,6 +655,8 @@ module tb_esn_acl;
   function automatic void check_status(input esn_cmd_t cmd, input esn_sts_t sts, input int unsigned push_key,
                                        input longint passes = -1);
     ref_codes_t allowed;
+    bit         checked;
+    string      why;
     if (sts.seq != cmd.seq || sts.rule != cmd.rule || sts.opcode != cmd.opcode)
       fail($sformatf("status seq %0d rule %0d opcode %0d, expected seq %0d rule %0d opcode %0d",
                      sts.seq, sts.rule, sts.opcode, cmd.seq, cmd.rule, cmd.opcode));
@@ -659,6 +665,13 @@ module tb_esn_acl;
       fail($sformatf("status %0d for %s%s, allowed codes 0x%08h", sts.code, cmd_text(cmd),
                      cmd.opcode inside {[OpRepairOpen : OpRebuildLabel]} ? {" ", target_text(cmd.target)} : "",
                      allowed));
+    if (passes >= 0) begin
+      if (!model.check_passes(cmd, sts.code, 32'(passes), checked, why))
+        fail($sformatf("STS_PASSES 0x%08h for %s with status %0d: %s", 32'(passes), cmd_text(cmd),
+                       sts.code, why));
+      if (checked) passes_checked++;
+      else passes_open++;
+    end
     model.apply(cmd, sts.code, push_key);
     code_count[sts.code[4:0]]++;
     last_code = sts.code;
@@ -823,6 +836,7 @@ module tb_esn_acl;
       default: begin
         if (live_version != int'(model.version)) begin
           live_rules.delete();
+          /* verilator unroll_disable */
           foreach (model.rules[i]) if (model.rules[i].valid) live_rules.push_back(i);
           live_version = int'(model.version);
         end
@@ -913,9 +927,11 @@ module tb_esn_acl;
     dequeue_polling = 0;
     keys.clear_log();
     model.reset();
+    /* verilator unroll_disable */
     foreach (code_count[i]) code_count[i] = 0;
     model_hits = 0;
     model_misses = 0;
+    /* verilator unroll_disable */
     foreach (rule_hits[i]) begin
       rule_hits[i] = 0;
       rule_bytes[i] = 0;
@@ -978,6 +994,10 @@ module tb_esn_acl;
     if (dequeue_register)
       $display("%s: %0d CMD_DEQUEUED reads shortened %0d key windows", test_name, dequeue_reads,
                dequeue_tightened);
+    if (passes_register)
+      $display("%s: STS_PASSES checked for %0d statuses, %0d placements not predicted%s", test_name,
+               passes_checked, passes_open,
+               (model.placement_lost != "") ? {", map last lost at ", model.placement_lost} : "");
     if (latency >= 0)
       $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
     else $display("%s: latency not measured (no key with res_ready held high)", test_name);
@@ -993,8 +1013,10 @@ module tb_esn_acl;
                             input logic [PrioW-1:0] prios[$]);
     longint unsigned order[$];
     int unsigned n;
+    /* verilator unroll_disable */
     foreach (specs[i]) order.push_back({16'b0, 16'(~prios[i]), 16'(indices[i]), 16'(i)});
     order.sort();
+    /* verilator unroll_disable */
     foreach (order[i]) begin
       n = order[i][15:0];
       insert_rule(indices[n], prios[n], action_of(indices[n]), specs[n]);
@@ -1004,7 +1026,9 @@ module tb_esn_acl;
   // TEST GROUPS
   // A file list may build the testbench for one group of tests. Verilator
   // converts every task that a test calls into one coroutine, so a model of
-  // every group at once takes it far longer than one model per group.
+  // every group at once takes it far longer than one model per group. Loops
+  // over columns, rules and blocks carry unroll_disable for the same reason,
+  // because an unrolled body is copied again into every inlined call.
 `ifndef ESN_TESTS_GROUP
 `define ESN_TESTS_LOOKUP
 `define ESN_TESTS_PROTECTION
@@ -1081,6 +1105,8 @@ module tb_esn_acl;
     dequeue_idle = 1;
     dequeue_register = 0;
     passes_register = 0;
+    passes_checked = 0;
+    passes_open = 0;
     dequeue_polling = 0;
     dequeue_reads = 0;
     dequeue_tightened = 0;
@@ -1110,6 +1136,7 @@ module tb_esn_acl;
     stall_in_command = 0;
     last_code = StOk;
     last_status_cycle = 0;
+    /* verilator unroll_disable */
     foreach (code_count[i]) code_count[i] = 0;
     model.table_error_allowed = 0;
     clear_tb_state();

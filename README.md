@@ -80,7 +80,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 45 ps; the netlist report misses by 142 ps, 1,027 endpoints under 150 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 10 of 11 units routed with no DRC violation, and 9 of them proved equal to the RTL; 6 meet at both corners; 4 miss on port-to-port paths; 1 not laid out (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides), and 10 of them proved equal to the RTL; 7 meet at both corners; 4 miss on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
@@ -192,14 +192,14 @@ to the update engine and its error report were registered.
 | esn_intake | 10,285 | 0 | 59.7 | 20.2 | 188.5 | 17.8 | all nets, 0, equal | pass |
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
-| esn_host | 19,644 | 0 | 492.9 | 27.6 | 796.0 | 18.3 | all nets, 0, equal | pass |
+| esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 43,289 | 4 | 9.7 | 29.1 | 155.6 | 12.2 | all nets, 0, no answer in 3,600 s | fails equivalence |
 | esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
 | esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
-| esn_range | 70,058 | 10 | 16.6 | -101.4 | 91.4 | -156.8 | all nets, 0, equal | fails hold |
-| esn_pfx | 54,132 | 96 | -564.4 | 27.4 | -159.9 | 3.7 | all nets, 0, equal | fails setup |
-| esn_resolve | 65,293 | 0 | -317.0 | 47.0 | -52.1 | 11.0 | all nets, 0, equal | fails setup |
-| esn_bvmem | 104,344 synthesized | | | | | | not laid out | open |
+| esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
+| esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
+| esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
+| esn_bvmem_stride, for esn_bvmem | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
 its top-level test in the simulator from unknown state, with every control
@@ -207,5 +207,9 @@ output low in reset and known after it.
 
 The destination prefix engine differs from the source engine only in a
 parameter and is not laid out again, and the reset synchronizer (two
-registers) is not laid out. What fails or was not run is in
+registers) is not laid out. esn_bvmem (100,341 cells synthesized) is past
+the size of one layout, so one of its two-bank strides (`esn_bvmem_stride`,
+`make pnr-esn_bvmem_stride`) stands for it. Its setup miss is on paths from
+the stride's inputs to its repair outputs, which in the whole unit end on a
+register. What fails or was not run is in
 [doc/known_issues.rst](doc/known_issues.rst).
