@@ -343,9 +343,11 @@ Verification
   Verilator once, on a machine at a load average of 40 to 60. Only the
   lookup and protection models were built, with the test runner's
   conversion options, and most of their C++ was compiled at -O0 rather than
-  at -O2 and -O1, to save time. The optimisation level changes no
+  at the runner's levels, to save time. The optimisation level changes no
   behaviour, but the tests ran slower than a CI build would run them. Each
-  test ran with the runner's own command line, seed and plusargs.
+  test ran with the runner's own command line, seed and plusargs. The run
+  used the RTL and testbench from before the later changes to the update
+  engine, range tables and testbench, so it does not cover those.
 
   * Passed in Verilator: ``ref_model``, ``smoke``, ``random`` (seed 1),
     ``reset_traffic``, ``throughput``, ``queue_full``, ``rejects``,
