@@ -337,8 +337,8 @@ Verification
   that copy against their own data, so a bin that only full-size runs reach
   is checked only by its name.
 * Verilator puts every top-level test into one coroutine of over 100,000
-  lines. The model builds compile that file at -O0 and the rest at -O2, so
-  the test code itself runs unoptimised.
+  lines. The model builds compile that file and the other one-time code at
+  -O0 and the rest at -O1, so the test code itself runs unoptimised.
 * The group models of the reduced top-level testbench have been run in
   Verilator once, on a machine at a load average of 40 to 60. Only the
   lookup and protection models were built, with the test runner's
