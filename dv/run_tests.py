@@ -168,9 +168,8 @@ def build_key(test):
 # Every model build gets all cores, because the builds only overlap at the
 # start and the largest one would otherwise compile alone on one core. The
 # generated C++ is split into many files, which the model's makefile compiles
-# in parallel at OPT_FAST and OPT_SLOW. The compile of the models costs more
-# processor time than their runs, so the clocked logic is compiled at -O1 and
-# the code that runs once at -O0. Verilator puts every test of a top-level
+# in parallel at OPT_FAST and OPT_SLOW. To keep the compile short, the clocked
+# logic is compiled at -O1 and the code that runs once at -O0. Verilator puts every test of a top-level
 # test group into one coroutine, and a file that holds initial or coroutine
 # code longer than HUGE_FUNCTION_LINES is compiled at HUGE_FUNCTION_OPT.
 VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
