@@ -251,8 +251,8 @@ module esn_commit_props
   assign in_pass_tail = state == SeqPass || state == SeqActRead || state == SeqActWait
       || state == SeqActWrite || state == SeqMeta || state == SeqCountClear;
   assign in_place_flow = in_pass_tail || state == SeqPlace || state == SeqEvictPlace
-      || state == SeqShiftStart || state == SeqShiftRead || state == SeqShiftWrite
-      || state == SeqShiftDone;
+      || state == SeqShiftStart || state == SeqShiftCheck || state == SeqShiftRead
+      || state == SeqShiftWrite || state == SeqShiftDone;
 
   // opcodes each state can run
   always_comb begin
@@ -330,10 +330,10 @@ module esn_commit_props
 
   assign in_search = state == SeqPlace || state == SeqEvictPlace;
   assign walk_ok = (!u_update.u_place.evict_step_q || u_update.u_place.evict_walk_q)
-      && (!u_update.shift_q || (in_place_flow || state == SeqCommit || state == SeqDrain)
-      && opcode != OpDelete)
-      && (!(state == SeqShiftStart || state == SeqShiftRead || state == SeqShiftWrite)
-      || u_update.shift_q)
+      && (!u_update.shift_q || (in_place_flow || state == SeqCommit || state == SeqDrain
+      || (state == SeqStatus && u_update.entered_q)) && opcode != OpDelete)
+      && (!(state == SeqShiftStart || state == SeqShiftCheck || state == SeqShiftRead
+      || state == SeqShiftWrite) || u_update.shift_q)
       && (state != SeqShiftDone || !u_update.shift_q)
       && (state != SeqPlace || !u_update.place_started_q || !u_update.u_place.other_q)
       && (state != SeqEvictPlace || !u_update.place_started_q || u_update.u_place.other_q)
@@ -420,6 +420,14 @@ module esn_commit_props
       && (!tracked || pending || state != SeqPass || u_update.step_q == '0 || open_q)
       && (!tracked || pending || !passed || (finished_q && !open_q));
 
+  // The prefix manager request is registered on its way to the intake.
+  logic pm_request_ok;
+
+  assign pm_request_ok = !u_update.u_pm.pm_req_q.valid
+      || (u_update.u_pm.pm_req_q.uop >= UopRowRead && u_update.u_pm.pm_req_q.uop <= UopPfxScan);
+
+  i_cmd_ready : assert property (@(posedge clk)
+      !rst_n || !u_update.cmd_ready_q || state == SeqIdle);
   i_opcode : assert property (@(posedge clk) !rst_n || opcode_q == opcode);
   i_flow : assert property (@(posedge clk) !rst_n || flow_ok);
   i_request : assert property (@(posedge clk) !rst_n || request_ok);
@@ -431,5 +439,6 @@ module esn_commit_props
   i_line_slots : assert property (@(posedge clk) !rst_n || (line_order_ok && line_ok));
   i_operands : assert property (@(posedge clk) !rst_n || operand_ok);
   i_tracker : assert property (@(posedge clk) !rst_n || tracker_ok);
+  i_pm_request : assert property (@(posedge clk) !rst_n || pm_request_ok);
 
 endmodule
