@@ -447,9 +447,9 @@ Verification
   to 11 s of processor time.
 * The commit proof is now in ``make formal``. Its earlier PDR run had
   spent over two minutes of processor time without finishing. The harness
-  now closes by k-induction, and four runs of ``make formal-esn_commit`` on
-  the loaded development machine took 33 to 35 s of processor time and 48
-  to 63 s of wall time.
+  now closes by k-induction, and two runs of ``make formal-esn_commit`` on
+  the loaded development machine took 34 and 35 s of processor time and 56
+  and 79 s of wall time.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the

@@ -977,9 +977,13 @@ proof rests on the ``i_`` invariants of its harness. They tie the
 sequencer's state and step count to the opcode it runs, the pending slot
 request, the pass and commit slots in the line (steps in order, no pass
 behind a commit), the tracker, the posted pass and commit operands, and the
-placement search and shift walk. Four runs of ``make formal-esn_commit``
-took 33 to 35 s of processor time (48 to 63 s of wall time) on the loaded
-development machine, with Boolector. Yices took 60 s on the same harness,
+placement search and shift walk. They also hold the registered command
+ready to the idle state, the engine's registered copy of a prefix manager's
+request to the slot operations the managers may ask for, and a shift walk
+that a bad moved column ends to the first cycle of the status state. Two
+runs of ``make formal-esn_commit`` on the current engine took 34 and 35 s
+of processor time (56 and 79 s of wall time) on the loaded development
+machine, with Boolector. Yices took 60 s on the same harness,
 and PDR had proved 6 of its 13 assertions after 104 s and was stopped.
 
 Each proof has a copy in concurrent assertions, bound into the design for
