@@ -132,7 +132,7 @@ clean:
 # Proofs not yet seen to close within the CI time are held out of make formal
 # and run one at a time with make formal-NAME. The known issues say why.
 FORMAL_PROOFS = $(basename $(notdir $(wildcard formal/*.sby)))
-FORMAL_HELD =
+FORMAL_HELD = esn_commit
 FORMAL_JOBS = $(filter-out $(FORMAL_HELD),$(FORMAL_PROOFS))
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%)

@@ -445,11 +445,15 @@ Verification
   machine, at a load average of 23 to 33 on eight cores, took 29 to 31 s of
   wall time and 31 s of processor time each. The reduced task alone took 8
   to 11 s of processor time.
-* The commit proof is now in ``make formal``. Its earlier PDR run had
-  spent over two minutes of processor time without finishing. The harness
-  now closes by k-induction, and four runs of ``make formal-esn_commit`` on
-  the loaded development machine took 33 to 35 s of processor time and 48
-  to 63 s of wall time.
+* The commit proof is held out of ``make formal`` again. It closed by
+  k-induction in 33 to 35 s of processor time on the update engine before
+  that engine registered its outputs to the intake, host, prefix managers
+  and scrubber and gained a metadata check before each shift. On the new
+  engine its base case passes and its induction step fails on the helper
+  invariant ``i_line_slots``, which describes the request line as it was.
+  The invariants have not yet been rewritten for the new engine, so the
+  proof says nothing about it. The simulation copy of its properties
+  (commit checker) runs in every test.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the
