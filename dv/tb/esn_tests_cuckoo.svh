@@ -609,9 +609,8 @@ task automatic cuckoo_server();
   end
 endtask
 
-`ifdef ESN_TESTS_CUCKOO
+// Tests of other groups (insert_time) run their commands through it as well.
 initial cuckoo_server();
-`endif
 
 task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
   ref_codes_t       allowed;

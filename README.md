@@ -80,7 +80,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 45 ps; the netlist report misses by 142 ps, 1,027 endpoints under 150 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides), and 10 of them proved equal to the RTL; 7 meet at both corners; 4 miss on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides) and proved equal to the RTL; 9 meet at both corners; esn_resolve and the stride miss setup on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
@@ -108,15 +108,18 @@ starts first and alongside the others, and its report comes last:
   Verilator, on the reduced build and, for the 1,024-rule tests, on the full
   build. Each Verilator model is built once, with line, branch and user
   coverage, and each test runs once; the same run serves `test` and
-  `coverage`. The full-size tests run in the simulator only (the test list
-  says so with `runs=simulator`) and start first, with a time-out of their
-  own;
+  `coverage`. The reduced-build top-level testbench is built as five models,
+  one per test group (`dv/tb/tb_lookup.f` and the other group lists),
+  because Verilator inlines every task a test calls and one model of all the
+  tests took it about an hour to convert. The model builds start first, and
+  the full-size tests, which run in the simulator only (`runs=simulator` in
+  the test list), follow with a time-out of their own;
 - `lint`: Verilator and slang on the full-size and reduced builds;
 - `elab`: synthesis reads the whole design and checks it for latches, loops
   and undriven or multiply driven nets;
 - `formal`: SymbiYosys proofs of the FIFO, the intake slot rules, the host
-  queues, the resolve result, the counters and the commit rule at small
-  sizes;
+  queues, the resolve result and the counters at small sizes. The commit
+  proof is held out (see the known issues);
 - `mutants`: 34 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst));
 - the coverage report: line and branch coverage of the RTL in Verilator, at
@@ -124,41 +127,15 @@ starts first and alongside the others, and its report comes last:
   and the testbench cover points of every run, the simulator-only full-size
   runs included. A cover point that no run hits fails the report unless
   `dv/cover_waivers` lists it with a reason;
-- the test report. A test listed in `dv/known_failing.list` is run and
-  reported but does not fail it.
+- the test report, with the processor time of every build and run summed. A
+  test listed in `dv/known_failing.list` is run and reported but does not
+  fail it.
 
 `make test` and `make coverage` each run the tests on their own and fail on
 their own criteria. `JOBS` sets the parallel jobs (the number of cores by
 default).
 
-Before the test run was shared, `make ci` took 51 to 68 minutes from a clean
-clone on 8 cores, the coverage and test stages about half an hour each. The
-shared run was timed once, with `JOBS=8` on the 8-core build machine while
-other jobs held the load average between 52 and 118, so each process got
-about a quarter of a core. It took 5,317 s and failed on time-outs that the
-load caused:
-
-- the test run took 5,307 s. The 50 reduced-build top-level tests and the
-  unit tests passed in the simulator (1 to 213 s each). The Verilator build
-  of the reduced top-level testbench and of one unit testbench reached the
-  3,600 s wall-clock build time-out, the compiler was killed for lack of
-  memory in another, and the four full-size runs reached the 3,600 s
-  wall-clock time-out after about 12 processor minutes each;
-- mutants took 721 s, and two formal proofs (intake, host) reached their
-  600 s limit;
-- the coverage and test reports took a few seconds each.
-
-Time-outs of test runs and model builds have counted processor seconds
-since then. A second `make ci` from a clean clone, on the same machine at a
-load average of about 40, had not finished when this was written: the
-mutants (34 rows) and the six full-size runs passed, the unit tests passed
-in both simulators except `vmap_s1` in Verilator (listed as known failing),
-the intake, host and resolve proofs passed their ten-minute wall-clock limit
-while they waited for the processor (each proof now has an hour), and
-Verilator's conversion of the reduced top-level testbench took 3,374
-processor seconds on one core (3,768 s of wall time) and wrote 272 MB of
-C++, whose compile had only begun. No run with `JOBS=2` was made, because the `JOBS=8` run had not
-ended by the time it would have had to start.
+CI_TIMES_PLACEHOLDER
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
@@ -196,7 +173,7 @@ which was laid out again alone on two cores after its split.
 | esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
 | esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
-| esn_update | 43,712 | 1 | 16.0 | 25.5 | 152.6 | -12.8 | all nets, 0, equal | fails hold |
+| esn_update | 47,294 | 1 | 47.4 | 32.9 | 650.0 | 19.6 | all nets, 0, equal | pass |
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
 | esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
