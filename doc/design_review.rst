@@ -273,3 +273,35 @@ CR. Each was shown with a concrete case before it was fixed.
      - Every command's status goes through one check and one cover sample,
        and the cover report counts the simulator-only runs too.
      - ``make coverage`` (cover report, ``dv/cover_waivers``)
+   * - CR5
+     - Placement checks a block's metadata when it scans the block. A bit
+       that flips in that block after the scan and before a shift moves its
+       column is copied with fresh parity, and the shift writes the rule
+       table of the rule index it read.
+     - high
+     - Every shift and the last step of an eviction read the moved column's
+       metadata again just before the move. A bad entry is never copied,
+       the command ends with TABLE_ERROR, and moves already made stay
+       (interface document, Placement).
+     - update unit test (flips after the scan, before each shift and on the
+       evicted rule's entry); update checker ``a_shift_source_good``
+   * - CR6
+     - A shift moves a rule whose rule-table entry reads bad, and writes the
+       entry back for its new column with fresh parity, so the fault is
+       sealed and REBUILD_RULE can no longer find it.
+     - high
+     - The shift writes such an entry back with bad parity, so it stays
+       flagged until it is rebuilt.
+     - update unit test (shifted rule with a bad rule-table entry)
+   * - CR7
+     - Several units had paths from an input port to an output port through
+       logic only (value-map answer, update engine ready and requests,
+       prefix engine response, resolve column info, stride and range
+       reports). At the top level such a path runs between registers of two
+       units and needs two units' share of the cycle.
+     - medium
+     - Those outputs are registered and their consumers take them a cycle
+       later where the interface allows. The block read of the resolve unit
+       by placement is left (known issues, Timing).
+     - ``make pnr`` per unit; unit tests of the value map, prefix engine,
+       resolve unit, host and update engine
