@@ -445,11 +445,12 @@ Verification
   machine, at a load average of 23 to 33 on eight cores, took 29 to 31 s of
   wall time and 31 s of processor time each. The reduced task alone took 8
   to 11 s of processor time.
-* The commit proof is now in ``make formal``. Its earlier PDR run had
+* The commit proof is back in ``make formal``. Its earlier PDR run had
   spent over two minutes of processor time without finishing. The harness
-  now closes by k-induction, and two runs of ``make formal-esn_commit`` on
-  the loaded development machine took 34 and 35 s of processor time and 56
-  and 79 s of wall time.
+  closes by k-induction, and its invariants now follow the update engine
+  with registered outputs and the metadata check before each shift. Two
+  runs of ``make formal-esn_commit`` on the loaded development machine took
+  34 and 35 s of processor time and 56 and 79 s of wall time.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the
