@@ -448,9 +448,9 @@ Verification
 * The commit proof is back in ``make formal``. Its earlier PDR run had
   spent over two minutes of processor time without finishing. The harness
   closes by k-induction, and its invariants now follow the update engine
-  with registered outputs and the metadata check before each shift. Two
+  with registered outputs and the metadata check before each shift. Three
   runs of ``make formal-esn_commit`` on the loaded development machine took
-  34 and 35 s of processor time and 56 and 79 s of wall time.
+  34 to 39 s of processor time and 56 to 79 s of wall time.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   In one such run on 8 cores the resolve proof needed 22 s of process time
   but passed its ten-minute wall-clock limit while it waited for the

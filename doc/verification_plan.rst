@@ -980,9 +980,9 @@ behind a commit), the tracker, the posted pass and commit operands, and the
 placement search and shift walk. They also hold the registered command
 ready to the idle state, the engine's registered copy of a prefix manager's
 request to the slot operations the managers may ask for, and a shift walk
-that a bad moved column ends to the first cycle of the status state. Two
-runs of ``make formal-esn_commit`` on the current engine took 34 and 35 s
-of processor time (56 and 79 s of wall time) on the loaded development
+that a bad moved column ends to the first cycle of the status state. Three
+runs of ``make formal-esn_commit`` on the current engine took 34 to 39 s
+of processor time (56 to 79 s of wall time) on the loaded development
 machine, with Boolector. Yices took 60 s on the same harness,
 and PDR had proved 6 of its 13 assertions after 104 s and was stopped.
 
