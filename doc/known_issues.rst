@@ -132,73 +132,26 @@ Timing
   again, one at a time, after the prefix response and the column info were
   registered, and esn_update after its ports were registered (above).
   esn_pfxmgr ran again after its split, alone on two cores.
-* ``make synth``, run again after the value map registered its answer and
-  its report: the layout estimate meets 2,083 ps by 45.3 ps, its latest path
-  running from a bit-vector stride row to the scrubber's report register.
-  The report of the netlist as written misses by 142.1 ps (engine 0's prefix
-  manager, state register to row register), with 1,027 endpoints under
-  150 ps. In that report the value-map entries meet by 4.7 ps at their worst
-  (the -82.4 ps path of the run below), and the worst value-map endpoint is
-  the answer register, -40.7 ps from the update engine's command register
-  through the value compare (127 value-map endpoints under 150 ps). That is
-  the same logic as the path to the update engine's own answer register in
-  the runs before, which read between -69.8 ps and +149.2 ps. The prefix
-  manager paths of this run were not looked into.
-* ``make synth``, previous run, after the value-map, prefix manager, update
-  engine and placement changes of this round: the layout estimate meets
-  2,083 ps by 43.3 ps, its latest path ending in a bit-vector stride
-  register. The report of the netlist as written (buffer trees, wires
-  estimated from cell area, no placement) misses by 82.4 ps, with 519
-  endpoints under the 150 ps that layout is expected to take, against 180 ps
-  and 1,090 endpoints before. Still short in that report:
+* ``make synth``, last run, on the RTL with every change of this round: the
+  layout estimate meets 2,083 ps by 5.0 ps, its latest path running from a
+  bit-vector stride row to the resolve unit's error register. The report of
+  the netlist as written (buffer trees, wires estimated from cell area, no
+  placement) misses by 113.7 ps, with 240 endpoints under the 150 ps that
+  layout is expected to take (1,027 and 286 in two runs of earlier RTL of
+  this round). Still short in that report:
 
-  * value-map entries to value-map entries, -82.4 ps (118 endpoints under
-    150 ps). The correction is now applied a cycle after its report from a
-    registered select, which took this path from -128.9 ps; what remains is
-    the entry's own compare and write-back;
-  * the prefix manager's state register to its row register, -78.1 ps in
-    engine 1 (278 under 150 ps) and -36.0 ps in engine 0, through the
-    response decode after the release sequence moved to its own module
-    (see the next item for the run after the manager's split);
-  * the host read data from ``s_axi_araddr``, -23.5 ps;
-  * the update engine (+149.2 ps, the command register to the registered
-    value-map answer, which was -43.1 ps to -69.8 ps before), the prefix
-    engines' stage 3 group compare (next item) and the
-    bit-vector memory (+131.2 ps) are under the 150 ps margin.
+  * value-map Ethernet entries to value-map entries, -113.7 ps (164
+    endpoints under 150 ps), the entry's own compare and write-back. The
+    same path read -60.5 ps, +4.7 ps and -82.4 ps in earlier runs of this
+    round, some on earlier RTL of the value map;
+  * the host's write strobe register through the column select merge to
+    the resolve unit's registered column info, -71.2 ps (26 endpoints).
 
-  The two reports differ by several hundred picoseconds on the same path, and
-  repeated runs on unchanged RTL moved some paths by about 100 ps, so single
-  figures are only a guide. The value-map and prefix manager paths were
-  worked on twice.
-* ``make synth`` on the RTL before the value map registered its answer, with
-  the prefix response, the scrub reports and the column info registered: in
-  the report of the netlist as written, the worst endpoint of the source
-  prefix engine has 68.9 ps of slack and that of the destination engine
-  misses by 2.0 ps, both from the manager's group table register through the
-  stage 3 compare to the stage 4 label register (+33.3 ps and +67.4 ps in the
-  run before). The worst of esn_resolve has 59.7 ps, from the host's write
-  address register through the column select to the registered column info.
-  The layout estimate of the whole design met by 98.2 ps in that run.
-* ``make synth`` after the prefix manager's split and its owner-check
-  change: the layout estimate meets 2,083 ps by 52.7 ps, its latest path
-  ending in a range-table repair register. The netlist report misses by
-  60.5 ps in the value map's Ethernet entries (101 endpoints under 150 ps),
-  with 286 endpoints under 150 ps in all. This run and the one before it
-  took the value map before it registered its answer and its report, so
-  their value-map figures are of that earlier RTL.
-  In the prefix managers the release flag and the engine's group select now
-  come from registers, so the state-to-row path is gone from the list, and
-  the row register's worst endpoint has +186.2 ps in engine 0 and +382.5 ps
-  in engine 1. Neither manager has a negative endpoint. Their worst is the
-  label free list's first-free register (+12.9 ps in engine 0 with 14
-  endpoints under 150 ps, +54.7 ps in engine 1 with 5), followed by the
-  path search's entry flags from the engine's stage 3 group register. A run
-  between the split and the owner-check change had engine 1's worst at
-  -36.8 ps, from the checked slot's select to the owner check's candidate
-  register, which is why that check now holds the slot's stored label in a
-  register. The source engine's stage 4 group label missed by 43.5 ps in
-  the last run, from the manager's group table. The owner-check change did
-  not touch that path, which had +118.7 ps in the run before it.
+  The prefix managers, prefix engines, update engine and scrubber have no
+  negative endpoint in that run. The two reports differ by several hundred
+  picoseconds on the same path, and repeated runs on unchanged RTL moved
+  some paths by about 100 ps, so single figures are only a guide. The
+  value-map entry path has been worked on three times.
 
 Protection
 ----------
@@ -342,30 +295,21 @@ Verification
   ``mac_evict`` and ``cuckoo_chain``). Like the one-move, three-move and MAC
   stride repair points before them, they have not yet been read by a
   coverage report, which needs the Verilator runs as well.
-* ``make ci`` with the shared test run has been timed once only, on a
-  machine loaded well past its 8 cores, where it took 89 minutes and the
-  top-level Verilator model build and the full-size runs reached the
-  wall-clock time-outs of that run. The half-hour aim is unconfirmed, and so
-  is a build of the top-level Verilator model with coverage and the new
-  cover groups.
-* Verilator's conversion of the reduced top-level testbench, which runs on
-  one core, took 3,374 processor seconds in the last CI rehearsal, against
-  over ten minutes before this round's tests and cover groups were added. It
-  is the longest step of ``make ci``. The model build limit is two
-  processor hours per process. Which addition made the conversion slower has
-  not been found out.
-* Each model build compiles with as many jobs as ``JOBS``, and several builds
-  overlap at the start of the test run. On the loaded machine the compiler
-  was killed for lack of memory in one of them.
+* Each model build compiles with as many jobs as ``JOBS`` and starts no new
+  compile while the load average is above ``JOBS``. Several builds overlap at
+  the start of the test run, and on a machine already loaded by other work
+  the builds then compile one file at a time.
+CI_TIME_ITEM
 * The status poller reads STS_INFO and STS_PASSES before it pops an insert,
   modify or move status, which adds two host reads to each of them.
 * The simulator's cover counts come from the testbench's own copy of each
   bin's range, not from the simulator's cover groups. Verilator runs check
   that copy against their own data, so a bin that only full-size runs reach
   is checked only by its name.
-* Verilator puts every top-level test into one coroutine of over 100,000
-  lines. The model builds compile that file and the other one-time code at
-  -O0 and the rest at -O1, so the test code itself runs unoptimised.
+* Verilator puts every top-level test of a group into one coroutine, of
+  64,000 to 372,000 lines of C++ per group model. The model builds compile
+  that file and the other one-time code at -O0 and the rest at -O1, so the
+  test code itself runs unoptimised.
 * The group models of the reduced top-level testbench have been run in
   Verilator once, on a machine at a load average of 40 to 60. Only the
   lookup and protection models were built, with the test runner's
@@ -398,11 +342,6 @@ Verification
 
   No test failed in Verilator, so no test was added to the known-failing
   list and the testbench was not changed.
-* The protection model's initial coroutine is 742,574 lines of C++, against
-  63,719 in the lookup model. Its compile at -O0 took 29 minutes of wall
-  time on the loaded machine, and the whole protection model about 50
-  minutes with one compile job. Which protection tests make the coroutine
-  that large has not been found out.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models.
 * ``cuckoo_chain`` and ``cuckoo_bound`` build their buckets from the
