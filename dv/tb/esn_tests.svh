@@ -682,6 +682,10 @@ task automatic test_prefix_edges();
   key_list.push_back(ipv6_key({1'b1, 127'b0}, random_addr()));
   key_list.push_back(ipv6_key('0, random_addr()));
   key_list.push_back(ipv6_key('1, random_addr()));
+  // rule 3 is hit only by an IPv6 key of protocol 6 that no rule above it takes
+  k = ipv6_key('0, random_addr());
+  k.proto = 8'd6;
+  key_list.push_back(k);
   sink.ready_percent = 90;
   start_traffic(KeysList, 8 * key_list.size());
   wait_keys_sent();
