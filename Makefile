@@ -148,10 +148,8 @@ COVERAGE_MIN ?= 90
 
 .PHONY: coverage coverage-report
 
-# Bins of the shift count are needed from 0 up to the largest count seen.
 COVERAGE_REPORT = $(PYTHON) dv/coverage.py --list dv/tests.list --results $(TEST_RUNS) --rtl $(FILELIST_full) \
-  --exclusions dv/coverage_exclusions --waivers dv/cover_waivers --up-to-worst 'cg_placement.shift_count.shifts' \
-  --out $(BUILD)/coverage --min $(COVERAGE_MIN)
+  --exclusions dv/coverage_exclusions --waivers dv/cover_waivers --out $(BUILD)/coverage --min $(COVERAGE_MIN)
 
 # Test failures are reported here by the coverage report, which counts
 # passing runs only.

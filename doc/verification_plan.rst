@@ -737,8 +737,9 @@ Verilator run it also compares the printed counts with that run's own data,
 and fails on a difference or on a name that the data does not hold.
 
 The report fails on a cover point that no run hits, unless ``dv/cover_waivers``
-lists it with a reason. Shift-count bins above the largest count any run
-reached are not needed, and the report gives their number.
+lists it with a reason. The shift count has a bin for each of 0 to 3 and
+one for each power-of-two range up to 63, because a shift walk stays inside
+one block of 64 columns.
 
 Acceptance corner cases
 -----------------------

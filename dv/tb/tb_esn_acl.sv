@@ -285,11 +285,17 @@ module tb_esn_acl;
     result_held: coverpoint held;
   endgroup
 
-  localparam int unsigned MaxShiftBin = 255;
 
   // Shift count of a placement, from STS_PASSES
   covergroup cg_placement with function sample (int shifts, bit evicted);
-    shift_count: coverpoint shifts {bins shifts[] = {[0 : MaxShiftBin]};}
+    // A shift walk stays inside one block, so its count is below BlockCols.
+    shift_count: coverpoint shifts {
+      bins shifts[] = {[0 : 3]};
+      bins four_to_seven = {[4 : 7]};
+      bins eight_to_fifteen = {[8 : 15]};
+      bins sixteen_to_thirty_one = {[16 : 31]};
+      bins thirty_two_to_sixty_three = {[32 : 63]};
+    }
     eviction: coverpoint evicted {bins evicted = {1};}
   endgroup
 
@@ -361,8 +367,14 @@ module tb_esn_acl;
 
   function automatic void cover_placement(input int shifts, input bit evicted);
     placement_cover.sample(shifts, evicted);
-    if (shifts inside {[0 : MaxShiftBin]})
-      note_cover($sformatf("cg_placement.shift_count.shifts[%0d]", shifts));
+    case (shifts) inside
+      [0 : 3]: note_cover($sformatf("cg_placement.shift_count.shifts[%0d]", shifts));
+      [4 : 7]: note_cover("cg_placement.shift_count.four_to_seven");
+      [8 : 15]: note_cover("cg_placement.shift_count.eight_to_fifteen");
+      [16 : 31]: note_cover("cg_placement.shift_count.sixteen_to_thirty_one");
+      [32 : 63]: note_cover("cg_placement.shift_count.thirty_two_to_sixty_three");
+      default: ;
+    endcase
     if (evicted) note_cover("cg_placement.eviction.evicted");
   endfunction
 
