@@ -299,7 +299,25 @@ Verification
   compile while the load average is above ``JOBS``. Several builds overlap at
   the start of the test run, and on a machine already loaded by other work
   the builds then compile one file at a time.
-CI_TIME_ITEM
+* The last ``make ci`` (``.ci/run`` from a clean clone, ``JOBS=8`` on 8
+  cores, other jobs on the machine for its first half hour) took 3,225 s,
+  against the aim of about half an hour. Its test run used 19,354 s of
+  processor time, so on two cores the test run alone would take about 2.7
+  hours, past the two hours that CI allows. No run with ``JOBS=2`` was
+  made. The longest runs are the full-size tests in the simulator (928 to
+  2,250 s each); ``full_openflow`` now takes over half an hour of processor
+  time, against 200 to 990 s of wall time in earlier rounds, and its
+  time-out was raised to 4,800 s of processor time.
+* That run failed on ``insert_time`` in both simulators and on
+  ``prefix_edges`` in Verilator, and its mutant report named two stale rows
+  (m018, m042) and one survivor (m019); the commit proof failed there
+  before its invariants were updated. ``insert_time`` hung because the
+  cuckoo command server it uses was built only into the cuckoo group's
+  model. ``prefix_edges`` reached its IPv6 protocol rule only through random
+  keys, which Verilator's random stream did not give, so it now sends one
+  directed key. Each was fixed and rerun alone (both tests in both
+  simulators, the three mutant rows, the commit proof), but no complete
+  ``make ci`` of the final commit was run.
 * The status poller reads STS_INFO and STS_PASSES before it pops an insert,
   modify or move status, which adds two host reads to each of them.
 * The simulator's cover counts come from the testbench's own copy of each
@@ -310,38 +328,8 @@ CI_TIME_ITEM
   64,000 to 372,000 lines of C++ per group model. The model builds compile
   that file and the other one-time code at -O0 and the rest at -O1, so the
   test code itself runs unoptimised.
-* The group models of the reduced top-level testbench have been run in
-  Verilator once, on a machine at a load average of 40 to 60. Only the
-  lookup and protection models were built, with the test runner's
-  conversion options, and most of their C++ was compiled at -O0 rather than
-  at the runner's levels, to save time. The optimisation level changes no
-  behaviour, but the tests ran slower than a CI build would run them. Each
-  test ran with the runner's own command line, seed and plusargs. The run
-  used the RTL and testbench from before the later changes to the update
-  engine, range tables and testbench, so it does not cover those.
-
-  * Passed in Verilator: ``ref_model``, ``smoke``, ``random`` (seed 1),
-    ``reset_traffic``, ``throughput``, ``queue_full``, ``rejects``,
-    ``parity_flip``, ``vmap_parity`` (seed 1), ``stash_parity``,
-    ``cover_parity`` and ``heal_free``.
-  * ``insert_time`` was stopped after 17 processor minutes without an end
-    or a failure message. It passes in the simulator with about 140,000
-    keys, and its crowded-prefix search runs as unoptimised test code in
-    the model, so this may be the model's speed rather than a hang. That is
-    unconfirmed, and the test may reach the 1,200-second processor time-out
-    in Verilator.
-  * Not run in Verilator for lack of time: the other lookup tests
-    (``random`` seed 2, ``adversarial``, ``updates``, ``nested_prefix``,
-    ``port_ranges``, ``prefix_edges``, ``zero_address``, ``modify_hot``,
-    ``delete_hot``, ``counters_hot``), the other protection tests
-    (``vmap_parity`` seed 2, ``log_stall``, ``default_action_traffic``,
-    ``mac_evict``, ``stash_full``, ``field_forms`` and the five placement
-    tests, of which ``place_meta_bad`` was stopped unfinished after two
-    processor minutes), and every test of the cuckoo, repair and fault
-    groups, whose models were not built.
-
-  No test failed in Verilator, so no test was added to the known-failing
-  list and the testbench was not changed.
+* Every reduced-build top-level test ran in Verilator in that ``make ci``
+  and passed, apart from ``insert_time`` and ``prefix_edges`` (above).
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models.
 * ``cuckoo_chain`` and ``cuckoo_bound`` build their buckets from the
@@ -360,15 +348,11 @@ CI_TIME_ITEM
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``)
   reach the memories by the reduced build's paths and do not run in the
   full build.
-* The new fault and cuckoo tests (``repair_mac`` to ``zero_released``,
-  ``cuckoo_chain``, ``cuckoo_bound``) and the cuckoo parity tests with keys of
-  both families were run in the simulator only, with two seeds each. No
-  Verilator model of the cuckoo or fault group has been built yet (see the
-  Verilator run of the group models below), so none has run in Verilator.
-  Of them only ``repair_mac``, ``heal_fifth`` and
-  ``cuckoo_chain`` were run against a broken copy (verification plan, Part
-  repair and rebuilds), and the mutant used for ``cuckoo_chain`` survived
-  it.
+* Of the fault and cuckoo tests added in the last rounds (``repair_mac`` to
+  ``zero_released``, ``cuckoo_chain``, ``cuckoo_bound``) only ``repair_mac``,
+  ``heal_fifth`` and ``cuckoo_chain`` were run against a broken copy
+  (verification plan, Part repair and rebuilds), and the mutant used for
+  ``cuckoo_chain`` survived it.
 * ``heal_fifth`` keeps the engine busy with one REBUILD_LABEL of
   ``NumRules`` + 2 cycles and needs all five parts logged in that time. A
   design that logs more slowly fails it without being wrong.

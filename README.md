@@ -135,7 +135,19 @@ starts first and alongside the others, and its report comes last:
 their own criteria. `JOBS` sets the parallel jobs (the number of cores by
 default).
 
-CI_TIMES_PLACEHOLDER
+The last `make ci`, run through `.ci/run` from a clean clone with an empty
+HOME (`JOBS=8` on the 8-core build machine), took 3,225 s in all. Other jobs
+held the machine's load average between 25 and 75 for its first half hour,
+so the figure is an upper bound for an idle machine. The test run took
+3,210 s and 19,354 s of processor time (the five group models and nine unit
+models built with coverage, 92 runs in the simulator and 85 in Verilator);
+its longest single run was `full_openflow` seed 2, over half an hour of
+processor time in the simulator. Mutants, proofs, lint and elaboration ran
+beside it and were done within its first 15 minutes. That run found three
+test failures and two stale mutant rows, fixed since and rerun one by one
+(known issues, Verification). The half-hour aim is not met, and no run with
+`JOBS=2` was made; by its processor time the test run alone would take some
+2.7 hours on two cores.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
