@@ -144,8 +144,10 @@ models built with coverage, 92 runs in the simulator and 85 in Verilator);
 its longest single run was `full_openflow` seed 2, over half an hour of
 processor time in the simulator. Mutants, proofs, lint and elaboration ran
 beside it and were done within its first 15 minutes. That run found three
-test failures and two stale mutant rows, fixed since and rerun one by one
-(known issues, Verification). The half-hour aim is not met, and no run with
+test failures, two stale mutant rows and one survivor, a commit proof that
+no longer closed and 52 shift-count cover bins not hit, all fixed since and
+rerun one by one, without a complete run of the final commit (known issues,
+Verification). The half-hour aim is not met, and no run with
 `JOBS=2` was made; by its processor time the test run alone would take some
 2.7 hours on two cores.
 
