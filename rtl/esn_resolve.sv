@@ -126,28 +126,37 @@ module esn_resolve
   // COMMITTED-VALID MASK
   // A commit that sets and clears the same column leaves it set.
   logic [NumCols-1:0] valid_q;
+  logic [NumCols-1:0] valid_next;
+
+  always_comb begin
+    valid_next = valid_q;
+    for (int column = 0; column < NumCols; column++) begin
+      if (commit_s6 && update_resolve_commit.set_en
+          && (update_resolve_commit.set_column == ColW'(column))) begin
+        valid_next[column] = 1'b1;
+      end else if (commit_s6 && update_resolve_commit.clear_en
+          && (update_resolve_commit.clear_column == ColW'(column))) begin
+        valid_next[column] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      for (int column = 0; column < NumCols; column++) begin
-        if (commit_s6 && update_resolve_commit.set_en
-            && (update_resolve_commit.set_column == ColW'(column))) begin
-          valid_q[column] <= 1'b1;
-        end else if (commit_s6 && update_resolve_commit.clear_en
-            && (update_resolve_commit.clear_column == ColW'(column))) begin
-          valid_q[column] <= 1'b0;
-        end
-      end
+      valid_q <= valid_next;
     end
   end
 
   // COLUMN METADATA
   // Metadata is data and is not reset. Init slots zero index arg of every
-  // block, so every entry has good parity before the first key.
+  // block, so every entry has good parity before the first key. A written
+  // entry always has good parity, whether it is a new entry or a zeroed one.
   esn_meta_entry_t [  NumCols-1:0] meta_q;
   esn_meta_entry_t                 meta_write;
+  logic            [  NumCols-1:0] meta_load;
+  logic            [  NumCols-1:0] meta_zero;
   logic                            heal_now;
   logic            [ColIndexW-1:0] heal_column_q;
   logic            [BlockColW-1:0] init_index;
@@ -160,12 +169,20 @@ module esn_resolve
     meta_write.parity = ^{update_resolve_meta.prio, update_resolve_meta.rule};
   end
 
+  always_comb begin
+    for (int column = 0; column < NumCols; column++) begin
+      meta_load[column] = meta_s8 && (update_resolve_meta.column == ColW'(column));
+      meta_zero[column] = !meta_load[column]
+          && ((init_s8 && (init_index == BlockColW'(column)))
+          || (heal_now && (heal_column_q == ColIndexW'(column))));
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int column = 0; column < NumCols; column++) begin
-      if (meta_s8 && (update_resolve_meta.column == ColW'(column))) begin
+      if (meta_load[column]) begin
         meta_q[column] <= meta_write;
-      end else if ((init_s8 && (init_index == BlockColW'(column)))
-          || (heal_now && (heal_column_q == ColIndexW'(column)))) begin
+      end else if (meta_zero[column]) begin
         meta_q[column] <= '0;
       end
     end
@@ -427,62 +444,99 @@ module esn_resolve
     end
   end
 
-  // READ PORTS
-  // A committed column whose entry fails parity reads bad to placement.
+  // BLOCK READ PORT
+  // Placement sends the block it reads in the next cycle, and the answer is
+  // registered from the mask and metadata as they will stand after this
+  // edge. A write in this cycle has good parity, so a written entry never
+  // reads bad, and the parity tree only sees the stored entries.
+  esn_col_info_t [BlockCols-1:0] block_info;
+  logic          [BlockCols-1:0] block_bad;
+  esn_col_info_t [BlockCols-1:0] block_info_q;
+  logic          [BlockCols-1:0] block_bad_q;
+
   always_comb begin
     for (int column = 0; column < BlockCols; column++) begin
       logic [ColIndexW-1:0] index;
       index = {update_resolve_block, BlockColW'(column)};
-      resolve_update_block_info[column] = '0;
-      resolve_update_block_bad[column] = 1'b0;
-      if (valid_q[index]) begin
-        resolve_update_block_info[column].valid = 1'b1;
-        resolve_update_block_info[column].prio = meta_q[index].prio;
-        resolve_update_block_info[column].rule = meta_q[index].rule;
-        resolve_update_block_bad[column] = ^meta_q[index];
+      block_info[column] = '0;
+      block_bad[column] = 1'b0;
+      if (valid_next[index]) begin
+        block_info[column].valid = 1'b1;
+        if (meta_load[index]) begin
+          block_info[column].prio = meta_write.prio;
+          block_info[column].rule = meta_write.rule;
+        end else if (!meta_zero[index]) begin
+          block_info[column].prio = meta_q[index].prio;
+          block_info[column].rule = meta_q[index].rule;
+          block_bad[column] = ^meta_q[index];
+        end
       end
-    end
-  end
-
-  // HOST COLUMN READ
-  // The host drives the column that COLUMN_SELECT holds from the next cycle,
-  // and the answer is registered here, so a read still sees the selected
-  // column while the column select has a whole cycle.
-  logic host_in_range;
-  logic [ColIndexW-1:0] host_index;
-  esn_col_info_t host_info;
-  esn_col_info_t host_info_q;
-
-  assign host_index = host_resolve_column[ColIndexW-1:0];
-
-  if (NumCols < (1 << ColW)) begin : g_host_range
-    assign host_in_range = host_resolve_column < ColW'(NumCols);
-  end else begin : g_host_all
-    assign host_in_range = 1'b1;
-  end
-
-  always_comb begin
-    host_info = '0;
-    if (host_in_range && valid_q[host_index]) begin
-      host_info.valid = 1'b1;
-      host_info.prio  = meta_q[host_index].prio;
-      host_info.rule  = meta_q[host_index].rule;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_info_q <= '0;
+      block_info_q <= '0;
+      block_bad_q  <= '0;
     end else begin
-      host_info_q <= host_info;
+      block_info_q <= block_info;
+      block_bad_q  <= block_bad;
+    end
+  end
+
+  // HOST COLUMN READ
+  // The host sends the column that COLUMN_SELECT holds from the next cycle.
+  // The column is registered here as one-hot block and column selects, and
+  // the answer is an AND-OR of them, so the host's write strobe reaches only
+  // these selects in its cycle and a read still answers for the column
+  // selected when it is accepted.
+  logic          [NumBlocks-1:0] host_block;
+  logic          [BlockCols-1:0] host_column;
+  logic          [NumBlocks-1:0] host_block_q;
+  logic          [BlockCols-1:0] host_column_q;
+  esn_col_info_t                 host_info;
+
+  always_comb begin
+    host_block  = '0;
+    host_column = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      host_block[block] = ((host_resolve_column >> BlockColW) == ColW'(block));
+    end
+    for (int column = 0; column < BlockCols; column++) begin
+      host_column[column] = (host_resolve_column[BlockColW-1:0] == BlockColW'(column));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_block_q  <= '0;
+      host_column_q <= '0;
+    end else begin
+      host_block_q  <= host_block;
+      host_column_q <= host_column;
+    end
+  end
+
+  always_comb begin
+    host_info = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      for (int column = 0; column < BlockCols; column++) begin
+        logic take;
+        take = host_block_q[block] && host_column_q[column] && valid_q[block*BlockCols+column];
+        host_info.valid = host_info.valid | take;
+        host_info.prio = host_info.prio | (meta_q[block*BlockCols+column].prio & {PrioW{take}});
+        host_info.rule = host_info.rule | (meta_q[block*BlockCols+column].rule & {RuleW{take}});
+      end
     end
   end
 
   // OUTPUTS
-  assign resolve_valid            = valid_q;
-  assign resolve_scrub_err        = scrub_report_s10_q;
-  assign resolve_host_column_info = host_info_q;
-  assign resolve_lookup_s11       = lookup_s11_q;
-  assign resolve_lookup_s12       = lookup_s12_q;
+  assign resolve_valid             = valid_q;
+  assign resolve_scrub_err         = scrub_report_s10_q;
+  assign resolve_update_block_info = block_info_q;
+  assign resolve_update_block_bad  = block_bad_q;
+  assign resolve_host_column_info  = host_info;
+  assign resolve_lookup_s11        = lookup_s11_q;
+  assign resolve_lookup_s12        = lookup_s12_q;
 
 endmodule

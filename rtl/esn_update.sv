@@ -283,10 +283,10 @@ module esn_update
   logic [BlockW-1:0] scan_block;
   logic [BlockW-1:0] found_block;
 
-  // The block address is registered, so the metadata of a block arrives in
-  // the cycle after the block is selected.
+  // The block is sent a cycle ahead of its read. esn_resolve registers the
+  // answer, so the metadata of a block arrives in the cycle after the block
+  // is selected.
   logic [BlockW-1:0] block_next;
-  logic [BlockW-1:0] block_q;
 
   always_comb begin
     block_next = place_block;
@@ -299,15 +299,7 @@ module esn_update
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_q <= '0;
-    end else begin
-      block_q <= block_next;
-    end
-  end
-
-  assign update_resolve_block = block_q;
+  assign update_resolve_block = block_next;
 
   esn_update_place u_place (
       .clk                      (clk),

@@ -105,9 +105,10 @@ module esn_update_place
   endfunction
 
   // ISSUE
-  // The block address is registered by the engine, so the metadata of a
-  // block arrives in the cycle after it is issued. An evicted rule's own
-  // metadata is taken in the cycle after the start for the same reason.
+  // The block is sent a cycle ahead of its read, because esn_resolve
+  // registers the answer. The metadata of a block arrives in the cycle after
+  // it is issued, and an evicted rule's own metadata is taken in the cycle
+  // after the start for the same reason.
   logic              issue_q;
   logic [OrderW-1:0] order_q;
   logic              mac_q;

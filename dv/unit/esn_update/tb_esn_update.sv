@@ -232,14 +232,19 @@ module tb_esn_update;
 
   assign resolve_valid = col_valid;
 
+  // The block is sent a cycle before its read, as esn_resolve registers it.
+  logic [BlockW-1:0] read_block_q;
+
+  always @(posedge clk) read_block_q <= update_resolve_block;
+
   always_comb begin
     /* verilator unroll_disable */
     for (int c = 0; c < BlockCols; c++) begin
-      resolve_update_block_info[c].valid = col_valid[update_resolve_block*BlockCols+c];
-      resolve_update_block_info[c].prio  = col_prio[update_resolve_block*BlockCols+c];
-      resolve_update_block_info[c].rule  = col_rule[update_resolve_block*BlockCols+c];
-      resolve_update_block_bad[c] = col_valid[update_resolve_block*BlockCols+c] &&
-          col_bad[update_resolve_block*BlockCols+c];
+      resolve_update_block_info[c].valid = col_valid[read_block_q*BlockCols+c];
+      resolve_update_block_info[c].prio  = col_prio[read_block_q*BlockCols+c];
+      resolve_update_block_info[c].rule  = col_rule[read_block_q*BlockCols+c];
+      resolve_update_block_bad[c] = col_valid[read_block_q*BlockCols+c] &&
+          col_bad[read_block_q*BlockCols+c];
     end
   end
 
