@@ -17,7 +17,11 @@ module esn_resolve_checker
     input esn_meta_rpt_t                 place_hold_q,
     input logic                          place_send,
     input logic                          heal_valid_q,
-    input logic                          meta_report_s9
+    input logic                          meta_report_s9,
+    input logic          [   BlockW-1:0] update_resolve_block,
+    input esn_col_info_t [BlockCols-1:0] resolve_update_block_info,
+    input logic          [     ColW-1:0] host_resolve_column,
+    input esn_col_info_t                 resolve_host_column_info
 );
 
   // FREE ENTRY HEAL
@@ -69,6 +73,29 @@ module esn_resolve_checker
     commit_s6 && update_resolve_commit.set_en |=> resolve_valid[$past(
       update_resolve_commit.set_column
   )]);
+
+  // READ PORTS
+  // Each answer follows its block or column by one cycle and shows the
+  // valid mask as it stands then.
+  logic [BlockCols-1:0] block_valid;
+  logic                 host_valid;
+
+  always_comb begin
+    for (int column = 0; column < BlockCols; column++) begin
+      block_valid[column] = resolve_update_block_info[column].valid;
+    end
+  end
+
+  a_block_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 block_valid == resolve_valid[$past(update_resolve_block)*BlockCols+:BlockCols]);
+
+  assign host_valid = resolve_host_column_info.valid;
+
+  a_host_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 host_valid == ((int'($past(host_resolve_column)) < int'(NumCols))
+      && resolve_valid[$past(host_resolve_column)]));
 
   // RESULT REGISTERS
   // The result registers are not reset, so the shift is checked once known.
