@@ -111,13 +111,20 @@ module esn_resolve
   logic key_s9;
   logic idle_s9;
 
-  assign commit_s6 = intake_adv && (intake_slot[StageStrideCheck].kind == SlotUpdate)
+  logic commit_slot_s6;
+  logic meta_slot_s8;
+  logic init_slot_s8;
+
+  assign commit_slot_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate)
       && (intake_slot[StageStrideCheck].uop == UopValid);
-  assign meta_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotUpdate)
+  assign meta_slot_s8 = (intake_slot[StageMetaSelect].kind == SlotUpdate)
       && (intake_slot[StageMetaSelect].uop == UopMeta);
+  assign init_slot_s8 = (intake_slot[StageMetaSelect].kind == SlotInit);
+  assign commit_s6 = intake_adv && commit_slot_s6;
+  assign meta_s8 = intake_adv && meta_slot_s8;
   assign commit_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotUpdate)
       && (intake_slot[StageMetaSelect].uop == UopValid);
-  assign init_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotInit);
+  assign init_s8 = intake_adv && init_slot_s8;
   assign key_s7 = (intake_slot[StageFirstHit].kind == SlotKey);
   assign idle_s7 = (intake_slot[StageFirstHit].kind == SlotIdle);
   assign key_s9 = (intake_slot[StageTreeLow].kind == SlotKey);
@@ -126,37 +133,28 @@ module esn_resolve
   // COMMITTED-VALID MASK
   // A commit that sets and clears the same column leaves it set.
   logic [NumCols-1:0] valid_q;
-  logic [NumCols-1:0] valid_next;
-
-  always_comb begin
-    valid_next = valid_q;
-    for (int column = 0; column < NumCols; column++) begin
-      if (commit_s6 && update_resolve_commit.set_en
-          && (update_resolve_commit.set_column == ColW'(column))) begin
-        valid_next[column] = 1'b1;
-      end else if (commit_s6 && update_resolve_commit.clear_en
-          && (update_resolve_commit.clear_column == ColW'(column))) begin
-        valid_next[column] = 1'b0;
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= valid_next;
+      for (int column = 0; column < NumCols; column++) begin
+        if (commit_s6 && update_resolve_commit.set_en
+            && (update_resolve_commit.set_column == ColW'(column))) begin
+          valid_q[column] <= 1'b1;
+        end else if (commit_s6 && update_resolve_commit.clear_en
+            && (update_resolve_commit.clear_column == ColW'(column))) begin
+          valid_q[column] <= 1'b0;
+        end
+      end
     end
   end
 
   // COLUMN METADATA
   // Metadata is data and is not reset. Init slots zero index arg of every
-  // block, so every entry has good parity before the first key. A written
-  // entry always has good parity, whether it is a new entry or a zeroed one.
+  // block, so every entry has good parity before the first key.
   esn_meta_entry_t [  NumCols-1:0] meta_q;
   esn_meta_entry_t                 meta_write;
-  logic            [  NumCols-1:0] meta_load;
-  logic            [  NumCols-1:0] meta_zero;
   logic                            heal_now;
   logic            [ColIndexW-1:0] heal_column_q;
   logic            [BlockColW-1:0] init_index;
@@ -169,20 +167,12 @@ module esn_resolve
     meta_write.parity = ^{update_resolve_meta.prio, update_resolve_meta.rule};
   end
 
-  always_comb begin
-    for (int column = 0; column < NumCols; column++) begin
-      meta_load[column] = meta_s8 && (update_resolve_meta.column == ColW'(column));
-      meta_zero[column] = !meta_load[column]
-          && ((init_s8 && (init_index == BlockColW'(column)))
-          || (heal_now && (heal_column_q == ColIndexW'(column))));
-    end
-  end
-
   always_ff @(posedge clk) begin
     for (int column = 0; column < NumCols; column++) begin
-      if (meta_load[column]) begin
+      if (meta_s8 && (update_resolve_meta.column == ColW'(column))) begin
         meta_q[column] <= meta_write;
-      end else if (meta_zero[column]) begin
+      end else if ((init_s8 && (init_index == BlockColW'(column)))
+          || (heal_now && (heal_column_q == ColIndexW'(column)))) begin
         meta_q[column] <= '0;
       end
     end
@@ -377,10 +367,12 @@ module esn_resolve
   // metadata write until a commit has passed stage 8, because the written
   // column is not valid yet and zeroing it would seal a wrong rule.
   logic heal_valid_q;
+  logic heal_ready;
   logic meta_open_q;
 
-  assign heal_now = intake_adv && heal_valid_q && !valid_q[heal_column_q] && !meta_open_q
-      && !(meta_s8 && (update_resolve_meta.column == ColW'(heal_column_q)));
+  assign heal_ready = heal_valid_q && !valid_q[heal_column_q] && !meta_open_q
+      && !(meta_slot_s8 && (update_resolve_meta.column == ColW'(heal_column_q)));
+  assign heal_now = intake_adv && heal_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,40 +439,78 @@ module esn_resolve
   // BLOCK READ PORT
   // Placement sends the block it reads in the next cycle, and the answer is
   // registered from the mask and metadata as they will stand after this
-  // edge. A write in this cycle has good parity, so a written entry never
-  // reads bad, and the parity tree only sees the stored entries.
-  esn_col_info_t [BlockCols-1:0] block_info;
-  logic          [BlockCols-1:0] block_bad;
-  esn_col_info_t [BlockCols-1:0] block_info_q;
-  logic          [BlockCols-1:0] block_bad_q;
+  // edge. The stored entries of the block are registered as they are, with
+  // one flag per column for a metadata write or a zeroing on this edge, and
+  // the written priority and rule are registered once beside them. The
+  // flags pick the answer after the register, so the late advance and the
+  // column decode reach only the flags. A written entry has good parity, so a
+  // written column never reads bad.
+  esn_meta_entry_t [BlockCols-1:0] block_entry;
+  logic            [BlockCols-1:0] block_valid;
+  logic            [BlockCols-1:0] block_zero;
+  logic            [BlockCols-1:0] block_load;
+  esn_meta_entry_t [BlockCols-1:0] block_entry_q;
+  logic            [BlockCols-1:0] block_valid_q;
+  logic            [BlockCols-1:0] block_zero_q;
+  logic            [BlockCols-1:0] block_load_q;
+  esn_meta_t                       block_write_q;
+  esn_col_info_t   [BlockCols-1:0] block_info;
+  logic            [BlockCols-1:0] block_bad;
 
   always_comb begin
     for (int column = 0; column < BlockCols; column++) begin
       logic [ColIndexW-1:0] index;
+      logic                 set_hit;
+      logic                 clear_hit;
+      logic                 load_hit;
+      logic                 zero_hit;
       index = {update_resolve_block, BlockColW'(column)};
-      block_info[column] = '0;
-      block_bad[column] = 1'b0;
-      if (valid_next[index]) begin
-        block_info[column].valid = 1'b1;
-        if (meta_load[index]) begin
-          block_info[column].prio = meta_write.prio;
-          block_info[column].rule = meta_write.rule;
-        end else if (!meta_zero[index]) begin
-          block_info[column].prio = meta_q[index].prio;
-          block_info[column].rule = meta_q[index].rule;
-          block_bad[column] = ^meta_q[index];
-        end
-      end
+      set_hit = commit_slot_s6 && update_resolve_commit.set_en
+          && (update_resolve_commit.set_column == ColW'(index));
+      clear_hit = commit_slot_s6 && update_resolve_commit.clear_en
+          && (update_resolve_commit.clear_column == ColW'(index));
+      load_hit = meta_slot_s8 && (update_resolve_meta.column == ColW'(index));
+      zero_hit = !load_hit && ((init_slot_s8 && (init_index == BlockColW'(column)))
+          || (heal_ready && (heal_column_q == index)));
+
+      block_entry[column] = meta_q[index];
+      block_valid[column] = intake_adv ? (set_hit || (valid_q[index] && !clear_hit))
+          : valid_q[index];
+      block_zero[column] = intake_adv && zero_hit;
+      block_load[column] = intake_adv && load_hit;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    block_entry_q <= block_entry;
+    block_write_q <= update_resolve_meta;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_info_q <= '0;
-      block_bad_q  <= '0;
+      block_valid_q <= '0;
+      block_zero_q  <= '0;
+      block_load_q  <= '0;
     end else begin
-      block_info_q <= block_info;
-      block_bad_q  <= block_bad;
+      block_valid_q <= block_valid;
+      block_zero_q  <= block_zero;
+      block_load_q  <= block_load;
+    end
+  end
+
+  always_comb begin
+    for (int column = 0; column < BlockCols; column++) begin
+      logic live;
+      live = block_valid_q[column] && !block_zero_q[column];
+      block_info[column].valid = block_valid_q[column];
+      if (block_load_q[column]) begin
+        block_info[column].prio = block_write_q.prio & {PrioW{block_valid_q[column]}};
+        block_info[column].rule = block_write_q.rule & {RuleW{block_valid_q[column]}};
+      end else begin
+        block_info[column].prio = block_entry_q[column].prio & {PrioW{live}};
+        block_info[column].rule = block_entry_q[column].rule & {RuleW{live}};
+      end
+      block_bad[column] = live && !block_load_q[column] && (^block_entry_q[column]);
     end
   end
 
@@ -533,8 +563,8 @@ module esn_resolve
   // OUTPUTS
   assign resolve_valid             = valid_q;
   assign resolve_scrub_err         = scrub_report_s10_q;
-  assign resolve_update_block_info = block_info_q;
-  assign resolve_update_block_bad  = block_bad_q;
+  assign resolve_update_block_info = block_info;
+  assign resolve_update_block_bad  = block_bad;
   assign resolve_host_column_info  = host_info;
   assign resolve_lookup_s11        = lookup_s11_q;
   assign resolve_lookup_s12        = lookup_s12_q;
