@@ -596,7 +596,8 @@ and toward the nearest one below it, with a tie going to the upper side. The
 block of least cost wins, and a tie stays with the earlier block. The scan is
 a six-stage pipeline, so that no stage holds more than one wide step:
 
-1. the block address is registered and the metadata arrives;
+1. esn_resolve registers the block's metadata and valid bits as they stand
+   after the edge, and the answer arrives;
 2. every column is compared with the rule (outranks, outranked, free,
    evictable) and the bad bits are registered;
 3. the gap masks are formed by prefix ORs;
@@ -769,13 +770,23 @@ is not yet valid and zeroing it would commit the rule with priority 0 and rule
 index 0 under good parity. Placement and shifts read the metadata through
 ``resolve_update_block_info`` with a bad bit per column (see Update order).
 
+esn_update sends the block it will read in the next cycle, and esn_resolve
+answers from registers, so no path runs from ``update_resolve_block`` to the
+answer within a cycle. The registers hold the block's stored entries and
+valid bits, a flag per column for a metadata write or a zeroing on the same
+edge, and the written priority and rule. The flags pick the answer after the
+register, so the answer shows the mask and metadata as they stand after that
+edge. A written or zeroed entry has good parity, so the parity tree, which
+also sits after the register, checks only the stored entries.
+
 The host reads one column's metadata and valid bit through
-``resolve_host_column_info``, which esn_resolve registers. esn_host sends the
-column that COLUMN_SELECT holds from the next cycle, so a read of COLUMN_INFO
-still answers for the column selected when the read is accepted. The answer
-shows the valid mask and metadata as they stood one cycle earlier. A command's
-status is posted several cycles after its commit, so a read that follows the
-status sees the commit.
+``resolve_host_column_info``. esn_host sends the column that COLUMN_SELECT
+holds from the next cycle, and esn_resolve registers it as one-hot block and
+column selects, so the write strobe's merge in esn_host only reaches these
+selects. The answer is an AND-OR of the selects with the valid mask and the
+metadata as they stand, so a read of COLUMN_INFO answers for the column
+selected when the read is accepted. A command's status is posted several
+cycles after its commit, so a read that follows the status sees the commit.
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update
