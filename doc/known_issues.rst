@@ -48,6 +48,14 @@ Timing
   BC, and the routed netlist proved equal to the RTL. A run before the value
   map's change gave 41.9 ps and 679.0 ps of setup and 24.6 ps and 18.4 ps of
   hold.
+  After the block read of placement moved its register into esn_resolve
+  (the engine now sends the block a cycle ahead), ``make pnr-esn_update``
+  with two cores routed every net with no DRC violation, met setup by
+  58.4 ps at WC and 653.5 ps at BC and hold by 29.4 ps at WC and 17.4 ps at
+  BC, and proved the routed netlist equal to the RTL. The block output
+  ``update_resolve_block`` now leaves from the scan's registers through the
+  block choice, with no input on its path. The worst setup path at WC runs
+  from the input ``intake_update_grant`` to the pass step register.
 * ``make pnr-esn_range``: every net routed, no DRC violation, setup met
   (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
   and the routed netlist proved equal to the RTL. Each range table registers
@@ -65,19 +73,18 @@ Timing
   group table input ``pfxmgr_pfx_req[848]`` to the stash compare register
   ``stash_hit_s3``. The unit grew from 54,132 to 65,472 cells after layout,
   mostly for the response register.
-* ``make pnr-esn_resolve``, after the column info and the metadata report
-  were registered: every net routed, no DRC violation and the routed netlist
-  proved equal to the RTL, but setup misses by 393.8 ps at WC and 71.2 ps at
-  BC, from the input ``update_resolve_block`` to the output
-  ``resolve_update_block_bad``. This block read port of placement (a select
-  of 64 metadata entries from 4 blocks, 16 at full size, then the parity of
-  each) is the one path left in the unit from an input port to an output
-  port. It was there before, behind the column info path. Taking it off the
-  port needs the update engine's placement scan to send the block it reads
-  next, so that esn_resolve can register the answer as it does for the host,
-  or to take the answer a cycle later. The scan was not changed here. The
-  column info path now ends on a register, with 27.6 ps of setup slack at WC
-  and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
+* ``make pnr-esn_resolve``, after the block read of placement and the host
+  column were taken off the input ports: every net routed, no DRC violation,
+  setup met by 240.4 ps at WC and 694.8 ps at BC, hold met by 36.4 ps at WC
+  and 19.4 ps at BC, and the routed netlist proved equal to the RTL (the
+  proof's reference lists one x constant in esn_resolve). The update engine
+  now sends the block it reads in the next cycle and esn_resolve answers
+  from registers, with the parity tree after them, so no path runs from an
+  input port to an output port. The worst setup path at WC runs from the
+  input ``update_resolve_meta`` through the write parity into the metadata
+  entries. The run before this change missed setup by 393.8 ps at WC on the
+  path from ``update_resolve_block`` to ``resolve_update_block_bad``. This
+  unit was run with two cores while other jobs loaded the machine.
 * ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
   100,341 cells at reduced size, past the 40,000 that one layout takes, so
   one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
@@ -131,7 +138,9 @@ Timing
   are of the current RTL. esn_pfx, esn_resolve and esn_host were laid out
   again, one at a time, after the prefix response and the column info were
   registered, and esn_update after its ports were registered (above).
-  esn_pfxmgr ran again after its split, alone on two cores.
+  esn_pfxmgr ran again after its split, alone on two cores. esn_resolve and
+  esn_update ran again, one after the other on two cores, after the block
+  read of placement was registered (above).
 * ``make synth``, last run, on the RTL with every change of this round: the
   layout estimate meets 2,083 ps by 5.0 ps, its latest path running from a
   bit-vector stride row to the resolve unit's error register. The report of

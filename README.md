@@ -80,7 +80,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 5 ps; the netlist report misses by 114 ps (value-map entries), 240 endpoints under 150 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides) and proved equal to the RTL; 9 meet at both corners; esn_resolve and the stride miss setup on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides) and proved equal to the RTL; 10 meet at both corners; the stride misses setup on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
@@ -176,8 +176,10 @@ that `make pnr` prints comes from `syn/pnr_report.py`. `PNR_JOBS` lays out
 that many units side by side and `PNR_CORES` sets the cores of each; the
 figures below come from runs of two cores each, up to ten units at once,
 except esn_vmap, which was laid out again alone on one core after its answer
-to the update engine and its error report were registered, and esn_pfxmgr,
-which was laid out again alone on two cores after its split.
+to the update engine and its error report were registered, esn_pfxmgr,
+which was laid out again alone on two cores after its split, and esn_resolve
+and esn_update, laid out again one after the other on two cores after the
+block read of placement was registered.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -187,10 +189,10 @@ which was laid out again alone on two cores after its split.
 | esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
 | esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
-| esn_update | 47,294 | 1 | 47.4 | 32.9 | 650.0 | 19.6 | all nets, 0, equal | pass |
+| esn_update | 44,508 | 1 | 58.4 | 29.4 | 653.5 | 17.4 | all nets, 0, equal | pass |
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
-| esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
+| esn_resolve | 60,507 | 0 | 240.4 | 36.4 | 694.8 | 19.4 | all nets, 0, equal | pass |
 | esn_bvmem_stride, for esn_bvmem | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
