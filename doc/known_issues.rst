@@ -397,6 +397,14 @@ Verification
   bounded runs on the broken copies had not reached a failure when the
   session ended. The simulation copies did fail on those copies
   (Verification plan, Formal proofs).
+* The resolve proof does not cover the block read of placement or the host
+  column read. A property that compares the registered block answer with
+  the stored metadata and valid mask was tried in its harness, and its
+  induction step had not finished after ten minutes of wall time (the
+  harness without it closes in about one minute), so it was left out. These
+  ports are checked by the resolve unit test, which compares every answer
+  with its model, and by two assertions of the resolve checker on the valid
+  bits of both answers.
 * The commit proof assumes that a column pass never starts on a column in
   the valid mask. Keeping pass targets free is placement's work, and the
   placement logic is not proved; the assumption is checked only in
