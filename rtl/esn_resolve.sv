@@ -453,7 +453,8 @@ module esn_resolve
   logic            [BlockCols-1:0] block_valid_q;
   logic            [BlockCols-1:0] block_zero_q;
   logic            [BlockCols-1:0] block_load_q;
-  esn_meta_t                       block_write_q;
+  logic            [    PrioW-1:0] block_prio_q;  // written priority and rule
+  logic            [    RuleW-1:0] block_rule_q;
   esn_col_info_t   [BlockCols-1:0] block_info;
   logic            [BlockCols-1:0] block_bad;
 
@@ -483,7 +484,8 @@ module esn_resolve
 
   always_ff @(posedge clk) begin
     block_entry_q <= block_entry;
-    block_write_q <= update_resolve_meta;
+    block_prio_q  <= update_resolve_meta.prio;
+    block_rule_q  <= update_resolve_meta.rule;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -504,8 +506,8 @@ module esn_resolve
       live = block_valid_q[column] && !block_zero_q[column];
       block_info[column].valid = block_valid_q[column];
       if (block_load_q[column]) begin
-        block_info[column].prio = block_write_q.prio & {PrioW{block_valid_q[column]}};
-        block_info[column].rule = block_write_q.rule & {RuleW{block_valid_q[column]}};
+        block_info[column].prio = block_prio_q & {PrioW{block_valid_q[column]}};
+        block_info[column].rule = block_rule_q & {RuleW{block_valid_q[column]}};
       end else begin
         block_info[column].prio = block_entry_q[column].prio & {PrioW{live}};
         block_info[column].rule = block_entry_q[column].rule & {RuleW{live}};
