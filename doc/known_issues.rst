@@ -156,6 +156,16 @@ Timing
   * the host's write strobe register through the column select merge to
     the resolve unit's registered column info, -71.2 ps (26 endpoints).
 
+  The resolve unit now registers the host column as one-hot selects and
+  answers COLUMN_INFO from them. In a ``make synth`` run on that RTL, with
+  the block read change and without any change to the value map, the strobe
+  reaches the selects with 1,171 ps to spare. The host's read data register
+  has 74.8 ps in the netlist report (14 endpoints under 150 ps, worst from
+  ``s_axi_araddr``), and esn_resolve has no negative endpoint but 921 under
+  150 ps, worst 101.2 ps from the heal column register to the metadata
+  entries. The layout estimate of that run meets by 19.3 ps, and the netlist
+  report misses by 175.1 ps, on value-map entries only.
+
   The prefix managers, prefix engines, update engine and scrubber have no
   negative endpoint in that run. The two reports differ by several hundred
   picoseconds on the same path, and repeated runs on unchanged RTL moved
