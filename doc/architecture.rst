@@ -709,16 +709,26 @@ cycle, when the entry is visible in the log.
 The value map answers the update engine's query (hit, room and code) from a
 register, in the cycle after the value is presented, so no path runs through
 the value map from the update engine's value to its answer. The answer
-reflects the entries as they read in the cycle of the query, before a take or
-release of that cycle's edge.
+reflects the entries as they read in the cycle of the query. A hit compares
+the entry's valid bit, value and parity bit with those that a take of the
+value would write, which is the same as a good valid entry of that value
+with the parity tree on the requested value.
 
-A value-map take is written one cycle after its pulse, from a registered
-one-hot entry select, to keep the reference-count increment off the update
-engine's command path. The update engine sends no take or drop in that cycle,
-which its checker and the value-map checker assert. It loads the taken codes
-into the new rule entry in that cycle too, from the answer the value map
-registered in the take cycle, so the value compare does not reach the entry's
-enable logic.
+A value-map take or release is written one cycle after its pulse. At the
+pulse the map registers the one-hot entry select, the new count with its
+parity bit, and for a take or a last release the valid bit, value and parity
+bit. The new count is taken from the hit or released entry through one-hot
+selects, and each entry computes its count plus and minus one from both
+copies and picks the good copy's result last, so the count parity check runs
+beside the adders. Each entry register then loads through one select from
+registers, which keeps the value compare, the parity checks and the count
+arithmetic off the entry registers. The update engine sends no take or drop
+in the cycle after a take or drop, which the value-map checker asserts (the
+update engine's checker asserts it after a take), and no command reads the
+answer again before the write has landed. The engine loads the taken codes
+into the new rule entry in the cycle after the take, from the answer the
+value map registered in the take cycle, so the value compare does not reach
+the entry's enable logic.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.
@@ -730,12 +740,14 @@ one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
 in the cycle after the advance that reports it.
 
 A reported entry is corrected (zeroed, or its bad count copy rewritten) one
-cycle after its report, from a registered one-hot select, to keep the entry
-parity and the report select off the write enables of every entry. The
-correction is decided again from the entry as it reads in that cycle, and a
-take or release of the same entry in that cycle wins, because it writes both
-count copies from the good one. In the cycle between, the entry still reads
-bad. A key slot that advances through stage 1 then is flagged, a take does
+cycle after its report. What to do is decided from the entry as it reads in
+the report cycle and held in one-hot registers (zero, count from copy, copy
+from count), to keep the entry parity and the report select off the write
+enables of every entry. A take or release written to the same entry at the
+report edge cancels the correction, and one written at the correction edge
+wins over it, because either writes both count copies from the good one, and
+a take the valid bit, value and parity too. In the cycle between, the entry
+still reads bad. A key slot that advances through stage 1 then is flagged, a take does
 not pick the entry, and a key or idle slot can report it once more, which
 the scrub drops as a repeat. The value-map checker asserts the first two.
 

@@ -45,21 +45,14 @@ module esn_vmap
     logic                 copy_parity;
   } proto_entry_t;
 
-  // both count copies with their parity bits, as written by a take or a drop
+  // one count copy with its parity bit, as a take or release writes both
   typedef struct packed {
     logic [RefCountW-1:0] count;
-    logic                 count_parity;
-    logic [RefCountW-1:0] count_copy;
-    logic                 copy_parity;
-  } count_pair_t;
+    logic                 parity;
+  } count_word_t;
 
-  function automatic count_pair_t count_pair(input logic [RefCountW-1:0] count);
-    count_pair_t pair;
-    pair.count = count;
-    pair.count_parity = ^count;
-    pair.count_copy = count;
-    pair.copy_parity = ^count;
-    return pair;
+  function automatic count_word_t count_word(input logic [RefCountW-1:0] count);
+    return {count, ^count};
   endfunction
 
   eth_entry_t [NumEthEntries-1:0] eth_entry_q;
@@ -95,24 +88,57 @@ module esn_vmap
   end
 
   // GOOD COUNT AND ITS NEXT VALUES
-  // Both follow from the registers alone, so they stay off the take path.
-  logic [NumEthEntries-1:0][RefCountW-1:0] eth_count;
-  count_pair_t [NumEthEntries-1:0] eth_count_up;
-  count_pair_t [NumEthEntries-1:0] eth_count_down;
-  logic [NumProtoEntries-1:0][RefCountW-1:0] proto_count;
-  count_pair_t [NumProtoEntries-1:0] proto_count_up;
-  count_pair_t [NumProtoEntries-1:0] proto_count_down;
+  // Each copy is stepped and compared on its own and the good one is picked
+  // last, so the count parity check runs beside the adders, not ahead of them.
+  function automatic count_word_t count_step(input logic [RefCountW-1:0] count,
+                                             input logic [RefCountW-1:0] copy,
+                                             input logic count_bad, input logic up);
+    count_word_t from_count;
+    count_word_t from_copy;
+    from_count = count_word(up ? count + 1'b1 : count - 1'b1);
+    from_copy  = count_word(up ? copy + 1'b1 : copy - 1'b1);
+    return count_bad ? from_copy : from_count;
+  endfunction
+
+  function automatic logic count_is(input logic [RefCountW-1:0] count,
+                                    input logic [RefCountW-1:0] copy, input logic count_bad,
+                                    input logic [RefCountW-1:0] value);
+    logic count_equal;
+    logic copy_equal;
+    count_equal = (count == value);
+    copy_equal  = (copy == value);
+    return count_bad ? copy_equal : count_equal;
+  endfunction
+
+  count_word_t [NumEthEntries-1:0] eth_count_up;
+  count_word_t [NumEthEntries-1:0] eth_count_down;
+  logic [NumEthEntries-1:0] eth_count_zero;
+  logic [NumEthEntries-1:0] eth_count_one;
+  count_word_t [NumProtoEntries-1:0] proto_count_up;
+  count_word_t [NumProtoEntries-1:0] proto_count_down;
+  logic [NumProtoEntries-1:0] proto_count_zero;
+  logic [NumProtoEntries-1:0] proto_count_one;
 
   always_comb begin
     for (int i = 0; i < NumEthEntries; i++) begin
-      eth_count[i] = eth_count_bad[i] ? eth_entry_q[i].count_copy : eth_entry_q[i].count;
-      eth_count_up[i] = count_pair(eth_count[i] + 1'b1);
-      eth_count_down[i] = count_pair(eth_count[i] - 1'b1);
+      eth_count_up[i] =
+          count_step(eth_entry_q[i].count, eth_entry_q[i].count_copy, eth_count_bad[i], 1'b1);
+      eth_count_down[i] =
+          count_step(eth_entry_q[i].count, eth_entry_q[i].count_copy, eth_count_bad[i], 1'b0);
+      eth_count_zero[i] = count_is(eth_entry_q[i].count, eth_entry_q[i].count_copy,
+                                   eth_count_bad[i], RefCountW'(0));
+      eth_count_one[i] = count_is(eth_entry_q[i].count, eth_entry_q[i].count_copy, eth_count_bad[i],
+                                  RefCountW'(1));
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_count[i] = proto_count_bad[i] ? proto_entry_q[i].count_copy : proto_entry_q[i].count;
-      proto_count_up[i] = count_pair(proto_count[i] + 1'b1);
-      proto_count_down[i] = count_pair(proto_count[i] - 1'b1);
+      proto_count_up[i] =
+          count_step(proto_entry_q[i].count, proto_entry_q[i].count_copy, proto_count_bad[i], 1'b1);
+      proto_count_down[i] =
+          count_step(proto_entry_q[i].count, proto_entry_q[i].count_copy, proto_count_bad[i], 1'b0);
+      proto_count_zero[i] = count_is(proto_entry_q[i].count, proto_entry_q[i].count_copy,
+                                     proto_count_bad[i], RefCountW'(0));
+      proto_count_one[i] = count_is(proto_entry_q[i].count, proto_entry_q[i].count_copy,
+                                    proto_count_bad[i], RefCountW'(1));
     end
   end
 
@@ -120,20 +146,29 @@ module esn_vmap
   // An entry with bad parity is neither hit nor free, so a take never seals
   // a damaged value under fresh parity and never reuses an entry that rules
   // may still reference. An entry whose count is lost is not free either.
-  logic [NumEthEntries-1:0] eth_query_hit;
-  logic [NumEthEntries-1:0] eth_free;
+  // A hit compares the valid bit, value and parity bit with those a take
+  // would write, which is the same as a good valid entry of that value, and
+  // keeps the parity tree on the requested value instead of every entry.
+  logic                       eth_query_parity;
+  logic                       proto_query_parity;
+  logic [  NumEthEntries-1:0] eth_query_hit;
+  logic [  NumEthEntries-1:0] eth_free;
   logic [NumProtoEntries-1:0] proto_query_hit;
   logic [NumProtoEntries-1:0] proto_free;
 
+  assign eth_query_parity   = ~^update_vmap_eth_ctl.value;
+  assign proto_query_parity = ~^update_vmap_proto_ctl.value;
+
   always_comb begin
     for (int i = 0; i < NumEthEntries; i++) begin
-      eth_query_hit[i] = !eth_entry_bad[i] && eth_entry_q[i].valid &&
-          (eth_entry_q[i].value == update_vmap_eth_ctl.value);
+      eth_query_hit[i] = ({eth_entry_q[i].valid, eth_entry_q[i].value, eth_entry_q[i].parity} ==
+                          {1'b1, update_vmap_eth_ctl.value, eth_query_parity});
       eth_free[i] = !eth_entry_bad[i] && !eth_count_lost[i] && !eth_entry_q[i].valid;
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_query_hit[i] = !proto_entry_bad[i] && proto_entry_q[i].valid &&
-          (proto_entry_q[i].value == update_vmap_proto_ctl.value);
+      proto_query_hit[i] = ({proto_entry_q[i].valid, proto_entry_q[i].value,
+                             proto_entry_q[i].parity} ==
+                            {1'b1, update_vmap_proto_ctl.value, proto_query_parity});
       proto_free[i] = !proto_entry_bad[i] && !proto_count_lost[i] && !proto_entry_q[i].valid;
     end
   end
@@ -176,8 +211,9 @@ module esn_vmap
   // ANSWER REGISTER
   // The answer leaves the unit from a register, so no path runs from the
   // control input to the status output. The update engine reads it in the
-  // cycle after it presents the value, and a take or release of that edge
-  // is not yet in it.
+  // cycle after it presents the value. It reflects the entries of the query
+  // cycle, and a take or release is in the entries from the second cycle
+  // after its pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vmap_update_eth_sts   <= '0;
@@ -188,12 +224,15 @@ module esn_vmap
     end
   end
 
-  // TAKE SELECT
+  // TAKE AND RELEASE SELECT
   // The entry that a take writes is picked one-hot, the hit entry or else the
   // lowest free one, so the write enables do not wait for the code encoder.
-  // A value has at most one good entry, so the hit vector is one-hot.
-  logic [NumEthEntries-1:0] eth_take_sel;
+  // A value has at most one good entry, so the hit vector is one-hot. A
+  // release is taken by a bad entry too.
+  logic [  NumEthEntries-1:0] eth_take_sel;
+  logic [  NumEthEntries-1:0] eth_drop_sel;
   logic [NumProtoEntries-1:0] proto_take_sel;
+  logic [NumProtoEntries-1:0] proto_drop_sel;
 
   always_comb begin
     logic eth_free_below;
@@ -203,111 +242,201 @@ module esn_vmap
       eth_take_sel[i] = update_vmap_eth_ctl.take && ((|eth_query_hit) ? eth_query_hit[i] :
           (eth_free[i] && !eth_free_below));
       eth_free_below = eth_free_below || eth_free[i];
+      eth_drop_sel[i] = update_vmap_eth_ctl.drop && (update_vmap_eth_ctl.code == EthCodeW'(i)) &&
+          (eth_entry_q[i].valid || eth_entry_bad[i]);
     end
     proto_free_below = 1'b0;
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_take_sel[i] = update_vmap_proto_ctl.take && ((|proto_query_hit) ?
           proto_query_hit[i] : (proto_free[i] && !proto_free_below));
       proto_free_below = proto_free_below || proto_free[i];
+      proto_drop_sel[i] = update_vmap_proto_ctl.drop &&
+          (update_vmap_proto_ctl.code == ProtoCodeW'(i)) &&
+          (proto_entry_q[i].valid || proto_entry_bad[i]);
     end
   end
 
-  // TAKE REGISTER
-  // A take is written in the cycle after its pulse, from the registered
-  // select, so the value compare and the count write fall in different
-  // cycles. The update engine sends no take or drop, and reads no status, in
-  // the cycle after a take.
-  logic [NumEthEntries-1:0] eth_take_q;
-  logic eth_take_hit_q;
-  logic [EthTypeW-1:0] eth_take_value_q;
-  logic [NumProtoEntries-1:0] proto_take_q;
-  logic proto_take_hit_q;
-  logic [ProtoW-1:0] proto_take_value_q;
+  // WRITE DATA
+  // The new count comes from the hit entry or the released one through
+  // one-hot selects, not a priority chain. A take writes the whole entry and
+  // so does a last release, as zeros. A lost count is left as it is: takes
+  // and releases do not change it and its entry is never zeroed, so no rule
+  // loses its code.
+  logic        [  NumEthEntries-1:0] eth_write_sel;
+  count_word_t                       eth_write_count;
+  logic                              eth_write_whole;
+  logic        [NumProtoEntries-1:0] proto_write_sel;
+  count_word_t                       proto_write_count;
+  logic                              proto_write_whole;
+
+  always_comb begin
+    eth_write_sel   = (eth_take_sel | eth_drop_sel) & ~eth_count_lost;
+    eth_write_count = '0;
+    eth_write_whole = 1'b1;
+    if (update_vmap_eth_ctl.take && !eth_query_sts.hit) begin
+      eth_write_count = count_word(RefCountW'(1));
+    end else if (update_vmap_eth_ctl.take) begin
+      for (int i = 0; i < NumEthEntries; i++) begin
+        eth_write_count = eth_write_count |
+            (eth_count_up[i] & {$bits(count_word_t) {eth_query_hit[i]}});
+      end
+    end else begin
+      eth_write_whole = 1'b0;
+      for (int i = 0; i < NumEthEntries; i++) begin
+        if (update_vmap_eth_ctl.code == EthCodeW'(i)) begin
+          eth_write_count = eth_write_count | eth_count_down[i];
+          eth_write_whole = eth_write_whole | eth_count_one[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    proto_write_sel   = (proto_take_sel | proto_drop_sel) & ~proto_count_lost;
+    proto_write_count = '0;
+    proto_write_whole = 1'b1;
+    if (update_vmap_proto_ctl.take && !proto_query_sts.hit) begin
+      proto_write_count = count_word(RefCountW'(1));
+    end else if (update_vmap_proto_ctl.take) begin
+      for (int i = 0; i < NumProtoEntries; i++) begin
+        proto_write_count = proto_write_count |
+            (proto_count_up[i] & {$bits(count_word_t) {proto_query_hit[i]}});
+      end
+    end else begin
+      proto_write_whole = 1'b0;
+      for (int i = 0; i < NumProtoEntries; i++) begin
+        if (update_vmap_proto_ctl.code == ProtoCodeW'(i)) begin
+          proto_write_count = proto_write_count | proto_count_down[i];
+          proto_write_whole = proto_write_whole | proto_count_one[i];
+        end
+      end
+    end
+  end
+
+  // WRITE REGISTER
+  // A take or release is written in the cycle after its pulse, from these
+  // registers, so each entry register loads through one select. The update
+  // engine sends no take or release in the cycle after either.
+  logic        [  NumEthEntries-1:0] eth_write_q;
+  count_word_t                       eth_write_count_q;
+  logic                              eth_write_whole_q;
+  logic                              eth_write_valid_q;
+  logic        [       EthTypeW-1:0] eth_write_value_q;
+  logic                              eth_write_parity_q;
+  logic        [NumProtoEntries-1:0] proto_write_q;
+  count_word_t                       proto_write_count_q;
+  logic                              proto_write_whole_q;
+  logic                              proto_write_valid_q;
+  logic        [         ProtoW-1:0] proto_write_value_q;
+  logic                              proto_write_parity_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eth_take_q <= '0;
-      eth_take_hit_q <= 1'b0;
-      eth_take_value_q <= '0;
-      proto_take_q <= '0;
-      proto_take_hit_q <= 1'b0;
-      proto_take_value_q <= '0;
+      eth_write_q <= '0;
+      eth_write_count_q <= '0;
+      eth_write_whole_q <= 1'b0;
+      eth_write_valid_q <= 1'b0;
+      eth_write_value_q <= '0;
+      eth_write_parity_q <= 1'b0;
     end else begin
-      eth_take_q <= eth_take_sel;
-      proto_take_q <= proto_take_sel;
-      if (update_vmap_eth_ctl.take) begin
-        eth_take_hit_q <= eth_query_sts.hit;
-        eth_take_value_q <= update_vmap_eth_ctl.value;
+      eth_write_q <= eth_write_sel;
+      if (update_vmap_eth_ctl.take || update_vmap_eth_ctl.drop) begin
+        eth_write_count_q  <= eth_write_count;
+        eth_write_whole_q  <= eth_write_whole;
+        eth_write_valid_q  <= update_vmap_eth_ctl.take;
+        eth_write_value_q  <= update_vmap_eth_ctl.take ? update_vmap_eth_ctl.value : '0;
+        eth_write_parity_q <= update_vmap_eth_ctl.take && eth_query_parity;
       end
-      if (update_vmap_proto_ctl.take) begin
-        proto_take_hit_q <= proto_query_sts.hit;
-        proto_take_value_q <= update_vmap_proto_ctl.value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proto_write_q <= '0;
+      proto_write_count_q <= '0;
+      proto_write_whole_q <= 1'b0;
+      proto_write_valid_q <= 1'b0;
+      proto_write_value_q <= '0;
+      proto_write_parity_q <= 1'b0;
+    end else begin
+      proto_write_q <= proto_write_sel;
+      if (update_vmap_proto_ctl.take || update_vmap_proto_ctl.drop) begin
+        proto_write_count_q  <= proto_write_count;
+        proto_write_whole_q  <= proto_write_whole;
+        proto_write_valid_q  <= update_vmap_proto_ctl.take;
+        proto_write_value_q  <= update_vmap_proto_ctl.take ? update_vmap_proto_ctl.value : '0;
+        proto_write_parity_q <= update_vmap_proto_ctl.take && proto_query_parity;
       end
+    end
+  end
+
+  // CORRECTION REGISTER
+  // A reported entry is corrected in the cycle after its report. What to do
+  // is decided from the entry as it reads in the report cycle and held in
+  // one-hot registers, so the entry parity and the report select do not
+  // reach the entry write enables. A take or release that lands on the entry
+  // at the report edge rewrites both count copies and cancels the
+  // correction, and one that lands at the correction edge wins over it.
+  logic                       eth_report;
+  logic                       proto_report;
+  logic [  NumEthEntries-1:0] eth_report_sel;
+  logic [NumProtoEntries-1:0] proto_report_sel;
+  logic [  NumEthEntries-1:0] eth_fix_sel;
+  logic [NumProtoEntries-1:0] proto_fix_sel;
+  logic [  NumEthEntries-1:0] eth_fix_zero_q;  // bad entry that no rule references
+  logic [  NumEthEntries-1:0] eth_fix_count_q;  // count rewritten from its copy
+  logic [  NumEthEntries-1:0] eth_fix_copy_q;  // copy rewritten from the count
+  logic [NumProtoEntries-1:0] proto_fix_zero_q;
+  logic [NumProtoEntries-1:0] proto_fix_count_q;
+  logic [NumProtoEntries-1:0] proto_fix_copy_q;
+
+  assign eth_fix_sel = eth_report_sel & {NumEthEntries{eth_report}} & ~eth_write_q &
+      ~eth_count_lost;
+  assign proto_fix_sel = proto_report_sel & {NumProtoEntries{proto_report}} & ~proto_write_q &
+      ~proto_count_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eth_fix_zero_q <= '0;
+      eth_fix_count_q <= '0;
+      eth_fix_copy_q <= '0;
+      proto_fix_zero_q <= '0;
+      proto_fix_count_q <= '0;
+      proto_fix_copy_q <= '0;
+    end else begin
+      eth_fix_zero_q <= eth_fix_sel & eth_entry_bad & eth_count_zero;
+      eth_fix_count_q <= eth_fix_sel & ~(eth_entry_bad & eth_count_zero) & eth_count_bad;
+      eth_fix_copy_q <= eth_fix_sel & ~(eth_entry_bad & eth_count_zero) & eth_copy_bad;
+      proto_fix_zero_q <= proto_fix_sel & proto_entry_bad & proto_count_zero;
+      proto_fix_count_q <= proto_fix_sel & ~(proto_entry_bad & proto_count_zero) & proto_count_bad;
+      proto_fix_copy_q <= proto_fix_sel & ~(proto_entry_bad & proto_count_zero) & proto_copy_bad;
     end
   end
 
   // ENTRY UPDATE
-  // A release is taken by a bad entry too, and the last one zeroes it with
-  // good parity. A bad entry that no rule references is zeroed in the cycle
-  // after the advance that reports it. A take or release writes both count
-  // copies from the good one, and a reported bad copy is rewritten from the
-  // other in the cycle after its report.
-  // A lost count is left as it is: takes and releases do not change it and
-  // its entry is never zeroed, so no rule loses its code.
-  logic                  eth_report;
-  logic                  proto_report;
-  logic [  EthCodeW-1:0] eth_bad_row;
-  logic [ProtoCodeW-1:0] proto_bad_row;
-  logic [NumEthEntries-1:0] eth_report_sel;
-  logic [NumProtoEntries-1:0] proto_report_sel;
-
-  // CORRECTION REGISTER
-  // A reported entry is corrected in the cycle after its report, from a
-  // registered one-hot select, so the entry parity and the report select do
-  // not reach the entry write enables. The correction is decided from the
-  // entry as it reads then, and a take or release of that cycle comes first.
-  logic [NumEthEntries-1:0] eth_fix_q;
-  logic [NumProtoEntries-1:0] proto_fix_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eth_fix_q <= '0;
-      proto_fix_q <= '0;
-    end else begin
-      eth_fix_q <= eth_report_sel & {NumEthEntries{eth_report}};
-      proto_fix_q <= proto_report_sel & {NumProtoEntries{proto_report}};
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eth_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumEthEntries; i++) begin
-        if (eth_take_q[i] && !eth_count_lost[i]) begin
+        if (eth_write_q[i]) begin
           {eth_entry_q[i].count, eth_entry_q[i].count_parity, eth_entry_q[i].count_copy,
-           eth_entry_q[i].copy_parity} <= eth_take_hit_q ? eth_count_up[i] :
-              count_pair(RefCountW'(1));
-          eth_entry_q[i].valid <= 1'b1;
-          eth_entry_q[i].value <= eth_take_value_q;
-          eth_entry_q[i].parity <= ~^eth_take_value_q;
-        end else if (update_vmap_eth_ctl.drop && (update_vmap_eth_ctl.code == EthCodeW'(i)) &&
-                     (eth_entry_q[i].valid || eth_entry_bad[i]) && !eth_count_lost[i]) begin
-          {eth_entry_q[i].count, eth_entry_q[i].count_parity, eth_entry_q[i].count_copy,
-           eth_entry_q[i].copy_parity} <= eth_count_down[i];
-          if (eth_count[i] == RefCountW'(1)) begin
-            eth_entry_q[i] <= '0;
+           eth_entry_q[i].copy_parity} <= {
+            eth_write_count_q, eth_write_count_q
+          };
+          if (eth_write_whole_q) begin
+            eth_entry_q[i].valid  <= eth_write_valid_q;
+            eth_entry_q[i].value  <= eth_write_value_q;
+            eth_entry_q[i].parity <= eth_write_parity_q;
           end
-        end else if (eth_fix_q[i] && !eth_count_lost[i]) begin
-          if (eth_entry_bad[i] && (eth_count[i] == '0)) begin
-            eth_entry_q[i] <= '0;
-          end else if (eth_count_bad[i]) begin
-            eth_entry_q[i].count <= eth_entry_q[i].count_copy;
-            eth_entry_q[i].count_parity <= eth_entry_q[i].copy_parity;
-          end else if (eth_copy_bad[i]) begin
-            eth_entry_q[i].count_copy <= eth_entry_q[i].count;
-            eth_entry_q[i].copy_parity <= eth_entry_q[i].count_parity;
-          end
+        end else if (eth_fix_zero_q[i]) begin
+          eth_entry_q[i] <= '0;
+        end else if (eth_fix_count_q[i]) begin
+          eth_entry_q[i].count <= eth_entry_q[i].count_copy;
+          eth_entry_q[i].count_parity <= eth_entry_q[i].copy_parity;
+        end else if (eth_fix_copy_q[i]) begin
+          eth_entry_q[i].count_copy  <= eth_entry_q[i].count;
+          eth_entry_q[i].copy_parity <= eth_entry_q[i].count_parity;
         end
       end
     end
@@ -318,31 +447,24 @@ module esn_vmap
       proto_entry_q <= '0;
     end else begin
       for (int i = 0; i < NumProtoEntries; i++) begin
-        if (proto_take_q[i] && !proto_count_lost[i]) begin
+        if (proto_write_q[i]) begin
           {proto_entry_q[i].count, proto_entry_q[i].count_parity, proto_entry_q[i].count_copy,
-           proto_entry_q[i].copy_parity} <= proto_take_hit_q ? proto_count_up[i] :
-              count_pair(RefCountW'(1));
-          proto_entry_q[i].valid <= 1'b1;
-          proto_entry_q[i].value <= proto_take_value_q;
-          proto_entry_q[i].parity <= ~^proto_take_value_q;
-        end else if (update_vmap_proto_ctl.drop &&
-                     (update_vmap_proto_ctl.code == ProtoCodeW'(i)) &&
-                     (proto_entry_q[i].valid || proto_entry_bad[i]) && !proto_count_lost[i]) begin
-          {proto_entry_q[i].count, proto_entry_q[i].count_parity, proto_entry_q[i].count_copy,
-           proto_entry_q[i].copy_parity} <= proto_count_down[i];
-          if (proto_count[i] == RefCountW'(1)) begin
-            proto_entry_q[i] <= '0;
+           proto_entry_q[i].copy_parity} <= {
+            proto_write_count_q, proto_write_count_q
+          };
+          if (proto_write_whole_q) begin
+            proto_entry_q[i].valid  <= proto_write_valid_q;
+            proto_entry_q[i].value  <= proto_write_value_q;
+            proto_entry_q[i].parity <= proto_write_parity_q;
           end
-        end else if (proto_fix_q[i] && !proto_count_lost[i]) begin
-          if (proto_entry_bad[i] && (proto_count[i] == '0)) begin
-            proto_entry_q[i] <= '0;
-          end else if (proto_count_bad[i]) begin
-            proto_entry_q[i].count <= proto_entry_q[i].count_copy;
-            proto_entry_q[i].count_parity <= proto_entry_q[i].copy_parity;
-          end else if (proto_copy_bad[i]) begin
-            proto_entry_q[i].count_copy <= proto_entry_q[i].count;
-            proto_entry_q[i].copy_parity <= proto_entry_q[i].count_parity;
-          end
+        end else if (proto_fix_zero_q[i]) begin
+          proto_entry_q[i] <= '0;
+        end else if (proto_fix_count_q[i]) begin
+          proto_entry_q[i].count <= proto_entry_q[i].count_copy;
+          proto_entry_q[i].count_parity <= proto_entry_q[i].copy_parity;
+        end else if (proto_fix_copy_q[i]) begin
+          proto_entry_q[i].count_copy  <= proto_entry_q[i].count;
+          proto_entry_q[i].copy_parity <= proto_entry_q[i].count_parity;
         end
       end
     end
@@ -424,12 +546,15 @@ module esn_vmap
   // ERROR REPORT
   // Raised only in the advancing cycle, so a stalled slot reports once. Part
   // 0 names the valid bit and value, part 1 a count copy.
-  assign eth_report = intake_adv && slot_reports_s1 && (|eth_error_s1);
+  assign eth_report   = intake_adv && slot_reports_s1 && (|eth_error_s1);
   assign proto_report = intake_adv && slot_reports_s1 && !(|eth_error_s1) && (|proto_error_s1);
 
-  logic eth_count_part;
-  logic proto_count_part;
-  // The reported entry is also picked one-hot, so its write enable does not
+  logic                  eth_count_part;
+  logic                  proto_count_part;
+  logic [  EthCodeW-1:0] eth_bad_row;
+  logic [ProtoCodeW-1:0] proto_bad_row;
+
+  // The reported entry is also picked one-hot, so its correction does not
   // wait for the row encoder.
   always_comb begin
     logic eth_error_below;
@@ -437,12 +562,12 @@ module esn_vmap
     eth_error_below = 1'b0;
     for (int i = 0; i < NumEthEntries; i++) begin
       eth_report_sel[i] = eth_error_s1[i] && !eth_error_below;
-      eth_error_below = eth_error_below || eth_error_s1[i];
+      eth_error_below   = eth_error_below || eth_error_s1[i];
     end
     proto_error_below = 1'b0;
     for (int i = 0; i < NumProtoEntries; i++) begin
       proto_report_sel[i] = proto_error_s1[i] && !proto_error_below;
-      proto_error_below = proto_error_below || proto_error_s1[i];
+      proto_error_below   = proto_error_below || proto_error_s1[i];
     end
   end
 

@@ -1,4 +1,4 @@
-// Assertions on the value maps' take spacing and delayed corrections.
+// Assertions on the value maps' update spacing and delayed corrections.
 module esn_vmap_checker
   import esn_pkg::*;
 (
@@ -13,22 +13,32 @@ module esn_vmap_checker
     input logic                       proto_drop,
     input logic [  NumEthEntries-1:0] eth_take_sel,
     input logic [NumProtoEntries-1:0] proto_take_sel,
+    input logic [  NumEthEntries-1:0] eth_write,
+    input logic [NumProtoEntries-1:0] proto_write,
     input logic [  NumEthEntries-1:0] eth_fix,
     input logic [NumProtoEntries-1:0] proto_fix,
     input logic [  NumEthEntries-1:0] eth_entry_bad,
     input logic [NumProtoEntries-1:0] proto_entry_bad
 );
 
-  // TAKE SPACING
-  // A take is written in the cycle after its pulse, from the select made at
-  // the pulse, so the update engine must leave that cycle empty.
-  a_eth_take_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) eth_take |=> !eth_take && !eth_drop)
-  else $fatal(1, "EtherType map: take or release in the cycle after a take");
+  // UPDATE SPACING
+  // A take or release is written in the cycle after its pulse, from the
+  // select and count made at the pulse, so the update engine must leave that
+  // cycle empty.
+  a_eth_update_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eth_take || eth_drop |=> !eth_take && !eth_drop)
+  else $fatal(1, "EtherType map: take or release in the cycle after a take or release");
 
-  a_proto_take_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) proto_take |=> !proto_take && !proto_drop)
-  else $fatal(1, "protocol map: take or release in the cycle after a take");
+  a_proto_update_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      proto_take || proto_drop |=> !proto_take && !proto_drop)
+  else $fatal(1, "protocol map: take or release in the cycle after a take or release");
+
+  // PENDING WRITE
+  a_write_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eth_write) && $onehot0(proto_write))
+  else $fatal(1, "value-map write of more than one entry");
 
   // PENDING CORRECTION
   // At most one entry of both maps waits for its correction.
@@ -67,8 +77,10 @@ bind esn_vmap esn_vmap_checker u_vmap_checker (
     .proto_drop     (update_vmap_proto_ctl.drop),
     .eth_take_sel   (eth_take_sel),
     .proto_take_sel (proto_take_sel),
-    .eth_fix        (eth_fix_q),
-    .proto_fix      (proto_fix_q),
+    .eth_write      (eth_write_q),
+    .proto_write    (proto_write_q),
+    .eth_fix        (eth_fix_zero_q | eth_fix_count_q | eth_fix_copy_q),
+    .proto_fix      (proto_fix_zero_q | proto_fix_count_q | proto_fix_copy_q),
     .eth_entry_bad  (eth_entry_bad),
     .proto_entry_bad(proto_entry_bad)
 );

@@ -70,15 +70,19 @@ module tb_esn_vmap;
   int unsigned                errors;
   int unsigned                checks;
   int unsigned                takes;
-  bit                         take_last;  // a take was driven in the last cycle
-  int                         pend_eth = -1;  // entry of a take not yet written
+  bit                         update_last;  // a take or drop was driven in the last cycle
+  int                         pend_eth = -1;  // entry of a take or drop not yet written
+  bit                         pend_eth_drop;
   bit                         pend_eth_hit;
   logic        [EthTypeW-1:0] pend_eth_value;
   int                         pend_proto = -1;
+  bit                         pend_proto_drop;
   bit                         pend_proto_hit;
   logic        [  ProtoW-1:0] pend_proto_value;
-  int                         report_eth = -1;  // entry reported on the last edge
-  int                         report_proto = -1;
+  int                         fix_eth = -1;  // entry corrected on the next edge
+  bit                         fix_eth_zero;  // zeroed, or else its bad count copy rewritten
+  int                         fix_proto = -1;
+  bit                         fix_proto_zero;
   int unsigned                drops;
   int unsigned                full_seen;
   int unsigned                reports;
@@ -257,8 +261,8 @@ module tb_esn_vmap;
   task automatic drive_random(input int unsigned stall_pct, input int unsigned op_pct);
     int unsigned pick;
     int unsigned ops;
-    // the cycle after a take carries no take or drop, as the update engine does
-    ops = take_last ? 0 : op_pct;
+    // the cycle after a take or drop carries neither, as the update engine does
+    ops = update_last ? 0 : op_pct;
     intake_adv = ($urandom_range(99) >= stall_pct);
     intake_slot[0].kind = esn_slot_kind_e'($urandom_range(3));
     intake_key_s0.ethertype = ($urandom_range(9) == 0) ? 16'($urandom()) :
@@ -289,40 +293,37 @@ module tb_esn_vmap;
         proto_ctl.code = ProtoCodeW'(pick);
       end
     end
-    take_last = eth_ctl.take || proto_ctl.take;
+    update_last = eth_ctl.take || eth_ctl.drop || proto_ctl.take || proto_ctl.drop;
   endtask
 
-  // Model of one clock edge, from the inputs applied in this cycle.
+  // Model of one clock edge, from the inputs applied in this cycle. A take
+  // or drop is written one edge after its pulse, to the entry and with the
+  // count chosen at the pulse. A reported entry is corrected one edge after
+  // its report, as its state at the report calls for, unless a take or drop
+  // is written to it on either edge.
   task automatic model_edge();
     int unsigned hit;
     int unsigned free;
-    int          zero_eth;
-    int          zero_proto;
-    int          fix_eth;
-    int          fix_proto;
-    // the entry reported on the last edge is zeroed on this one if no rule
-    // references it and its value is bad, or has its bad count copy
-    // rewritten, judged as it reads now
-    zero_eth   = -1;
-    zero_proto = -1;
-    fix_eth    = -1;
-    fix_proto  = -1;
-    if (report_eth >= 0) begin
-      if (eth_bad[report_eth] && (eth_count[report_eth] == 0)) begin
-        zero_eth = report_eth;
-      end else if (eth_count_flip[report_eth]) begin
-        fix_eth = report_eth;
-      end
-    end
-    if (report_proto >= 0) begin
-      if (proto_bad[report_proto] && (proto_count[report_proto] == 0)) begin
-        zero_proto = report_proto;
-      end else if (proto_count_flip[report_proto]) begin
-        fix_proto = report_proto;
-      end
-    end
-    report_eth   = -1;
+    int          report_eth;
+    int          report_proto;
+    int          next_eth;
+    bit          next_eth_drop;
+    bit          next_eth_hit;
+    int          next_proto;
+    bit          next_proto_drop;
+    bit          next_proto_hit;
+    int          next_fix_eth;
+    bit          next_fix_eth_zero;
+    int          next_fix_proto;
+    bit          next_fix_proto_zero;
+
+    // reports of this cycle and the corrections they call for
+    report_eth = -1;
     report_proto = -1;
+    next_fix_eth = -1;
+    next_fix_eth_zero = 1'b0;
+    next_fix_proto = -1;
+    next_fix_proto_zero = 1'b0;
     if (intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle})) begin
       if (any_eth_error()) begin
         report_eth = 0;
@@ -332,6 +333,23 @@ module tb_esn_vmap;
         while (!proto_error(report_proto)) report_proto++;
       end
     end
+    if ((report_eth >= 0) && (report_eth != pend_eth)) begin
+      if (eth_bad[report_eth] && (eth_count[report_eth] == 0)) begin
+        next_fix_eth = report_eth;
+        next_fix_eth_zero = 1'b1;
+      end else if (eth_count_flip[report_eth]) begin
+        next_fix_eth = report_eth;
+      end
+    end
+    if ((report_proto >= 0) && (report_proto != pend_proto)) begin
+      if (proto_bad[report_proto] && (proto_count[report_proto] == 0)) begin
+        next_fix_proto = report_proto;
+        next_fix_proto_zero = 1'b1;
+      end else if (proto_count_flip[report_proto]) begin
+        next_fix_proto = report_proto;
+      end
+    end
+
     if (intake_adv) begin
       hit = eth_key_lookup(model_eth_s1);
       model_eth_code_s2 = (hit < NumEthEntries) ? hit : int'(EthCodeOther);
@@ -342,94 +360,114 @@ module tb_esn_vmap;
       model_eth_s1 = intake_key_s0.ethertype;
       model_proto_s1 = intake_key_s0.proto;
     end
-    // a take or release writes both count copies, a take one edge after its
-    // pulse with the entry chosen at the pulse
-    if (pend_eth >= 0) begin
-      if (pend_eth_hit) begin
-        eth_count[pend_eth]++;
-        if (eth_count_flip[pend_eth]) count_by_update++;
-        eth_count_flip[pend_eth] = 1'b0;
-      end else begin
-        eth_count[pend_eth] = 1;
-        eth_value[pend_eth] = pend_eth_value;
-        eth_count_flip[pend_eth] = 1'b0;
-      end
-    end
-    if (pend_proto >= 0) begin
-      if (pend_proto_hit) begin
-        proto_count[pend_proto]++;
-        if (proto_count_flip[pend_proto]) count_by_update++;
-        proto_count_flip[pend_proto] = 1'b0;
-      end else begin
-        proto_count[pend_proto] = 1;
-        proto_value[pend_proto] = pend_proto_value;
-        proto_count_flip[pend_proto] = 1'b0;
-      end
-    end
-    pend_eth = -1;
-    pend_proto = -1;
+
+    // takes and drops of this cycle, chosen from the entries as they read now
+    next_eth = -1;
+    next_eth_drop = 1'b0;
+    next_eth_hit = 1'b0;
     if (eth_ctl.take) begin
       hit  = eth_lookup(eth_ctl.value);
       free = eth_first_free();
       if (hit < NumEthEntries) begin
-        pend_eth = hit;
-        pend_eth_hit = 1'b1;
+        next_eth = hit;
+        next_eth_hit = 1'b1;
         takes++;
       end else if (free < NumEthEntries) begin
-        pend_eth = free;
-        pend_eth_hit = 1'b0;
-        pend_eth_value = eth_ctl.value;
+        next_eth = free;
         takes++;
       end else begin
         full_seen++;
       end
     end else if (eth_ctl.drop && (eth_count[eth_ctl.code] != 0)) begin
-      eth_count[eth_ctl.code]--;
-      if (eth_count_flip[eth_ctl.code]) count_by_update++;
-      eth_count_flip[eth_ctl.code] = 1'b0;
-      if (fix_eth == int'(eth_ctl.code)) fix_eth = -1;
-      drops++;
-      if (eth_count[eth_ctl.code] == 0) begin
-        eth_bad[eth_ctl.code] = 1'b0;
-        eth_valid_flip[eth_ctl.code] = 1'b0;
-      end
+      next_eth = eth_ctl.code;
+      next_eth_drop = 1'b1;
     end
+    next_proto = -1;
+    next_proto_drop = 1'b0;
+    next_proto_hit = 1'b0;
     if (proto_ctl.take) begin
       hit  = proto_lookup(proto_ctl.value);
       free = proto_first_free();
       if (hit < NumProtoEntries) begin
-        pend_proto = hit;
-        pend_proto_hit = 1'b1;
+        next_proto = hit;
+        next_proto_hit = 1'b1;
       end else if (free < NumProtoEntries) begin
-        pend_proto = free;
-        pend_proto_hit = 1'b0;
-        pend_proto_value = proto_ctl.value;
+        next_proto = free;
       end
     end else if (proto_ctl.drop && (proto_count[proto_ctl.code] != 0)) begin
-      proto_count[proto_ctl.code]--;
-      if (proto_count_flip[proto_ctl.code]) count_by_update++;
-      proto_count_flip[proto_ctl.code] = 1'b0;
-      if (proto_count[proto_ctl.code] == 0) proto_bad[proto_ctl.code] = 1'b0;
+      next_proto = proto_ctl.code;
+      next_proto_drop = 1'b1;
     end
-    if (zero_eth >= 0) begin
-      eth_bad[zero_eth] = 1'b0;
-      eth_valid_flip[zero_eth] = 1'b0;
-      eth_count_flip[zero_eth] = 1'b0;
-      zeroed++;
+
+    // a take or drop of the last cycle writes both count copies, and a take
+    // the valid bit, value and parity too
+    if (pend_eth >= 0) begin
+      if (pend_eth_drop) begin
+        eth_count[pend_eth]--;
+        if (eth_count_flip[pend_eth]) count_by_update++;
+        drops++;
+        if (eth_count[pend_eth] == 0) begin
+          eth_bad[pend_eth] = 1'b0;
+          eth_valid_flip[pend_eth] = 1'b0;
+        end
+      end else begin
+        if (pend_eth_hit && eth_count_flip[pend_eth]) count_by_update++;
+        eth_count[pend_eth] = pend_eth_hit ? eth_count[pend_eth] + 1 : 1;
+        eth_value[pend_eth] = pend_eth_value;
+        eth_bad[pend_eth] = 1'b0;
+        eth_valid_flip[pend_eth] = 1'b0;
+      end
+      eth_count_flip[pend_eth] = 1'b0;
     end
-    if (zero_proto >= 0) begin
-      proto_bad[zero_proto] = 1'b0;
-      proto_count_flip[zero_proto] = 1'b0;
-      zeroed++;
+    if (pend_proto >= 0) begin
+      if (pend_proto_drop) begin
+        proto_count[pend_proto]--;
+        if (proto_count_flip[pend_proto]) count_by_update++;
+        if (proto_count[pend_proto] == 0) proto_bad[pend_proto] = 1'b0;
+      end else begin
+        if (pend_proto_hit && proto_count_flip[pend_proto]) count_by_update++;
+        proto_count[pend_proto] = pend_proto_hit ? proto_count[pend_proto] + 1 : 1;
+        proto_value[pend_proto] = pend_proto_value;
+        proto_bad[pend_proto] = 1'b0;
+      end
+      proto_count_flip[pend_proto] = 1'b0;
     end
-    if (fix_eth >= 0 && eth_count_flip[fix_eth]) begin
-      eth_count_flip[fix_eth] = 1'b0;
-      count_fixed++;
+
+    // corrections of the last report, unless a write of the same edge came first
+    if ((fix_eth >= 0) && (fix_eth != pend_eth)) begin
+      if (fix_eth_zero) begin
+        eth_bad[fix_eth] = 1'b0;
+        eth_valid_flip[fix_eth] = 1'b0;
+        eth_count_flip[fix_eth] = 1'b0;
+        zeroed++;
+      end else if (eth_count_flip[fix_eth]) begin
+        eth_count_flip[fix_eth] = 1'b0;
+        count_fixed++;
+      end
     end
-    if (fix_proto >= 0 && proto_count_flip[fix_proto]) begin
-      proto_count_flip[fix_proto] = 1'b0;
-      count_fixed++;
+    if ((fix_proto >= 0) && (fix_proto != pend_proto)) begin
+      if (fix_proto_zero) begin
+        proto_bad[fix_proto] = 1'b0;
+        proto_count_flip[fix_proto] = 1'b0;
+        zeroed++;
+      end else if (proto_count_flip[fix_proto]) begin
+        proto_count_flip[fix_proto] = 1'b0;
+        count_fixed++;
+      end
     end
+
+    pend_eth = next_eth;
+    pend_eth_drop = next_eth_drop;
+    pend_eth_hit = next_eth_hit;
+    pend_eth_value = eth_ctl.value;
+    pend_proto = next_proto;
+    pend_proto_drop = next_proto_drop;
+    pend_proto_hit = next_proto_hit;
+    pend_proto_value = proto_ctl.value;
+    fix_eth = next_fix_eth;
+    fix_eth_zero = next_fix_eth_zero;
+    fix_proto = next_fix_proto;
+    fix_proto_zero = next_fix_proto_zero;
   endtask
 
   // REPORT CHECK
@@ -524,7 +562,7 @@ module tb_esn_vmap;
       eth_ctl.drop = drop;
       eth_ctl.code = EthCodeW'(entry);
     end
-    take_last = take;
+    update_last = take || drop;
     #1;
     expect_query();
     expect_report();
@@ -568,8 +606,8 @@ module tb_esn_vmap;
     found = 1'b0;
     do begin
       cycle(10, 60);
-      // let a take land before the entry is picked and damaged
-      if (take_last) cycle(10, 0);
+      // let a take or drop land before the entry is picked and damaged
+      if (update_last) cycle(10, 0);
       entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
       guard++;
       if (guard > 5000) begin
@@ -693,8 +731,8 @@ module tb_esn_vmap;
     guard = 0;
     do begin
       cycle(10, 60);
-      // let a take land before the entry is picked and damaged
-      if (take_last) cycle(10, 0);
+      // let a take or drop land before the entry is picked and damaged
+      if (update_last) cycle(10, 0);
       entry = proto_table ? $urandom_range(NumProtoEntries - 1) : $urandom_range(NumEthEntries - 1);
       guard++;
       if (guard > 5000) begin
@@ -770,9 +808,9 @@ module tb_esn_vmap;
     RaceTakeAtReport,  // pulsed in cycle -1, written on the report edge
     RaceTakeAtFix,  // pulsed in cycle 0, written on the correction edge
     RaceTakeAfterFix,  // pulsed in cycle 1, written the edge after
-    RaceDropAtReport,  // in cycle 0
-    RaceDropAtFix,  // in cycle 1
-    RaceDropAfterFix,  // in cycle 2
+    RaceDropAtReport,  // the same cycles for a release
+    RaceDropAtFix,
+    RaceDropAfterFix,
     RaceCount
   } race_e;
 
@@ -796,15 +834,80 @@ module tb_esn_vmap;
     flip_count_bit(proto_table, 1'($urandom_range(1)), $urandom_range(RefCountW), entry);
 
     reports_before = count_reports;
-    directed_cycle(1'b0, proto_table, race == RaceTakeAtReport, 1'b0, entry);
-    directed_cycle(1'b1, proto_table, race == RaceTakeAtFix, race == RaceDropAtReport, entry);
-    directed_cycle(1'b1, proto_table, race == RaceTakeAfterFix, race == RaceDropAtFix, entry);
-    directed_cycle(1'b0, proto_table, 1'b0, race == RaceDropAfterFix, entry);
+    directed_cycle(1'b0, proto_table, race == RaceTakeAtReport, race == RaceDropAtReport, entry);
+    directed_cycle(1'b1, proto_table, race == RaceTakeAtFix, race == RaceDropAtFix, entry);
+    directed_cycle(1'b1, proto_table, race == RaceTakeAfterFix, race == RaceDropAfterFix, entry);
+    directed_cycle(1'b0, proto_table, 1'b0, 1'b0, entry);
     directed_cycle(1'b0, proto_table, 1'b0, 1'b0, entry);
     if (count_reports == reports_before) fail($sformatf("race %s: no count report", race.name()));
     check_counts(proto_table, entry);
     if (proto_table ? proto_count_flip[entry] : eth_count_flip[entry]) begin
       fail($sformatf("race %s: count flip of entry %0d left", race.name(), entry));
+    end
+    races++;
+    repeat (50) cycle(20, 40);
+  endtask
+
+  // BAD BEFORE ITS TAKE LANDS
+  // A free entry is picked by a take and a value bit flips before the take
+  // is written. The entry is reported as bad with no reference, but the take
+  // rewrites it whole at the report edge, so it must not be zeroed after.
+  task automatic take_flip_case(input logic proto_table);
+    int unsigned entry;
+    int unsigned bit_index;
+    int unsigned reports_before;
+    int unsigned guard;
+    logic [EthTypeW-1:0] value;
+    guard = 0;
+    do begin
+      cycle(10, 40);
+      if (update_last) cycle(10, 0);
+      entry = proto_table ? proto_first_free() : eth_first_free();
+      guard++;
+      if (guard > 5000) begin
+        fail("no free entry to take");
+        return;
+      end
+    end while ((entry >= (proto_table ? NumProtoEntries : NumEthEntries)) || any_eth_error() ||
+               any_proto_error());
+    do begin
+      value = proto_table ? EthTypeW'(ProtoW'($urandom())) : EthTypeW'($urandom());
+    end while (proto_table ? (proto_lookup(ProtoW'(value)) < NumProtoEntries) :
+               (eth_lookup(value) < NumEthEntries));
+    if (proto_table) proto_value[entry] = ProtoW'(value);
+    else eth_value[entry] = value;
+
+    // idle slots into stage 1, then hold for the take
+    directed_cycle(1'b1, proto_table, 1'b0, 1'b0, entry);
+    directed_cycle(1'b1, proto_table, 1'b0, 1'b0, entry);
+    directed_cycle(1'b0, proto_table, 1'b1, 1'b0, entry);
+    @(posedge clk);
+    #1;
+    if (proto_table) begin
+      bit_index = $urandom_range(ProtoW - 1);
+      dut.proto_entry_q[entry].value[bit_index] = ~dut.proto_entry_q[entry].value[bit_index];
+      proto_bad[entry] = 1'b1;
+    end else begin
+      bit_index = $urandom_range(EthTypeW - 1);
+      dut.eth_entry_q[entry].value[bit_index] = ~dut.eth_entry_q[entry].value[bit_index];
+      eth_bad[entry] = 1'b1;
+    end
+
+    reports_before = reports;
+    directed_cycle(1'b1, proto_table, 1'b0, 1'b0, entry);
+    directed_cycle(1'b1, proto_table, 1'b0, 1'b0, entry);
+    directed_cycle(1'b0, proto_table, 1'b0, 1'b0, entry);
+    if (reports == reports_before) fail("bad entry under a take: no report");
+    check_counts(proto_table, entry);
+    if (!proto_table && ((dut.eth_entry_q[entry].valid !== 1'b1) ||
+        (dut.eth_entry_q[entry].value !== value))) begin
+      fail($sformatf("eth entry %0d holds %h after its take, expected %h", entry,
+                     dut.eth_entry_q[entry], value));
+    end
+    if (proto_table && ((dut.proto_entry_q[entry].valid !== 1'b1) ||
+        (dut.proto_entry_q[entry].value !== ProtoW'(value)))) begin
+      fail($sformatf("proto entry %0d holds %h after its take, expected %h", entry,
+                     dut.proto_entry_q[entry], ProtoW'(value)));
     end
     races++;
     repeat (50) cycle(20, 40);
@@ -917,7 +1020,9 @@ module tb_esn_vmap;
       fix_race_case(1'b0, race_e'(race));
       fix_race_case(1'b1, race_e'(race));
     end
-    if (races != 2 * RaceCount) fail("a correction case did not run");
+    take_flip_case(1'b0);
+    take_flip_case(1'b1);
+    if (races != 2 * RaceCount + 2) fail("a correction case did not run");
 
     $display("checks %0d takes %0d drops %0d full %0d reports %0d zeroed %0d", checks, takes,
              drops, full_seen, reports, zeroed);
