@@ -132,26 +132,37 @@ Timing
   again, one at a time, after the prefix response and the column info were
   registered, and esn_update after its ports were registered (above).
   esn_pfxmgr ran again after its split, alone on two cores.
-* ``make synth``, last run, on the RTL with every change of this round: the
-  layout estimate meets 2,083 ps by 5.0 ps, its latest path running from a
-  bit-vector stride row to the resolve unit's error register. The report of
-  the netlist as written (buffer trees, wires estimated from cell area, no
-  placement) misses by 113.7 ps, with 240 endpoints under the 150 ps that
-  layout is expected to take (1,027 and 286 in two runs of earlier RTL of
-  this round). Still short in that report:
+* ``make synth``, last run, after the value map's takes and releases were
+  registered: the layout estimate meets 2,083 ps by 47.1 ps, its latest path
+  running from the resolve unit's valid mask to the bit-vector repair
+  difference register. The report of the netlist as written (buffer trees,
+  wires estimated from cell area, no placement) misses by 64.8 ps, with 784
+  endpoints under the 150 ps that layout is expected to take (240, 1,027 and
+  286 in three runs of earlier RTL of this round). The value map has no
+  endpoint under 150 ps in that report. Its worst is the scrub report
+  register at 153.3 ps, and its entry registers have 1,287.7 ps. The run
+  before, on the same RTL except the value map, had its Ethernet entries
+  missing by 113.7 ps (164 endpoints under 150 ps). Still short in the last
+  run:
 
-  * value-map Ethernet entries to value-map entries, -113.7 ps (164
-    endpoints under 150 ps), the entry's own compare and write-back. The
-    same path read -60.5 ps, +4.7 ps and -82.4 ps in earlier runs of this
-    round, some on earlier RTL of the value map;
-  * the host's write strobe register through the column select merge to
-    the resolve unit's registered column info, -71.2 ps (26 endpoints).
+  * the host's write address register through the column select merge to
+    the resolve unit's registered column info, -64.8 ps (26 endpoints). The
+    same path read -71.2 ps from the host's write strobe register in the
+    run before;
+  * the resolve unit's heal column register to its metadata registers,
+    81.1 ps (619 endpoints), 270.3 ps in the run before;
+  * the update engine's repair window register through its status to the
+    host's status FIFO, 44.3 ps (27 endpoints), 255.7 ps in the run before;
+  * the prefix managers' group configuration to the prefix engines' group
+    label, group hit and response registers, 62.1 ps (78 endpoints in
+    engine 1, 27 in engine 0), and smaller groups in the prefix engines and
+    managers (7 endpoints, the worst the free-label pick at 26.6 ps).
 
-  The prefix managers, prefix engines, update engine and scrubber have no
-  negative endpoint in that run. The two reports differ by several hundred
-  picoseconds on the same path, and repeated runs on unchanged RTL moved
-  some paths by about 100 ps, so single figures are only a guide. The
-  value-map entry path has been worked on three times.
+  The two reports differ by several hundred picoseconds on the same path.
+  The last two runs differ only in the value map, yet the two paths above
+  in the resolve unit and the host lost about 200 ps, and earlier runs on
+  unchanged RTL moved some paths by about 100 ps, so single figures are
+  only a guide.
 
 Protection
 ----------
