@@ -37,8 +37,8 @@ module esn_pfxmgr_group
   assign unused_sel_bits = ^pfxmgr_group_sel;
 
   // PROBE HIT OF THE SELECTED GROUP
-  // Taken from the engine's stage 4 registers in the cycle after the probe
-  // response, so the group compare and the hit select fall in different cycles.
+  // Read from the engine's response register, so the group compare and the
+  // hit select fall in different cycles.
   assign group_pfxmgr_hit = pfx_group_hit[sel_index];
   assign group_pfxmgr_hit_label = pfx_group_label[sel_index];
 
@@ -110,8 +110,8 @@ module esn_pfxmgr_group
 
   // ANCESTOR
   // The longest hitting group that is shorter than the prefix. The hits and
-  // labels come from the engine's stage 4 registers, so the compare starts
-  // from flops the cycle after the probe response.
+  // labels come from the engine's response register, so the compare starts
+  // from flops.
   logic [NumGroups-1:0] ancestor_hit, ancestor_win;
 
   always_comb begin

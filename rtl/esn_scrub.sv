@@ -44,9 +44,8 @@ module esn_scrub
   end
 
   // REPORT REGISTERS
-  // Reports are registered as they arrive, because a report comes straight
-  // from a macro read through its parity and priority logic. The repeat
-  // filter works on the registered reports.
+  // Reports are registered as they arrive, so the repeat filter's compares
+  // start from flops whatever logic a unit has behind its report.
   logic [NumErrSources-1:0]             report_valid_q;
   logic [NumErrSources-1:0][EntryW-1:0] report_entry_q;
 
