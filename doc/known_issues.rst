@@ -28,15 +28,17 @@ Timing
   154.1 ps and 11.0 ps, the figures in the README). The reference of the
   proof lists one x constant in esn_pfxmgr, as the reference before the
   split did.
-* ``make pnr``, esn_vmap, laid out again after its query answer and its
-  error report were registered: every net routed, no router DRC violation,
-  setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
-  and 19.5 ps at BC, and the routed netlist proved equal to the RTL. Every
-  output now comes from a register. The worst setup path runs from the input
-  ``update_vmap_eth_ctl`` to the answer register. This unit was run with one
-  core. A run between the two changes, with only the answer registered, met
-  setup by 15.5 ps at WC on the path from ``intake_adv`` to
-  ``vmap_scrub_err``.
+* ``make pnr-esn_vmap``, laid out again with two cores after its takes and
+  releases were registered: every net routed, no router DRC violation,
+  setup met by 292.3 ps at WC and 697.8 ps at BC, hold met by 43.6 ps at WC
+  and 20.4 ps at BC, and the routed netlist proved equal to the RTL. Every
+  output comes from a register. The worst setup path runs from the input
+  ``update_vmap_proto_ctl`` to the answer register, and the worst hold path
+  from ``update_vmap_eth_ctl`` to the registered take value. The unit grew
+  from 15,018 to 18,436 cells after layout, for the write and correction
+  registers and for the count steps of both copies. The run before, with
+  only the query answer and the error report registered, met setup by
+  268.0 ps at WC on one core.
 * ``make pnr``, esn_update: hold at BC missed by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths. The command ready, the prefix managers' slot
@@ -128,7 +130,8 @@ Timing
   taken before the value-map, prefix manager and update engine changes
   described below. The update engine no longer registers the value-map
   answer itself, because the value map now does. The esn_vmap figures above
-  are of the current RTL. esn_pfx, esn_resolve and esn_host were laid out
+  are of the current RTL, from a run alone on two cores. esn_pfx,
+  esn_resolve and esn_host were laid out
   again, one at a time, after the prefix response and the column info were
   registered, and esn_update after its ports were registered (above).
   esn_pfxmgr ran again after its split, alone on two cores.
@@ -258,6 +261,12 @@ Behaviour to note
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
+* A value-map take or release is written in the cycle after its pulse, so
+  the answer to a query made in the cycle of the pulse or the cycle after
+  does not show it. The update engine uses only the answer of the take's
+  own cycle (the taken code) and queries again only in a later command. The
+  value-map checker asserts that no take or release follows another in the
+  next cycle, but nothing asserts when the engine reads the answer.
 
 Verification
 ------------

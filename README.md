@@ -175,9 +175,9 @@ build runs a top-level test in the simulator from unknown state. The table
 that `make pnr` prints comes from `syn/pnr_report.py`. `PNR_JOBS` lays out
 that many units side by side and `PNR_CORES` sets the cores of each; the
 figures below come from runs of two cores each, up to ten units at once,
-except esn_vmap, which was laid out again alone on one core after its answer
-to the update engine and its error report were registered, and esn_pfxmgr,
-which was laid out again alone on two cores after its split.
+except esn_vmap, which was laid out again alone on two cores after its takes
+and releases were registered (`make pnr-esn_vmap`), and esn_pfxmgr, which was
+laid out again alone on two cores after its split.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -186,7 +186,7 @@ which was laid out again alone on two cores after its split.
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
 | esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
-| esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
+| esn_vmap | 18,436 | 0 | 292.3 | 43.6 | 697.8 | 20.4 | all nets, 0, equal | pass |
 | esn_update | 47,294 | 1 | 47.4 | 32.9 | 650.0 | 19.6 | all nets, 0, equal | pass |
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
