@@ -747,9 +747,10 @@ enables of every entry. A take or release written to the same entry at the
 report edge cancels the correction, and one written at the correction edge
 wins over it, because either writes both count copies from the good one, and
 a take the valid bit, value and parity too. In the cycle between, the entry
-still reads bad. A key slot that advances through stage 1 then is flagged, a take does
-not pick the entry, and a key or idle slot can report it once more, which
-the scrub drops as a repeat. The value-map checker asserts the first two.
+still reads bad. A key slot that advances through stage 1 then is flagged,
+a take does not pick the entry, and a key or idle slot can report it once
+more, which the scrub drops as a repeat. The value-map checker asserts the
+first two.
 
 The reference count of a value-map entry is kept twice, each copy with its own
 parity bit (``count`` with ``count_parity`` and ``count_copy`` with
