@@ -170,15 +170,24 @@ Timing
     engine 1, 27 in engine 0), and smaller groups in the prefix engines and
     managers (7 endpoints, the worst the free-label pick at 26.6 ps).
 
-  The resolve unit now registers the host column as one-hot selects and
-  answers COLUMN_INFO from them. A ``make synth`` run with that change and
-  the block read change, but before the value map's change, had the write
-  strobe reach the selects with 1,171 ps to spare and no negative endpoint
-  in the resolve unit or the host. The host's read data register had
-  74.8 ps, its worst path starting at ``s_axi_araddr``.
+  A later ``make synth`` run, on that RTL with the registered block read
+  and the host column registered in the resolve unit as one-hot selects
+  (COLUMN_INFO is answered from them), meets the layout estimate by 64.9 ps
+  (bit-vector stride row to the resolve unit's error register). The
+  netlist report misses by 25.7 ps, on one path from the update engine's
+  command register to the value map's Ethernet answer, with 522 endpoints
+  under 150 ps. The host's write strobe now reaches the column selects
+  with 1,222 ps to spare, and the host's read data register has 52.5 ps,
+  its worst path starting at ``s_axi_araddr``. The resolve unit has no
+  negative endpoint (270 under 150 ps, worst 90.6 ps from the heal column
+  register to the metadata entries). The host's worst is 18.4 ps, from the
+  update engine's repair register to the status FIFO. The block read adds
+  a 1,728-bit entry register to the resolve unit at full size, which is not
+  counted as table bits (8,397.3 per rule, unchanged).
 
   The two reports differ by several hundred picoseconds on the same path.
-  The last two runs differ only in the value map, yet the two paths above
+  The two runs before the later one differ only in the value map, yet the
+  two paths above
   in the resolve unit and the host lost about 200 ps, and earlier runs on
   unchanged RTL moved some paths by about 100 ps, so single figures are
   only a guide.
