@@ -187,10 +187,9 @@ Timing
 
   The two reports differ by several hundred picoseconds on the same path.
   The two runs before the later one differ only in the value map, yet the
-  two paths above
-  in the resolve unit and the host lost about 200 ps, and earlier runs on
-  unchanged RTL moved some paths by about 100 ps, so single figures are
-  only a guide.
+  two paths above in the resolve unit and the host lost about 200 ps, and
+  earlier runs on unchanged RTL moved some paths by about 100 ps, so single
+  figures are only a guide.
 
 Protection
 ----------
