@@ -280,7 +280,6 @@ module esn_bvmem_stride
       end
     end
     assign syndrome_s6[part] = parity_s6[part] ^ (^read_bits);
-    assign part_sel_s6[part] = repair_part == ErrPartW'(part);
     assign untouched = ~|touched_bits[PartLsb+:PartSize];
     assign acc_parity = ^repair_acc[PartSize-1:0];
 
@@ -313,25 +312,58 @@ module esn_bvmem_stride
   end
 
   // REPAIR PART AS READ
-  // Each part's folded parity is formed first and then picked by the one-hot
-  // part select, to keep the select out of the parity trees.
-  logic [NumParts-1:0] freed_parity;
+  // The repair part and the freed columns are held from before a heal or
+  // rebuild slot is requested, so they are registered here and are current
+  // by the time the slot reaches stage 6. This keeps the part select and the
+  // freed mask off the path from the unit's inputs to the part outputs.
+  logic [NumParts-1:0] part_sel_q;
+  logic [PartBits-1:0] freed_part_q;
+  logic [PartBits-1:0] freed_part;
+  logic [PartBits-1:0] part_read;
+  logic                part_parity;
 
   always_comb begin
-    part_data_s6 = '0;
-    freed_parity = parity_s6;
+    freed_part = '0;
     for (int part = 0; part < NumParts; part++) begin
       for (int index = 0; index < PartBits; index++) begin
         if (part * PartBits + index < RowW) begin
-          part_data_s6[index] |= part_sel_s6[part] && rdata_s6[part*PartBits+index] &&
-              !freed_bits[part*PartBits+index];
-          freed_parity[part] ^= rdata_s6[part*PartBits+index] && freed_bits[part*PartBits+index];
+          freed_part[index] |= (repair_part == ErrPartW'(part)) &&
+              freed_bits[part*PartBits+index];
         end
       end
     end
   end
 
-  assign part_parity_s6 = |(part_sel_s6 & freed_parity);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_sel_q <= '0;
+    end else begin
+      for (int part = 0; part < NumParts; part++) begin
+        part_sel_q[part] <= repair_part == ErrPartW'(part);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    freed_part_q <= freed_part;
+  end
+
+  assign part_sel_s6 = part_sel_q;
+
+  always_comb begin
+    part_read   = '0;
+    part_parity = |(part_sel_s6 & parity_s6);
+    for (int part = 0; part < NumParts; part++) begin
+      for (int index = 0; index < PartBits; index++) begin
+        if (part * PartBits + index < RowW) begin
+          part_read[index] |= part_sel_s6[part] && rdata_s6[part*PartBits+index];
+        end
+      end
+    end
+  end
+
+  assign part_data_s6   = part_read & ~freed_part_q;
+  assign part_parity_s6 = part_parity ^ (^(part_read & freed_part_q));
 
   // COPY SOURCE CHECK
   // A copy out of a bad source part may carry a wrong bit, so a target part

@@ -20,6 +20,9 @@ module esn_bvmem_checker
     input logic [StrideAddrW-1:0] row_s6,
     input logic                   part_s6,
     input logic [NumParts-1:0]    part_sel_s6,
+    input logic [ErrPartW-1:0]    repair_part,
+    input logic [PartBits-1:0]    freed_part,
+    input logic [PartBits-1:0]    freed_part_q,
     input logic [RowW-1:0]        rdata_s6,
     input logic [NumParts-1:0]    parity_s6,
     input logic [RowW-1:0]        next_data,
@@ -85,6 +88,14 @@ module esn_bvmem_checker
     else $fatal(1, "heal or rebuild load of row %0d changes part %0d", row_s6, part);
   end
 
+  // The part select and freed mask are registered copies of held operands,
+  // so they must equal the live ones whenever a heal or rebuild reads.
+  held_part_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_adv && part_s6 |->
+      (part_sel_s6 == NumParts'(((NumParts + 1)'(1)) << repair_part)) && (freed_part_q == freed_part))
+  else $fatal(1, "heal or rebuild of row %0d reads with a stale part select or freed mask", row_s6);
+
   one_repair_part :
   assert property (@(posedge clk) disable iff (!rst_n)
       intake_adv && load_s6 && part_s6 |-> $onehot0(part_sel_s6))
@@ -132,6 +143,9 @@ bind esn_bvmem_stride esn_bvmem_checker #(
     .row_s6       (row_s6),
     .part_s6      (part_s6),
     .part_sel_s6  (part_sel_s6),
+    .repair_part  (repair_part),
+    .freed_part   (freed_part),
+    .freed_part_q (freed_part_q),
     .rdata_s6     (rdata_s6),
     .parity_s6    (parity_s6),
     .next_data    (next_data),
