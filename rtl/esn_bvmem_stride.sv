@@ -144,6 +144,38 @@ module esn_bvmem_stride
   assign rdata_s6  = bank_rdata[bank_s6];
   assign parity_s6 = bank_rparity[bank_s6];
 
+  // ROW PARITY
+  // Each bank's syndromes are formed on its own read data, and the key and
+  // idle check picks the bank after the parity trees by a flag per bank set
+  // in stage 5. This keeps the bank select, which fans out to every data bit,
+  // ahead of the trees only on the pass and report paths. The bank not read
+  // holds an older row, whose syndromes are never picked.
+  logic [NumBanks-1:0][NumParts-1:0] bank_syndrome;
+  logic [NumBanks-1:0]               bank_check_s6;
+  logic [NumParts-1:0]               syndrome_s6;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_syndrome
+    for (genvar part = 0; part < NumParts; part++) begin : gen_part
+      localparam int unsigned PartLsb = part * PartBits;
+      localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
+
+      assign bank_syndrome[bank][part] = bank_rparity[bank][part] ^
+          (^bank_rdata[bank][PartLsb+:PartSize]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_check_s6 <= '0;
+    end else if (intake_adv) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        bank_check_s6[bank] <= read_en_s5 && read_check_s5 && (read_bank == BankW'(bank));
+      end
+    end
+  end
+
+  assign syndrome_s6 = bank_syndrome[bank_s6];
+
   // PASS MODIFICATION
   // The target column wins over its own valid bit, so a pass on a valid
   // column rewrites it.
@@ -225,7 +257,6 @@ module esn_bvmem_stride
   // The parity of a loaded part is kept as a base bit and one partial sum per
   // chunk of changed bits, and summed when the buffer is written. This takes
   // the wide parity trees out of the cycle that sees the macro read.
-  logic [NumParts-1:0]                syndrome_s6;
   logic [NumParts-1:0]                target_parts;
   logic [NumParts-1:0]                part_sel_s6;
   logic [NumParts-1:0]                next_base;
@@ -279,7 +310,6 @@ module esn_bvmem_stride
         value_chunks[chunk] = ^(value_sel & target_value);
       end
     end
-    assign syndrome_s6[part] = parity_s6[part] ^ (^read_bits);
     assign untouched = ~|touched_bits[PartLsb+:PartSize];
     assign acc_parity = ^repair_acc[PartSize-1:0];
 
@@ -418,7 +448,12 @@ module esn_bvmem_stride
   // ERROR
   logic [ErrPartW-1:0] error_part_s6;
 
-  assign error_s6 = check_s6 && (|syndrome_s6);
+  always_comb begin
+    error_s6 = 1'b0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      error_s6 |= bank_check_s6[bank] && (|bank_syndrome[bank]);
+    end
+  end
 
   always_comb begin
     error_part_s6 = '0;
