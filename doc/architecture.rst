@@ -300,6 +300,13 @@ syndromes; both are folded into the parity bit when the buffer is written.
 This keeps the 128-bit parity trees and the source-column select out of the
 cycle that sees the macro read.
 
+The row parity is checked on each bank's read data, and the bank is picked
+after the parity trees. The key and idle check picks it by a flag per bank
+that is registered in stage 5, and the report and the copy-source check by
+the bank bit of the row. The bank select fans out to every data bit, so this
+keeps it off the key error flag, which runs from the macros through the trees
+and the OR of the tables to ``bvmem_resolve_error_s6``.
+
 Part repair and heal
 --------------------
 
@@ -321,7 +328,11 @@ of stage 6 the stride loads its pass buffer with the row as read, the target
 part replaced by the accumulator with its fresh parity, and the unit registers
 the difference between the accumulator and the part as read (129 bits). The
 freed bits (written but not valid) are masked out of the data difference and
-folded into the parity bit as read. The next cycle registers whether exactly
+folded into the parity bit as read. Each stride registers its part select and
+the freed bits of the target part every cycle. Both are held from before the
+first slot of a repair or heal is requested, so the copies are current when
+that slot reaches stage 6, and no input of the stride reaches its part
+outputs in the same cycle. The next cycle registers whether exactly
 one bit differs, and that flag gates the write of the UopRepWrite slot with
 ``arg`` bit 0 set. esn_update asks for that slot only after the read slot has
 reached stage 8, so the flag has settled.

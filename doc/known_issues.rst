@@ -79,29 +79,46 @@ Timing
   column info path now ends on a register, with 27.6 ps of setup slack at WC
   and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
 * ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
-  100,341 cells at reduced size, past the 40,000 that one layout takes, so
-  one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
-  used for the code, label and small-field strides) stands for it. The stride
-  holds the macro reads, the row parity, the pass buffer and the registered
-  error report. Every net routed, no DRC violation, hold met (29.5 ps at WC,
-  11.7 ps at BC), setup met at BC (54.8 ps) and the routed netlist proved
-  equal to the RTL, but setup misses by 180.6 ps at WC from the input
-  ``pass_keep_s6[128]`` to the output ``part_parity_s6``, and by up to
-  137.6 ps from ``repair_part`` to ``part_data_s6``. These are port-to-port
-  paths of the stride alone. In esn_bvmem they run from the unit's inputs
-  through the target table select into the repair difference register, and
-  that path was not laid out. Paths that end on the stride's registers and
-  macros meet (189.9 ps at WC).
+  110,463 cells at reduced size (synthesized, 100,341 before the per-bank
+  parity trees below), past the 40,000 that one layout takes, so one
+  two-bank stride (``esn_bvmem_stride`` with its default parameters,
+  as used for the code, label and small-field strides) stands for it. The
+  stride holds the macro reads, the row parity, the pass buffer and the
+  registered error report. It now registers its repair part select and the
+  freed bits of that part, so no path runs from an input port to an output
+  port, and it picks the bank after the row parity trees. Last run, with two
+  cores: every net routed, no DRC violation, setup met (206.9 ps at WC,
+  634.7 ps at BC), hold met (30.8 ps at WC, 18.3 ps at BC) and the routed
+  netlist proved equal to the RTL. The worst setup path at WC runs from a
+  data macro through the bank select and the part select to
+  ``part_parity_s6``, and the path from a data macro to ``error_s6`` has
+  217.8 ps. A run with only the registered part select and freed bits gave
+  173.0 ps at WC (the ``error_s6`` path, then still behind the bank select),
+  645.8 ps at BC, and 31.4 ps and 21.0 ps of hold.
 * The stride does not cover the parts of esn_bvmem outside it: the AND of
   19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
   ``bvmem_resolve_error_s6``, the repair target select and the report
-  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them, and
-  its layout estimate misses by 63.6 ps from a stride macro through the row
-  parity and the OR of the 19 tables to ``bvmem_resolve_error_s6``, the key
-  error flag that esn_resolve uses in the same stage. The report port
-  ``bvmem_scrub_err`` was that estimate's latest path (168 ps short) before
-  the strides registered their reports. It now starts at those registers,
-  with 539.5 ps of slack in the netlist figures of the same run.
+  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them. On
+  the current RTL its layout estimate meets the clock with 32.1 ps to spare,
+  on the path from a stride's bank bit through the part select and the row
+  parity into the repair difference register. The key error flag
+  ``bvmem_resolve_error_s6``, which esn_resolve uses in the same stage, meets
+  by 79.5 ps there. Before the bank was picked after the parity trees it
+  missed by 63.6 ps. These two estimates are not like for like: the earlier
+  one started the macro path at 166.6 ps of clock latency and this one at 0,
+  and the path itself is some 27 ps longer in this estimate. The netlist
+  figures of the same runs (no placement, no clock tree) give the flag
+  232.9 ps before and 256.7 ps after, a gain of 23.8 ps, and the laid-out
+  stride gains 44.8 ps on its own error path. The flag is still the deep
+  path of the unit (128-bit parity trees, which synthesis builds mostly of
+  full adders, then the OR of the tables), and it would come off the port
+  only if esn_resolve took it one stage later. The netlist figures of the
+  last run still show 688 endpoints under 150 ps, the worst at -99.4 ps from
+  ``intake_slot`` to the parity registers of a MAC stride, a path that the
+  layout estimate gives 43.6 ps or more.
+* esn_range uses the same stride module, so it now has the registered part
+  select and freed bits and the bank picked after the parity trees as well.
+  Its layout figures in the README are from the stride before this change.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The

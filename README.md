@@ -80,7 +80,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 5 ps; the netlist report misses by 114 ps (value-map entries), 240 endpoints under 150 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides) and proved equal to the RTL; 9 meet at both corners; esn_resolve and the stride miss setup on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides) and proved equal to the RTL; 10 meet at both corners; esn_resolve misses setup on a port-to-port path (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
 Updates that need moves are reported, not bounded. With placement by least
@@ -177,7 +177,10 @@ that many units side by side and `PNR_CORES` sets the cores of each; the
 figures below come from runs of two cores each, up to ten units at once,
 except esn_vmap, which was laid out again alone on one core after its answer
 to the update engine and its error report were registered, and esn_pfxmgr,
-which was laid out again alone on two cores after its split.
+which was laid out again alone on two cores after its split, and
+esn_bvmem_stride (`make pnr-esn_bvmem_stride`), which was laid out again
+alone on two cores after its repair part select and freed bits were
+registered.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -191,7 +194,7 @@ which was laid out again alone on two cores after its split.
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
 | esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
-| esn_bvmem_stride, for esn_bvmem | 13,450 | 2 | -180.6 | 29.5 | 54.8 | 11.7 | all nets, 0, equal | fails setup |
+| esn_bvmem_stride, for esn_bvmem | 13,421 | 2 | 206.9 | 30.8 | 634.7 | 18.3 | all nets, 0, equal | pass |
 
 The synthesized netlist of the whole reduced build (395,506 cells) passes
 its top-level test in the simulator from unknown state, with every control
@@ -199,9 +202,9 @@ output low in reset and known after it.
 
 The destination prefix engine differs from the source engine only in a
 parameter and is not laid out again, and the reset synchronizer (two
-registers) is not laid out. esn_bvmem (100,341 cells synthesized) is past
+registers) is not laid out. esn_bvmem (110,463 cells synthesized) is past
 the size of one layout, so one of its two-bank strides (`esn_bvmem_stride`,
-`make pnr-esn_bvmem_stride`) stands for it. Its setup miss is on paths from
-the stride's inputs to its repair outputs, which in the whole unit end on a
-register. What fails or was not run is in
+`make pnr-esn_bvmem_stride`) stands for it. The rest of esn_bvmem, with its
+key error flag, is timed only by the layout estimate of the synthesis step
+of `make pnr-esn_bvmem`, which meets by 32.1 ps. What fails or was not run is in
 [doc/known_issues.rst](doc/known_issues.rst).
