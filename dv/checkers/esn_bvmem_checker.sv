@@ -17,6 +17,8 @@ module esn_bvmem_checker
     input logic                   write_init_s5,
     input logic                   write_copy_s5,
     input logic                   load_s6,
+    input logic                   check_s6,
+    input logic [NumBanks-1:0]    bank_check_s6,
     input logic [StrideAddrW-1:0] row_s6,
     input logic                   part_s6,
     input logic [NumParts-1:0]    part_sel_s6,
@@ -101,6 +103,13 @@ module esn_bvmem_checker
       intake_adv && load_s6 && part_s6 |-> $onehot0(part_sel_s6))
   else $fatal(1, "heal or rebuild load selects several parts");
 
+  // ROW CHECK
+  // The key and idle check picks the bank read, and only when the slot is checked.
+  bank_check_of_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_check_s6 == (check_s6 ? NumBanks'(1) << row_s6[StrideAddrW-1] : '0))
+  else $fatal(1, "row check of row %0d picks banks %b", row_s6, bank_check_s6);
+
   // ERROR REPORT
   // A report belongs to the advance just before it, so a stall neither holds
   // nor repeats it.
@@ -140,6 +149,8 @@ bind esn_bvmem_stride esn_bvmem_checker #(
     .write_init_s5(write_init_s5),
     .write_copy_s5(write_copy_s5),
     .load_s6      (load_s6),
+    .check_s6     (check_s6),
+    .bank_check_s6(bank_check_s6),
     .row_s6       (row_s6),
     .part_s6      (part_s6),
     .part_sel_s6  (part_sel_s6),
