@@ -145,11 +145,11 @@ module esn_bvmem_stride
   assign parity_s6 = bank_rparity[bank_s6];
 
   // ROW PARITY
-  // Each bank's syndromes are formed on its own read data, and the key and
-  // idle check picks the bank after the parity trees by a flag per bank set
-  // in stage 5. This keeps the bank select, which fans out to every data bit,
-  // ahead of the trees only on the pass and report paths. The bank not read
-  // holds an older row, whose syndromes are never picked.
+  // Each bank's syndromes are formed on its own read data and the bank is
+  // picked after the parity trees, for the error output by a flag per bank
+  // set in stage 5. This keeps the bank select, which fans out to every data
+  // bit, off the error path. The bank not read holds an older row, whose
+  // syndromes are never picked.
   logic [NumBanks-1:0][NumParts-1:0] bank_syndrome;
   logic [NumBanks-1:0]               bank_check_s6;
   logic [NumParts-1:0]               syndrome_s6;
