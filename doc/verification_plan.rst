@@ -1052,6 +1052,12 @@ repository, and failed there:
        not only on an advance
      - ``report_after_advance`` in the bit-vector unit test, with the unit
        test's own report check removed
+   * - ``esn_bvmem_stride``: the registered freed bits of the repair part
+       inverted
+     - ``held_part_select`` in the bit-vector unit test
+   * - ``esn_bvmem_stride``: the per-bank row check flag set on every read,
+       checked or not
+     - ``bank_check_of_row`` in the bit-vector unit test
 
 The commit proof was run on broken copies as well, and failed on each. A
 search from reset cannot reach a commit in the real build, so the table
