@@ -48,15 +48,16 @@ Timing
   BC, and the routed netlist proved equal to the RTL. A run before the value
   map's change gave 41.9 ps and 679.0 ps of setup and 24.6 ps and 18.4 ps of
   hold.
-* ``make pnr-esn_range``: every net routed, no DRC violation, setup met
-  (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
-  and the routed netlist proved equal to the RTL. Each range table registers
-  its error report and the unit keeps its own stage 6 key flag, so no path
-  runs from an input port to an output port, and the report reaches the
-  scrubber one cycle later than before. The worst setup path at WC runs from
-  a table's report register through the table priority to
-  ``range_scrub_err``. Most of its delay is buffers that the hold repair
-  added for the port's hold check.
+* ``make pnr-esn_range``, laid out again with two cores after the stride
+  change below: every net routed, no DRC violation, setup met (83.8 ps at
+  WC, 511.4 ps at BC), hold met (46.8 ps at WC, 24.0 ps at BC) and the
+  routed netlist proved equal to the RTL. Each range table registers its
+  error report and the unit keeps its own stage 6 key flag, so no path runs
+  from an input port to an output port. The worst setup path at WC now runs
+  from the input ``intake_slot`` to the parity registers of a high range
+  table. ``range_resolve_error_s6`` has 102.7 ps and ``range_scrub_err``
+  119.8 ps. The run before the change met setup by 91.6 ps at WC, on the
+  path from a table's report register to ``range_scrub_err``.
 * ``make pnr-esn_pfx``, after the manager response, the scrub report and the
   stage 3 slot kinds were registered: every net routed, no DRC violation,
   setup met (167.0 ps at WC, 603.5 ps at BC), hold met (30.9 ps at WC,
@@ -89,9 +90,9 @@ Timing
   port, and it picks the bank after the row parity trees. Last run, with two
   cores: every net routed, no DRC violation, setup met (206.9 ps at WC,
   634.7 ps at BC), hold met (30.8 ps at WC, 18.3 ps at BC) and the routed
-  netlist proved equal to the RTL. The worst setup path at WC runs from a
-  data macro through the bank select and the part select to
-  ``part_parity_s6``, and the path from a data macro to ``error_s6`` has
+  netlist proved equal to the RTL. esn_range uses the same stride and was
+  laid out again (above). The worst setup path at WC runs from a data macro
+  through the bank select and the part select to ``part_parity_s6``, and the path from a data macro to ``error_s6`` has
   217.8 ps. A run with only the registered part select and freed bits gave
   173.0 ps at WC (the ``error_s6`` path, then still behind the bank select),
   645.8 ps at BC, and 31.4 ps and 21.0 ps of hold.
@@ -116,9 +117,6 @@ Timing
   last run still show 688 endpoints under 150 ps, the worst at -99.4 ps from
   ``intake_slot`` to the parity registers of a MAC stride, a path that the
   layout estimate gives 43.6 ps or more.
-* esn_range uses the same stride module, so it now has the registered part
-  select and freed bits and the bank picked after the parity trees as well.
-  Its layout figures in the README are from the stride before this change.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The

@@ -178,9 +178,9 @@ figures below come from runs of two cores each, up to ten units at once,
 except esn_vmap, which was laid out again alone on one core after its answer
 to the update engine and its error report were registered, and esn_pfxmgr,
 which was laid out again alone on two cores after its split, and
-esn_bvmem_stride (`make pnr-esn_bvmem_stride`), which was laid out again
-alone on two cores after its repair part select and freed bits were
-registered.
+esn_bvmem_stride (`make pnr-esn_bvmem_stride`) and esn_range
+(`make pnr-esn_range`), which were laid out again one after the other on two
+cores after the stride registered its repair part select and freed bits.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -191,7 +191,7 @@ registered.
 | esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
 | esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
 | esn_update | 47,294 | 1 | 47.4 | 32.9 | 650.0 | 19.6 | all nets, 0, equal | pass |
-| esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
+| esn_range | 67,523 | 10 | 83.8 | 46.8 | 511.4 | 24.0 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
 | esn_resolve | 65,874 | 0 | -393.8 | 45.6 | -71.2 | 13.3 | all nets, 0, equal | fails setup |
 | esn_bvmem_stride, for esn_bvmem | 13,421 | 2 | 206.9 | 30.8 | 634.7 | 18.3 | all nets, 0, equal | pass |
