@@ -92,10 +92,11 @@ Timing
   634.7 ps at BC), hold met (30.8 ps at WC, 18.3 ps at BC) and the routed
   netlist proved equal to the RTL. esn_range uses the same stride and was
   laid out again (above). The worst setup path at WC runs from a data macro
-  through the bank select and the part select to ``part_parity_s6``, and the path from a data macro to ``error_s6`` has
-  217.8 ps. A run with only the registered part select and freed bits gave
-  173.0 ps at WC (the ``error_s6`` path, then still behind the bank select),
-  645.8 ps at BC, and 31.4 ps and 21.0 ps of hold.
+  through the bank select and the part select to ``part_parity_s6``, and the
+  path from a data macro to ``error_s6`` has 217.8 ps. A run with only the
+  registered part select and freed bits gave 173.0 ps at WC (the
+  ``error_s6`` path, then still behind the bank select), 645.8 ps at BC, and
+  31.4 ps and 21.0 ps of hold.
 * The stride does not cover the parts of esn_bvmem outside it: the AND of
   19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
   ``bvmem_resolve_error_s6``, the repair target select and the report
@@ -116,7 +117,9 @@ Timing
   only if esn_resolve took it one stage later. The netlist figures of the
   last run still show 688 endpoints under 150 ps, the worst at -99.4 ps from
   ``intake_slot`` to the parity registers of a MAC stride, a path that the
-  layout estimate gives 43.6 ps or more.
+  layout estimate gives 43.6 ps or more. The report port ``bvmem_scrub_err``
+  starts at the strides' report registers and has 465.1 ps in the netlist
+  figures.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
