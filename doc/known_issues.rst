@@ -120,6 +120,20 @@ Timing
   layout estimate gives 43.6 ps or more. The report port ``bvmem_scrub_err``
   starts at the strides' report registers and has 465.1 ps in the netlist
   figures.
+* ``make synth`` at full size was run once on the stride change alone (with
+  the main line of that time, not with the other changes of this round). Its
+  layout estimate met the clock by 15.0 ps, the latest path running from a
+  stride's bank bit through the part select and the row parity into
+  esn_bvmem's repair difference register. The key error path into the
+  resolve unit's error register, the latest path of the run before (5.0 ps),
+  is no longer the latest, and its worst endpoint has 604.7 ps in the
+  netlist figures, from a range table. That netlist report missed by
+  64.3 ps (value-map entries), with 491 endpoints under 150 ps, none of them
+  in esn_bvmem. The repair difference path could be shortened by
+  registering the part's syndrome, which the per-bank trees already form,
+  in place of its parity, and folding the parity of the data difference
+  into the exactly-one check of the next cycle. esn_range shares the stride
+  and its part outputs, so that was not done.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
