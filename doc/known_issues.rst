@@ -116,22 +116,30 @@ Timing
   stride gains 44.8 ps on its own error path. The flag is still the deep
   path of the unit (128-bit parity trees, which synthesis builds mostly of
   full adders, then the OR of the tables), and it would come off the port
-  only if esn_resolve took it one stage later. The netlist figures of the
+  only if esn_resolve took it one stage later. A trial that also formed the
+  repair part's parity per bank, leaving the key error logic as it was, moved
+  the flag's estimate from 79.5 ps to 24.0 ps and the repair difference path
+  from 32.1 ps to 49.8 ps, so these estimates move by tens of picoseconds
+  from one synthesis to the next. That trial added 4,370 cells and was not
+  kept. The netlist figures of the
   last run still show 688 endpoints under 150 ps, the worst at -99.4 ps from
   ``intake_slot`` to the parity registers of a MAC stride, a path that the
   layout estimate gives 43.6 ps or more. The report port ``bvmem_scrub_err``
   starts at the strides' report registers and has 465.1 ps in the netlist
   figures.
-* ``make synth`` at full size was run once on the stride change alone (with
-  the main line of that time, not with the other changes of this round). Its
-  layout estimate met the clock by 15.0 ps, the latest path running from a
+* ``make synth`` at full size was run once on the stride change, with the
+  main line from before the value map's registered writes. Its layout
+  estimate met the clock by 15.0 ps, the latest path running from a
   stride's bank bit through the part select and the row parity into
   esn_bvmem's repair difference register. The key error path into the
-  resolve unit's error register, the latest path of the run before (5.0 ps),
-  is no longer the latest, and its worst endpoint has 604.7 ps in the
-  netlist figures, from a range table. That netlist report missed by
-  64.3 ps (value-map entries), with 491 endpoints under 150 ps, none of them
-  in esn_bvmem. The repair difference path could be shortened by
+  resolve unit's error register, the latest path of a run before (5.0 ps),
+  is no longer among the latest, and its worst endpoint has 604.7 ps in the
+  netlist figures. That netlist report missed by 64.3 ps (value-map entries),
+  with 491 endpoints under 150 ps, none of them in esn_bvmem. The run of the
+  main line after the value map's change (below) met by 47.1 ps on the
+  path from the valid mask into the same repair difference register, which
+  the stride change takes off that path. No full-size synthesis was run
+  with both changes. The repair difference path could be shortened by
   registering the part's syndrome, which the per-bank trees already form,
   in place of its parity, and folding the parity of the data difference
   into the exactly-one check of the next cycle. esn_range shares the stride
