@@ -1244,6 +1244,7 @@ module tb_esn_bvmem;
     int free_low;
     int straddle_other;
     int freed;
+    int keep_high;
 
     // free the upper half and let a pass zero it
     for (int index = NumCols / 2; index < NumCols; index++) valid_mask[index] = 1'b0;
@@ -1324,6 +1325,29 @@ module tb_esn_bvmem;
     heal_part(5, 0, row, 1'b0);
     if (bad_parts[5][row] == '0) $fatal(1, "scenario: a freed column's bit was healed");
     repair_part(5, 0, row, keep, 1'b0);
+    column = free_column(0, NumCols / 2 - 1);
+    write_column(column, random_rule(column, 2));
+    valid_mask[column] = 1'b1;
+
+    // The same in part 1, whose freed bits the stride picks by the repair
+    // part. A valid column keeps the heal from zeroing the whole part.
+    keep_high = free_column(NumCols / 2, NumCols - 1);
+    write_column(keep_high, random_rule(keep_high, 2));
+    valid_mask[keep_high] = 1'b1;
+    freed = free_column(NumCols / 2, NumCols - 1);
+    write_column(freed, random_rule(freed, 3));
+    valid_mask[freed] = 1'b1;
+    row = rand_range(0, 255);
+    @(negedge clk);
+    pass_busy = 1'b1;
+    valid_mask[freed] = 1'b0;
+    flip_data(5, row, freed);
+    heal_part(5, 1, row, 1'b0);
+    if (bad_parts[5][row][1] == 1'b0) $fatal(1, "scenario: a freed column's bit in part 1 was healed");
+    repair_part(5, 1, row, keep_high, 1'b0);
+
+    // part 1 is freed again, and the next pass zeroes it
+    valid_mask[keep_high] = 1'b0;
     column = free_column(0, NumCols / 2 - 1);
     write_column(column, random_rule(column, 2));
     valid_mask[column] = 1'b1;
