@@ -1053,8 +1053,9 @@ repository, and failed there:
      - ``report_after_advance`` in the bit-vector unit test, with the unit
        test's own report check removed
    * - ``esn_bvmem_stride``: the registered freed bits of the repair part
-       inverted
-     - ``held_part_select`` in the bit-vector unit test
+       inverted, and in a second copy cleared for every part but part 0
+     - ``held_part_select`` in the bit-vector unit test, in both. The unit
+       test's own checks pass on the second copy
    * - ``esn_bvmem_stride``: the per-bank row check flag set on every read,
        checked or not
      - ``bank_check_of_row`` in the bit-vector unit test
