@@ -41,7 +41,8 @@ rows marked R.
      - high
      - Host reads, read-and-clears and the insert clear are operations of the
        counter read-modify-write pipe with the same forwarding as hits.
-     - top-level ``counters_hot``; action unit test
+     - top-level ``counters_hot``; action unit test; counter proof
+       (``make formal-esn_action``)
    * - DR4
      - A flipped stride bit makes the next column pass fail with TABLE_ERROR
        after other tables were changed, and every later command fails on the
@@ -74,7 +75,8 @@ rows marked R.
      - medium
      - Read at slot t, register, add, register, write at t+3 in a slot of the
        other parity, forwarding from t to t+2.
-     - action unit test; ``make synth`` timing report
+     - action unit test; counter proof (``make formal-esn_action``);
+       ``make synth`` timing report
    * - DR8
      - Two bad rows read under a long result stall repeat their reports every
        stopped cycle, defeat the duplicate filter and fill the error log.
@@ -119,7 +121,7 @@ rows marked R.
      - Every bucket has four 128-bit slots in twelve 32x46 macros. Parity is
        one bit per 128 data bits, which keeps the macro bits per rule under
        the limit.
-     - ``make synth`` macro count
+     - ``make synth`` table bits per rule
    * - R5
      - With blocks 0 to 3 full of rules without MAC matching and free columns
        elsewhere, an insert of a MAC rule returns MAC_FULL.
@@ -143,8 +145,9 @@ Second phase
 
 The plan for cuckoo moves, part repair, the error log and the full-size runs
 was read in the same way against the requirements and the design as built.
-Its findings are the rows marked SP. The second-phase budgets were recomputed
-with them: a search adds at most 16 read slots and two slots per move to an
+Its findings are the rows marked SP, and its note on counter reads during a
+repair is the row SP note. The second-phase budgets were recomputed with
+them: a search adds at most 16 read slots and two slots per move to an
 insert, and the area figure counts the flop-built tables as well as the
 macros.
 
@@ -209,6 +212,15 @@ macros.
        status names the next column still owed.
      - bit-vector unit test (straddling part); top-level
        ``repair_straddle``
+   * - SP note
+     - The plan did not say whether a counter read closes an open repair, so
+       a host that reads counters between two REPAIR_RULE commands could
+       lose the columns it has supplied.
+     - low
+     - Counter reads, REPAIR_RULE and commands refused with BAD_OPCODE leave
+       an open repair as it is. The commands that change tables close it.
+     - update unit test (counter read in a repair); top-level
+       ``repair_open_close``
 
 Code reviews
 ------------

@@ -339,9 +339,7 @@ package esn_ref_pkg;
   class esn_place_model;
     ref_column_t map[NumCols];
     bit          bad_block[NumBlocks];
-    bit          unsure;  // the last prediction met a case the rules leave open
-    bit          other_valid;  // and the other outcome of that case is in other
-    ref_place_t  other;
+    bit          unsure;  // the last prediction evicts the rule's own old version
 
     function new();
       clear();
@@ -453,7 +451,6 @@ package esn_ref_pkg;
       int unsigned c;
       p = '{StOk, 0, 0, 0, '{-1, -1, 0, 0, -1, -1}, 0, -1, '{-1, -1, 0, 0, -1, -1}};
       unsure = 0;
-      other_valid = 0;
       search_order(mac, 0, order);
       if (best_spot(order, rule, prio, p.spot, passed)) begin
         p.passed_over = passed;
@@ -462,10 +459,10 @@ package esn_ref_pkg;
       end
       p.passed_over = passed;
       if (mac && !mac_block_free()) begin
-        // eviction: least cost of R over the candidates, earlier block
-        // first, then the upper side
+        // eviction: least cost of R over the candidates, then the earlier
+        // block, then the higher column, so the scan runs down each block
+        // and keeps the first of equal cost
         bit found;
-        int ties[$];
         found = 0;
         for (int b = 0; b < NumMacBlocks; b++) begin
           if (bad_block[b]) continue;
@@ -473,28 +470,17 @@ package esn_ref_pkg;
             c = b * BlockCols + k;
             if (!map[c].valid || map[c].mac) continue;
             void'(block_spot(b, rule, prio, c, here));
-            if (!found || here.cost < p.spot.cost ||
-                (here.cost == p.spot.cost && here.block == p.spot.block && here.side > p.spot.side)) begin
+            if (!found || here.cost < p.spot.cost) begin
               p.spot = here;
               p.evicted_from = c;
-              ties.delete();
-            end else if (here.cost == p.spot.cost && here.block == p.spot.block &&
-                         here.side == p.spot.side) begin
-              ties.push_back(c);
             end
             found = 1;
           end
         end
         if (found) begin
-          // Candidates of one block at the same cost and side (the columns
-          // next to R's place, cost 0) have no rule. Of two, both outcomes
-          // are kept. The old version of a modified or moved rule is a
-          // third one there, and its eviction is not predicted.
-          unsure = ties.size() > 0 || map[p.evicted_from].rule == rule;
-          if (ties.size() == 1 && map[ties[0]].rule != rule && map[p.evicted_from].rule != rule) begin
-            other = p;
-            other_valid = evict_outcome(ties[0], rule, prio, other);
-          end
+          // The old version of a modified or moved rule is a candidate
+          // too, and its own eviction is not predicted.
+          unsure = map[p.evicted_from].rule == rule;
           if (evict_outcome(p.evicted_from, rule, prio, p)) return p;
         end
       end
@@ -582,11 +568,9 @@ package esn_ref_pkg;
     // Built from the empty map at reset by every status, so STS_PASSES of
     // any insert, modify or move can be predicted, back to back ones too.
     esn_place_model placement;
-    bit             placement_known;  // cleared by an outcome the rules leave open
+    bit             placement_known;  // cleared by an outcome the model does not predict
     bit             meta_bad[NumCols];  // metadata flipped and not rewritten since
-    logic [31:0]    passes_seen;  // STS_PASSES of the status being applied
     string          placement_lost;  // the command after which the map became unknown
-    bit             passes_read;
 
     // PART REPAIR AND REBUILDS
     // The column map is read from COLUMN_INFO by the test, because placement
@@ -640,7 +624,6 @@ package esn_ref_pkg;
       placement.clear();
       placement_known = 1;
       placement_lost = "";
-      passes_read = 0;
       foreach (meta_bad[i]) meta_bad[i] = 0;
     endfunction
 
@@ -855,11 +838,8 @@ package esn_ref_pkg;
     function void apply(esn_cmd_t c, esn_status_e code, int unsigned push_key_index);
       ref_rule_t old;
       int        index;
-      bit        read;
       index = -1;
       old = '0;
-      read = passes_read;
-      passes_read = 0;
       if (c.opcode >= OpRepairOpen && c.opcode <= OpRebuildLabel) begin
         repair_apply(c, code);
         delta_index.push_back(index);
@@ -868,7 +848,7 @@ package esn_ref_pkg;
         return;
       end
       if (c.opcode >= OpInsert && c.opcode <= OpMove) close_repair();
-      if (code == StOk && c.rule < NumRules) place_effects(c, read);
+      if (code == StOk && c.rule < NumRules) place_effects(c);
       if (code == StOk && c.rule < NumRules) column_effects(c);
       if (code == StOk && (c.opcode == OpDelete || c.opcode == OpModify)) release_value_flips(c);
       if (code == StOk && c.rule < NumRules) begin
@@ -930,15 +910,12 @@ package esn_ref_pkg;
     // STS_PASSES read with a status, before apply: the pass count and
     // eviction bit of the Placement rules for an OK insert, modify or move,
     // 0 for any other status. Returns 0 with why when the word is wrong.
-    // checked tells whether the map fixed the value. Of an eviction with two
-    // candidates either outcome passes, and the word tells apply which.
+    // checked tells whether the map fixed the value.
     function bit check_passes(esn_cmd_t c, esn_status_e code, logic [31:0] passes,
                               output bit checked, output string why);
       ref_place_t p;
       why = "";
       checked = 1;
-      passes_seen = passes;
-      passes_read = 1;
       if (code != StOk || !places_rule(c)) begin
         if (passes != 0) why = "expected 0";
         return passes == 0;
@@ -950,20 +927,20 @@ package esn_ref_pkg;
         why = $sformatf("the Placement rules give status %0d", p.code);
         return 0;
       end
-      if (placement.unsure && !placement.other_valid) return 1;
+      if (placement.unsure) return 1;
       checked = 1;
       if (passes == passes_word(p)) return 1;
-      if (placement.unsure && passes == passes_word(placement.other)) return 1;
-      why = placement.unsure ?
-            $sformatf("expected 0x%08h or 0x%08h", passes_word(p), passes_word(placement.other)) :
-            $sformatf("expected 0x%08h", passes_word(p));
+      why = p.evict ? $sformatf("expected 0x%08h, rule %0d evicted from column %0d to column %0d, then column %0d",
+                                passes_word(p), p.evicted_rule, p.evicted_from, p.evicted_spot.column,
+                                p.spot.column) :
+                      $sformatf("expected 0x%08h, column %0d", passes_word(p), p.spot.column);
       return 0;
     endfunction
 
     // The map after an OK command. A column that gets a rule gets fresh
-    // metadata. An open case leaves the map unknown, unless STS_PASSES was
-    // read and only one of the two outcomes gives the word seen.
-    function void place_effects(esn_cmd_t c, bit read);
+    // metadata. The eviction of a rule's own old version leaves the map
+    // unknown.
+    function void place_effects(esn_cmd_t c);
       ref_place_t  p;
       ref_column_t earlier[NumCols];
       if (!placement_known) return;
@@ -975,15 +952,10 @@ package esn_ref_pkg;
       if (!places_rule(c)) return;
       p = predict_place(c);
       if (placement.unsure) begin
-        if (!placement.other_valid || !read || passes_word(p) == passes_word(placement.other)) begin
-          placement_known = 0;
-          placement_lost = $sformatf("version %0d, opcode %0d rule %0d: %s", version, c.opcode, c.rule,
-                                     !placement.other_valid ? "an eviction between more than two candidates or of the rule's own old version" :
-                                     !read ? "two eviction candidates, STS_PASSES not read" :
-                                     "two eviction candidates with the same pass count");
-          return;
-        end
-        if (passes_seen == passes_word(placement.other)) p = placement.other;
+        placement_known = 0;
+        placement_lost = $sformatf("version %0d, opcode %0d rule %0d: an eviction of the rule's own old version",
+                                   version, c.opcode, c.rule);
+        return;
       end
       if (p.code != StOk) begin
         placement_known = 0;

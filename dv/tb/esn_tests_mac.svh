@@ -26,8 +26,8 @@ function automatic logic [PrioW-1:0] fill_prio(int unsigned rule);
 endfunction
 
 // The whole map is read after each step. It must agree with the model's
-// map, and it sets that map again where an eviction tie or a modify that
-// evicts its own old version left it unknown.
+// map, and it sets that map again where a modify that evicts its own old
+// version left it unknown.
 task automatic mac_step(input esn_cmd_t c, input esn_status_e want, inout duration_t stats);
   esn_status_e code;
   run_cmd(c, code);

@@ -212,6 +212,11 @@ task automatic test_place_model();
   require(p.code == StOk && p.evict && p.evicted_from == 0 && p.spot.column == 0 && p.spot.cost == 0 &&
           p.evicted_spot.column == (nb + 1) * 64 + 63 && p.evicted_spot.cost == 31 && p.passes == 33,
           $sformatf("predictor: eviction gives %s", placement_text(p)));
+  p = m.predict(1011, model_between(m, 5, 6), 1);
+  require(p.code == StOk && p.evict && p.evicted_from == 6 && p.evicted_rule == m.map[6].rule &&
+          p.spot.column == 6 && p.spot.cost == 0,
+          $sformatf("predictor: two candidates of cost 0 give %s, expected the higher column 6",
+                    placement_text(p)));
 
   // bad metadata: passed over, then TABLE_ERROR
   model_fill(m);
