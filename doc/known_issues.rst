@@ -256,19 +256,26 @@ Verification
   status poller reads it only before insert, modify and move statuses, so the
   0 of a delete, counter read or repair status is checked only where a test
   pushes the command on its own.
-* Two eviction candidates of one block can both cost 0 (the rule ranks
-  between two adjacent rules without MAC match). The interface document's
-  tie rule (earlier block, then the upper side) does not say which of the
-  two is meant. The status check accepts the pass count of either and
-  follows the one whose count was read, but the tests that predict a whole
-  command (``place_step``) take the higher column.
-* A modify that turns a rule sitting in a MAC block into a MAC rule, which
-  may evict its own old version (a third candidate of cost 0 in
-  ``mac_evict``), is not predicted. Its pass count is not checked, and the
-  model's map stays unknown until the next full read of COLUMN_INFO. A test
-  that never reads the whole map checks no pass count after such a modify,
-  or after a tie whose two outcomes give the same count. ``mac_evict`` reads
-  the map after each of its steps for this reason.
+* ``mac_evict`` fails (reduced build, seed 1) on the tie rule of the
+  eviction (interface document, Placement). After the fill, the three DMAC
+  inserts and the MAC_FULL modify, rule 191 is deleted and rule 232 (column
+  40, priority 4,072, no MAC match) is modified to a DMAC spec with the same
+  priority. Columns 39, 40 (the rule's own old version) and 41 are
+  candidates of cost 0, and the rule evicts the higher column, rule 233, to
+  column 255, puts rule 232 in column 41 and frees column 40. The design
+  posts OK and STS_PASSES 0x0001_0002, as predicted, but COLUMN_INFO then
+  shows rule 232 still in column 40, rule 233 in column 41 and column 255
+  free, so it evicted the rule's own old version. The scoreboard saw no
+  wrong lookup result up to that point, because the rule set is the same
+  and only its columns differ. The two DMAC inserts whose candidates tie at cost 0 between
+  two other rules took the higher column, as the rule says. The test is
+  listed in ``dv/known_failing.list``.
+* The model does not predict the eviction of a rule's own old version (a
+  modify or move of a rule that sits in a MAC block without MAC match into
+  a MAC rule, where the old column is the candidate that the tie rule
+  picks). Its pass count is not checked, and the model's map stays unknown
+  until the next full read of COLUMN_INFO. ``mac_evict`` reads the map after
+  each of its steps for this reason.
 * ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
   on the reduced build only, because the metadata flip is built for that
   build. A flipped priority bit is not tested in placement.
