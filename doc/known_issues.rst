@@ -162,10 +162,11 @@ Protection
   entry of the MAC block that an eviction has left, turning bad before the
   MAC rule's second search. Such a refused command has moved rules without
   changing any lookup result, and its STS_PASSES is not 0. The update unit
-  test flips an entry in each of these windows. The case of the entry that
-  turns bad before the second search has the outcome the earlier RTL already
-  had, so on that RTL it fails only through the update checker's rule that a
-  refused command posts no passes, which the specification no longer makes.
+  test flips an entry in each of these windows. For the entry that turns
+  bad before the second search, the RTL from before this rule already gave
+  the same outcome. Run on that RTL, the case failed only on the update
+  checker's former rule that a refused command posts no passes, which the
+  specification has since dropped.
 * The flips of the update unit test are timed from the engine's own
   placement results and sequencer state, because no port shows these
   windows. The top-level testbench and its placement predictor have no case
