@@ -691,17 +691,14 @@ empty after reset and each OK status changes it as the Placement rules say,
 back-to-back and random commands included. A block is passed over while a
 committed column of it holds metadata that a test has flipped, until a
 placement writes that column. Each time the testbench reads the whole map
-through COLUMN_INFO with no command running, the model's map must agree
-with it. The rules leave two cases open. Two eviction candidates of one
-block can have the same cost and side (the columns on both sides of the new
-rule's place, cost 0). Then either outcome's word passes, and the map follows
-the one that gives the word read, or becomes unknown when both give the same
-word or none was read. A modify or move whose old column ties with them, or
-that would evict its own old version, is not predicted at all, and its word
-is not checked. An unknown map stays so until
-the next full read, which the model then takes over unless a committed
-column holds flipped metadata there. Each test prints how many statuses
-were checked and how many placements were left unpredicted.
+through COLUMN_INFO with no command running, the model's map must agree with
+it. Of eviction candidates of equal cost in one block the model takes the
+higher column, as the Placement rules say, and only that outcome's word
+passes. A modify or move for which the rules pick the rule's own old column is
+not predicted, its word is not checked and the map becomes unknown. An unknown
+map stays so until the next full read, which the model then takes over unless
+a committed column holds flipped metadata there. Each test prints how many
+statuses were checked and how many placements were left unpredicted.
 
 The pass-count check and the map comparison were each run once against a
 broken copy, outside the repository, and failed there:
@@ -725,6 +722,9 @@ broken copy, outside the repository, and failed there:
    * - place_near_side
      - the model's map giving each placed rule the wrong priority
      - COLUMN_INFO disagreeing with the model's map after the fill
+   * - place_model
+     - the model's eviction keeping the lower of two candidates of cost 0
+     - the predictor evicting column 5 where the tie rule gives column 6
 
 cuckoo_chain was run once with its two-move phase expecting three moves
 and failed there.
