@@ -271,10 +271,9 @@ Verification
   and only its columns differ. The two DMAC inserts whose candidates tie at cost 0 between
   two other rules took the higher column, as the rule says. At full size
   (``full_mac_evict``, seed 1) the same step fails on rule 808, which stays
-  in column 40. Both tests are listed in ``dv/known_failing.list``. The
-  architecture document's eviction scan keeps the target *a* + 1, which is
-  the old column here, so the design and the tie rule part only when the
-  old version of the rule is a candidate.
+  in column 40. Both tests are listed in ``dv/known_failing.list``. In
+  every other eviction these tests and the placement tests ran, the design
+  took the candidate that the tie rule gives.
 * The model does not predict the eviction of a rule's own old version (a
   modify or move of a rule that sits in a MAC block without MAC match into
   a MAC rule, where the old column is the candidate that the tie rule
