@@ -273,7 +273,9 @@ Verification
   (``full_mac_evict``, seed 1) the same step fails on rule 808, which stays
   in column 40. Both tests are listed in ``dv/known_failing.list``. In
   every other eviction these tests and the placement tests ran, the design
-  took the candidate that the tie rule gives.
+  took the candidate that the tie rule gives, and ``place_evict_tie``
+  checks a tie of two other rules for an insert and for a modify whose old
+  column is a costlier candidate.
 * The model does not predict the eviction of a rule's own old version (a
   modify or move of a rule that sits in a MAC block without MAC match into
   a MAC rule, where the old column is the candidate that the tie rule

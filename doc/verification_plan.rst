@@ -448,8 +448,8 @@ Tests
      - the placement predictor on its own: hand-worked maps for the near
        and far side, a tie between the sides, a move whose old column
        counts, a later block, a tie between blocks, a MAC block in place,
-       a whole block shifted, RULES_FULL, MAC_FULL, an eviction, a block
-       passed over and TABLE_ERROR; in the full build (full_place_model)
+       a whole block shifted, RULES_FULL, MAC_FULL, an eviction, an
+       eviction tie at cost 0, a block passed over and TABLE_ERROR; in the full build (full_place_model)
        also the map that place_evict_blocks builds and its two evictions
    * - place_near_side
      - a full table with two free columns in one block, one two columns from
@@ -472,6 +472,11 @@ Tests
        before and after; the rule is moved out, the freed entry is logged at
        most once more and then stops, no key is flagged, and the block takes
        rules again
+   * - place_evict_tie
+     - a MAC rule that ranks between two rules without MAC match in the MAC
+       block: both cost 0 and the higher column is evicted; the same for a
+       modify whose old column in the MAC block is a candidate of higher
+       cost, which the commit frees
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial

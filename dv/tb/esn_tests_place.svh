@@ -487,6 +487,44 @@ task automatic test_place_evict_blocks();
   pass();
 endtask
 
+// EVICTION TIE
+// After the fill the MAC block holds rules without MAC match only. A MAC
+// rule that ranks between two of them finds both at cost 0, and the higher
+// column, the one it outranks, is evicted. A modify that turns a rule of the
+// MAC block into such a MAC rule does the same, and its old column, a
+// candidate of higher cost, is freed by the commit.
+task automatic test_place_evict_tie();
+  int unsigned rule;
+  esn_cmd_t    c;
+  ref_place_t  p;
+
+  place_setup();
+  place_fill();
+
+  place_delete(place_column(NumMacBlocks, BlockCols - 1));
+  rule = unused_index();
+  c = make_cmd(OpInsert, rule, prio_below(place_column(0, 20)), action_of(rule), dmac_port_spec(rule));
+  p = place_predict(c);
+  require(p.code == StOk && p.evict && p.evicted_from == place_column(0, 21) &&
+          p.spot.column == place_column(0, 21) && p.spot.cost == 0,
+          $sformatf("insert tie predicted %s", placement_text(p)));
+  place_ok(c, "MAC rule between two rules without MAC match", p);
+  compare_columns("insert tie");
+
+  place_delete(place_column(NumMacBlocks + 1, BlockCols - 1));
+  rule = full_columns[place_column(0, 40)].rule;
+  c = make_cmd(OpModify, rule, prio_below(place_column(0, 10)), action_of(rule) ^ 1,
+               dmac_port_spec(rule));
+  p = place_predict(c);
+  require(p.code == StOk && p.evict && p.evicted_from == place_column(0, 11) &&
+          p.spot.column == place_column(0, 11) && p.spot.cost == 0,
+          $sformatf("modify tie predicted %s", placement_text(p)));
+  place_ok(c, "modify to a MAC rule between two rules without MAC match", p);
+  compare_columns("modify tie");
+  require(!full_columns[place_column(0, 40)].valid, "the modified rule's old column is not free");
+  pass();
+endtask
+
 // BAD METADATA IN PLACEMENT
 // A metadata bit is flipped in a committed column that the cheapest
 // placement would shift. The insert goes to another block; with no other

@@ -1096,6 +1096,7 @@ module tb_esn_acl;
       "place_later_block": test_place_later_block();
       "place_one_block": test_place_one_block();
       "place_evict_blocks": test_place_evict_blocks();
+      "place_evict_tie": test_place_evict_tie();
       "place_meta_bad": test_place_meta_bad();
       default: found = 0;
     endcase
