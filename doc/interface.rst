@@ -660,11 +660,12 @@ and the candidate of least cost is taken, ties going to the earlier block and
 then to the higher column. Two candidates of one block tie at cost 0 when R
 ranks between two adjacent rules without MAC match, and the lower-ranked one,
 in the higher column, is then evicted. Of two candidates of equal nonzero cost
-in one block, the one on the upper side is the higher column. E is placed by
-the rule above in the blocks without MAC strides, with its own priority and
-index, and moved there like a move, after any shifts that its place needs. R
-is then placed in the column freed. When E finds no column, the command ends
-with MAC_FULL.
+in one block, the one on the upper side is the higher column. The old column
+of a modify or move is a candidate like any other. E is placed by the rule
+above in the blocks without MAC strides, with its own priority and index, and
+moved there like a move, after any shifts that its place needs. R is then
+placed in the column freed. When E finds no column, the command ends with
+MAC_FULL.
 
 A command posts in STS_PASSES the number of column passes it ran: for an
 insert, modify or move with cost *k* this is *k* + 1, and with an eviction
