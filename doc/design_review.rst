@@ -220,7 +220,8 @@ macros.
        lose the columns it has supplied.
      - low
      - Counter reads, REPAIR_RULE and commands refused with BAD_OPCODE leave
-       an open repair as it is. The commands that change tables close it.
+       an open repair as it is. Insert, modify, delete, move and the two
+       rebuilds close it.
      - update unit test (counter read in a repair); top-level
        ``repair_open_close``
 
