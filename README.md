@@ -79,7 +79,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
-| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 5 ps; the netlist report misses by 114 ps (value-map entries), 240 endpoints under 150 ps | full | `make synth` |
+| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 47 ps; the netlist report misses by 65 ps (host to the resolve unit's column info), 784 endpoints under 150 ps, none in the value map | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides) and proved equal to the RTL; 9 meet at both corners; esn_resolve and the stride miss setup on port-to-port paths (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
@@ -175,9 +175,9 @@ build runs a top-level test in the simulator from unknown state. The table
 that `make pnr` prints comes from `syn/pnr_report.py`. `PNR_JOBS` lays out
 that many units side by side and `PNR_CORES` sets the cores of each; the
 figures below come from runs of two cores each, up to ten units at once,
-except esn_vmap, which was laid out again alone on one core after its answer
-to the update engine and its error report were registered, and esn_pfxmgr,
-which was laid out again alone on two cores after its split.
+except esn_vmap, which was laid out again alone on two cores after its takes
+and releases were registered (`make pnr-esn_vmap`), and esn_pfxmgr, which was
+laid out again alone on two cores after its split.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -186,7 +186,7 @@ which was laid out again alone on two cores after its split.
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
 | esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
 | esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
-| esn_vmap | 15,018 | 0 | 268.0 | 47.0 | 684.4 | 19.5 | all nets, 0, equal | pass |
+| esn_vmap | 18,436 | 0 | 292.3 | 43.6 | 697.8 | 20.4 | all nets, 0, equal | pass |
 | esn_update | 47,294 | 1 | 47.4 | 32.9 | 650.0 | 19.6 | all nets, 0, equal | pass |
 | esn_range | 70,310 | 10 | 91.6 | 46.5 | 537.6 | 16.9 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
