@@ -121,10 +121,10 @@ Timing
   the flag's estimate from 79.5 ps to 24.0 ps and the repair difference path
   from 32.1 ps to 49.8 ps, so these estimates move by tens of picoseconds
   from one synthesis to the next. That trial added 4,370 cells and was not
-  kept. The netlist figures of the
-  last run still show 688 endpoints under 150 ps, the worst at -99.4 ps from
-  ``intake_slot`` to the parity registers of a MAC stride, a path that the
-  layout estimate gives 43.6 ps or more. The report port ``bvmem_scrub_err``
+  kept. The netlist figures of the last run still show 688 endpoints under
+  150 ps, the worst at -99.4 ps from ``intake_slot`` to the parity
+  registers of a MAC stride, a path that the layout estimate gives 43.6 ps
+  or more. The report port ``bvmem_scrub_err``
   starts at the strides' report registers and has 465.1 ps in the netlist
   figures.
 * ``make synth`` at full size was run once on the stride change, with the
@@ -137,9 +137,9 @@ Timing
   netlist figures. That netlist report missed by 64.3 ps (value-map entries),
   with 491 endpoints under 150 ps, none of them in esn_bvmem. The run of the
   main line after the value map's change (below) met by 47.1 ps on the
-  path from the valid mask into the same repair difference register, which
-  the stride change takes off that path. No full-size synthesis was run
-  with both changes. The repair difference path could be shortened by
+  path from the valid mask into the same repair difference register. With
+  the stride change the valid mask ends on the stride's registered freed
+  bits instead. No full-size synthesis was run with both changes. The repair difference path could be shortened by
   registering the part's syndrome, which the per-bank trees already form,
   in place of its parity, and folding the parity of the data difference
   into the exactly-one check of the next cycle. esn_range shares the stride
