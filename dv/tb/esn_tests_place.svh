@@ -212,6 +212,11 @@ task automatic test_place_model();
   require(p.code == StOk && p.evict && p.evicted_from == 0 && p.spot.column == 0 && p.spot.cost == 0 &&
           p.evicted_spot.column == (nb + 1) * 64 + 63 && p.evicted_spot.cost == 31 && p.passes == 33,
           $sformatf("predictor: eviction gives %s", placement_text(p)));
+  p = m.predict(1011, model_between(m, 5, 6), 1);
+  require(p.code == StOk && p.evict && p.evicted_from == 6 && p.evicted_rule == m.map[6].rule &&
+          p.spot.column == 6 && p.spot.cost == 0,
+          $sformatf("predictor: two candidates of cost 0 give %s, expected the higher column 6",
+                    placement_text(p)));
 
   // bad metadata: passed over, then TABLE_ERROR
   model_fill(m);
@@ -479,6 +484,44 @@ task automatic test_place_evict_blocks();
           $sformatf("eviction tie predicted %s", placement_text(p)));
   place_ok(c, "eviction with equal costs in two MAC blocks", p);
   compare_columns("eviction tie");
+  pass();
+endtask
+
+// EVICTION TIE
+// After the fill the MAC block holds rules without MAC match only. A MAC
+// rule that ranks between two of them finds both at cost 0, and the higher
+// column, the one it outranks, is evicted. A modify that turns a rule of the
+// MAC block into such a MAC rule does the same, and its old column, a
+// candidate of higher cost, is freed by the commit.
+task automatic test_place_evict_tie();
+  int unsigned rule;
+  esn_cmd_t    c;
+  ref_place_t  p;
+
+  place_setup();
+  place_fill();
+
+  place_delete(place_column(NumMacBlocks, BlockCols - 1));
+  rule = unused_index();
+  c = make_cmd(OpInsert, rule, prio_below(place_column(0, 20)), action_of(rule), dmac_port_spec(rule));
+  p = place_predict(c);
+  require(p.code == StOk && p.evict && p.evicted_from == place_column(0, 21) &&
+          p.spot.column == place_column(0, 21) && p.spot.cost == 0,
+          $sformatf("insert tie predicted %s", placement_text(p)));
+  place_ok(c, "MAC rule between two rules without MAC match", p);
+  compare_columns("insert tie");
+
+  place_delete(place_column(NumMacBlocks + 1, BlockCols - 1));
+  rule = full_columns[place_column(0, 40)].rule;
+  c = make_cmd(OpModify, rule, prio_below(place_column(0, 10)), action_of(rule) ^ 1,
+               dmac_port_spec(rule));
+  p = place_predict(c);
+  require(p.code == StOk && p.evict && p.evicted_from == place_column(0, 11) &&
+          p.spot.column == place_column(0, 11) && p.spot.cost == 0,
+          $sformatf("modify tie predicted %s", placement_text(p)));
+  place_ok(c, "modify to a MAC rule between two rules without MAC match", p);
+  compare_columns("modify tie");
+  require(!full_columns[place_column(0, 40)].valid, "the modified rule's old column is not free");
   pass();
 endtask
 
