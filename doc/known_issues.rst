@@ -210,20 +210,22 @@ Timing
     engine 1, 27 in engine 0), and smaller groups in the prefix engines and
     managers (7 endpoints, the worst the free-label pick at 26.6 ps).
 
-  A later ``make synth`` run, on that RTL with the registered block read
-  and the host column registered in the resolve unit as one-hot selects
-  (COLUMN_INFO is answered from them), meets the layout estimate by 64.9 ps
-  (bit-vector stride row to the resolve unit's error register). The
-  netlist report misses by 25.7 ps, on one path from the update engine's
-  command register to the value map's Ethernet answer, with 522 endpoints
-  under 150 ps. The host's write strobe now reaches the column selects
-  with 1,222 ps to spare, and the host's read data register has 52.5 ps,
-  its worst path starting at ``s_axi_araddr``. The resolve unit has no
-  negative endpoint (270 under 150 ps, worst 90.6 ps from the heal column
-  register to the metadata entries). The host's worst is 18.4 ps, from the
-  update engine's repair register to the status FIFO. The block read adds
-  a 1,728-bit entry register to the resolve unit at full size, which is not
-  counted as table bits (8,397.3 per rule, unchanged).
+  A later ``make synth`` run, after the block read of placement was
+  registered and the host column was registered in the resolve unit as
+  one-hot selects (COLUMN_INFO is answered from them), and with the stride
+  change, has no negative endpoint in either report. The layout estimate
+  meets by 55.9 ps (bit-vector stride row to the repair difference
+  register), and the netlist report by 5.4 ps, with 234 endpoints under
+  150 ps. Its worst path runs from the update engine's repair register to
+  the host's status FIFO (31 endpoints under 150 ps in the host). The host's
+  write strobe reaches the column selects with 1,171 ps to spare, and the
+  host's read data register has 91.0 ps, its worst path starting at
+  ``s_axi_araddr``. The resolve unit has 2 endpoints under 150 ps, worst
+  145.1 ps from the placement scan's shift cursor to the registered valid
+  bits of the block read. A run between the two, without the stride change,
+  had the value map's Ethernet answer missing by 25.7 ps. The block read
+  adds a 1,728-bit entry register to the resolve unit at full size, which
+  is not counted as table bits (8,397.3 per rule, unchanged).
 
   The two reports differ by several hundred picoseconds on the same path.
   The two runs before the later one differ only in the value map, yet the

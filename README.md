@@ -79,7 +79,7 @@ yet right is in [doc/known_issues.rst](doc/known_issues.rst).
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
 | the same, reduced build, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
-| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 65 ps; the netlist report misses by 26 ps (update engine to the value map's Ethernet answer), 522 endpoints under 150 ps | full | `make synth` |
+| clock | 480 MHz (2,083 ps) | layout estimate of synthesis met by 56 ps; the netlist report met by 5 ps, 234 endpoints under 150 ps | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | 11 of 11 units routed with no DRC violation (esn_bvmem as one of its strides), proved equal to the RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
 
