@@ -339,7 +339,6 @@ package esn_ref_pkg;
   class esn_place_model;
     ref_column_t map[NumCols];
     bit          bad_block[NumBlocks];
-    bit          unsure;  // the last prediction evicts the rule's own old version
 
     function new();
       clear();
@@ -356,10 +355,11 @@ package esn_ref_pkg;
     endfunction
 
     // Cost of block b for rule R. With only_free >= 0 that column is taken
-    // as the block's only free column (an eviction candidate). Returns 0
-    // when the block has no free column.
+    // as the block's only free column. A candidate's rule E still counts
+    // for a and z (eviction pick), while R's place once E has left is
+    // found without it. Returns 0 when the block has no free column.
     function bit block_spot(int unsigned b, int unsigned rule, logic [PrioW-1:0] prio,
-                            int only_free, output ref_spot_t spot);
+                            int only_free, bit candidate, output ref_spot_t spot);
       int          a;
       int          z;
       int          u;
@@ -371,7 +371,7 @@ package esn_ref_pkg;
       for (int k = 0; k < BlockCols; k++) begin
         c = b * BlockCols + k;
         free_col[k] = (only_free >= 0) ? (int'(c) == only_free) : !map[c].valid;
-        held[k] = map[c].valid && !free_col[k];
+        held[k] = map[c].valid && (candidate || !free_col[k]);
       end
       a = -1;
       z = BlockCols;
@@ -422,7 +422,7 @@ package esn_ref_pkg;
           passed_over = 1;
           continue;
         end
-        if (!block_spot(order[i], rule, prio, -1, here)) continue;
+        if (!block_spot(order[i], rule, prio, -1, 0, here)) continue;
         if (!found || here.cost < spot.cost) spot = here;
         found = 1;
       end
@@ -442,7 +442,8 @@ package esn_ref_pkg;
 
     // Outcome of an insert, modify or move of rule R with priority prio.
     // The old column of a modify or move stays in the map as a committed
-    // column with its old priority, as the rules say.
+    // column with its old priority, so with an unchanged priority it lies
+    // in R's gap and is an eviction candidate like any other.
     function ref_place_t predict(int unsigned rule, logic [PrioW-1:0] prio, bit mac);
       ref_place_t  p;
       int unsigned order[$];
@@ -450,7 +451,6 @@ package esn_ref_pkg;
       ref_spot_t   here;
       int unsigned c;
       p = '{StOk, 0, 0, 0, '{-1, -1, 0, 0, -1, -1}, 0, -1, '{-1, -1, 0, 0, -1, -1}};
-      unsure = 0;
       search_order(mac, 0, order);
       if (best_spot(order, rule, prio, p.spot, passed)) begin
         p.passed_over = passed;
@@ -469,7 +469,7 @@ package esn_ref_pkg;
           for (int k = BlockCols - 1; k >= 0; k--) begin
             c = b * BlockCols + k;
             if (!map[c].valid || map[c].mac) continue;
-            void'(block_spot(b, rule, prio, c, here));
+            void'(block_spot(b, rule, prio, c, 1, here));
             if (!found || here.cost < p.spot.cost) begin
               p.spot = here;
               p.evicted_from = c;
@@ -477,12 +477,7 @@ package esn_ref_pkg;
             found = 1;
           end
         end
-        if (found) begin
-          // The old version of a modified or moved rule is a candidate
-          // too, and its own eviction is not predicted.
-          unsure = map[p.evicted_from].rule == rule;
-          if (evict_outcome(p.evicted_from, rule, prio, p)) return p;
-        end
+        if (found && evict_outcome(p.evicted_from, rule, prio, p)) return p;
       end
       p.passes = 0;
       p.spot = '{-1, -1, 0, 0, -1, -1};
@@ -500,7 +495,7 @@ package esn_ref_pkg;
       ref_spot_t   e_spot;
       bit          e_passed;
       bit          e_found;
-      void'(block_spot(from / BlockCols, rule, prio, from, p.spot));
+      void'(block_spot(from / BlockCols, rule, prio, from, 0, p.spot));
       p.evicted_from = from;
       p.evicted_rule = map[from].rule;
       search_order(0, 1, order);
@@ -927,7 +922,6 @@ package esn_ref_pkg;
         why = $sformatf("the Placement rules give status %0d", p.code);
         return 0;
       end
-      if (placement.unsure) return 1;
       checked = 1;
       if (passes == passes_word(p)) return 1;
       why = p.evict ? $sformatf("expected 0x%08h, rule %0d evicted from column %0d to column %0d, then column %0d",
@@ -938,8 +932,7 @@ package esn_ref_pkg;
     endfunction
 
     // The map after an OK command. A column that gets a rule gets fresh
-    // metadata. The eviction of a rule's own old version leaves the map
-    // unknown.
+    // metadata.
     function void place_effects(esn_cmd_t c);
       ref_place_t  p;
       ref_column_t earlier[NumCols];
@@ -951,12 +944,6 @@ package esn_ref_pkg;
       end
       if (!places_rule(c)) return;
       p = predict_place(c);
-      if (placement.unsure) begin
-        placement_known = 0;
-        placement_lost = $sformatf("version %0d, opcode %0d rule %0d: an eviction of the rule's own old version",
-                                   version, c.opcode, c.rule);
-        return;
-      end
       if (p.code != StOk) begin
         placement_known = 0;
         placement_lost = $sformatf("version %0d, opcode %0d rule %0d: placed where the rules refuse",

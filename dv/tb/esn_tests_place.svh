@@ -157,10 +157,12 @@ function automatic void model_case(input esn_place_model m, input int unsigned r
 endfunction
 
 task automatic test_place_model();
-  esn_place_model m;
-  int unsigned    nb;
-  int unsigned    last;
-  ref_place_t     p;
+  esn_place_model   m;
+  int unsigned      nb;
+  int unsigned      last;
+  int unsigned      mac_rule;
+  logic [PrioW-1:0] mac_prio;
+  ref_place_t       p;
   m = new();
   nb = NumMacBlocks;
   last = NumBlocks - 1;
@@ -216,6 +218,25 @@ task automatic test_place_model();
   require(p.code == StOk && p.evict && p.evicted_from == 6 && p.evicted_rule == m.map[6].rule &&
           p.spot.column == 6 && p.spot.cost == 0,
           $sformatf("predictor: two candidates of cost 0 give %s, expected the higher column 6",
+                    placement_text(p)));
+
+  // a modify that keeps its priority finds its old column in its gap: the
+  // old column and the one above cost 0, the one below costs 1
+  model_fill(m);
+  m.map[(nb + 1) * 64 + 32].valid = 0;
+  mac_rule = m.map[40].rule;
+  mac_prio = m.map[40].prio;
+  p = m.predict(mac_rule, mac_prio, 1);
+  require(p.code == StOk && p.evict && p.evicted_from == 40 && p.evicted_rule == mac_rule &&
+          p.spot.column == 40 && p.spot.cost == 0 && p.evicted_spot.cost == 31 && p.passes == 33,
+          $sformatf("predictor: eviction of the rule's own old version gives %s", placement_text(p)));
+  m.apply(p, mac_rule, mac_prio, 1, 1);
+  require(m.map[40].valid && m.map[40].rule == mac_rule && m.map[40].mac &&
+          !m.map[(nb + 1) * 64 + 63].valid, "predictor: the evicted old version is freed");
+  p = m.predict(mac_rule, mac_prio, 1);
+  require(p.code == StOk && p.evict && p.evicted_from == 39 && p.spot.column == 39 &&
+          p.spot.cost == 0 && p.passes == 2,
+          $sformatf("predictor: MAC rule beside its own old version gives %s, expected column 39",
                     placement_text(p)));
 
   // bad metadata: passed over, then TABLE_ERROR
@@ -492,13 +513,16 @@ endtask
 // rule that ranks between two of them finds both at cost 0, and the higher
 // column, the one it outranks, is evicted. A modify that turns a rule of the
 // MAC block into such a MAC rule does the same, and its old column, a
-// candidate of higher cost, is freed by the commit.
+// candidate of higher cost, is freed by the commit. A modify of a MAC rule
+// that keeps its priority finds its old column in its gap, so the column
+// above costs 0 and the column below costs 1.
 task automatic test_place_evict_tie();
   int unsigned rule;
   esn_cmd_t    c;
   ref_place_t  p;
 
   place_setup();
+  require(NumBlocks - NumMacBlocks >= 3, "the case needs three blocks without MAC strides");
   place_fill();
 
   place_delete(place_column(NumMacBlocks, BlockCols - 1));
@@ -522,6 +546,23 @@ task automatic test_place_evict_tie();
   place_ok(c, "modify to a MAC rule between two rules without MAC match", p);
   compare_columns("modify tie");
   require(!full_columns[place_column(0, 40)].valid, "the modified rule's old column is not free");
+
+  // same priority, old column in the gap
+  rule = unused_index();
+  c = make_cmd(OpInsert, rule, prio_between(place_column(0, 39), place_column(0, 41)),
+               action_of(rule), dmac_port_spec(rule));
+  expect_spot(c, 0, 0, 0, "refill");
+  place_ok(c, "MAC rule into the freed column", p);
+  place_delete(place_column(NumMacBlocks + 2, BlockCols - 1));
+  rule = full_columns[place_column(0, 21)].rule;
+  c = make_cmd(OpModify, rule, model.rules[rule].prio, action_of(rule) ^ 2, dmac_port_spec(rule));
+  p = place_predict(c);
+  require(p.code == StOk && p.evict && p.evicted_from == place_column(0, 20) &&
+          p.spot.column == place_column(0, 20) && p.spot.cost == 0,
+          $sformatf("same-priority modify predicted %s", placement_text(p)));
+  place_ok(c, "modify of a MAC rule with its own priority", p);
+  compare_columns("same-priority modify");
+  require(!full_columns[place_column(0, 21)].valid, "the modified rule's old column is not free");
   pass();
 endtask
 
