@@ -628,7 +628,9 @@ column counts as a committed column with its old priority.
 To place rule R in block *b*, let *a* be the highest column of *b* whose
 committed rule outranks R (-1 when there is none) and *z* the lowest column
 whose committed rule R outranks (64 when there is none). The columns *a* + 1
-to *z* - 1 are R's gap. The cost of *b* for R is:
+to *z* - 1 are R's gap. A modify or move that keeps the rule's priority finds
+its old column in the gap, because R neither outranks its own old version
+nor is outranked by it. The cost of *b* for R is:
 
 * 0 when a free column lies in the gap. R takes the lowest free column of the
   gap.
@@ -654,24 +656,32 @@ to the earlier block in the search order:
 
 When a rule matching a MAC address finds no free column in the MAC blocks, and
 a MAC-block column holds a committed rule that matches no MAC address, one
-such rule E is evicted. For each candidate column *e* the cost is computed as
-above for R in the block of *e*, as if *e* were that block's only free column,
-and the candidate of least cost is taken, ties going to the earlier block and
-then to the higher column. Two candidates of one block tie at cost 0 when R
-ranks between two adjacent rules without MAC match, and the lower-ranked one,
-in the higher column, is then evicted. Of two candidates of equal nonzero cost
-in one block, the one on the upper side is the higher column. The old column
-of a modify or move is a candidate like any other. E is placed by the rule
-above in the blocks without MAC strides, with its own priority and index, and
-moved there like a move, after any shifts that its place needs. R is then
-placed in the column freed. When E finds no column, the command ends with
-MAC_FULL.
+such rule E is evicted. For each candidate column *e*, *a* and *z* are found
+as above in the block of *e* with E still in column *e*, and the cost is then
+computed as if *e* were that block's only free column. The candidate of least
+cost is taken, ties going to the earlier block and then to the higher column.
+Two candidates of one block tie at cost 0 when R ranks between two adjacent
+rules without MAC match, and the lower-ranked one, in the higher column, is
+then evicted. Of two candidates of equal nonzero cost in one block, the one on
+the upper side is the higher column.
+
+The old column of a modify or move is a candidate like any other. When it lies
+in R's gap, a candidate in column *a* and the old column cost 0, and a
+candidate in column *z* costs 1 because the old column would have to move up.
+An old version without MAC match is therefore evicted rather than the rule in
+column *a*, and the column it is moved to is freed by the commit.
+
+E is placed by the rule above in the blocks without MAC strides, with its own
+priority and index, and moved there like a move, after any shifts that its
+place needs. R is then placed in the column freed. When E finds no column,
+the command ends with MAC_FULL.
 
 A command posts in STS_PASSES the number of column passes it ran: for an
 insert, modify or move with cost *k* this is *k* + 1, and with an eviction
 *k*\ :sub:`E` + 1 + *k*\ :sub:`R` + 1, where *k*\ :sub:`E` is E's cost in
-its new block and *k*\ :sub:`R` R's cost once E has left. Bit 16 tells that
-an eviction ran. Other commands post 0. Every refusal of the status table but
+its new block and *k*\ :sub:`R` R's cost once E has left, which no longer
+counts E for *a* and *z* and can be less than the cost that picked the
+candidate. Bit 16 tells that an eviction ran. Other commands post 0. Every refusal of the status table but
 TABLE_ERROR is found before the first shift, so such a command posts 0 and
 changes nothing.
 
