@@ -681,9 +681,9 @@ insert, modify or move with cost *k* this is *k* + 1, and with an eviction
 *k*\ :sub:`E` + 1 + *k*\ :sub:`R` + 1, where *k*\ :sub:`E` is E's cost in
 its new block and *k*\ :sub:`R` R's cost once E has left, which no longer
 counts E for *a* and *z* and can be less than the cost that picked the
-candidate. Bit 16 tells that an eviction ran. Other commands post 0. Every refusal of the status table but
-TABLE_ERROR is found before the first shift, so such a command posts 0 and
-changes nothing.
+candidate. Bit 16 tells that an eviction ran. Other commands post 0. Every
+refusal of the status table but TABLE_ERROR is found before the first shift,
+so such a command posts 0 and changes nothing.
 
 A block in which a committed column's metadata entry (table 33) reads bad
 when the placement reads it is passed over: no rule is placed in it, and no
