@@ -254,7 +254,8 @@ Tests
    * - mac_evict
      - rules without MAC match fill every column, a few are deleted outside
        the MAC block, and DMAC inserts and a modify to a DMAC spec must then
-       evict a rule from the MAC block, with keys for every rule and random
+       evict a rule from the MAC block (the modify, which keeps its
+       priority, its own old version), with keys for every rule and random
        result backpressure; one MAC_FULL on a full table, push-to-status
        times printed
    * - heal_free
@@ -449,8 +450,11 @@ Tests
        and far side, a tie between the sides, a move whose old column
        counts, a later block, a tie between blocks, a MAC block in place,
        a whole block shifted, RULES_FULL, MAC_FULL, an eviction, an
-       eviction tie at cost 0, a block passed over and TABLE_ERROR; in the full build (full_place_model)
-       also the map that place_evict_blocks builds and its two evictions
+       eviction tie at cost 0, a modify with its own priority that evicts
+       its own old version and then, as a MAC rule, the rule above it, a
+       block passed over and TABLE_ERROR; in the full build
+       (full_place_model) also the map that place_evict_blocks builds and
+       its two evictions
    * - place_near_side
      - a full table with two free columns in one block, one two columns from
        the new rule's place and one far on the other side: the near side
@@ -476,7 +480,9 @@ Tests
      - a MAC rule that ranks between two rules without MAC match in the MAC
        block: both cost 0 and the higher column is evicted; the same for a
        modify whose old column in the MAC block is a candidate of higher
-       cost, which the commit frees
+       cost, which the commit frees; a modify of a MAC rule with its own
+       priority, whose old column lies in its gap, evicts the rule above it
+       (cost 0) and not the one below (cost 1)
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial
@@ -699,10 +705,10 @@ placement writes that column. Each time the testbench reads the whole map
 through COLUMN_INFO with no command running, the model's map must agree with
 it. Of eviction candidates of equal cost in one block the model takes the
 higher column, as the Placement rules say, and only that outcome's word
-passes. A modify or move for which the rules pick the rule's own old column is
-not predicted, its word is not checked and the map becomes unknown. An unknown
-map stays so until the next full read, which the model then takes over unless
-a committed column holds flipped metadata there. Each test prints how many
+passes. The eviction of the rule's own old version is predicted and checked
+like any other. The map becomes unknown only when a command is placed where
+the rules refuse it, and stays so until the next full read, which the model
+then takes over unless a committed column holds flipped metadata there. Each test prints how many
 statuses were checked and how many placements were left unpredicted.
 
 The pass-count check and the map comparison were each run once against a
@@ -730,6 +736,11 @@ broken copy, outside the repository, and failed there:
    * - place_model
      - the model's eviction keeping the lower of two candidates of cost 0
      - the predictor evicting column 5 where the tie rule gives column 6
+   * - mac_evict
+     - the model freeing each eviction candidate's column before it finds
+       *a* and *z*
+     - COLUMN_INFO showing rule 232 in column 40, which the model's map
+       gives as free
 
 cuckoo_chain was run once with its two-move phase expecting three moves
 and failed there.
