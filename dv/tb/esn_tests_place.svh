@@ -513,11 +513,12 @@ endtask
 // rule that ranks between two of them finds both at cost 0, and the higher
 // column, the one it outranks, is evicted. A modify that turns a rule of the
 // MAC block into such a MAC rule does the same, and its old column, a
-// candidate of higher cost, is freed by the commit. A modify of a MAC rule
-// that keeps its priority finds its old column in its gap, so the column
-// above costs 0 and the column below costs 1.
+// candidate of higher cost, is freed by the commit. A modify or move of a
+// MAC rule that keeps its priority finds its old column in its gap, so the
+// column above costs 0 and the column below costs 1.
 task automatic test_place_evict_tie();
   int unsigned rule;
+  int unsigned moved;
   esn_cmd_t    c;
   ref_place_t  p;
 
@@ -563,6 +564,23 @@ task automatic test_place_evict_tie();
   place_ok(c, "modify of a MAC rule with its own priority", p);
   compare_columns("same-priority modify");
   require(!full_columns[place_column(0, 21)].valid, "the modified rule's old column is not free");
+
+  // the same for a move, below it a rule without MAC match
+  moved = rule;
+  rule = unused_index();
+  c = make_cmd(OpInsert, rule, prio_between(place_column(0, 20), place_column(0, 22)),
+               action_of(rule), port_spec(rule));
+  expect_spot(c, 0, 0, 0, "refill without MAC match");
+  place_ok(c, "rule without MAC match into the freed column", p);
+  place_delete(place_column(NumMacBlocks, BlockCols - 1));
+  c = make_cmd(OpMove, moved, model.rules[moved].prio, 0, any_spec());
+  p = place_predict(c);
+  require(p.code == StOk && p.evict && p.evicted_from == place_column(0, 19) &&
+          p.spot.column == place_column(0, 19) && p.spot.cost == 0,
+          $sformatf("same-priority move predicted %s", placement_text(p)));
+  place_ok(c, "move of a MAC rule to its own priority", p);
+  compare_columns("same-priority move");
+  require(!full_columns[place_column(0, 20)].valid, "the moved rule's old column is not free");
   pass();
 endtask
 
