@@ -480,9 +480,9 @@ Tests
      - a MAC rule that ranks between two rules without MAC match in the MAC
        block: both cost 0 and the higher column is evicted; the same for a
        modify whose old column in the MAC block is a candidate of higher
-       cost, which the commit frees; a modify of a MAC rule with its own
-       priority, whose old column lies in its gap, evicts the rule above it
-       (cost 0) and not the one below (cost 1)
+       cost, which the commit frees; a modify and a move of a MAC rule with
+       its own priority, whose old column lies in its gap, evict the rule
+       above it (cost 0) and not the one below (cost 1)
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial
@@ -741,6 +741,10 @@ broken copy, outside the repository, and failed there:
        *a* and *z*
      - COLUMN_INFO showing rule 232 in column 40, which the model's map
        gives as free
+   * - place_evict_tie
+     - the same, with the case's own check of the prediction left out
+     - column 22 of the MAC block reading another rule than the model's
+       map after the same-priority modify
 
 cuckoo_chain was run once with its two-move phase expecting three moves
 and failed there.
