@@ -317,31 +317,21 @@ Verification
   status poller reads it only before insert, modify and move statuses, so the
   0 of a delete, counter read or repair status is checked only where a test
   pushes the command on its own.
-* ``mac_evict`` fails (reduced build, seed 1) on the tie rule of the
-  eviction (interface document, Placement). After the fill, the three DMAC
-  inserts and the MAC_FULL modify, rule 191 is deleted and rule 232 (column
-  40, priority 4,072, no MAC match) is modified to a DMAC spec with the same
-  priority. Columns 39, 40 (the rule's own old version) and 41 are
-  candidates of cost 0, and the rule evicts the higher column, rule 233, to
-  column 255, puts rule 232 in column 41 and frees column 40. The design
-  posts OK and STS_PASSES 0x0001_0002, as predicted, but COLUMN_INFO then
-  shows rule 232 still in column 40, rule 233 in column 41 and column 255
-  free, so it evicted the rule's own old version. The scoreboard saw no
-  wrong lookup result up to that point, because the rule set is the same
-  and only its columns differ. The two DMAC inserts whose candidates tie at cost 0 between
-  two other rules took the higher column, as the rule says. At full size
-  (``full_mac_evict``, seed 1) the same step fails on rule 808, which stays
-  in column 40. Both tests are listed in ``dv/known_failing.list``. In
-  every other eviction these tests and the placement tests ran, the design
-  took the candidate that the tie rule gives, and ``place_evict_tie``
-  checks a tie of two other rules for an insert and for a modify whose old
-  column is a costlier candidate.
-* The model does not predict the eviction of a rule's own old version (a
-  modify or move of a rule that sits in a MAC block without MAC match into
-  a MAC rule, where the old column is the candidate that the tie rule
-  picks). Its pass count is not checked, and the model's map stays unknown
-  until the next full read of COLUMN_INFO. ``mac_evict`` reads the map after
-  each of its steps for this reason.
+* A rule's old version in its gap during an eviction is checked in three
+  cases, all with seed 1. In ``mac_evict`` a modify that keeps the priority
+  evicts its own old version, which has no MAC match (rule 232 in column
+  40, at full size rule 808). In ``place_evict_tie`` a modify and a move of
+  a MAC rule that keep its priority evict the rule above the old column
+  rather than the one below. The design agrees with the Placement rules in
+  all of them. No test takes the candidate in column *z* beside an old
+  version in the gap, which happens only when no candidate costs 0. R's
+  cost once E has left (0) is then less than the candidate's cost (1), and
+  that pass count is predicted but has never been run on the design.
+* The rule that an eviction candidate keeps its rule for *a* and *z*
+  (interface document, Placement) was written after ``mac_evict`` showed the
+  design evicting the rule's own old version. Before, the text freed the
+  candidate's column first, which gives column *z* cost 0 and picked the
+  rule below the old version. The design was not changed.
 * ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
   on the reduced build only, because the metadata flip is built for that
   build. A flipped priority bit is not tested in placement.

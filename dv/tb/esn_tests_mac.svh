@@ -25,9 +25,7 @@ function automatic logic [PrioW-1:0] fill_prio(int unsigned rule);
   return 16'(5000 - 4 * rule);
 endfunction
 
-// The whole map is read after each step. It must agree with the model's
-// map, and it sets that map again where a modify that evicts its own old
-// version left it unknown.
+// The whole map is read after each step and must agree with the model's map.
 task automatic mac_step(input esn_cmd_t c, input esn_status_e want, inout duration_t stats);
   esn_status_e code;
   run_cmd(c, code);
