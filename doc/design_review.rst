@@ -130,9 +130,8 @@ rows marked R.
        without MAC matching out of a MAC block by a hitless copy. MAC_FULL
        is returned only when every MAC-block column holds a MAC rule or no
        other block can take the evicted rule.
-     - update unit test; top-level ``mac_evict``, known failing on the
-       eviction of a modified rule's own old version (known issues,
-       Verification)
+     - update unit test; top-level ``mac_evict`` (reduced and full size)
+       and ``place_evict_tie``
    * - R6
      - A move copies a wrong bit out of a part with bad parity into a part
        whose parity is then updated to match, hiding the error.
