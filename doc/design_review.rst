@@ -250,7 +250,8 @@ CR. Each was shown with a concrete case before it was fixed.
      - medium
      - Placement takes the block and side of least shifts over every block
        the rule may use, ties to the earlier block and the upper side, and
-       the eviction candidate of least cost over all MAC blocks. STS_PASSES
+       the eviction candidate of least cost over all MAC blocks, ties to
+       the earlier block and then the higher column. STS_PASSES
        shows the column passes of each command (interface document,
        Placement).
      - update unit test (placement and eviction cases, both builds);
@@ -310,12 +311,18 @@ CR. Each was shown with a concrete case before it was fixed.
    * - CR7
      - Several units had paths from an input port to an output port through
        logic only (value-map answer, update engine ready and requests,
-       prefix engine response, resolve column info, stride and range
-       reports). At the top level such a path runs between registers of two
+       prefix engine response, resolve column info and block read, stride
+       repair part outputs, stride and range reports). At the top level such a path runs between registers of two
        units and needs two units' share of the cycle.
      - medium
      - Those outputs are registered and their consumers take them a cycle
-       later where the interface allows. The block read of the resolve unit
-       by placement is left (known issues, Timing).
-     - ``make pnr`` per unit; unit tests of the value map, prefix engine,
-       resolve unit, host and update engine
+       later where the interface allows. The update engine sends the block
+       of the placement read a cycle ahead, and the resolve unit answers it
+       from registers and holds the host column as one-hot selects. Each
+       bit-vector stride registers its repair part select and the freed
+       bits of that part, so no input reaches its part outputs in the same
+       cycle.
+     - ``make pnr`` per unit, with no such path left in these units; unit
+       tests of the value map, prefix engine, resolve unit, host and update
+       engine; bit-vector unit test (``held_part_select``); resolve checker
+       ``a_block_read_valid`` and ``a_host_read_valid``
