@@ -39,7 +39,7 @@ Units
      - high and low range tables of both ports with parity and the column pass
    * - esn_resolve
      - committed-valid mask, per-column priority and rule index, first hit per
-       block, priority tree
+       block, priority tree, block and column reads for placement and host
    * - esn_action
      - column-indexed action store, per-rule packet and byte counters
    * - esn_update
@@ -627,9 +627,12 @@ metadata and action copy and a commit, so shifts toward either side cost the
 same per column.
 
 When a MAC rule finds no free column in the MAC blocks, the same scan also
-costs every MAC-block column whose rule does not match a MAC address, as if it
-were its block's only free column, and keeps the cheapest, ties going to the
-earlier block and then to the upper side. esn_update keeps one bit per
+costs every MAC-block column whose rule does not match a MAC address, the old
+column of a modify or move included. Each is costed as if it were its block's
+only free column, with its rule still counted for *a* and *z*, and the
+cheapest is kept, ties going to the earlier block and then to the higher
+column. Two candidates in columns *a* and *a* + 1 therefore tie at cost 0,
+and the one in *a* + 1 is evicted. esn_update keeps one bit per
 MAC-block column for this, written with the rule table and moved with every
 shift. The chosen rule is then placed in the blocks without MAC strides by
 the same scan, shifted there if needed, and moved by a copy pass, action copy,
