@@ -43,10 +43,11 @@ Timing
   row to the repair difference register). The report of the netlist as
   written (buffer trees, wires estimated from cell area, no placement) meets
   by 5.4 ps and has 234 endpoints under the 150 ps that layout is expected to
-  take:
+  take. Among them are:
 
   * the update engine's repair register through its status to the host's
-    status FIFO, the worst path, with 31 endpoints under 150 ps in the host;
+    status FIFO, 5.4 ps, the worst path, with 31 endpoints under 150 ps in
+    the host;
   * the host's read data register, 91.0 ps from ``s_axi_araddr``;
   * two endpoints in the resolve unit, the worst at 145.1 ps from the
     placement scan's shift cursor to the registered valid bits of the block
