@@ -184,7 +184,9 @@ Verification
   of the full build ran ``full_adversarial`` for over 17 minutes of processor
   time without finishing. They run 1 to 2.5 million cycles each, most of it
   loading 1,024 rules, and ``full_openflow`` takes over half an hour of
-  processor time. Their time-out is 4,800 s of processor time.
+  processor time. Their time-out is 4,800 s of processor time, apart from
+  the shorter ``full_place_model``, which keeps the 1,200 s of ``make
+  test``.
 * Of the reduced-build top-level tests only ``mac_evict`` and
   ``place_model`` are in the test list at full size. The others were run once
   by hand on the full build in the simulator and passed, apart from the
