@@ -202,8 +202,9 @@ Verification
   because they run in the simulator only. The figure comes from the unit
   tests and the reduced build, which reach the same source lines.
 * No cover point is waived. The shift-count bins (0 to 3, then power-of-two
-  ranges up to 63), the eviction point, the metadata TABLE_ERROR point and
-  the cuckoo path points of one, two and three moves have each been hit in a
+  ranges up to 63), the eviction point, the metadata TABLE_ERROR point, the
+  MAC stride repair points and the cuckoo path points of one, two and three
+  moves have each been hit in a
   simulator run, but no cover report, which needs the Verilator runs as well,
   has read them yet.
 * The simulator's cover counts come from the testbench's own copy of each
