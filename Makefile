@@ -199,8 +199,10 @@ $(PNR_DIR)/%/synth/timing.txt: $(PNR_SOURCES) $(PNR_SDC)
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
 	  $(SYNTH) $(PNR_DIR)/$*/synth $* $(FILELIST_small) $(PNR_SDC) > $(PNR_DIR)/$*/synth.log 2>&1
 
+# The flow's own makefile runs one step at a time: some of its files are
+# written as side effects of other steps, which a parallel make misses.
 $(PNR_UNITS:%=pnr-%): pnr-%: $(PNR_DIR)/%/synth/timing.txt
-	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  $(PNR_TOOL_HOOKS) finish > $(PNR_DIR)/$*/flow.log 2>&1
