@@ -1,6 +1,11 @@
 # SIMULATOR
 # Placeholders in braces are filled in per run by the test and mutant runners.
-SIM_RUN = poppy sim --threads 1 -f {filelist} --top {top} --seed {seed} +seed={seed} {plusargs}
+# --build-threads 1 keeps a run on one core. Without it a run with
+# --threads 1 still took about two cores, and a third more processor time.
+# --check stays at its default. Its help does not say which checks "off"
+# drops, and a small test with assertions, unique case and out-of-range
+# reads showed no difference, so we could not show that no check is lost.
+SIM_RUN = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --seed {seed} +seed={seed} {plusargs}
 SIM_CHECK = poppy sim --lint-only -f {filelist} --top {top}
 
 # ELABORATION CHECK
@@ -19,7 +24,7 @@ ALL_TOOLS = gatesyn laypnr poppy eqcheck
 # The stock flow runs with the router in place of openroad.
 PNR_EXE = $(shell command -v laypnr)
 EQUIV = tools/equiv.sh
-GLS_SIM = poppy sim --threads 1 -nospecify --seed 1 +seed=1
+GLS_SIM = poppy sim --threads 1 --build-threads 1 -nospecify --seed 1 +seed=1
 # The port clock of the layout SDC follows the tree by a command of laypnr's
 # own, so its hook stays here.
 PNR_TOOL_HOOKS = PRE_CTS_TCL=$(abspath tools/pnr_port_clock.tcl)
