@@ -72,17 +72,21 @@ module esn_bvmem_checker
 
   // HEAL AND REBUILD LOADS
   // Only the repair part changes; every other part goes to the buffer as read,
-  // data and parity.
+  // data and parity. The parts are compared at the load edge alone, where the
+  // buffer registers take them, so the wide rows are not sampled every cycle.
   for (genvar part = 0; part < NumParts; part++) begin : gen_part
     localparam int unsigned PartLsb = part * PartBits;
     localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
 
-    other_part_as_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        intake_adv && load_s6 && part_s6 && !part_sel_s6[part] |->
-        (next_data[PartLsb+:PartSize] == rdata_s6[PartLsb+:PartSize]) &&
-        (next_base[part] == parity_s6[part]) && !next_zero[part] && (next_chunks[part] == '0))
-    else $fatal(1, "heal or rebuild load of row %0d changes part %0d", row_s6, part);
+    always @(posedge clk) begin
+      if (rst_n && intake_adv && load_s6 && part_s6 && !part_sel_s6[part]) begin
+        other_part_as_read :
+        assert ((next_data[PartLsb+:PartSize] == rdata_s6[PartLsb+:PartSize])
+            && (next_base[part] == parity_s6[part]) && !next_zero[part]
+            && (next_chunks[part] == '0))
+        else $fatal(1, "heal or rebuild load of row %0d changes part %0d", row_s6, part);
+      end
+    end
   end
 
   one_repair_part :
