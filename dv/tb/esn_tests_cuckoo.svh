@@ -113,11 +113,15 @@ int unsigned             cuckoo_flip_bit;
 bit                      cuckoo_fault_off = $test$plusargs("fault_off");
 
 // The macros sit in generate blocks, so the image and the flips run here, on
-// the falling edge, away from every RAM access.
+// the falling edge, away from every RAM access. Each block sleeps until a
+// snapshot or a flip is asked for, because several hundred blocks woken at
+// every falling edge took a large share of a full-size run.
 for (genvar engine = 0; engine < NumEngines; engine++) begin : g_cuckoo_engine
   for (genvar table_index = 0; table_index < CuckooTables; table_index++) begin : g_cuckoo_table
     for (genvar tile = 0; tile < CuckooTiles; tile++) begin : g_cuckoo_tile
-      always @(negedge clk) begin
+      always begin
+        wait (cuckoo_snap_on || cuckoo_flip_on);
+        @(negedge clk);
         if (cuckoo_snap_on) begin
           /* verilator unroll_disable */
           for (int bucket = 0; bucket < NumBuckets; bucket++) begin
