@@ -132,8 +132,9 @@ happened in the cycle ending at *c*.
 * Each accepted key gets a window of rule-set versions. The low end is the
   number of commands whose status had been popped when the key was accepted.
   The high end is the number of commands the engine had dequeued. A poller
-  reads CMD_DEQUEUED over and over, and a read whose AR handshake is on the
-  edge that accepts the key or a later one bounds that key from above
+  reads CMD_DEQUEUED over and over while a key is queued, in flight or
+  unchecked, and once after each status otherwise. A read whose AR handshake
+  is on the edge that accepts the key or a later one bounds that key from above
   (interface document, Commands). A key is checked only once such a read has
   returned. Each read must lie between the statuses popped before it and the
   commands pushed. Where CMD_DEQUEUED answers SLVERR, or while the pollers

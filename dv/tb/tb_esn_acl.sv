@@ -748,9 +748,18 @@ module tb_esn_acl;
     end
   endtask
 
-  // Reads CMD_DEQUEUED over and over while poller_on is set. The count is
-  // unwrapped against the pushes, and can never lag the statuses popped
-  // before the read or run ahead of the pushes.
+  function automatic bit keys_about();
+    return traffic_on || !traffic_idle || keys.pending() > 0 || flight.size() > 0 ||
+        to_check.size() > 0;
+  endfunction
+
+  // Reads CMD_DEQUEUED over and over while poller_on is set and a key is
+  // queued, in flight or unchecked. The count is unwrapped against the
+  // pushes, and can never lag the statuses popped before the read or run
+  // ahead of the pushes.
+  // With no key about, a read bounds no window, so the register is then read
+  // once after each status only. Reads back to back took a quarter of the
+  // processor time of a full-size load with no traffic.
   task automatic dequeue_poller();
     logic [31:0]     value;
     logic [1:0]      resp;
@@ -758,6 +767,8 @@ module tb_esn_acl;
     int unsigned     popped;
     int unsigned     behind;
     int unsigned     count;
+    int unsigned     read_status;  // status_seen at the start of the last read
+    read_status = 0;
     forever begin
       if (!poller_on || !dequeue_register) begin
         dequeue_polling = 0;
@@ -766,9 +777,16 @@ module tb_esn_acl;
         @(posedge clk);
         continue;
       end
+      if (status_seen == read_status && !keys_about()) begin
+        dequeue_idle = 1;
+        poller_idle = status_idle;
+        @(posedge clk);
+        continue;
+      end
       dequeue_idle = 0;
       poller_idle = 0;
       popped = status_seen;
+      read_status = popped;
       host.read_timed(RegCmdDequeued, value, resp, ar_cycle);
       if (resp != 2'b00) fail($sformatf("CMD_DEQUEUED read with response %0d", resp));
       behind = int'(16'(cmds_pushed) - value[15:0]);
