@@ -94,17 +94,32 @@ module esn_commit_checker
     if (commit_operand_q.set_en) commit_next[commit_operand_q.set_column[ColIndexW-1:0]] = 1'b1;
   end
 
+  // PROPERTY TERMS
+  // The 1,024-bit mask terms are kept as nets, which change only when the
+  // mask, a pass or a commit does, so the properties sample single bits.
+  logic target_valid;
+  logic valid_unfinished;
+  logic valid_held;
+  logic flip_right;
+  logic clear_valid;
+
+  assign target_valid = resolve_valid[pass_column];
+  assign valid_unfinished = ((resolve_valid & ~finished_q) != '0)
+      || (open_q && resolve_valid[open_column_q]);
+  assign valid_held = (resolve_valid == valid_q);
+  assign flip_right = (resolve_valid == commit_next);
+  assign clear_valid = resolve_valid[update_resolve_commit.clear_column[ColIndexW-1:0]];
+
   // PROPERTIES
   // Reset is still unknown in the first cycles of a four-state run, so the
   // checks are off until it is a clean high. The pass target is free is the
   // one fact that the formal proof of the commit assumes.
   a_pass_target_free :
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
-    pass_s5 |-> !resolve_valid[pass_column]);
+    pass_s5 |-> !target_valid);
 
   a_valid_after_pass :
-  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
-    (resolve_valid & ~finished_q) == '0 && !(open_q && resolve_valid[open_column_q]));
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1) !valid_unfinished);
 
   a_commit_after_pass :
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
@@ -112,19 +127,19 @@ module esn_commit_checker
         finished_q[update_resolve_commit.set_column[ColIndexW-1:0]]
         && !(open_q && open_column_q == update_resolve_commit.set_column[ColIndexW-1:0]));
 
+  // valid_q holds the mask of the edge before, as $past would
   a_mask_on_commit :
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
-    !commit_s6 |=> resolve_valid == $past(resolve_valid));
+    !commit_s6 |=> valid_held);
 
   a_commit_flip :
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
-    commit_q |-> resolve_valid == commit_next);
+    commit_q |-> flip_right);
 
   a_move_both_bits :
   assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
     commit_s6 && (opcode_q == OpModify || opcode_q == OpMove) |->
-        update_resolve_commit.set_en && update_resolve_commit.clear_en
-        && resolve_valid[update_resolve_commit.clear_column[ColIndexW-1:0]]);
+        update_resolve_commit.set_en && update_resolve_commit.clear_en && clear_valid);
 
   // REACHABILITY
   c_flip :

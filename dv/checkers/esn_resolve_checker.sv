@@ -37,38 +37,48 @@ module esn_resolve_checker
 
   // COMMIT DECODE
   logic commit_s6;
-  logic [NumCols-1:0] commit_columns;
 
   assign commit_s6 = intake_adv && (intake_slot[StageStrideCheck].kind == SlotUpdate)
       && (intake_slot[StageStrideCheck].uop == UopValid);
 
+  // VALID MASK
+  // The mask and commit operand of the edge before are kept here, as $past
+  // would, so the properties sample single bits rather than 1,024-bit masks.
+  logic [NumCols-1:0] valid_q;
+  esn_commit_t        commit_operand_q;
+  logic [NumCols-1:0] columns_before;
+  logic               valid_held;
+  logic               named_only;
+  logic               set_valid;
+
+  always_ff @(posedge clk) begin
+    valid_q          <= resolve_valid;
+    commit_operand_q <= update_resolve_commit;
+  end
+
   always_comb begin
-    commit_columns = '0;
-    if (update_resolve_commit.set_en && (int'(update_resolve_commit.set_column) < int'(NumCols))) begin
-      commit_columns[update_resolve_commit.set_column] = 1'b1;
+    columns_before = '0;
+    if (commit_operand_q.set_en && (int'(commit_operand_q.set_column) < int'(NumCols))) begin
+      columns_before[commit_operand_q.set_column] = 1'b1;
     end
-    if (update_resolve_commit.clear_en
-        && (int'(update_resolve_commit.clear_column) < int'(NumCols))) begin
-      commit_columns[update_resolve_commit.clear_column] = 1'b1;
+    if (commit_operand_q.clear_en && (int'(commit_operand_q.clear_column) < int'(NumCols))) begin
+      columns_before[commit_operand_q.clear_column] = 1'b1;
     end
   end
 
-  // VALID MASK
+  assign valid_held = (resolve_valid == valid_q);
+  assign named_only = (((resolve_valid ^ valid_q) & ~columns_before) == '0);
+  assign set_valid = resolve_valid[commit_operand_q.set_column];
+
   a_valid_only_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit_s6 |=> $stable(resolve_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_s6 |=> valid_held);
 
   a_valid_only_named_columns :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_s6 |=> ((resolve_valid ^ $past(
-      resolve_valid
-  )) & ~$past(
-      commit_columns
-  )) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_s6 |=> named_only);
 
   a_valid_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_s6 && update_resolve_commit.set_en |=> resolve_valid[$past(
-      update_resolve_commit.set_column
-  )]);
+    commit_s6 && update_resolve_commit.set_en |=> set_valid);
 
   // RESULT REGISTERS
   // The result registers are not reset, so the shift is checked once known.
