@@ -114,10 +114,17 @@ module esn_action_mirror_checker
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
     action_update_count_rsp.valid && data_q.known && data_q.value.packets > 36'd1);
 
+  // The ghost entry of the stage 12 rule is a net, so the cover samples two
+  // bits rather than the ghost arrays.
+  logic known_s12;
+  logic ghost_hits_s12;
+
+  assign known_s12 = known_q[bank_s12][rule_s12];
+  assign ghost_hits_s12 = (ghost_q[bank_s12][rule_s12].packets != '0);
+
   c_read_and_clear_after_hits :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    count_s12 && slot_s12.arg[CountClearBit] && known_q[bank_s12][rule_s12]
-        && ghost_q[bank_s12][rule_s12].packets != '0);
+    count_s12 && slot_s12.arg[CountClearBit] && known_s12 && ghost_hits_s12);
 
 endmodule
 

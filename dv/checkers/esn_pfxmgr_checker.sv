@@ -111,11 +111,18 @@ module esn_pfxmgr_checker
     end
   end
 
+  // The 552-bit row of the edge before is kept here, as $stable would, so
+  // the property samples one bit.
+  esn_pfx_row_t row_q;
+  logic         row_held;
+
+  always_ff @(posedge clk) row_q <= pfxmgr_pfx_req.row;
+
+  assign row_held = (pfxmgr_pfx_req.row == row_q);
+
   a_row_held_in_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (own_start || (own_busy_q && !own_end)) |=> $stable(
-      pfxmgr_pfx_req.row
-  ))
+      (own_start || (own_busy_q && !own_end)) |=> row_held)
   else $fatal(1, "row changed during an owner check");
 
   // A release frees only a stash entry that a label points at.
