@@ -300,6 +300,13 @@ syndromes; both are folded into the parity bit when the buffer is written.
 This keeps the 128-bit parity trees and the source-column select out of the
 cycle that sees the macro read.
 
+The row parity is checked on each bank's read data, and the bank is picked
+after the parity trees. The key and idle check picks it by a flag per bank
+that is registered in stage 5, and the report and the copy-source check by
+the bank bit of the row. The bank select fans out to every data bit, so this
+keeps it off the key error flag, which runs from the macros through the trees
+and the OR of the tables to ``bvmem_resolve_error_s6``.
+
 Part repair and heal
 --------------------
 
@@ -321,7 +328,11 @@ of stage 6 the stride loads its pass buffer with the row as read, the target
 part replaced by the accumulator with its fresh parity, and the unit registers
 the difference between the accumulator and the part as read (129 bits). The
 freed bits (written but not valid) are masked out of the data difference and
-folded into the parity bit as read. The next cycle registers whether exactly
+folded into the parity bit as read. Each stride registers its part select and
+the freed bits of the target part every cycle. Both are held from before the
+first slot of a repair or heal is requested, so the copies are current when
+that slot reaches stage 6, and no input of the stride reaches its part
+outputs in the same cycle. The next cycle registers whether exactly
 one bit differs, and that flag gates the write of the UopRepWrite slot with
 ``arg`` bit 0 set. esn_update asks for that slot only after the read slot has
 reached stage 8, so the flag has settled.
@@ -596,7 +607,8 @@ and toward the nearest one below it, with a tie going to the upper side. The
 block of least cost wins, and a tie stays with the earlier block. The scan is
 a six-stage pipeline, so that no stage holds more than one wide step:
 
-1. the block address is registered and the metadata arrives;
+1. esn_resolve registers the block's metadata and valid bits as they stand
+   after the edge, and the answer arrives;
 2. every column is compared with the rule (outranks, outranked, free,
    evictable) and the bad bits are registered;
 3. the gap masks are formed by prefix ORs;
@@ -709,16 +721,26 @@ cycle, when the entry is visible in the log.
 The value map answers the update engine's query (hit, room and code) from a
 register, in the cycle after the value is presented, so no path runs through
 the value map from the update engine's value to its answer. The answer
-reflects the entries as they read in the cycle of the query, before a take or
-release of that cycle's edge.
+reflects the entries as they read in the cycle of the query. A hit compares
+the entry's valid bit, value and parity bit with those that a take of the
+value would write, which is the same as a good valid entry of that value
+with the parity tree on the requested value.
 
-A value-map take is written one cycle after its pulse, from a registered
-one-hot entry select, to keep the reference-count increment off the update
-engine's command path. The update engine sends no take or drop in that cycle,
-which its checker and the value-map checker assert. It loads the taken codes
-into the new rule entry in that cycle too, from the answer the value map
-registered in the take cycle, so the value compare does not reach the entry's
-enable logic.
+A value-map take or release is written one cycle after its pulse. At the
+pulse the map registers the one-hot entry select, the new count with its
+parity bit, and for a take or a last release the valid bit, value and parity
+bit. The new count is taken from the hit or released entry through one-hot
+selects, and each entry computes its count plus and minus one from both
+copies and picks the good copy's result last, so the count parity check runs
+beside the adders. Each entry register then loads through one select from
+registers, which keeps the value compare, the parity checks and the count
+arithmetic off the entry registers. The update engine sends no take or drop
+in the cycle after a take or drop, which the value-map checker asserts (the
+update engine's checker asserts it after a take), and no command reads the
+answer again before the write has landed. The engine loads the taken codes
+into the new rule entry in the cycle after the take, from the answer the
+value map registered in the take cycle, so the value compare does not reach
+the entry's enable logic.
 In the same way the prefix manager updates a group's reference count one
 cycle after it picks the group, and decides a probe placement one cycle after
 the probe response, from registered rows and free flags.
@@ -730,14 +752,17 @@ one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
 in the cycle after the advance that reports it.
 
 A reported entry is corrected (zeroed, or its bad count copy rewritten) one
-cycle after its report, from a registered one-hot select, to keep the entry
-parity and the report select off the write enables of every entry. The
-correction is decided again from the entry as it reads in that cycle, and a
-take or release of the same entry in that cycle wins, because it writes both
-count copies from the good one. In the cycle between, the entry still reads
-bad. A key slot that advances through stage 1 then is flagged, a take does
-not pick the entry, and a key or idle slot can report it once more, which
-the scrub drops as a repeat. The value-map checker asserts the first two.
+cycle after its report. What to do is decided from the entry as it reads in
+the report cycle and held in one-hot registers (zero, count from copy, copy
+from count), to keep the entry parity and the report select off the write
+enables of every entry. A take or release written to the same entry at the
+report edge cancels the correction, and one written at the correction edge
+wins over it, because either writes both count copies from the good one, and
+a take the valid bit, value and parity too. In the cycle between, the entry
+still reads bad. A key slot that advances through stage 1 then is flagged,
+a take does not pick the entry, and a key or idle slot can report it once
+more, which the scrub drops as a repeat. The value-map checker asserts the
+first two.
 
 The reference count of a value-map entry is kept twice, each copy with its own
 parity bit (``count`` with ``count_parity`` and ``count_copy`` with
@@ -769,13 +794,23 @@ is not yet valid and zeroing it would commit the rule with priority 0 and rule
 index 0 under good parity. Placement and shifts read the metadata through
 ``resolve_update_block_info`` with a bad bit per column (see Update order).
 
+esn_update sends the block it will read in the next cycle, and esn_resolve
+answers from registers, so no path runs from ``update_resolve_block`` to the
+answer within a cycle. The registers hold the block's stored entries and
+valid bits, a flag per column for a metadata write or a zeroing on the same
+edge, and the written priority and rule. The flags pick the answer after the
+register, so the answer shows the mask and metadata as they stand after that
+edge. A written or zeroed entry has good parity, so the parity tree, which
+also sits after the register, checks only the stored entries.
+
 The host reads one column's metadata and valid bit through
-``resolve_host_column_info``, which esn_resolve registers. esn_host sends the
-column that COLUMN_SELECT holds from the next cycle, so a read of COLUMN_INFO
-still answers for the column selected when the read is accepted. The answer
-shows the valid mask and metadata as they stood one cycle earlier. A command's
-status is posted several cycles after its commit, so a read that follows the
-status sees the commit.
+``resolve_host_column_info``. esn_host sends the column that COLUMN_SELECT
+holds from the next cycle, and esn_resolve registers it as one-hot block and
+column selects, so the write strobe's merge in esn_host only reaches these
+selects. The answer is an AND-OR of the selects with the valid mask and the
+metadata as they stand, so a read of COLUMN_INFO answers for the column
+selected when the read is accepted. A command's status is posted several
+cycles after its commit, so a read that follows the status sees the commit.
 
 The action store writes an action with inverted parity when the action read
 just before it, with no commit in between, found its entry bad. The update

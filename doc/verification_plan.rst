@@ -255,7 +255,8 @@ Tests
    * - mac_evict
      - rules without MAC match fill every column, a few are deleted outside
        the MAC block, and DMAC inserts and a modify to a DMAC spec must then
-       evict a rule from the MAC block, with keys for every rule and random
+       evict a rule from the MAC block (the modify, which keeps its
+       priority, its own old version), with keys for every rule and random
        result backpressure; one MAC_FULL on a full table, push-to-status
        times printed
    * - heal_free
@@ -449,9 +450,12 @@ Tests
      - the placement predictor on its own: hand-worked maps for the near
        and far side, a tie between the sides, a move whose old column
        counts, a later block, a tie between blocks, a MAC block in place,
-       a whole block shifted, RULES_FULL, MAC_FULL, an eviction, a block
-       passed over and TABLE_ERROR; in the full build (full_place_model)
-       also the map that place_evict_blocks builds and its two evictions
+       a whole block shifted, RULES_FULL, MAC_FULL, an eviction, an
+       eviction tie at cost 0, a modify with its own priority that evicts
+       its own old version and then, as a MAC rule, the rule above it, a
+       block passed over and TABLE_ERROR; in the full build
+       (full_place_model) also the map that place_evict_blocks builds and
+       its two evictions
    * - place_near_side
      - a full table with two free columns in one block, one two columns from
        the new rule's place and one far on the other side: the near side
@@ -473,6 +477,13 @@ Tests
        before and after; the rule is moved out, the freed entry is logged at
        most once more and then stops, no key is flagged, and the block takes
        rules again
+   * - place_evict_tie
+     - a MAC rule that ranks between two rules without MAC match in the MAC
+       block: both cost 0 and the higher column is evicted; the same for a
+       modify whose old column in the MAC block is a candidate of higher
+       cost, which the commit frees; a modify and a move of a MAC rule with
+       its own priority, whose old column lies in its gap, evict the rule
+       above it (cost 0) and not the one below (cost 1)
    * - full_openflow
      - full build: see Full-size tests
    * - full_adversarial
@@ -692,17 +703,14 @@ empty after reset and each OK status changes it as the Placement rules say,
 back-to-back and random commands included. A block is passed over while a
 committed column of it holds metadata that a test has flipped, until a
 placement writes that column. Each time the testbench reads the whole map
-through COLUMN_INFO with no command running, the model's map must agree
-with it. The rules leave two cases open. Two eviction candidates of one
-block can have the same cost and side (the columns on both sides of the new
-rule's place, cost 0). Then either outcome's word passes, and the map follows
-the one that gives the word read, or becomes unknown when both give the same
-word or none was read. A modify or move whose old column ties with them, or
-that would evict its own old version, is not predicted at all, and its word
-is not checked. An unknown map stays so until
-the next full read, which the model then takes over unless a committed
-column holds flipped metadata there. Each test prints how many statuses
-were checked and how many placements were left unpredicted.
+through COLUMN_INFO with no command running, the model's map must agree with
+it. Of eviction candidates of equal cost in one block the model takes the
+higher column, as the Placement rules say, and only that outcome's word
+passes. The eviction of the rule's own old version is predicted and checked
+like any other. The map becomes unknown only when a command is placed where
+the rules refuse it, and stays so until the next full read, which the model
+then takes over unless a committed column holds flipped metadata there. Each test prints how many
+statuses were checked and how many placements were left unpredicted.
 
 The pass-count check and the map comparison were each run once against a
 broken copy, outside the repository, and failed there:
@@ -726,6 +734,18 @@ broken copy, outside the repository, and failed there:
    * - place_near_side
      - the model's map giving each placed rule the wrong priority
      - COLUMN_INFO disagreeing with the model's map after the fill
+   * - place_model
+     - the model's eviction keeping the lower of two candidates of cost 0
+     - the predictor evicting column 5 where the tie rule gives column 6
+   * - mac_evict
+     - the model freeing each eviction candidate's column before it finds
+       *a* and *z*
+     - COLUMN_INFO showing rule 232 in column 40, which the model's map
+       gives as free
+   * - place_evict_tie
+     - the same, with the case's own check of the prediction left out
+     - column 22 of the MAC block reading another rule than the model's
+       map after the same-priority modify
 
 cuckoo_chain was run once with its two-move phase expecting three moves
 and failed there.
@@ -1053,6 +1073,13 @@ repository, and failed there:
        not only on an advance
      - ``report_after_advance`` in the bit-vector unit test, with the unit
        test's own report check removed
+   * - ``esn_bvmem_stride``: the registered freed bits of the repair part
+       inverted, and in a second copy cleared for every part but part 0
+     - ``held_part_select`` in the bit-vector unit test, in both. The unit
+       test's own checks pass on the second copy
+   * - ``esn_bvmem_stride``: the per-bank row check flag set on every read,
+       checked or not
+     - ``bank_check_of_row`` in the bit-vector unit test
 
 The commit proof was run on broken copies as well, and failed on each. A
 search from reset cannot reach a commit in the real build, so the table

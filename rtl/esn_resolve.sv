@@ -111,13 +111,20 @@ module esn_resolve
   logic key_s9;
   logic idle_s9;
 
-  assign commit_s6 = intake_adv && (intake_slot[StageStrideCheck].kind == SlotUpdate)
+  logic commit_slot_s6;
+  logic meta_slot_s8;
+  logic init_slot_s8;
+
+  assign commit_slot_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate)
       && (intake_slot[StageStrideCheck].uop == UopValid);
-  assign meta_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotUpdate)
+  assign meta_slot_s8 = (intake_slot[StageMetaSelect].kind == SlotUpdate)
       && (intake_slot[StageMetaSelect].uop == UopMeta);
+  assign init_slot_s8 = (intake_slot[StageMetaSelect].kind == SlotInit);
+  assign commit_s6 = intake_adv && commit_slot_s6;
+  assign meta_s8 = intake_adv && meta_slot_s8;
   assign commit_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotUpdate)
       && (intake_slot[StageMetaSelect].uop == UopValid);
-  assign init_s8 = intake_adv && (intake_slot[StageMetaSelect].kind == SlotInit);
+  assign init_s8 = intake_adv && init_slot_s8;
   assign key_s7 = (intake_slot[StageFirstHit].kind == SlotKey);
   assign idle_s7 = (intake_slot[StageFirstHit].kind == SlotIdle);
   assign key_s9 = (intake_slot[StageTreeLow].kind == SlotKey);
@@ -360,10 +367,12 @@ module esn_resolve
   // metadata write until a commit has passed stage 8, because the written
   // column is not valid yet and zeroing it would seal a wrong rule.
   logic heal_valid_q;
+  logic heal_ready;
   logic meta_open_q;
 
-  assign heal_now = intake_adv && heal_valid_q && !valid_q[heal_column_q] && !meta_open_q
-      && !(meta_s8 && (update_resolve_meta.column == ColW'(heal_column_q)));
+  assign heal_ready = heal_valid_q && !valid_q[heal_column_q] && !meta_open_q
+      && !(meta_slot_s8 && (update_resolve_meta.column == ColW'(heal_column_q)));
+  assign heal_now = intake_adv && heal_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,62 +436,139 @@ module esn_resolve
     end
   end
 
-  // READ PORTS
-  // A committed column whose entry fails parity reads bad to placement.
+  // BLOCK READ PORT
+  // Placement sends the block it reads in the next cycle, and the answer is
+  // registered from the mask and metadata as they will stand after this
+  // edge. The stored entries of the block are registered as they are, with
+  // one flag per column for a metadata write or a zeroing on this edge, and
+  // the written priority and rule are registered once beside them. The
+  // flags pick the answer after the register, so the late advance and the
+  // column decode reach only the flags. A written entry has good parity, so a
+  // written column never reads bad.
+  esn_meta_entry_t [BlockCols-1:0] block_entry;
+  logic            [BlockCols-1:0] block_valid;
+  logic            [BlockCols-1:0] block_zero;
+  logic            [BlockCols-1:0] block_load;
+  esn_meta_entry_t [BlockCols-1:0] block_entry_q;
+  logic            [BlockCols-1:0] block_valid_q;
+  logic            [BlockCols-1:0] block_zero_q;
+  logic            [BlockCols-1:0] block_load_q;
+  logic            [    PrioW-1:0] block_prio_q;  // written priority and rule
+  logic            [    RuleW-1:0] block_rule_q;
+  esn_col_info_t   [BlockCols-1:0] block_info;
+  logic            [BlockCols-1:0] block_bad;
+
   always_comb begin
     for (int column = 0; column < BlockCols; column++) begin
       logic [ColIndexW-1:0] index;
+      logic                 set_hit;
+      logic                 clear_hit;
+      logic                 load_hit;
+      logic                 zero_hit;
       index = {update_resolve_block, BlockColW'(column)};
-      resolve_update_block_info[column] = '0;
-      resolve_update_block_bad[column] = 1'b0;
-      if (valid_q[index]) begin
-        resolve_update_block_info[column].valid = 1'b1;
-        resolve_update_block_info[column].prio = meta_q[index].prio;
-        resolve_update_block_info[column].rule = meta_q[index].rule;
-        resolve_update_block_bad[column] = ^meta_q[index];
+      set_hit = commit_slot_s6 && update_resolve_commit.set_en
+          && (update_resolve_commit.set_column == ColW'(index));
+      clear_hit = commit_slot_s6 && update_resolve_commit.clear_en
+          && (update_resolve_commit.clear_column == ColW'(index));
+      load_hit = meta_slot_s8 && (update_resolve_meta.column == ColW'(index));
+      zero_hit = !load_hit && ((init_slot_s8 && (init_index == BlockColW'(column)))
+          || (heal_ready && (heal_column_q == index)));
+
+      block_entry[column] = meta_q[index];
+      block_valid[column] = intake_adv ? (set_hit || (valid_q[index] && !clear_hit))
+          : valid_q[index];
+      block_zero[column] = intake_adv && zero_hit;
+      block_load[column] = intake_adv && load_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    block_entry_q <= block_entry;
+    block_prio_q  <= update_resolve_meta.prio;
+    block_rule_q  <= update_resolve_meta.rule;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_valid_q <= '0;
+      block_zero_q  <= '0;
+      block_load_q  <= '0;
+    end else begin
+      block_valid_q <= block_valid;
+      block_zero_q  <= block_zero;
+      block_load_q  <= block_load;
+    end
+  end
+
+  always_comb begin
+    for (int column = 0; column < BlockCols; column++) begin
+      logic live;
+      live = block_valid_q[column] && !block_zero_q[column];
+      block_info[column].valid = block_valid_q[column];
+      if (block_load_q[column]) begin
+        block_info[column].prio = block_prio_q & {PrioW{block_valid_q[column]}};
+        block_info[column].rule = block_rule_q & {RuleW{block_valid_q[column]}};
+      end else begin
+        block_info[column].prio = block_entry_q[column].prio & {PrioW{live}};
+        block_info[column].rule = block_entry_q[column].rule & {RuleW{live}};
       end
+      block_bad[column] = live && !block_load_q[column] && (^block_entry_q[column]);
     end
   end
 
   // HOST COLUMN READ
-  // The host drives the column that COLUMN_SELECT holds from the next cycle,
-  // and the answer is registered here, so a read still sees the selected
-  // column while the column select has a whole cycle.
-  logic host_in_range;
-  logic [ColIndexW-1:0] host_index;
-  esn_col_info_t host_info;
-  esn_col_info_t host_info_q;
-
-  assign host_index = host_resolve_column[ColIndexW-1:0];
-
-  if (NumCols < (1 << ColW)) begin : g_host_range
-    assign host_in_range = host_resolve_column < ColW'(NumCols);
-  end else begin : g_host_all
-    assign host_in_range = 1'b1;
-  end
+  // The host sends the column that COLUMN_SELECT holds from the next cycle.
+  // The column is registered here as one-hot block and column selects, and
+  // the answer is an AND-OR of them, so the host's write strobe reaches only
+  // these selects in its cycle and a read still answers for the column
+  // selected when it is accepted.
+  logic          [NumBlocks-1:0] host_block;
+  logic          [BlockCols-1:0] host_column;
+  logic          [NumBlocks-1:0] host_block_q;
+  logic          [BlockCols-1:0] host_column_q;
+  esn_col_info_t                 host_info;
 
   always_comb begin
-    host_info = '0;
-    if (host_in_range && valid_q[host_index]) begin
-      host_info.valid = 1'b1;
-      host_info.prio  = meta_q[host_index].prio;
-      host_info.rule  = meta_q[host_index].rule;
+    host_block  = '0;
+    host_column = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      host_block[block] = ((host_resolve_column >> BlockColW) == ColW'(block));
+    end
+    for (int column = 0; column < BlockCols; column++) begin
+      host_column[column] = (host_resolve_column[BlockColW-1:0] == BlockColW'(column));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_info_q <= '0;
+      host_block_q  <= '0;
+      host_column_q <= '0;
     end else begin
-      host_info_q <= host_info;
+      host_block_q  <= host_block;
+      host_column_q <= host_column;
+    end
+  end
+
+  always_comb begin
+    host_info = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      for (int column = 0; column < BlockCols; column++) begin
+        logic take;
+        take = host_block_q[block] && host_column_q[column] && valid_q[block*BlockCols+column];
+        host_info.valid = host_info.valid | take;
+        host_info.prio = host_info.prio | (meta_q[block*BlockCols+column].prio & {PrioW{take}});
+        host_info.rule = host_info.rule | (meta_q[block*BlockCols+column].rule & {RuleW{take}});
+      end
     end
   end
 
   // OUTPUTS
-  assign resolve_valid            = valid_q;
-  assign resolve_scrub_err        = scrub_report_s10_q;
-  assign resolve_host_column_info = host_info_q;
-  assign resolve_lookup_s11       = lookup_s11_q;
-  assign resolve_lookup_s12       = lookup_s12_q;
+  assign resolve_valid             = valid_q;
+  assign resolve_scrub_err         = scrub_report_s10_q;
+  assign resolve_update_block_info = block_info;
+  assign resolve_update_block_bad  = block_bad;
+  assign resolve_host_column_info  = host_info;
+  assign resolve_lookup_s11        = lookup_s11_q;
+  assign resolve_lookup_s12        = lookup_s12_q;
 
 endmodule
