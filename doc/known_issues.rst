@@ -397,6 +397,33 @@ Verification
   2,250 s each); ``full_openflow`` now takes over half an hour of processor
   time, against 200 to 990 s of wall time in earlier rounds, and its
   time-out was raised to 4,800 s of processor time.
+* Simulator runs now take one build thread (see the tools folder). On
+  100,000 cycles of ``full_openflow`` that alone took the processor time from
+  172 s to 75 s. The testbench and checkers were then cut in the load phase,
+  which has no keys: the CMD_DEQUEUED poller reads back to back only while a
+  key is about, the cuckoo image blocks sleep until a snapshot or flip is
+  asked for, and the stride, commit, resolve, prefix manager and counter
+  checkers sample single bits instead of wide rows and masks. Two whole
+  ``full_openflow_s1`` runs side by side, before and after these changes,
+  used 155 to 192 s against 94 to 104 s of processor time per 500,000 cycles
+  of the load. The run after them took 2,289,499 cycles, passed, and used
+  595 s of processor time and 462 s of wall time on its own. No ``make ci``
+  was run with these changes.
+* The simulator keeps a second thread busy beside the one that simulates,
+  also in a run held to one thread, and the processor time of a run moved by
+  up to a factor of two with the load of the machine. Differences below
+  about a fifth could not be told from that noise, so the cost of each
+  checker is not known. All checkers together took about two thirds of the
+  processor time of 100,000 load cycles (runs side by side, with and without
+  them, with the testbench changes above in).
+* In phases without keys CMD_DEQUEUED is now checked once after each
+  status, not on every read slot. The status poller still reads STS_INFO
+  every few cycles while a command is pending, and the checkers of the
+  intake, host, queues, scrub, value maps and prefix engines were left as
+  they were. Both are the next places to look for processor time.
+* A switch of the simulator that turns off some of its own run-time checks
+  saved about a tenth of the processor time. It is left at its default,
+  because its help does not say which checks it turns off.
 * That run failed on ``insert_time`` in both simulators and on
   ``prefix_edges`` in Verilator, and its mutant report named two stale rows
   (m018, m042) and one survivor (m019); the commit proof failed there
