@@ -17,7 +17,9 @@ SIMULATORS = ("simulator", "verilator")
 RUNS_FIELD = "runs="
 TIMEOUT_FIELD = "timeout="
 RESULTS = "results.json"
-COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+# The control file leaves the testbenches, checkers and macro models out of
+# line and branch coverage, which the report reads for the RTL only.
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
 class ListError(Exception):
@@ -172,29 +174,31 @@ def build_key(test):
 # logic is compiled at -O1 and the code that runs once at -O0. Every file
 # costs the compiler about 0.7 s of processor time before its first line, so
 # the files are split at 20,000 lines and not 5,000, which took a fifth off
-# the compile of a top-level model. Verilator puts every test of a top-level
-# test group into one coroutine, and a file that holds initial or coroutine
-# code longer than HUGE_FUNCTION_LINES is compiled at HUGE_FUNCTION_OPT.
+# the compile of a top-level model. Verilator inlines every task that a test
+# calls into the coroutine of that test, often tens of thousands of lines
+# long, which took about one per cent of the processor time of the two
+# slowest runs. A file that holds more than TEST_CODE_LINES
+# of initial or coroutine code, and less than that of other code, is compiled
+# like the code that runs once.
 VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                      "--x-assign", "unique", "--x-initial", "unique",
                      "--output-split", "20000", "--output-split-cfuncs", "5000"]
 OPT_FAST = "-O1"
 OPT_SLOW = "-O0"
-HUGE_FUNCTION_OPT = "-O0"
-HUGE_FUNCTION_LINES = 20000
+TEST_CODE_LINES = 1000
 
 
-def longest_initial_code(path):
-    """Lines of the longest initial or coroutine function in a generated C++ file."""
-    longest = start = 0
+def initial_code(path):
+    """Lines of initial or coroutine functions in a generated C++ file, and lines in all."""
+    lines = start = number = 0
     initial = False
     for number, line in enumerate(path.read_text(errors="replace").splitlines()):
         if line.endswith("{") and line[:1] not in ("", " ", "\t", "}", "#", "/"):
             start = number
             initial = line.startswith("VlCoroutine") or "_eval_initial" in line
         elif line == "}" and initial:
-            longest = max(longest, number - start)
-    return longest
+            lines += number - start
+    return lines, number + 1
 
 
 def write_opt_makefile(model_dir):
@@ -202,15 +206,17 @@ def write_opt_makefile(model_dir):
     lines = [f"OPT_FAST = {OPT_FAST}", f"OPT_SLOW = {OPT_SLOW}"]
     apart = []
     for source in sorted(model_dir.glob("*.cpp")):
-        if longest_initial_code(source) <= HUGE_FUNCTION_LINES:
+        code, total = initial_code(source)
+        if code <= TEST_CODE_LINES or total - code > TEST_CODE_LINES:
             continue
         apart.append(source.name)
         # Private, so that the precompiled headers, which are prerequisites,
-        # keep the common flags. The plain header replaces them here because a
-        # header compiled at other flags is refused.
-        for kind in ("FAST", "SLOW"):
-            lines.append(f"{source.stem}.o: private OPT_{kind} = {HUGE_FUNCTION_OPT}")
-            lines.append(f"{source.stem}.o: private VK_PCH_I_{kind} = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)")
+        # keep their own flags. The file takes the header precompiled for the
+        # code that runs once, because a header compiled at other flags is
+        # refused.
+        lines.append(f"{source.stem}.o: private OPT_FAST = $(OPT_SLOW)")
+        lines.append(f"{source.stem}.o: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)")
+        lines.append(f"{source.stem}.o: $(VK_PCH_H).slow.gch")
     (model_dir / "opt.mk").write_text("\n".join(lines) + "\n")
     return apart
 
@@ -228,7 +234,7 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
         return f"build {outcome}", binary, seconds
     apart = write_opt_makefile(model_dir)
     with open(log_path, "a") as log:
-        log.write(f"compiled at {HUGE_FUNCTION_OPT}: {' '.join(apart) or 'none'}\n")
+        log.write(f"compiled at {OPT_SLOW}: {' '.join(apart) or 'none'}\n")
     command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs),
                "-l", str(jobs)]
     outcome, make_seconds = run_command(command, log_path, root, max(1, WALL_FACTOR * timeout - int(seconds)),

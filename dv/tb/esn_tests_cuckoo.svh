@@ -2112,14 +2112,14 @@ endtask
 task automatic run_cuckoo_test(input string name, output bit found);
   found = 1;
   case (name)
-    "cuckoo_crowd": test_cuckoo_crowd();
-    "cuckoo_hot": test_cuckoo_hot();
-    "cuckoo_path_parity": test_cuckoo_path_parity();
-    "cuckoo_label_zero": test_cuckoo_label_zero();
-    "cuckoo_stash_skip": test_cuckoo_stash_skip();
-    "cuckoo_reject": test_cuckoo_reject();
-    "cuckoo_chain": test_cuckoo_chain();
-    "cuckoo_bound": test_cuckoo_bound();
+    "cuckoo_crowd": `ESN_RUN_TEST(test_cuckoo_crowd)
+    "cuckoo_hot": `ESN_RUN_TEST(test_cuckoo_hot)
+    "cuckoo_path_parity": `ESN_RUN_TEST(test_cuckoo_path_parity)
+    "cuckoo_label_zero": `ESN_RUN_TEST(test_cuckoo_label_zero)
+    "cuckoo_stash_skip": `ESN_RUN_TEST(test_cuckoo_stash_skip)
+    "cuckoo_reject": `ESN_RUN_TEST(test_cuckoo_reject)
+    "cuckoo_chain": `ESN_RUN_TEST(test_cuckoo_chain)
+    "cuckoo_bound": `ESN_RUN_TEST(test_cuckoo_bound)
     default: found = 0;
   endcase
 endtask

@@ -904,13 +904,13 @@ task automatic run_fault_test(input string name, output bit found);
 `ifdef ESN_FAULT_INJECT
 `ifdef ESN_BUILD_SMALL
   case (name)
-    "repair_mac": test_repair_mac();
-    "repair_dip_label": test_repair_dip_label();
-    "repair_dport": test_repair_dport();
-    "repair_parity": test_repair_parity();
-    "heal_fifth": test_heal_fifth();
-    "ref_count": test_ref_count();
-    "zero_released": test_zero_released();
+    "repair_mac": `ESN_RUN_TEST(test_repair_mac)
+    "repair_dip_label": `ESN_RUN_TEST(test_repair_dip_label)
+    "repair_dport": `ESN_RUN_TEST(test_repair_dport)
+    "repair_parity": `ESN_RUN_TEST(test_repair_parity)
+    "heal_fifth": `ESN_RUN_TEST(test_heal_fifth)
+    "ref_count": `ESN_RUN_TEST(test_ref_count)
+    "zero_released": `ESN_RUN_TEST(test_zero_released)
     default: found = 0;
   endcase
 `else

@@ -1099,8 +1099,8 @@ endtask
 task automatic run_full_test(input string name, output bit found);
   found = 1;
   case (name)
-    "full_openflow": test_full_openflow();
-    "full_adversarial": test_full_adversarial();
+    "full_openflow": `ESN_RUN_TEST(test_full_openflow)
+    "full_adversarial": `ESN_RUN_TEST(test_full_adversarial)
     default: found = 0;
   endcase
 endtask

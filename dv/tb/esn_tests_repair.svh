@@ -1783,21 +1783,21 @@ task automatic run_repair_test(input string name, output bit found);
   found = 1;
 `ifdef ESN_FAULT_INJECT
   case (name)
-    "repair_model": test_repair_model();
-    "repair_hot_rows": test_repair_hot_rows();
-    "repair_stale_spec": test_repair_stale_spec();
-    "repair_straddle": test_repair_straddle();
-    "repair_open_close": test_repair_open_close();
-    "heal_free_column": test_heal_free_column();
-    "heal_freed_column": test_heal_freed_column();
-    "log_hot_cold": test_log_hot_cold();
-    "rebuild_rule": test_rebuild_rule();
-    "rebuild_label": test_rebuild_label();
-    "way_back_vmap": test_way_back_vmap();
-    "way_back_action": test_way_back_action();
-    "way_back_bucket": test_way_back_bucket();
-    "way_back_stash": test_way_back_stash();
-    "way_back_meta": test_way_back_meta();
+    "repair_model": `ESN_RUN_TEST(test_repair_model)
+    "repair_hot_rows": `ESN_RUN_TEST(test_repair_hot_rows)
+    "repair_stale_spec": `ESN_RUN_TEST(test_repair_stale_spec)
+    "repair_straddle": `ESN_RUN_TEST(test_repair_straddle)
+    "repair_open_close": `ESN_RUN_TEST(test_repair_open_close)
+    "heal_free_column": `ESN_RUN_TEST(test_heal_free_column)
+    "heal_freed_column": `ESN_RUN_TEST(test_heal_freed_column)
+    "log_hot_cold": `ESN_RUN_TEST(test_log_hot_cold)
+    "rebuild_rule": `ESN_RUN_TEST(test_rebuild_rule)
+    "rebuild_label": `ESN_RUN_TEST(test_rebuild_label)
+    "way_back_vmap": `ESN_RUN_TEST(test_way_back_vmap)
+    "way_back_action": `ESN_RUN_TEST(test_way_back_action)
+    "way_back_bucket": `ESN_RUN_TEST(test_way_back_bucket)
+    "way_back_stash": `ESN_RUN_TEST(test_way_back_stash)
+    "way_back_meta": `ESN_RUN_TEST(test_way_back_meta)
     default: found = 0;
   endcase
 `else

@@ -1036,11 +1036,15 @@ module tb_esn_acl;
   endtask
 
   // TEST GROUPS
-  // A file list may build the testbench for one group of tests. Verilator
-  // converts every task that a test calls into one coroutine, so a model of
-  // every group at once takes it far longer than one model per group. Loops
-  // over columns, rules and blocks carry unroll_disable for the same reason,
-  // because an unrolled body is copied again into every inlined call.
+  // A file list may build the testbench for a subset of the test groups.
+  // Verilator inlines every task that a test calls into the process that
+  // calls it. Each test therefore runs in a forked process of its own there,
+  // so that its code is a C++ function of its own, and not one function of
+  // every test that the compiler has to take whole. Other simulators call the
+  // test directly, because there a fork gives the test a random stream of
+  // its own and so other stimulus.
+  // Loops over columns, rules and blocks carry unroll_disable, because an
+  // unrolled body is copied again into every inlined call.
 `ifndef ESN_TESTS_GROUP
 `define ESN_TESTS_LOOKUP
 `define ESN_TESTS_PROTECTION
@@ -1050,6 +1054,12 @@ module tb_esn_acl;
 `define ESN_TESTS_FULL
 `endif
 
+`ifdef VERILATOR
+`define ESN_RUN_TEST(test) fork test(); join
+`else
+`define ESN_RUN_TEST(test) test();
+`endif
+
   `include "esn_tests.svh"
   `include "esn_tests_faults.svh"
   `include "esn_tests_place.svh"
@@ -1057,23 +1067,23 @@ module tb_esn_acl;
   task automatic run_lookup_test(input string name, output bit found);
     found = 1;
     case (name)
-      "ref_model": test_ref_model();
-      "smoke": test_smoke();
-      "random": test_random();
-      "adversarial": test_adversarial();
-      "updates": test_updates();
-      "nested_prefix": test_nested_prefix();
-      "port_ranges": test_port_ranges();
-      "prefix_edges": test_prefix_edges();
-      "zero_address": test_zero_address();
-      "modify_hot": test_modify_hot();
-      "delete_hot": test_delete_hot();
-      "counters_hot": test_counters_hot();
-      "rejects": test_rejects();
-      "queue_full": test_queue_full();
-      "reset_traffic": test_reset_traffic();
-      "throughput": test_throughput();
-      "insert_time": test_insert_time();
+      "ref_model": `ESN_RUN_TEST(test_ref_model)
+      "smoke": `ESN_RUN_TEST(test_smoke)
+      "random": `ESN_RUN_TEST(test_random)
+      "adversarial": `ESN_RUN_TEST(test_adversarial)
+      "updates": `ESN_RUN_TEST(test_updates)
+      "nested_prefix": `ESN_RUN_TEST(test_nested_prefix)
+      "port_ranges": `ESN_RUN_TEST(test_port_ranges)
+      "prefix_edges": `ESN_RUN_TEST(test_prefix_edges)
+      "zero_address": `ESN_RUN_TEST(test_zero_address)
+      "modify_hot": `ESN_RUN_TEST(test_modify_hot)
+      "delete_hot": `ESN_RUN_TEST(test_delete_hot)
+      "counters_hot": `ESN_RUN_TEST(test_counters_hot)
+      "rejects": `ESN_RUN_TEST(test_rejects)
+      "queue_full": `ESN_RUN_TEST(test_queue_full)
+      "reset_traffic": `ESN_RUN_TEST(test_reset_traffic)
+      "throughput": `ESN_RUN_TEST(test_throughput)
+      "insert_time": `ESN_RUN_TEST(test_insert_time)
       default: found = 0;
     endcase
   endtask
@@ -1081,22 +1091,22 @@ module tb_esn_acl;
   task automatic run_protection_test(input string name, output bit found);
     found = 1;
     case (name)
-      "parity_flip": test_parity_flip();
-      "stash_full": test_stash_full();
-      "field_forms": test_field_forms();
-      "mac_evict": test_mac_evict();
-      "heal_free": test_heal_free();
-      "vmap_parity": test_vmap_parity();
-      "stash_parity": test_stash_parity();
-      "log_stall": test_log_stall();
-      "cover_parity": test_cover_parity();
-      "default_action_traffic": test_default_action_traffic();
-      "place_model": test_place_model();
-      "place_near_side": test_place_near_side();
-      "place_later_block": test_place_later_block();
-      "place_one_block": test_place_one_block();
-      "place_evict_blocks": test_place_evict_blocks();
-      "place_meta_bad": test_place_meta_bad();
+      "parity_flip": `ESN_RUN_TEST(test_parity_flip)
+      "stash_full": `ESN_RUN_TEST(test_stash_full)
+      "field_forms": `ESN_RUN_TEST(test_field_forms)
+      "mac_evict": `ESN_RUN_TEST(test_mac_evict)
+      "heal_free": `ESN_RUN_TEST(test_heal_free)
+      "vmap_parity": `ESN_RUN_TEST(test_vmap_parity)
+      "stash_parity": `ESN_RUN_TEST(test_stash_parity)
+      "log_stall": `ESN_RUN_TEST(test_log_stall)
+      "cover_parity": `ESN_RUN_TEST(test_cover_parity)
+      "default_action_traffic": `ESN_RUN_TEST(test_default_action_traffic)
+      "place_model": `ESN_RUN_TEST(test_place_model)
+      "place_near_side": `ESN_RUN_TEST(test_place_near_side)
+      "place_later_block": `ESN_RUN_TEST(test_place_later_block)
+      "place_one_block": `ESN_RUN_TEST(test_place_one_block)
+      "place_evict_blocks": `ESN_RUN_TEST(test_place_evict_blocks)
+      "place_meta_bad": `ESN_RUN_TEST(test_place_meta_bad)
       default: found = 0;
     endcase
   endtask

@@ -1,3 +1,0 @@
-+define+ESN_TESTS_GROUP
-+define+ESN_TESTS_CUCKOO
--f dv/tb/tb.f
