@@ -1037,14 +1037,14 @@ module tb_esn_acl;
 
   // TEST GROUPS
   // A file list may build the testbench for a subset of the test groups.
-  // Verilator inlines every task that a test calls into the process that
-  // calls it. Each test therefore runs in a forked process of its own there,
-  // so that its code is a C++ function of its own, and not one function of
-  // every test that the compiler has to take whole. Other simulators call the
-  // test directly, because there a fork gives the test a random stream of
-  // its own and so other stimulus.
-  // Loops over columns, rules and blocks carry unroll_disable, because an
-  // unrolled body is copied again into every inlined call.
+  // Every task that a test calls is inlined by Verilator into the process
+  // that calls it. Each test therefore runs in a forked process of its own
+  // there, so that its code is a C++ function of its own, and not one
+  // function of every test that the compiler has to take whole. Other
+  // simulators call the test directly, because there a fork gives the test
+  // a random stream of its own and so other stimulus. Loops over columns,
+  // rules and blocks carry unroll_disable, because an unrolled body is copied
+  // again into every inlined call.
 `ifndef ESN_TESTS_GROUP
 `define ESN_TESTS_LOOKUP
 `define ESN_TESTS_PROTECTION
