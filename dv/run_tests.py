@@ -4,6 +4,7 @@ import hashlib
 import json
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -221,6 +222,56 @@ def write_opt_makefile(model_dir):
     return apart
 
 
+# RUNTIME LIBRARY
+# Every model links the same objects of Verilator's runtime library, built by
+# the same commands, so the first build compiles them and the others link
+# copies. The copies are made newer than the model's makefile, on which make
+# rebuilds them. The shared objects are cleared at the start of every run.
+RUNTIME_LOCK = threading.Lock()
+
+
+def runtime_objects(model_dir, prefix):
+    """Runtime library objects that a model's makefile lists."""
+    names = []
+    listing = False
+    for line in (model_dir / f"{prefix}_classes.mk").read_text().splitlines():
+        if line.startswith(("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")):
+            listing = True
+        elif listing and line.startswith("  "):
+            names.append(line.strip().rstrip("\\").strip() + ".o")
+        else:
+            listing = False
+    return [name for name in names if name != ".o"]
+
+
+def reuse_runtime(model_dir, make, objects, out, log_path, root, timeout, jobs):
+    """Link or build the runtime objects of one model; give (outcome, seconds)."""
+    plan = subprocess.run(make + ["--no-print-directory", "-n", "-B"] + objects, cwd=root, capture_output=True,
+                          text=True)
+    if plan.returncode != 0:
+        return None, 0.0
+    key = hashlib.sha1((plan.stdout + "\n".join(objects)).encode()).hexdigest()[:12]
+    cache = out / "verilator" / "runtime" / key
+    with RUNTIME_LOCK:
+        if all((cache / name).is_file() for name in objects):
+            for name in objects:
+                target = model_dir / name
+                target.unlink(missing_ok=True)
+                os.link(cache / name, target)
+                os.utime(target)
+            with open(log_path, "a") as log:
+                log.write(f"runtime objects linked from {cache}\n")
+            return None, 0.0
+        outcome, seconds = run_command(make + ["-j", str(jobs)] + objects, log_path, root, WALL_FACTOR * timeout,
+                                       append=True, cpu_limit=timeout)
+        if outcome is None:
+            cache.mkdir(parents=True, exist_ok=True)
+            for name in objects:
+                (cache / name).unlink(missing_ok=True)
+                os.link(model_dir / name, cache / name)
+        return outcome, seconds
+
+
 def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=None):
     """Verilate and compile one model; give (problem, binary, seconds)."""
     model_dir = out / "verilator" / key
@@ -235,8 +286,13 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
     apart = write_opt_makefile(model_dir)
     with open(log_path, "a") as log:
         log.write(f"compiled at {OPT_SLOW}: {' '.join(apart) or 'none'}\n")
-    command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs),
-               "-l", str(jobs)]
+    make = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk"]
+    outcome, make_seconds = reuse_runtime(model_dir, make, runtime_objects(model_dir, f"V{test['top']}"), out,
+                                          log_path, root, timeout, jobs)
+    seconds += make_seconds
+    if outcome:
+        return f"build {outcome}", binary, seconds
+    command = make + ["-j", str(jobs), "-l", str(jobs)]
     outcome, make_seconds = run_command(command, log_path, root, max(1, WALL_FACTOR * timeout - int(seconds)),
                                         append=True, cpu_limit=timeout)
     seconds += make_seconds
@@ -429,6 +485,7 @@ def main():
     (out / "data").mkdir(parents=True, exist_ok=True)
     for old in [out / RESULTS] + list((out / "data").glob("*.dat")):
         old.unlink(missing_ok=True)
+    shutil.rmtree(out / "verilator" / "runtime", ignore_errors=True)
     start = time.monotonic()
     results, build_times = run_all(tests, root, out, args.jobs, args.timeout, args.build_timeout)
     seconds = time.monotonic() - start
