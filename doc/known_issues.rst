@@ -28,15 +28,17 @@ Timing
   154.1 ps and 11.0 ps, the figures in the README). The reference of the
   proof lists one x constant in esn_pfxmgr, as the reference before the
   split did.
-* ``make pnr``, esn_vmap, laid out again after its query answer and its
-  error report were registered: every net routed, no router DRC violation,
-  setup met by 268.0 ps at WC and 684.4 ps at BC, hold met by 47.0 ps at WC
-  and 19.5 ps at BC, and the routed netlist proved equal to the RTL. Every
-  output now comes from a register. The worst setup path runs from the input
-  ``update_vmap_eth_ctl`` to the answer register. This unit was run with one
-  core. A run between the two changes, with only the answer registered, met
-  setup by 15.5 ps at WC on the path from ``intake_adv`` to
-  ``vmap_scrub_err``.
+* ``make pnr-esn_vmap``, laid out again with two cores after its takes and
+  releases were registered: every net routed, no router DRC violation,
+  setup met by 292.3 ps at WC and 697.8 ps at BC, hold met by 43.6 ps at WC
+  and 20.4 ps at BC, and the routed netlist proved equal to the RTL. Every
+  output comes from a register. The worst setup path runs from the input
+  ``update_vmap_proto_ctl`` to the answer register, and the worst hold path
+  from ``update_vmap_eth_ctl`` to the registered take value. The unit grew
+  from 15,018 to 18,436 cells after layout, for the write and correction
+  registers and for the count steps of both copies. The run before, with
+  only the query answer and the error report registered, met setup by
+  268.0 ps at WC on one core.
 * ``make pnr``, esn_update: hold at BC missed by 12.8 ps, from the input
   ``intake_init_done`` to the output ``update_host_cmd_ready``, and on four
   more port-to-port paths. The command ready, the prefix managers' slot
@@ -48,15 +50,16 @@ Timing
   BC, and the routed netlist proved equal to the RTL. A run before the value
   map's change gave 41.9 ps and 679.0 ps of setup and 24.6 ps and 18.4 ps of
   hold.
-* ``make pnr-esn_range``: every net routed, no DRC violation, setup met
-  (91.6 ps at WC, 537.6 ps at BC), hold met (46.5 ps at WC, 16.9 ps at BC)
-  and the routed netlist proved equal to the RTL. Each range table registers
-  its error report and the unit keeps its own stage 6 key flag, so no path
-  runs from an input port to an output port, and the report reaches the
-  scrubber one cycle later than before. The worst setup path at WC runs from
-  a table's report register through the table priority to
-  ``range_scrub_err``. Most of its delay is buffers that the hold repair
-  added for the port's hold check.
+* ``make pnr-esn_range``, laid out again with two cores after the stride
+  change below: every net routed, no DRC violation, setup met (83.8 ps at
+  WC, 511.4 ps at BC), hold met (46.8 ps at WC, 24.0 ps at BC) and the
+  routed netlist proved equal to the RTL. Each range table registers its
+  error report and the unit keeps its own stage 6 key flag, so no path runs
+  from an input port to an output port. The worst setup path at WC now runs
+  from the input ``intake_slot`` to the parity registers of a high range
+  table. ``range_resolve_error_s6`` has 102.7 ps and ``range_scrub_err``
+  119.8 ps. The run before the change met setup by 91.6 ps at WC, on the
+  path from a table's report register to ``range_scrub_err``.
 * ``make pnr-esn_pfx``, after the manager response, the scrub report and the
   stage 3 slot kinds were registered: every net routed, no DRC violation,
   setup met (167.0 ps at WC, 603.5 ps at BC), hold met (30.9 ps at WC,
@@ -79,29 +82,68 @@ Timing
   column info path now ends on a register, with 27.6 ps of setup slack at WC
   and 543.4 ps at BC. Hold is met (45.6 ps at WC, 13.3 ps at BC).
 * ``make pnr-esn_bvmem_stride``: esn_bvmem itself is not laid out. It is
-  100,341 cells at reduced size, past the 40,000 that one layout takes, so
-  one two-bank stride (``esn_bvmem_stride`` with its default parameters, as
-  used for the code, label and small-field strides) stands for it. The stride
-  holds the macro reads, the row parity, the pass buffer and the registered
-  error report. Every net routed, no DRC violation, hold met (29.5 ps at WC,
-  11.7 ps at BC), setup met at BC (54.8 ps) and the routed netlist proved
-  equal to the RTL, but setup misses by 180.6 ps at WC from the input
-  ``pass_keep_s6[128]`` to the output ``part_parity_s6``, and by up to
-  137.6 ps from ``repair_part`` to ``part_data_s6``. These are port-to-port
-  paths of the stride alone. In esn_bvmem they run from the unit's inputs
-  through the target table select into the repair difference register, and
-  that path was not laid out. Paths that end on the stride's registers and
-  macros meet (189.9 ps at WC).
+  110,463 cells at reduced size (synthesized, 100,341 before the per-bank
+  parity trees below), past the 40,000 that one layout takes, so one
+  two-bank stride (``esn_bvmem_stride`` with its default parameters,
+  as used for the code, label and small-field strides) stands for it. The
+  stride holds the macro reads, the row parity, the pass buffer and the
+  registered error report. It now registers its repair part select and the
+  freed bits of that part, so no path runs from an input port to an output
+  port, and it picks the bank after the row parity trees. Last run, with two
+  cores: every net routed, no DRC violation, setup met (206.9 ps at WC,
+  634.7 ps at BC), hold met (30.8 ps at WC, 18.3 ps at BC) and the routed
+  netlist proved equal to the RTL. esn_range uses the same stride and was
+  laid out again (above). The worst setup path at WC runs from a data macro
+  through the bank select and the part select to ``part_parity_s6``, and the
+  path from a data macro to ``error_s6`` has 217.8 ps. A run with only the
+  registered part select and freed bits gave 173.0 ps at WC (the
+  ``error_s6`` path, then still behind the bank select), 645.8 ps at BC, and
+  31.4 ps and 21.0 ps of hold.
 * The stride does not cover the parts of esn_bvmem outside it: the AND of
   19 strides into ``bvmem_resolve_match_s6``, the OR of their errors into
   ``bvmem_resolve_error_s6``, the repair target select and the report
-  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them, and
-  its layout estimate misses by 63.6 ps from a stride macro through the row
-  parity and the OR of the 19 tables to ``bvmem_resolve_error_s6``, the key
-  error flag that esn_resolve uses in the same stage. The report port
-  ``bvmem_scrub_err`` was that estimate's latest path (168 ps short) before
-  the strides registered their reports. It now starts at those registers,
-  with 539.5 ps of slack in the netlist figures of the same run.
+  priority. Only the synthesis step of ``make pnr-esn_bvmem`` times them. On
+  the current RTL its layout estimate meets the clock with 32.1 ps to spare,
+  on the path from a stride's bank bit through the part select and the row
+  parity into the repair difference register. The key error flag
+  ``bvmem_resolve_error_s6``, which esn_resolve uses in the same stage, meets
+  by 79.5 ps there. Before the bank was picked after the parity trees it
+  missed by 63.6 ps. These two estimates are not like for like: the earlier
+  one started the macro path at 166.6 ps of clock latency and this one at 0,
+  and the path itself is some 27 ps longer in this estimate. The netlist
+  figures of the same runs (no placement, no clock tree) give the flag
+  232.9 ps before and 256.7 ps after, a gain of 23.8 ps, and the laid-out
+  stride gains 44.8 ps on its own error path. The flag is still the deep
+  path of the unit (128-bit parity trees, which synthesis builds mostly of
+  full adders, then the OR of the tables), and it would come off the port
+  only if esn_resolve took it one stage later. A trial that also formed the
+  repair part's parity per bank, leaving the key error logic as it was, moved
+  the flag's estimate from 79.5 ps to 24.0 ps and the repair difference path
+  from 32.1 ps to 49.8 ps, so these estimates move by tens of picoseconds
+  from one synthesis to the next. That trial added 4,370 cells and was not
+  kept. The netlist figures of the last run still show 688 endpoints under
+  150 ps, the worst at -99.4 ps from ``intake_slot`` to the parity
+  registers of a MAC stride, a path that the layout estimate gives 43.6 ps
+  or more. The report port ``bvmem_scrub_err``
+  starts at the strides' report registers and has 465.1 ps in the netlist
+  figures.
+* ``make synth`` at full size was run once on the stride change, with the
+  main line from before the value map's registered writes. Its layout
+  estimate met the clock by 15.0 ps, the latest path running from a
+  stride's bank bit through the part select and the row parity into
+  esn_bvmem's repair difference register. The key error path into the
+  resolve unit's error register, the latest path of a run before (5.0 ps),
+  is no longer among the latest, and its worst endpoint has 604.7 ps in the
+  netlist figures. That netlist report missed by 64.3 ps (value-map entries),
+  with 491 endpoints under 150 ps, none of them in esn_bvmem. The run of the
+  main line after the value map's change (below) met by 47.1 ps on the
+  path from the valid mask into the same repair difference register. With
+  the stride change the valid mask ends on the stride's registered freed
+  bits instead. No full-size synthesis was run with both changes. The repair difference path could be shortened by
+  registering the part's syndrome, which the per-bank trees already form,
+  in place of its parity, and folding the parity of the data difference
+  into the exactly-one check of the next cycle. esn_range shares the stride
+  and its part outputs, so that was not done.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
@@ -128,30 +170,42 @@ Timing
   taken before the value-map, prefix manager and update engine changes
   described below. The update engine no longer registers the value-map
   answer itself, because the value map now does. The esn_vmap figures above
-  are of the current RTL. esn_pfx, esn_resolve and esn_host were laid out
+  are of the current RTL, from a run alone on two cores. esn_pfx,
+  esn_resolve and esn_host were laid out
   again, one at a time, after the prefix response and the column info were
   registered, and esn_update after its ports were registered (above).
   esn_pfxmgr ran again after its split, alone on two cores.
-* ``make synth``, last run, on the RTL with every change of this round: the
-  layout estimate meets 2,083 ps by 5.0 ps, its latest path running from a
-  bit-vector stride row to the resolve unit's error register. The report of
-  the netlist as written (buffer trees, wires estimated from cell area, no
-  placement) misses by 113.7 ps, with 240 endpoints under the 150 ps that
-  layout is expected to take (1,027 and 286 in two runs of earlier RTL of
-  this round). Still short in that report:
+* ``make synth``, last run, after the value map's takes and releases were
+  registered: the layout estimate meets 2,083 ps by 47.1 ps, its latest path
+  running from the resolve unit's valid mask to the bit-vector repair
+  difference register. The report of the netlist as written (buffer trees,
+  wires estimated from cell area, no placement) misses by 64.8 ps, with 784
+  endpoints under the 150 ps that layout is expected to take (240, 1,027 and
+  286 in three runs of earlier RTL of this round). The value map has no
+  endpoint under 150 ps in that report. Its worst is the scrub report
+  register at 153.3 ps, and its entry registers have 1,287.7 ps. The run
+  before, on the same RTL except the value map, had its Ethernet entries
+  missing by 113.7 ps (164 endpoints under 150 ps). Still short in the last
+  run:
 
-  * value-map Ethernet entries to value-map entries, -113.7 ps (164
-    endpoints under 150 ps), the entry's own compare and write-back. The
-    same path read -60.5 ps, +4.7 ps and -82.4 ps in earlier runs of this
-    round, some on earlier RTL of the value map;
-  * the host's write strobe register through the column select merge to
-    the resolve unit's registered column info, -71.2 ps (26 endpoints).
+  * the host's write address register through the column select merge to
+    the resolve unit's registered column info, -64.8 ps (26 endpoints). The
+    same path read -71.2 ps from the host's write strobe register in the
+    run before;
+  * the resolve unit's heal column register to its metadata registers,
+    81.1 ps (619 endpoints), 270.3 ps in the run before;
+  * the update engine's repair window register through its status to the
+    host's status FIFO, 44.3 ps (27 endpoints), 255.7 ps in the run before;
+  * the prefix managers' group configuration to the prefix engines' group
+    label, group hit and response registers, 62.1 ps (78 endpoints in
+    engine 1, 27 in engine 0), and smaller groups in the prefix engines and
+    managers (7 endpoints, the worst the free-label pick at 26.6 ps).
 
-  The prefix managers, prefix engines, update engine and scrubber have no
-  negative endpoint in that run. The two reports differ by several hundred
-  picoseconds on the same path, and repeated runs on unchanged RTL moved
-  some paths by about 100 ps, so single figures are only a guide. The
-  value-map entry path has been worked on three times.
+  The two reports differ by several hundred picoseconds on the same path.
+  The last two runs differ only in the value map, yet the two paths above
+  in the resolve unit and the host lost about 200 ps, and earlier runs on
+  unchanged RTL moved some paths by about 100 ps, so single figures are
+  only a guide.
 
 Protection
 ----------
@@ -162,10 +216,11 @@ Protection
   entry of the MAC block that an eviction has left, turning bad before the
   MAC rule's second search. Such a refused command has moved rules without
   changing any lookup result, and its STS_PASSES is not 0. The update unit
-  test flips an entry in each of these windows. The case of the entry that
-  turns bad before the second search has the outcome the earlier RTL already
-  had, so on that RTL it fails only through the update checker's rule that a
-  refused command posts no passes, which the specification no longer makes.
+  test flips an entry in each of these windows. For the entry that turns
+  bad before the second search, the RTL from before this rule already gave
+  the same outcome. Run on that RTL, the case failed only on the update
+  checker's former rule that a refused command posts no passes, which the
+  specification has since dropped.
 * The flips of the update unit test are timed from the engine's own
   placement results and sequencer state, because no port shows these
   windows. The top-level testbench and its placement predictor have no case
@@ -247,6 +302,12 @@ Behaviour to note
 * A reported value-map entry is corrected in the cycle after its report. The
   key of the next advance can still get ``res_error`` for it, and the entry
   can be reported once more, which the scrub drops as a repeat.
+* A value-map take or release is written in the cycle after its pulse, so
+  the answer to a query made in the cycle of the pulse or the cycle after
+  does not show it. The update engine uses only the answer of the take's
+  own cycle (the taken code) and queries again only in a later command. The
+  value-map checker asserts that no take or release follows another in the
+  next cycle, but nothing asserts when the engine reads the answer.
 
 Verification
 ------------
@@ -256,19 +317,31 @@ Verification
   status poller reads it only before insert, modify and move statuses, so the
   0 of a delete, counter read or repair status is checked only where a test
   pushes the command on its own.
-* Two eviction candidates of one block can both cost 0 (the rule ranks
-  between two adjacent rules without MAC match). The interface document's
-  tie rule (earlier block, then the upper side) does not say which of the
-  two is meant. The status check accepts the pass count of either and
-  follows the one whose count was read, but the tests that predict a whole
-  command (``place_step``) take the higher column.
-* A modify that turns a rule sitting in a MAC block into a MAC rule, which
-  may evict its own old version (a third candidate of cost 0 in
-  ``mac_evict``), is not predicted. Its pass count is not checked, and the
-  model's map stays unknown until the next full read of COLUMN_INFO. A test
-  that never reads the whole map checks no pass count after such a modify,
-  or after a tie whose two outcomes give the same count. ``mac_evict`` reads
-  the map after each of its steps for this reason.
+* ``mac_evict`` fails (reduced build, seed 1) on the tie rule of the
+  eviction (interface document, Placement). After the fill, the three DMAC
+  inserts and the MAC_FULL modify, rule 191 is deleted and rule 232 (column
+  40, priority 4,072, no MAC match) is modified to a DMAC spec with the same
+  priority. Columns 39, 40 (the rule's own old version) and 41 are
+  candidates of cost 0, and the rule evicts the higher column, rule 233, to
+  column 255, puts rule 232 in column 41 and frees column 40. The design
+  posts OK and STS_PASSES 0x0001_0002, as predicted, but COLUMN_INFO then
+  shows rule 232 still in column 40, rule 233 in column 41 and column 255
+  free, so it evicted the rule's own old version. The scoreboard saw no
+  wrong lookup result up to that point, because the rule set is the same
+  and only its columns differ. The two DMAC inserts whose candidates tie at cost 0 between
+  two other rules took the higher column, as the rule says. At full size
+  (``full_mac_evict``, seed 1) the same step fails on rule 808, which stays
+  in column 40. Both tests are listed in ``dv/known_failing.list``. In
+  every other eviction these tests and the placement tests ran, the design
+  took the candidate that the tie rule gives, and ``place_evict_tie``
+  checks a tie of two other rules for an insert and for a modify whose old
+  column is a costlier candidate.
+* The model does not predict the eviction of a rule's own old version (a
+  modify or move of a rule that sits in a MAC block without MAC match into
+  a MAC rule, where the old column is the candidate that the tie rule
+  picks). Its pass count is not checked, and the model's map stays unknown
+  until the next full read of COLUMN_INFO. ``mac_evict`` reads the map after
+  each of its steps for this reason.
 * ``place_meta_bad`` flips only a rule-index bit of a metadata entry and runs
   on the reduced build only, because the metadata flip is built for that
   build. A flipped priority bit is not tested in placement.

@@ -1106,6 +1106,7 @@ module tb_esn_acl;
       "place_later_block": `ESN_RUN_TEST(test_place_later_block)
       "place_one_block": `ESN_RUN_TEST(test_place_one_block)
       "place_evict_blocks": `ESN_RUN_TEST(test_place_evict_blocks)
+      "place_evict_tie": `ESN_RUN_TEST(test_place_evict_tie)
       "place_meta_bad": `ESN_RUN_TEST(test_place_meta_bad)
       default: found = 0;
     endcase
