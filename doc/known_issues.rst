@@ -401,10 +401,23 @@ Verification
   bin's range, not from the simulator's cover groups. Verilator runs check
   that copy against their own data, so a bin that only full-size runs reach
   is checked only by its name.
-* Verilator puts every top-level test of a group into one coroutine, of
-  64,000 to 372,000 lines of C++ per group model. The model builds compile
-  that file and the other one-time code at -O0 and the rest at -O1, so the
-  test code itself runs unoptimised.
+* Verilator inlines every task that a test calls into the test's own
+  process, so each of the two top-level models is about 1.3 million lines
+  of C++. Files that hold test code only are compiled at -O0 and the rest at
+  -O1, so the test code runs unoptimised. In ``insert_time`` and
+  ``place_one_block`` it took about one per cent of the processor time,
+  against over 85 per cent for the evaluation of the design and its bound
+  checkers. Both runs simulate a few hundred thousand cycles, at a few
+  thousand cycles per second of processor time.
+* The time Verilator takes to convert a top-level model grows faster than
+  its test code. All the reduced-build tests in one model took 988 s of
+  processor time to convert, against 631 s for the two models together,
+  and the larger (``tb_operation.f``, 408 s) is converted on one core before
+  its compile can start.
+* Line and branch coverage is off in the testbenches, checkers and macro
+  models (``dv/coverage.vlt``), which the coverage report does not read.
+  The generated models place the same RTL points as before, but no coverage
+  report has yet read data written this way.
 * Every reduced-build top-level test ran in Verilator in that ``make ci``
   and passed, apart from ``insert_time`` and ``prefix_edges`` (above).
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action

@@ -11,12 +11,13 @@ The same testbench compiles against both builds:
 
 * ``dv/tb/tb.f``, the reduced build (256 rules, 4 prefix groups per engine,
   1 MAC block), runs most tests, because a test there is short. The test
-  list names it through one file list per test group (``tb_lookup.f``,
-  ``tb_protection.f``, ``tb_cuckoo.f``, ``tb_repair.f``, ``tb_faults.f``),
-  each of which defines its group and reads ``tb.f``. Verilator inlines every
-  task that a test calls into one coroutine, and a model of all the groups
-  took it about an hour to convert. A model per group takes one to three
-  minutes, and the five are built side by side.
+  list names it through two file lists, ``tb_operation.f`` (the lookup,
+  protection, placement and cuckoo tests) and ``tb_faults.f`` (the repair
+  and fault tests), each of which defines its test groups and reads
+  ``tb.f``. Verilator inlines every task that a test calls into the test's
+  own process, and the time it takes to convert the testbench grows faster
+  than the test code. A model of all the groups took it about 16 minutes of
+  processor time, so the two halves are built side by side.
 * ``dv/tb/tb_full.f``, the full build (1,024 rules, 16 groups, 4 MAC blocks),
   runs the full-size tests. The requirements state their rule sets and
   targets at 1,024 rules, so every target figure is taken from this build.

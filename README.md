@@ -108,10 +108,12 @@ starts first and alongside the others, and its report comes last:
   Verilator, on the reduced build and, for the 1,024-rule tests, on the full
   build. Each Verilator model is built once, with line, branch and user
   coverage, and each test runs once; the same run serves `test` and
-  `coverage`. The reduced-build top-level testbench is built as five models,
-  one per test group (`dv/tb/tb_lookup.f` and the other group lists),
-  because Verilator inlines every task a test calls and one model of all the
-  tests took it about an hour to convert. The model builds start first, and
+  `coverage`. The reduced-build top-level testbench is built as two models,
+  `dv/tb/tb_operation.f` (lookup, protection, placement and cuckoo tests)
+  and `dv/tb/tb_faults.f` (repair and fault tests). Verilator inlines every
+  task a test calls, and its conversion time grows faster than the test
+  code, so one model of all the tests would take over 16 minutes of
+  processor time to convert on the critical path. The model builds start first, and
   the full-size tests, which run in the simulator only (`runs=simulator` in
   the test list), follow with a time-out of their own;
 - `lint`: Verilator and slang on the full-size and reduced builds;
