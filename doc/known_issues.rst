@@ -266,10 +266,20 @@ Verification
   compile while the load average is above ``JOBS``. Several builds overlap at
   the start of the test run, and on a machine already loaded by other work
   the builds then compile one file at a time.
-* Verilator puts every top-level test of a group into one coroutine, of
-  64,000 to 372,000 lines of C++ per group model. The model builds compile
-  that file and the other one-time code at -O0 and the rest at -O1, so the
-  test code itself runs unoptimised.
+* Verilator inlines every task that a test calls into the test's own
+  process, so each of the two top-level models is about 1.3 million lines
+  of C++. Files that hold test code only are compiled at -O0 and the rest at
+  -O1, so the test code runs unoptimised. In ``insert_time`` and
+  ``place_one_block`` it took about one per cent of the processor time,
+  against over 85 per cent for the evaluation of the design and its bound
+  checkers.
+* The time Verilator takes to convert a top-level model grows faster than
+  its test code. All the reduced-build tests in one model took 988 s of
+  processor time to convert, against 631 s for the two models together,
+  and the larger (``tb_operation.f``, 408 s) is converted on one core before
+  its compile can start.
+* Line and branch coverage is off in the testbenches, checkers and macro
+  models (``dv/coverage.vlt``), which the coverage report does not read.
 * The last ``make ci`` (``.ci/run`` from a clean clone, ``JOBS=8`` on 8
   cores, other jobs on the machine for its first half hour) took 3,225 s,
   against the aim of about half an hour. Its test run used 19,354 s of

@@ -4,6 +4,7 @@ import hashlib
 import json
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -17,7 +18,9 @@ SIMULATORS = ("simulator", "verilator")
 RUNS_FIELD = "runs="
 TIMEOUT_FIELD = "timeout="
 RESULTS = "results.json"
-COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+# The control file leaves the testbenches, checkers and macro models out of
+# line and branch coverage, which the report reads for the RTL only.
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
 class ListError(Exception):
@@ -167,31 +170,36 @@ def build_key(test):
 # MODEL BUILD
 # Every model build gets all cores, because the builds only overlap at the
 # start and the largest one would otherwise compile alone on one core. The
-# generated C++ is split into many files, which the model's makefile compiles
-# in parallel at OPT_FAST and OPT_SLOW. To keep the compile short, the clocked
-# logic is compiled at -O1 and the code that runs once at -O0. Verilator puts every test of a top-level
-# test group into one coroutine, and a file that holds initial or coroutine
-# code longer than HUGE_FUNCTION_LINES is compiled at HUGE_FUNCTION_OPT.
+# generated C++ is split into files, which the model's makefile compiles in
+# parallel at OPT_FAST and OPT_SLOW. To keep the compile short, the clocked
+# logic is compiled at -O1 and the code that runs once at -O0. Every file
+# costs the compiler about 0.7 s of processor time before its first line, so
+# the files are split at 20,000 lines and not 5,000, which took a fifth off
+# the compile of a top-level model. Verilator inlines every task that a test
+# calls into the coroutine of that test, often tens of thousands of lines
+# long, which took about one per cent of the processor time of the two
+# slowest runs. A file that holds more than TEST_CODE_LINES
+# of initial or coroutine code, and less than that of other code, is compiled
+# like the code that runs once.
 VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                      "--x-assign", "unique", "--x-initial", "unique",
-                     "--output-split", "5000", "--output-split-cfuncs", "5000"]
+                     "--output-split", "20000", "--output-split-cfuncs", "5000"]
 OPT_FAST = "-O1"
 OPT_SLOW = "-O0"
-HUGE_FUNCTION_OPT = "-O0"
-HUGE_FUNCTION_LINES = 20000
+TEST_CODE_LINES = 1000
 
 
-def longest_initial_code(path):
-    """Lines of the longest initial or coroutine function in a generated C++ file."""
-    longest = start = 0
+def initial_code(path):
+    """Lines of initial or coroutine functions in a generated C++ file, and lines in all."""
+    lines = start = number = 0
     initial = False
     for number, line in enumerate(path.read_text(errors="replace").splitlines()):
         if line.endswith("{") and line[:1] not in ("", " ", "\t", "}", "#", "/"):
             start = number
             initial = line.startswith("VlCoroutine") or "_eval_initial" in line
         elif line == "}" and initial:
-            longest = max(longest, number - start)
-    return longest
+            lines += number - start
+    return lines, number + 1
 
 
 def write_opt_makefile(model_dir):
@@ -199,17 +207,69 @@ def write_opt_makefile(model_dir):
     lines = [f"OPT_FAST = {OPT_FAST}", f"OPT_SLOW = {OPT_SLOW}"]
     apart = []
     for source in sorted(model_dir.glob("*.cpp")):
-        if longest_initial_code(source) <= HUGE_FUNCTION_LINES:
+        code, total = initial_code(source)
+        if code <= TEST_CODE_LINES or total - code > TEST_CODE_LINES:
             continue
         apart.append(source.name)
         # Private, so that the precompiled headers, which are prerequisites,
-        # keep the common flags. The plain header replaces them here because a
-        # header compiled at other flags is refused.
-        for kind in ("FAST", "SLOW"):
-            lines.append(f"{source.stem}.o: private OPT_{kind} = {HUGE_FUNCTION_OPT}")
-            lines.append(f"{source.stem}.o: private VK_PCH_I_{kind} = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)")
+        # keep their own flags. The file takes the header precompiled for the
+        # code that runs once, because a header compiled at other flags is
+        # refused.
+        lines.append(f"{source.stem}.o: private OPT_FAST = $(OPT_SLOW)")
+        lines.append(f"{source.stem}.o: private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)")
+        lines.append(f"{source.stem}.o: $(VK_PCH_H).slow.gch")
     (model_dir / "opt.mk").write_text("\n".join(lines) + "\n")
     return apart
+
+
+# RUNTIME LIBRARY
+# Every model links the same objects of Verilator's runtime library, built by
+# the same commands, so the first build compiles them and the others link
+# copies. The copies are made newer than the model's makefile, on which make
+# rebuilds them. The shared objects are cleared at the start of every run.
+RUNTIME_LOCK = threading.Lock()
+
+
+def runtime_objects(model_dir, prefix):
+    """Runtime library objects that a model's makefile lists."""
+    names = []
+    listing = False
+    for line in (model_dir / f"{prefix}_classes.mk").read_text().splitlines():
+        if line.startswith(("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")):
+            listing = True
+        elif listing and line.startswith("  "):
+            names.append(line.strip().rstrip("\\").strip() + ".o")
+        else:
+            listing = False
+    return [name for name in names if name != ".o"]
+
+
+def reuse_runtime(model_dir, make, objects, out, log_path, root, timeout, jobs):
+    """Link or build the runtime objects of one model; give (outcome, seconds)."""
+    plan = subprocess.run(make + ["--no-print-directory", "-n", "-B"] + objects, cwd=root, capture_output=True,
+                          text=True)
+    if plan.returncode != 0:
+        return None, 0.0
+    key = hashlib.sha1((plan.stdout + "\n".join(objects)).encode()).hexdigest()[:12]
+    cache = out / "verilator" / "runtime" / key
+    with RUNTIME_LOCK:
+        if all((cache / name).is_file() for name in objects):
+            for name in objects:
+                target = model_dir / name
+                target.unlink(missing_ok=True)
+                os.link(cache / name, target)
+                os.utime(target)
+            with open(log_path, "a") as log:
+                log.write(f"runtime objects linked from {cache}\n")
+            return None, 0.0
+        outcome, seconds = run_command(make + ["-j", str(jobs)] + objects, log_path, root, WALL_FACTOR * timeout,
+                                       append=True, cpu_limit=timeout)
+        if outcome is None:
+            cache.mkdir(parents=True, exist_ok=True)
+            for name in objects:
+                (cache / name).unlink(missing_ok=True)
+                os.link(model_dir / name, cache / name)
+        return outcome, seconds
 
 
 def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=None):
@@ -225,9 +285,14 @@ def verilator_build(key, test, out, root, timeout, jobs, options=(), log_name=No
         return f"build {outcome}", binary, seconds
     apart = write_opt_makefile(model_dir)
     with open(log_path, "a") as log:
-        log.write(f"compiled at {HUGE_FUNCTION_OPT}: {' '.join(apart) or 'none'}\n")
-    command = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk", "-j", str(jobs),
-               "-l", str(jobs)]
+        log.write(f"compiled at {OPT_SLOW}: {' '.join(apart) or 'none'}\n")
+    make = ["make", "-C", str(model_dir), "-f", f"V{test['top']}.mk", "-f", "opt.mk"]
+    outcome, make_seconds = reuse_runtime(model_dir, make, runtime_objects(model_dir, f"V{test['top']}"), out,
+                                          log_path, root, timeout, jobs)
+    seconds += make_seconds
+    if outcome:
+        return f"build {outcome}", binary, seconds
+    command = make + ["-j", str(jobs), "-l", str(jobs)]
     outcome, make_seconds = run_command(command, log_path, root, max(1, WALL_FACTOR * timeout - int(seconds)),
                                         append=True, cpu_limit=timeout)
     seconds += make_seconds
@@ -420,6 +485,7 @@ def main():
     (out / "data").mkdir(parents=True, exist_ok=True)
     for old in [out / RESULTS] + list((out / "data").glob("*.dat")):
         old.unlink(missing_ok=True)
+    shutil.rmtree(out / "verilator" / "runtime", ignore_errors=True)
     start = time.monotonic()
     results, build_times = run_all(tests, root, out, args.jobs, args.timeout, args.build_timeout)
     seconds = time.monotonic() - start

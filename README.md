@@ -90,9 +90,11 @@ stopping at the first failure, and its test report comes last:
 - every unit and top-level test in the simulator and in Verilator, on the
   reduced build and, for the 1,024-rule tests, on the full build in the
   simulator only (`runs=simulator` in `dv/tests.list`). Each Verilator model
-  is built once with line, branch and user coverage. The reduced-build
-  top-level testbench is built as one model per test group (`dv/tb/tb_lookup.f`
-  and the other group lists);
+  is built once with line, branch and user coverage. Each test runs once, and the
+  same run serves `test` and `coverage`. The reduced-build top-level
+  testbench is built as two models, `dv/tb/tb_operation.f` (lookup,
+  protection, placement and cuckoo tests) and `dv/tb/tb_faults.f` (repair
+  and fault tests);
 - lint with Verilator and slang, at both sizes (`make lint`);
 - elaboration by synthesis, with checks for latches, loops and undriven or
   multiply driven nets (`make elab`);
