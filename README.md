@@ -54,10 +54,12 @@ reads 0x0001_0000.
 - Per-rule 36-bit packet and 48-bit byte counters with read and read-and-clear.
 - Parity on every table entry that a lookup or command reads, flagged results,
   background scrub, an error log that drops repeats, and one interrupt.
-- A way back to good parity for every table: free columns are healed without
-  a command, a part that holds rules is rebuilt from the rule specs the host
-  supplies (REPAIR_OPEN, REPAIR_RULE), and rule-table and label-table entries
-  are rebuilt under a one-bit rule (REBUILD_RULE, REBUILD_LABEL).
+- A way back to good parity for every table after one flipped bit: free
+  columns are healed without a command (a column freed after the last column
+  pass of its part needs a repair), a part that holds rules is rebuilt from
+  the rule specs the host supplies (REPAIR_OPEN, REPAIR_RULE), and rule-table
+  and label-table entries are rebuilt under a one-bit rule (REBUILD_RULE,
+  REBUILD_LABEL).
 
 The design follows the mapping-encoding bit-vector scheme of the reference
 paper (MEBV: Resource Optimization for Packet Classification Based on Mapping
@@ -71,16 +73,16 @@ done or not yet right is listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 | figure | target | measured | build | make target |
 |---|---|---|---|---|
-| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | full | `make test`, full_openflow |
-| cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full | `make test`, full_openflow |
-| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | both | `make test`, every top-level test |
+| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | full | `make test`, full_openflow_s1 |
+| cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full | `make test`, full_openflow_s1 |
+| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | full and reduced | `make test`, every top-level test |
 | table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
-| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow |
+| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow_s1 and full_openflow_s2 |
 | the same, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
-| insert or modify that needs shifts or an eviction, full key load | (none) | 10,040 to 10,143 cycles for one shift, 30,948 and 35,077 for an eviction | full | `make test`, full_openflow |
+| insert or modify that needs shifts or an eviction, full key load | (none) | 10,040 to 10,143 cycles for one shift, 30,948 and 35,077 for an eviction | full | `make test`, full_openflow_s1 and full_openflow_s2 |
 | clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 55.9 ps, netlist report met by 5.4 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
-| prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of 256 slots | unit | `make test`, pfx_fill |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners, esn_resolve before its last change (see Layout) | reduced, unit by unit | `make pnr` |
+| prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
 
 ## Building and testing
 
@@ -139,20 +141,22 @@ listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
-`make pnr` runs outside CI. The reduced build synthesizes to 395,506 cells,
-far past the 40,000 that one layout takes in reasonable time, so each of its
-units is synthesized, placed and routed on its own, from one config and one
-SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow (WC) and fast (BC)
-ASAP7 corners and a 2,083 ps clock. Every port has minimum and maximum delays
-of 40 percent of the cycle against a virtual clock that follows the unit's
+`make pnr` runs outside CI. The reduced build synthesizes to 395,506 cells
+(`make pnr-gls`), far past the 40,000 that one layout takes in reasonable
+time, so each of its units is synthesized, placed and routed on its own, from
+one config and one SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow
+(WC) and fast (BC) ASAP7 corners and a 2,083 ps clock. Every input and output
+has a maximum delay of 40 percent of the cycle and a minimum delay of 20 ps
+(inputs) or -20 ps (outputs), against a virtual clock that follows the unit's
 clock tree. Each routed netlist is proved equal to its RTL, and the
-synthesized netlist of the whole reduced build passes a top-level test in the
-simulator from unknown state. esn_bvmem is past the size of one layout, so
-one of its two-bank strides stands for it. The destination prefix engine
-differs from the source engine only in a parameter, and the reset
-synchronizer (two registers) is not laid out. The figures come from
-`make pnr-UNIT` runs of two cores each (`PNR_CORES=2`), and
-`syn/pnr_report.py` prints the table.
+synthesized netlist of the whole reduced build passes a short top-level test
+of its own in the simulator from unknown state (`make pnr-gls`). esn_bvmem is
+past the size of one layout, so one of its two-bank strides stands for it. The
+destination prefix engine differs from the source engine only in a parameter,
+and the reset synchronizer (two registers) is not laid out. The figures come
+from `make pnr-UNIT` runs of two cores each (`PNR_CORES=2`), and
+`syn/pnr_report.py` prints the table. The esn_resolve row was taken before
+the last change to that unit (known issues, Timing).
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
