@@ -37,9 +37,10 @@ reads 0x0001_0000.
 
 ## Features
 
-- Twelve match fields: policy, key type, ingress port, DMAC, SMAC, EtherType,
-  VLAN, PCP, SIP and DIP prefixes (/0 to /32 or /128), IP protocol, DSCP, and
-  inclusive L4 source and destination port ranges.
+- The twelve OpenFlow 1.0 match fields (ingress port, DMAC, SMAC, EtherType,
+  VLAN, PCP, SIP and DIP prefixes of /0 to /32 or /128, IP protocol, DSCP,
+  and inclusive L4 source and destination port ranges), plus policy ID and
+  key type.
 - Exact matching. Prefixes are confirmed against the stored prefix, so a hash
   collision costs a placement, never a match.
 - EtherType and protocol value maps, run-time prefix-length groups with
