@@ -182,7 +182,10 @@ macros.
      - A report equal to any entry in the log or in a holding register is a
        repeat and is dropped. Other reports are dropped only when the log is
        full or on lost arbitration, and every drop is counted. The heal runs
-       once per distinct logged part.
+       once per distinct logged part. One drop is not counted: a placement
+       report of a bad metadata entry that waits in the resolve unit is
+       replaced by a newer one, and the next scan or scrub pass reports it
+       again (known issues, Protection).
      - host unit test (repeat filter); top-level ``log_hot_cold``
    * - SP3
      - The host resupplies a rule with a stale port range. Labels, codes and
@@ -324,5 +327,6 @@ CR. Each was shown with a concrete case before it was fixed.
        cycle.
      - ``make pnr`` per unit, with no such path left in these units; unit
        tests of the value map, prefix engine, resolve unit, host and update
-       engine; bit-vector unit test (``held_part_select``); resolve checker
+       engine; bit-vector checker ``held_part_select`` in the bit-vector
+       unit test; resolve checker
        ``a_block_read_valid`` and ``a_host_read_valid``
