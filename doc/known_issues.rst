@@ -21,9 +21,11 @@ Timing
   AND of 19 strides into ``bvmem_resolve_match_s6``, the OR of their errors
   into ``bvmem_resolve_error_s6``, the repair target select and the report
   priority) is timed only by the layout estimate of the synthesis step of
-  ``make pnr-esn_bvmem``. That estimate meets the clock by 32.1 ps, on the
-  path from a stride's bank bit through the part select and the row parity
-  into the repair difference register, and the key error flag by 79.5 ps.
+  ``make pnr-esn_bvmem PNR_UNITS=esn_bvmem``, which ``make pnr`` does not
+  run, because esn_bvmem is not in its default unit list. That estimate
+  meets the clock by 32.1 ps, on the path from a stride's bank bit through
+  the part select and the row parity into the repair difference register,
+  and the key error flag by 79.5 ps.
   The netlist figures of the same run have 688 endpoints under 150 ps, the
   worst at -99.4 ps from ``intake_slot`` to the parity registers of a MAC
   stride, a path the layout estimate gives at least 43.6 ps.
@@ -145,9 +147,10 @@ Behaviour to note
   gets ``res_error``. The host cannot read which value a bad entry held, so
   its way back is to modify, or delete and insert again, every rule with an
   exact match on that field.
-* A reported value-map entry is corrected in the cycle after its report. The
-  key of the next advance can still get ``res_error`` for it, and the entry
-  can be reported once more, which the scrub drops as a repeat.
+* A reported value-map entry that no rule refers to is zeroed in the cycle
+  after its report. The key of the next advance can still get ``res_error``
+  for it, and the entry can be reported once more, which the scrub drops as
+  a repeat.
 * A value-map take or release is written in the cycle after its pulse, so
   the answer to a query made in the cycle of the pulse or the cycle after
   does not show it. The update engine uses only the answer of the take's own
@@ -387,3 +390,5 @@ Style
   rebuild steps, and the instances of nine units, whose port connections
   take 143 lines. The label-table count and rebuild steps are the next
   candidate, at a cost of about 20 lines of ports.
+* ``esn_update`` holds 621 lines of logic, counted the same way, also above
+  the guide. It has not been split.
