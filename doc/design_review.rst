@@ -259,8 +259,8 @@ CR. Each was shown with a concrete case before it was fixed.
        Placement).
      - update unit test (placement and eviction cases, both builds);
        top-level ``place_near_side``, ``place_later_block``,
-       ``place_one_block``, ``place_evict_tie``, full-build ``place_evict_blocks``; the pass
-       checks of ``full_openflow``
+       ``place_one_block``, ``place_evict_tie``, full-build
+       ``place_evict_blocks``; the pass checks of ``full_openflow``
    * - CR2
      - A bit flips in the column metadata of a committed column. A shift or
        eviction that moves that column writes the stored priority and rule

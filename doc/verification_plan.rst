@@ -515,13 +515,14 @@ consistency windows apply to every key.
 Full-size tests
 ---------------
 
-Both tests run on ``tb_full.f`` and are in the test list as
-full_openflow_s1, full_openflow_s2 and full_adversarial. The mac_evict test
-runs there as well, as full_mac_evict, where it fills all 1,024 columns and
-evicts rules from full MAC blocks. These run in the simulator only: their 1 to 2.5
-million cycles are far too many for the Verilator model of the full build,
-so the full build adds nothing to line and branch coverage. Their cover
-points are counted from the cover lines they print.
+Both tests run on ``tb_full.f`` and are in the test list as full_openflow_s1,
+full_openflow_s2 and full_adversarial. The mac_evict test runs there as well,
+as full_mac_evict, where it fills all 1,024 columns and evicts rules from full
+MAC blocks, and so do the placement tests full_place_model and
+full_place_evict_blocks (Placement tests). These run in the simulator only:
+their 1 to 2.5 million cycles are far too many for the Verilator model of the
+full build, so the full build adds nothing to line and branch coverage. Their
+cover points are counted from the cover lines they print.
 
 full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
 wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
