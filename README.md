@@ -46,8 +46,9 @@ reads 0x0001_0000.
 - EtherType and protocol value maps, run-time prefix-length groups with
   two-choice hashed buckets and a stash, and two-stage 8-bit port range codes.
 - Hitless insert, modify, move and delete, each posting one status.
-- Placement by least shifts over every block the rule may use, and eviction of
-  the cheapest rule without MAC match when a MAC rule finds no free column.
+- Placement by least shifts over every block the rule may use, and, when a
+  MAC rule finds no free column, eviction of the rule without MAC match that
+  costs the MAC rule the fewest shifts.
   Each status shows the column passes its command ran (STS_PASSES).
 - Bounded cuckoo moves. A new prefix whose two buckets are full takes a
   breadth-first displacement path of at most 16 bucket reads, executed
