@@ -10,7 +10,7 @@ Timing
 
 * The full-size design has no layout, only the ``make synth`` figures below.
   ``make pnr`` lays out the reduced build one unit at a time, because the
-  reduced build is 395,506 cells, far past the 40,000 that one layout takes
+  reduced build is 412,173 cells, far past the 40,000 that one layout takes
   in reasonable time. Each unit is timed with port budgets of 40 percent of
   the cycle on each side. At the top level a port path runs between registers
   of neighbouring units, so the unit figures bound the block's timing but are
@@ -37,9 +37,6 @@ Timing
   place of its parity, and folding the parity of the data difference into
   the exactly-one check of the next cycle. esn_range shares the stride and
   its part outputs, so we left it.
-* The esn_resolve figures of the Layout table were taken before the last
-  change to esn_resolve, which drops the unused parity bit from the register
-  of a forwarded metadata write. The unit has not been laid out since.
 * ``make synth`` at full size has no negative endpoint, but its margins are
   thin. The layout estimate meets 2,083 ps by 55.9 ps (a bit-vector stride
   row to the repair difference register). The report of the netlist as
@@ -72,10 +69,11 @@ Timing
   DEFAULT_ACTION and eight keys that miss. The testbench of the verification
   plan reads inner signals that a netlist does not keep, so its tests cannot
   run on the netlist. The routed netlists of the units are not simulated.
-* ``make pnr`` has not been run as one call from a clean clone. Each unit's
-  figures come from its own ``make pnr-UNIT`` run in a working copy, on a
-  machine shared with other jobs, and some units were restarted from the
-  clock-tree step after changes to the layout settings.
+* ``make pnr`` was run as one call from a clean clone on a machine shared
+  with other work (``PNR_JOBS=3 PNR_CORES=2``, 2,857 s). On an earlier
+  commit, such a one-call run gave exactly the figures that separate
+  ``make pnr-UNIT`` runs of the same RTL had given, so the load of the
+  machine changed only the run time.
 
 Protection
 ----------

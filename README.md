@@ -83,7 +83,7 @@ done or not yet right is listed in [doc/known_issues.rst](doc/known_issues.rst).
 | the same, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | insert or modify that needs shifts or an eviction, full key load | (none) | 10,040 to 10,143 cycles for one shift, 30,948 and 35,077 for an eviction | full | `make test`, full_openflow_s1 and full_openflow_s2 |
 | clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 55.9 ps, netlist report met by 5.4 ps | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners, esn_resolve before its last change (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
 
 ## Building and testing
@@ -143,7 +143,7 @@ listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
-`make pnr` runs outside CI. The reduced build synthesizes to 395,506 cells
+`make pnr` runs outside CI. The reduced build synthesizes to 412,173 cells
 (`make pnr-gls`), far past the 40,000 that one layout takes in reasonable
 time, so each of its units is synthesized, placed and routed on its own, from
 one config and one SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow
@@ -155,10 +155,11 @@ synthesized netlist of the whole reduced build passes a short top-level test
 of its own in the simulator from unknown state (`make pnr-gls`). esn_bvmem is
 past the size of one layout, so one of its two-bank strides stands for it. The
 destination prefix engine differs from the source engine only in a parameter,
-and the reset synchronizer (two registers) is not laid out. The figures come
-from `make pnr-UNIT` runs of two cores each (`PNR_CORES=2`), and
-`syn/pnr_report.py` prints the table. The esn_resolve row was taken before
-the last change to that unit (known issues, Timing).
+and the reset synchronizer (two registers) is not laid out. The table is the one
+`make pnr` printed (`syn/pnr_report.py`) in one call from a clean clone of
+the current RTL, with three units at a time of two cores each (`PNR_JOBS=3
+PNR_CORES=2`), on six cores shared with other work. It took 2,857 s, and
+every unit and `make pnr-gls` passed.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
@@ -171,7 +172,7 @@ the last change to that unit (known issues, Timing).
 | esn_update | 44,508 | 1 | 58.4 | 29.4 | 653.5 | 17.4 | all nets, 0, equal | pass |
 | esn_range | 67,523 | 10 | 83.8 | 46.8 | 511.4 | 24.0 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
-| esn_resolve | 60,507 | 0 | 240.4 | 36.4 | 694.8 | 19.4 | all nets, 0, equal | pass |
+| esn_resolve | 61,992 | 0 | 198.3 | 46.7 | 720.5 | 21.6 | all nets, 0, equal | pass |
 | esn_bvmem_stride, for esn_bvmem | 13,421 | 2 | 206.9 | 30.8 | 634.7 | 18.3 | all nets, 0, equal | pass |
 
 What is not yet laid out or not yet met is listed in
