@@ -1081,6 +1081,7 @@ module tb_esn_acl;
   `include "esn_tests.svh"
   `include "esn_tests_faults.svh"
   `include "esn_tests_place.svh"
+  `include "esn_tests_update.svh"
 
   task automatic run_lookup_test(input string name, output bit found);
     found = 1;
@@ -1216,6 +1217,7 @@ module tb_esn_acl;
 `endif
 `ifdef ESN_TESTS_FAULTS
     if (!found) run_fault_test(test_name, found);
+    if (!found) run_update_test(test_name, found);
 `endif
 `ifdef ESN_TESTS_FULL
     if (!found) run_full_test(test_name, found);
