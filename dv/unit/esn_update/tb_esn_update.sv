@@ -2036,6 +2036,21 @@ module tb_esn_update;
     host_update_cmd_valid = 1'b0;
     repeat (4) @(negedge clk);
 
+    // The evicted rule's own entry turns bad after its search and before its
+    // move, which reads the entry once more: the command is refused before
+    // anything moves, so STS_PASSES is 0 with bit 16 clear (interface
+    // document, Placement).
+    if ($test$plusargs("test=evict_refused")) begin
+      eviction_setup();
+      expect_flip_refusal(make_cmd(OpInsert, 90, 3980, dmac_spec()), '{MovedNonMac}, 2, 0, 0,
+                          '{MovedNonMac}, "evicted rule's entry turns bad before its move");
+      expect_column(MovedNonMac, 1, MovedBase + MovedNonMac, 1,
+                    "evicted rule's entry turns bad before its move");
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
     if ($test$plusargs("test=place")) begin
       placement_cases();
       if (NumMacBlocks > 1) eviction_cases();
