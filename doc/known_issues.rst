@@ -99,16 +99,16 @@ status never completes.
   the prefix, its label, bucket slot and group stay taken (with seed 1,
   GROUPS_FULL came at the fourth prefix length after every rule was
   deleted). ``top_release_label_flip`` flips a location bit while the
-  modify's column pass runs and fails at the REBUILD_LABEL. With the flip
-  made after the modify's status the same test passes. It is listed as
+  modify's column pass runs and fails at the REBUILD_LABEL. A scratch copy
+  that flips the entry after the modify's status passed. It is listed as
   known failing, and the RTL is not changed in this round.
 * The SIP and DIP label tables (31, 32) are not read by the scrub. The
   label-table block of the prefix manager has no slot input, so a bad entry
   is logged only when a command reads it, although the interface document
   (Interrupt and error log) has the block read every table entry in idle
-  cycles. In a run of ``release_label_flip`` with the flip made after the
-  modify's status and keys leaving 30 per cent of the slots idle, ERR_INFO
-  stayed empty for 20,000 cycles. This was found while reviewing the update
+  cycles. In a scratch copy of ``release_label_flip`` that flips the entry
+  after the modify's status, with keys leaving 30 per cent of the slots
+  idle, ERR_INFO stayed empty for 20,000 cycles. This was found while reviewing the update
   engine, and no test of it is in the list.
 * A command whose eviction is refused at the evicted rule's own move (its
   metadata entry turns bad after its search) posts STS_PASSES with bit 16
