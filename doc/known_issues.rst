@@ -96,9 +96,9 @@ status never completes.
   count one too high. REBUILD_LABEL then sees two or more bits differ and
   gives MISMATCH, and every later command that reads the label gets
   TABLE_ERROR, so only a reset clears the entry. When no other rule held
-  the prefix, its label, bucket slot and group stay taken (with seed 1,
-  GROUPS_FULL came at the fourth prefix length after every rule was
-  deleted). ``top_release_label_flip`` flips a location bit while the
+  the prefix, its label, bucket slot and group stay taken. In a scratch copy
+  of the test with one rule on the prefix (seed 1), GROUPS_FULL came at the
+  fourth prefix length after every rule was deleted. ``top_release_label_flip`` flips a location bit while the
   modify's column pass runs and fails at the REBUILD_LABEL. A scratch copy
   that flips the entry after the modify's status passed. It is listed as
   known failing, and the RTL is not changed in this round.
