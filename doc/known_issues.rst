@@ -93,15 +93,17 @@ status never completes.
   delete and before the release itself is not released. The release finds
   the entry bad and stops, and the update engine drops the manager's status
   in that state, so the command posts OK with the old label's reference
-  count one too high. REBUILD_LABEL then sees two or more bits differ and
-  gives MISMATCH, and every later command that reads the label gets
-  TABLE_ERROR, so only a reset clears the entry. When no other rule held
-  the prefix, its label, bucket slot and group stay taken. In a scratch copy
-  of the test with one rule on the prefix (seed 1), GROUPS_FULL came at the
-  fourth prefix length after every rule was deleted. ``top_release_label_flip`` flips a location bit while the
-  modify's column pass runs and fails at the REBUILD_LABEL. A scratch copy
-  that flips the entry after the modify's status passed. It is listed as
-  known failing, and the RTL is not changed in this round.
+  count one too high. REBUILD_LABEL then finds the stored entry two or more
+  bits from the rebuilt one and gives MISMATCH (unless the flip hit the
+  parity bit, or the count's low bit when the stored count is odd), and
+  every later command that reads the label gets TABLE_ERROR, so only a
+  reset clears the entry. When no other rule held the prefix, its label,
+  bucket slot and group stay taken. In a scratch copy of the test with one
+  rule on the prefix (seed 1), GROUPS_FULL came at the fourth prefix length
+  after every rule was deleted. ``top_release_label_flip`` flips a location
+  bit while the modify's column pass runs and fails at the REBUILD_LABEL. A
+  scratch copy that flips the entry after the modify's status passed. The
+  test is listed as known failing, and the RTL is not changed in this round.
 * The SIP and DIP label tables (31, 32) are not read by the scrub. The
   label-table block of the prefix manager has no slot input, so a bad entry
   is logged only when a command reads it, although the interface document
