@@ -533,6 +533,8 @@ module tb_esn_pfx;
   bit keys_on = 1'b1;
   bit flipped[bit [31:0]];  // reports allowed for these {table_id, row, part}
   int label_flip = 0;  // label whose label table row is corrupted
+  bit model_off = 1'b0;  // writes are logged, not checked, once the model cannot follow
+  bit any_report = 1'b0;  // scrub reports of any entry are allowed
   int scrub_reports = 0;
   int label_reports = 0;
   int keys_checked = 0;
@@ -626,6 +628,26 @@ module tb_esn_pfx;
     count_bad();
   endtask
 
+  // WRITE LOG
+  // Bucket writes as they leave stage 2, for tests that run past the model.
+  typedef struct {
+    bit stash;
+    int table_sel;
+    int bucket;
+    esn_pfx_row_t row;
+  } seen_write_t;
+
+  seen_write_t seen_writes[$];
+
+  task automatic log_write();
+    seen_write_t write;
+    write.stash = pfxmgr_pfx_req.stash;
+    write.table_sel = int'(pfxmgr_pfx_req.group) * 2 + int'(pfxmgr_pfx_req.table_sel);
+    write.bucket = int'(intake_slot[StageBucketRead].arg[BucketW-1:0]);
+    write.row = pfxmgr_pfx_req.row;
+    seen_writes.push_back(write);
+  endtask
+
   logic report_adv_q;
   esn_slot_t report_slot_q;
 
@@ -678,7 +700,7 @@ module tb_esn_pfx;
       if (pfx_scrub_err.valid) begin
         if (!report_adv_q || !(report_slot_q.kind inside {SlotKey, SlotIdle}))
           $fatal(1, "scrub report outside an advancing key or idle slot");
-        if (!flipped.exists(report_key(pfx_scrub_err)))
+        if (!any_report && !flipped.exists(report_key(pfx_scrub_err)))
           $fatal(1, "scrub report %p names no corrupted entry", pfx_scrub_err);
         if (pfx_scrub_err.table_id == TblSipBucket
             && report_slot_q.kind == SlotIdle
@@ -701,9 +723,12 @@ module tb_esn_pfx;
         bit key_ipv6;
 
         // writes take effect as they leave stage 2
-        if (slot_is(intake_slot[StageBucketRead], UopPfxWrite)) check_write();
+        if (slot_is(intake_slot[StageBucketRead], UopPfxWrite)) begin
+          if (model_off) log_write();
+          else check_write();
+        end
         if (slot_is(intake_slot[StageBucketRead], UopPfxRead)) reads_seen++;
-        if (slot_is(intake_slot[StageStrideRead], UopRowRead)) begin
+        if (!model_off && slot_is(intake_slot[StageStrideRead], UopRowRead)) begin
           if (copy_state != 0 || intake_slot[StageStrideRead].arg != SlotArgW'(copy_ancestor))
             $fatal(
                 1,
@@ -714,7 +739,7 @@ module tb_esn_pfx;
             );
           copy_state = 1;
         end
-        if (slot_is(intake_slot[StageStrideRead], UopRowWrite)) begin
+        if (!model_off && slot_is(intake_slot[StageStrideRead], UopRowWrite)) begin
           if (copy_state != 1 || intake_slot[StageStrideRead].arg != SlotArgW'(copy_label))
             $fatal(
                 1,
@@ -1315,6 +1340,154 @@ module tb_esn_pfx;
     if (model_label.size() != 0) $fatal(1, "rebuild test left labels");
   endtask
 
+  // FREE STASH ENTRY
+  // A flipped bit in a stash entry that no label uses flags every key and
+  // fails every cover scan. The host's only commands in that state are
+  // acquires that its cover scan refuses and undoes, and releases, so the
+  // entry must be cleared by the block itself.
+  task automatic test_free_stash();
+    localparam int unsigned Rounds = 4;
+    int labels[$];
+    int label;
+    int entry = StashDepth - 1;
+    int flagged_before;
+    esn_pfx_stash_t seen;
+
+    repeat (6) begin
+      acquire(1'b0, 24, AddrW'($urandom()), label);
+      labels.push_back(label);
+    end
+    if (model_free_stash() != 0) $fatal(1, "free stash setup: an entry is in use");
+    flip_stash_bit(entry, 40);
+    idle_cycles(300);
+    flagged_before = keys_flagged;
+
+    for (int round = 0; round < Rounds; round++) begin
+      automatic bit [AddrW-1:0] prefix = AddrW'($urandom());
+      acquire(1'b0, 24, prefix, label);
+      check_cover(1'b0, 24, prefix, StTableError);
+      release_label(label);
+    end
+    release_all(labels);
+    idle_cycles(2000);
+
+    seen = u_pfx.stash_q[entry];
+    $display("free stash: entry %0d reads %h after %0d refused acquires and %0d releases, %0d keys flagged since",
+             entry, seen, Rounds, 6, keys_flagged - flagged_before);
+    if (^seen)
+      $fatal(1, "free stash entry %0d still reads bad with no label in use, so every key stays flagged until a reset",
+             entry);
+  endtask
+
+  // BAD ENTRY ON A PATH
+  // Prefixes are added to a crowded region until the next one needs a path
+  // of moves. After the acquire's search and before its first move reads
+  // the source bucket, a label bit of the moving entry flips, so that it
+  // names another label in use. The entry must then neither move nor be
+  // overwritten, and no other label's location may change.
+  task automatic test_move_bad();
+    int label;
+    int group, leaf, source, source_slot, moving_label, other_label;
+    int source_table, source_bucket, leaf_table, leaf_bucket;
+    bit [AddrW-1:0] prefix;
+    esn_pfx_slot_t bad;
+    logic [LabelEntryW-1:0] other_before, other_after;
+    esn_pm_sts_t sts;
+    int faults = 0;
+
+    forever begin
+      esn_status_e status;
+      prefix = crowd_prefix(4, 8);
+      status = model_status(1'b0, 32, prefix);
+      if (status == StOk && s_depth >= 1) break;
+      acquire(1'b0, 32, prefix, label);
+    end
+    group = model_group(1'b0, 32);
+    leaf = s_leaf;
+    source = s_parent[leaf];
+    source_slot = s_slot[leaf];
+    source_table = group * 2 + s_table[source];
+    source_bucket = s_bucket[source];
+    leaf_table = group * 2 + s_table[leaf];
+    leaf_bucket = s_bucket[leaf];
+    moving_label = int'(m_row[source_table][source_bucket][source_slot].label);
+    other_label = 0;
+    for (int flip = 0; flip < LabelW && other_label == 0; flip++) begin
+      automatic int candidate = moving_label ^ (1 << flip);
+      if (candidate != 0 && label_used[candidate]) other_label = candidate;
+    end
+    if (other_label == 0) $fatal(1, "no label in use one bit from %0d", moving_label);
+    other_before = label_row_read(other_label);
+    $display("move_bad: path of %0d moves, label %0d moves from %0d/%0d slot %0d to %0d/%0d, flipped to read %0d",
+             s_depth, moving_label, source_table, source_bucket, source_slot, leaf_table,
+             leaf_bucket, other_label);
+
+    keys_on = 1'b0;
+    idle_cycles(40);
+    model_off = 1'b1;
+    any_report = 1'b1;
+    seen_writes.delete();
+    // The checker stops the run at the write that loses the moving label's
+    // prefix, so it is held off here and the test lists every effect.
+    $assertoff(0, u_pfxmgr.u_esn_pfxmgr_checker.a_entry_kept);
+    fork
+      pm_run(PmAcquire, 1'b0, 32, prefix, 0, 0, sts);
+      begin
+        @(posedge clk iff u_pfxmgr.move_start);
+        @(negedge clk);
+        flip_bucket_bit(source_table, source_bucket,
+                        source_slot * SlotBits + 1 + $clog2(moving_label ^ other_label));
+        bad = v_row[source_table][source_bucket][source_slot];
+        $display("move_bad: flipped at cycle %0d, entry now label %0d prefix %h parity %0b", cycle,
+                 bad.label, bad.prefix, bad.parity);
+      end
+    join
+    idle_cycles(100);
+    other_after = label_row_read(other_label);
+
+    foreach (seen_writes[index]) begin
+      automatic seen_write_t write = seen_writes[index];
+      if (write.stash) continue;
+      for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+        automatic bit at_source = (write.table_sel == source_table)
+            && (write.bucket == source_bucket) && (slot == source_slot);
+        if (!at_source && write.row[slot] === bad) begin
+          $display("FAULT: bad entry (label %0d, parity bad) written to %0d/%0d slot %0d",
+                   bad.label, write.table_sel, write.bucket, slot);
+          faults++;
+        end
+        if (at_source && write.row[slot] !== bad) begin
+          $display("FAULT: bad entry at %0d/%0d slot %0d overwritten by label %0d",
+                   source_table, source_bucket, source_slot, write.row[slot].label);
+          faults++;
+        end
+      end
+    end
+    if (other_after !== other_before) begin
+      $display("FAULT: label-table entry of label %0d changed from %h to %h, parity %0s",
+               other_label, other_before, other_after, (^other_after) ? "bad" : "good");
+      faults++;
+    end
+    $display("move_bad: acquire status %s, %0d bucket writes", sts.status.name(), seen_writes.size());
+
+    // the moving label's own prefix must still be found under its label
+    begin
+      automatic bit [KeyBits-1:0] key = label_key[moving_label];
+      esn_pm_sts_t found;
+      pm_run(PmCheck, 1'b0, 32, key[AddrW-1:0], 0, 0, found);
+      if (found.label != LabelW'(moving_label)) begin
+        $display("FAULT: prefix %h of label %0d now probes as label %0d (fresh %0b)",
+                 key[AddrW-1:0], moving_label, found.label, found.fresh);
+        faults++;
+      end
+      // a cover scan reads every bucket and stash entry for parity
+      pm_run(PmCover, 1'b0, 32, key[AddrW-1:0], 0, 0, found);
+      $display("move_bad: cover scan after the acquire: %s", found.status.name());
+    end
+    if (faults != 0)
+      $fatal(1, "a bucket entry that turned bad before its move was moved (%0d faults)", faults);
+  endtask
+
   // MAIN SCENARIO
   task automatic test_main();
     int labels[$];
@@ -1516,6 +1689,8 @@ module tb_esn_pfx;
       "paths": test_paths();
       "parity": test_parity();
       "rebuild": test_rebuild();
+      "free_stash": test_free_stash();
+      "move_bad": test_move_bad();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
