@@ -1488,6 +1488,46 @@ module tb_esn_pfx;
       $fatal(1, "a bucket entry that turned bad before its move was moved (%0d faults)", faults);
   endtask
 
+  // LABEL ENTRY TURNING BAD BEFORE A RELEASE
+  // The update engine reads a label's entry with the release check before a
+  // modify or delete changes anything, and releases the label only after the
+  // commit. When a location bit of the entry flips in between, the release
+  // ends with TABLE_ERROR and the count keeps the released reference. The
+  // rule table then holds one reference less than the entry, so the host's
+  // REBUILD_LABEL, which takes its count from the rule table, must still
+  // restore the entry.
+  task automatic test_release_window();
+    int label, again;
+    bit [AddrW-1:0] prefix;
+    esn_pm_sts_t sts;
+    logic [LabelEntryW-1:0] stored_before, stored_after;
+
+    prefix = AddrW'($urandom()) & mask_of(1'b0, 24);
+    acquire(1'b0, 24, prefix, label);
+    acquire(1'b0, 24, prefix, again);
+    if (again != label || label_count[label] != 2) $fatal(1, "release window setup");
+
+    pm_run(PmReleaseCheck, 1'b0, 0, '0, label, 0, sts);
+    if (sts.status != StOk) $fatal(1, "release check of label %0d: %p", label, sts);
+    label_flip = label;
+    flip_label_bit(label, 8);
+    stored_before = label_row_read(label);
+    pm_run(PmRelease, 1'b0, 0, '0, label, 0, sts);
+    $display("release_window: release of label %0d after the flip: %s", label, sts.status.name());
+    stored_after = label_row_read(label);
+    if (stored_after !== stored_before)
+      $display("release_window: entry changed from %h to %h", stored_before, stored_after);
+
+    // one rule still holds the prefix
+    pm_run(PmRebuild, 1'b0, 24, prefix, label, 1, sts);
+    $display("release_window: REBUILD_LABEL of label %0d with count 1: %s", label, sts.status.name());
+    if (sts.status != StOk) begin
+      pm_run(PmReleaseCheck, 1'b0, 0, '0, label, 0, sts);
+      $fatal(1, "label %0d cannot be rebuilt from the rule count, and its release check still gives %s",
+             label, sts.status.name());
+    end
+  endtask
+
   // MAIN SCENARIO
   task automatic test_main();
     int labels[$];
@@ -1691,6 +1731,7 @@ module tb_esn_pfx;
       "rebuild": test_rebuild();
       "free_stash": test_free_stash();
       "move_bad": test_move_bad();
+      "release_window": test_release_window();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
