@@ -1383,6 +1383,7 @@ task automatic test_parity_flip();
 endtask
 
 `include "esn_tests_prot.svh"
+`include "esn_tests_pfx.svh"
 `include "esn_tests_mac.svh"
 `include "esn_tests_cov.svh"
 `include "esn_tests_cuckoo.svh"

@@ -1116,6 +1116,7 @@ module tb_esn_acl;
       "heal_free": `ESN_RUN_TEST(test_heal_free)
       "vmap_parity": `ESN_RUN_TEST(test_vmap_parity)
       "stash_parity": `ESN_RUN_TEST(test_stash_parity)
+      "stash_free_flip": `ESN_RUN_TEST(test_stash_free_flip)
       "log_stall": `ESN_RUN_TEST(test_log_stall)
       "cover_parity": `ESN_RUN_TEST(test_cover_parity)
       "default_action_traffic": `ESN_RUN_TEST(test_default_action_traffic)
