@@ -1515,6 +1515,21 @@ module tb_esn_pfx;
       pm_run(PmCover, 1'b0, 32, key[AddrW-1:0], 0, 0, found);
       $display("move_bad: cover scan after the acquire: %s", found.status.name());
     end
+
+    // Every holder of the other label lets it go. Its entry must leave the
+    // buckets with it, or keys of its prefix find the label after its reuse.
+    begin
+      automatic bit [KeyBits-1:0] key = label_key[other_label];
+      esn_pm_sts_t found;
+      for (int holder = 0; holder < label_count[other_label]; holder++)
+        pm_run(PmRelease, 1'b0, 0, '0, other_label, 0, found);
+      pm_run(PmCheck, 1'b0, 32, key[AddrW-1:0], 0, 0, found);
+      if (found.label == LabelW'(other_label)) begin
+        $display("FAULT: label %0d released %0d times, its whole count, but its prefix %h still probes as label %0d",
+                 other_label, label_count[other_label], key[AddrW-1:0], found.label);
+        faults++;
+      end
+    end
     if (faults != 0)
       $fatal(1, "a bucket entry that turned bad before its move was moved (%0d faults)", faults);
   endtask
