@@ -69,3 +69,79 @@ task automatic test_stash_free_flip();
   $finish;
 `endif
 endtask
+
+// LABEL ENTRY TURNING BAD DURING A MODIFY
+// Two rules share a /24 source prefix, so its label has a count of 2. One of
+// them is modified to another source prefix. The modify reads the label's
+// entry before it changes anything and releases the label after its commit,
+// and a location bit of the entry flips during the column pass in between.
+// One rule then holds the label, and REBUILD_LABEL, which counts the rules
+// that hold it, must restore the entry (interface document, Ways back to
+// good parity), after which the last rule can be deleted.
+task automatic test_release_window();
+`ifdef ESN_FAULT_INJECT
+  esn_spec_t        specs[$];
+  int unsigned      indices[$];
+  logic [31:0]      address;
+  logic [AddrW-1:0] stored;
+  esn_spec_t        shared;
+  esn_cmd_t         c;
+  int               label;
+  int unsigned      flip_bit;
+  esn_status_e      code;
+
+  rep_setup();
+  address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
+  for (int i = 0; i < 2; i++) begin
+    shared = ipv4_spec(address, 24, 0, 0);
+    shared.sport_lo = 16'(i * 1000);
+    specs.push_back(shared);
+  end
+  for (int i = 0; i < 6; i++) specs.push_back(rep_spec(60));
+  rep_load(specs, indices);
+
+  label = -1;
+  stored = {96'b0, address};
+  fault.snap_buckets();
+  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
+    for (int b = 0; b < NumBuckets; b++)
+      for (int s = 0; s < SlotsPerBucket; s++)
+        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
+            slot_of(fault.bucket_image[0][t][b], s).prefix == stored)
+          label = slot_of(fault.bucket_image[0][t][b], s).label;
+  require(label > 0, "the shared prefix is in no bucket slot");
+  model.set_label(0, shared, label);
+  for (int i = 0; i < 3000; i++) key_list.push_back(rep_key_for(20));
+  start_traffic(KeysList);
+  run_cycles(300);
+
+  // a bucket bit of the location, during the modify's column pass
+  c = make_cmd(OpModify, indices[0], model.rules[indices[0]].prio, model.rules[indices[0]].action,
+               ipv4_spec(address ^ 32'h0001_0000, 24, 0, 0));
+  push_when_room(c);
+  while (dut.u_update.state_q != esn_update_pkg::SeqPass) @(posedge clk);
+  flip_bit = 6 + $urandom_range(BucketW - 1, 0);
+  $display("%s: label %0d entry bit %0d flipped during the modify of rule %0d", test_name, label,
+           flip_bit, indices[0]);
+  rep_flip_label_entry(0, label, flip_bit);
+  wait_commands();
+  if (!rep_faults_off()) begin
+    model.note_label_entry_flip(0, label);
+    rep_wait_head(err_word(SipLabelTable, label, 0), 20000, "label entry flipped in the modify");
+  end
+
+  $display("%s: REBUILD_LABEL of label %0d, which rule %0d alone holds", test_name, label,
+           indices[1]);
+  repair_cmd(rep_cmd(OpRebuildLabel, 0, shared, rep_target(SipLabelTable, 0, label)), code);
+  require(code == (rep_faults_off() ? StMismatch : StOk),
+          $sformatf("REBUILD_LABEL of label %0d returned %0d", label, code));
+  rep_plain_cmd(make_cmd(OpDelete, indices[1], 0, 0, any_spec()), StOk,
+                "delete of the last rule that holds the label");
+  run_cycles(2000);
+  pass();
+`else
+  $display("release_window: not run, the fault injection task is not in this build (ESN_FAULT_INJECT)");
+  $display("TEST SKIPPED");
+  $finish;
+`endif
+endtask

@@ -1798,6 +1798,7 @@ task automatic run_repair_test(input string name, output bit found);
     "way_back_bucket": `ESN_RUN_TEST(test_way_back_bucket)
     "way_back_stash": `ESN_RUN_TEST(test_way_back_stash)
     "way_back_meta": `ESN_RUN_TEST(test_way_back_meta)
+    "release_window": `ESN_RUN_TEST(test_release_window)
     default: found = 0;
   endcase
 `else
