@@ -2123,6 +2123,7 @@ task automatic run_cuckoo_test(input string name, output bit found);
     "cuckoo_stash_skip": `ESN_RUN_TEST(test_cuckoo_stash_skip)
     "cuckoo_reject": `ESN_RUN_TEST(test_cuckoo_reject)
     "cuckoo_chain": `ESN_RUN_TEST(test_cuckoo_chain)
+    "cuckoo_move_flip": `ESN_RUN_TEST(test_cuckoo_move_flip)
     "cuckoo_bound": `ESN_RUN_TEST(test_cuckoo_bound)
     default: found = 0;
   endcase

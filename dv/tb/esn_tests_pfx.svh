@@ -145,3 +145,69 @@ task automatic test_release_window();
   $finish;
 `endif
 endtask
+
+// BAD ENTRY ON A CUCKOO PATH
+// The shared buckets of the source engine are filled so that a new A prefix
+// needs one move. As the move starts, after the insert's path search, a
+// label bit flips in the entry that is about to move. A slot with bad
+// parity is never moved or overwritten (architecture document, Free slots
+// and parity), so the entry must stay and keep flagging its keys, and no
+// key of its prefix may lose its rule without res_error.
+task automatic test_cuckoo_move_flip();
+`ifdef ESN_FAULT_INJECT
+  cuckoo_set_t      set;
+  int unsigned      movable[$];
+  cuckoo_prefix_t   p;
+  cuckoo_prefix_t   moving;
+  esn_status_e      code;
+  int unsigned      group;
+  int unsigned      table_index;
+  int unsigned      bucket;
+  int unsigned      slot;
+  int               found;
+  logic [AddrW-1:0] value;
+
+  cuckoo_setup();
+  errors_allowed = 1;
+  model.table_error_allowed = 1;
+  set = cuckoo_new_set(0, 0, 24);
+  cuckoo_fill_shared(set, 2, movable);
+  p = cuckoo_fresh(set, "A");
+
+  // The prefix manager's checker stops the run at the write that loses the
+  // moving prefix, so it is held off here and the keys show the effect.
+  $assertoff(0, dut.g_engine[0].u_pfxmgr.u_esn_pfxmgr_checker.a_entry_kept);
+  fork
+    run_cmd(make_cmd(OpInsert, p.rule, next_prio(), action_of(p.rule), prefix_spec(p)), code);
+    begin
+      @(posedge clk iff dut.g_engine[0].u_pfxmgr.move_start);
+      group = int'(dut.g_engine[0].u_pfxmgr.group_sel_q);
+      table_index = group * 2 + int'(dut.g_engine[0].u_pfxmgr.u_take.path_parent_table);
+      bucket = int'(dut.g_engine[0].u_pfxmgr.u_take.path_parent_bucket);
+      slot = int'(dut.g_engine[0].u_pfxmgr.u_take.path_node_slot);
+      fault.snap_buckets();
+      value = slot_of(fault.bucket_image[0][table_index][bucket], slot).prefix;
+      fault.inject_bucket(0, table_index, bucket, slot, 1);
+    end
+  join
+  found = -1;
+  /* verilator unroll_disable */
+  foreach (cuckoo_live[i]) if (cuckoo_live[i].value == value) found = i;
+  require(found >= 0, $sformatf("the moving entry %h is no live prefix", value));
+  moving = cuckoo_live[found];
+  $display("cuckoo_move_flip: insert of an A prefix gave %0d, kind %s rule %0d moved from table %0d bucket %0d slot %0d with a flipped label bit",
+           code, string'(moving.kind), moving.rule, table_index, bucket, slot);
+
+  // keys of the moved prefix, after the insert
+  key_list.delete();
+  repeat (200) key_list.push_back(cuckoo_key(moving));
+  start_traffic(KeysList, key_list.size());
+  wait_keys_sent();
+  drain();
+  pass();
+`else
+  $display("cuckoo_move_flip: not run, the fault injection task is not in this build (ESN_FAULT_INJECT)");
+  $display("TEST SKIPPED");
+  $finish;
+`endif
+endtask
