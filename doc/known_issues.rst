@@ -2,8 +2,9 @@ Known issues
 ============
 
 Each item is something that is missing, not yet right, or not yet measured,
-with its reason. No test is listed as known failing (``dv/known_failing.list``
-is empty).
+with its reason. The tests in ``dv/known_failing.list`` fail on the faults
+listed under Prefix engine faults below, and each stays in the test list
+until its fault is fixed.
 
 Timing
 ------
@@ -84,9 +85,10 @@ stride or range row, carries one even-parity bit (interface document,
 Interrupt and error log), which detects such a flip but cannot say which bit
 it was. Two or more faults in one entry, part or rule, and a wrong spec from
 the host meeting a fault during a repair or rebuild, are outside this model.
-Within the model we know of no case that gives a wrong result without
-``res_error`` or a refused command, and none in which a command, key or
-status never completes.
+Within the model we know of one case that gives a wrong result without
+``res_error`` or a refused command (a bit that flips in an entry about to
+move on a cuckoo path, under Prefix engine faults below), and none in which a
+command, key or status never completes.
 
 * A metadata entry that turns bad after the placement scan and before a
   shift or eviction moves its column ends the command with TABLE_ERROR, and
@@ -126,9 +128,61 @@ status never completes.
   then written with good parity. With one parity bit per part these cases
   cannot be told apart from a single flipped bit.
 
+Prefix engine faults
+--------------------
+
+The RTL is frozen for the layout run, so these faults are not fixed yet.
+Each has failing tests, listed in ``dv/known_failing.list``. The top-level
+tests pass with ``+fault_off``, which skips their flips. The unit tests have
+not been run against a fixed copy of the design.
+
+* A bit that flips in a bucket entry after the path search of an insert has
+  read it, and before the move of that entry reads its bucket again, does not
+  stop the move. ``esn_pfxmgr_move`` takes the moving entry from that read
+  without a parity check. The bad entry is written into the next bucket of the
+  path, where the owner check finds no label pointing at it and zeroes it, and
+  the location of the label that the flipped bits name is rewritten with good
+  parity. The next move or the new prefix then overwrites the original slot,
+  so the entry's prefix is left in no bucket and no parity error remains. Its
+  keys lose their rule without ``res_error``. The label named by the flipped
+  bits now points at the wrong slot, so its last release zeroes that slot and
+  leaves its own entry, which keys still find once the label is reused. The
+  unit test ``pfx_move_bad`` and the top-level test ``cuckoo_move_flip`` show
+  this. A move should check the parity of the entry it reads and refuse the
+  path when it reads bad.
+* A flipped bit in a stash entry that no label uses is never cleared. Only a
+  placement into the stash rewrites a free entry, and only when both buckets
+  of the new prefix are full. Every key then gets ``res_error``, and the cover
+  scan of every insert or modify with a nonzero prefix length in that field
+  fails with TABLE_ERROR, so no new prefix can fill the buckets that a stash
+  placement needs. This holds also once every rule is deleted, so only a
+  reset clears the entry. The interface document (Ways back to good parity)
+  has no row for this case. The unit test ``pfx_free_stash`` and the
+  top-level test ``stash_free_flip`` show this. The stash occupancy flags in
+  the manager say which entries are free, so a free entry that reads bad
+  could be zeroed as soon as it is seen.
+* A label-table entry that turns bad after the release check of a modify or
+  delete, and before the release that follows its commit, ends that release
+  with TABLE_ERROR. The update engine does not act on the status of that
+  release, and the count keeps the reference that the commit dropped.
+  REBUILD_LABEL counts the rules that hold the label, one fewer than the
+  stored count, so the rebuilt entry differs from the stored one in more
+  than one bit and the command gives MISMATCH. The entry stays bad, and the
+  last rule that holds the label can never be deleted. For a modify the
+  window spans its column pass of 513 update slots. The unit
+  test ``pfx_release_window`` and the top-level test ``release_window`` show
+  this. A release that reads its entry bad could still count down, and write
+  the entry with its parity bit kept inverted as a location update does, so
+  that REBUILD_LABEL finds it one bit away.
+
 Behaviour to note
 -----------------
 
+* The owner check before a bucket write and the location update of a move
+  both read label-table entries, and neither sends a bad entry to the error
+  log. The owner check keeps the slot and the location update keeps the
+  entry bad, so the entry is logged only when a command that takes or
+  releases its label reads it.
 * A prefix manager gets at most one update slot every three cycles, because
   its request and grant pass through registers in esn_update. At full key
   load the spacing rule allows one in eight anyway, so only updates with few
