@@ -174,6 +174,14 @@ not been run against a fixed copy of the design.
   this. A release that reads its entry bad could still count down, and write
   the entry with its parity bit kept inverted as a location update does, so
   that REBUILD_LABEL finds it one bit away.
+* Idle slots do not read the label tables, although the interface document
+  (Interrupt and error log) has the scrub read every table entry in turn. A
+  flipped bit in a label-table entry reaches the error log only when a
+  command that takes, releases or rebuilds its label reads it, so the host
+  does not learn of it from ERR_INFO before that command is refused. The
+  top-level test ``label_scrub`` shows this. The manager could read one
+  label-table entry in each idle slot, the scrub row modulo 512, while it
+  has no command.
 
 Behaviour to note
 -----------------

@@ -70,6 +70,10 @@ Testbench
      - bit flips for those tests in code, label and small stride rows, high
        and low range rows, rule-table, label-table and action-store entries,
        reduced build only
+   * - ``dv/tb/esn_tests_pfx.svh``
+     - prefix engine fault tests: a free stash entry, a label-table entry
+       that turns bad during a modify or that only the scrub could find, and
+       an entry that turns bad before its cuckoo move, reduced build only
    * - ``dv/tb/esn_tests_faults.svh``
      - repairs of MAC, DIP label and dport parts and of parity bits, the
        fifth heal, reference counts and the zeroing of released entries,

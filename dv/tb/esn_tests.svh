@@ -1383,9 +1383,9 @@ task automatic test_parity_flip();
 endtask
 
 `include "esn_tests_prot.svh"
-`include "esn_tests_pfx.svh"
 `include "esn_tests_mac.svh"
 `include "esn_tests_cov.svh"
 `include "esn_tests_cuckoo.svh"
 `include "esn_tests_repair.svh"
 `include "esn_tests_full.svh"
+`include "esn_tests_pfx.svh"

@@ -211,3 +211,59 @@ task automatic test_cuckoo_move_flip();
   $finish;
 `endif
 endtask
+
+// LABEL-TABLE ENTRY AND THE SCRUB
+// The scrub reads every table entry in turn in cycles with no key and no
+// command (interface document, Interrupt and error log), so a flipped bit
+// in the label-table entry of a prefix in use must reach the error log
+// without a command that reads the entry. No key and no command runs here
+// after the flip, for six rounds of the 512 scrub rows.
+task automatic test_label_scrub();
+`ifdef ESN_FAULT_INJECT
+  localparam int unsigned Rounds = 6;
+  esn_spec_t        specs[$];
+  int unsigned      indices[$];
+  logic [31:0]      address;
+  logic [AddrW-1:0] stored;
+  logic [31:0]      value;
+  int               label;
+  int unsigned      flip_bit;
+
+  rep_setup();
+  address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
+  specs.push_back(ipv4_spec(address, 24, 0, 0));
+  for (int i = 0; i < 3; i++) specs.push_back(rep_spec(60));
+  rep_load(specs, indices);
+
+  label = -1;
+  stored = {96'b0, address};
+  fault.snap_buckets();
+  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
+    for (int b = 0; b < NumBuckets; b++)
+      for (int s = 0; s < SlotsPerBucket; s++)
+        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
+            slot_of(fault.bucket_image[0][t][b], s).prefix == stored)
+          label = slot_of(fault.bucket_image[0][t][b], s).label;
+  require(label > 0, "the source prefix is in no bucket slot");
+  run_cycles(200);
+  host.read(RegErrInfo, value);
+  require(!value[31], $sformatf("ERR_INFO 0x%08h before the flip", value));
+
+  flip_bit = $urandom_range(RepLabelEntryW - 1, 0);
+  $display("%s: label %0d entry bit %0d flipped", test_name, label, flip_bit);
+  rep_flip_label_entry(0, label, flip_bit);
+  if (!rep_faults_off()) model.note_label_entry_flip(0, label);
+  run_cycles(Rounds * 512);
+  host.read(RegErrInfo, value);
+  $display("%s: ERR_INFO 0x%08h after %0d idle cycles", test_name, value, Rounds * 512);
+  if (!rep_faults_off())
+    require(value == err_word(SipLabelTable, label, 0),
+            $sformatf("the flipped label-table entry of label %0d was not logged, ERR_INFO 0x%08h",
+                      label, value));
+  pass();
+`else
+  $display("label_scrub: not run, the fault injection task is not in this build (ESN_FAULT_INJECT)");
+  $display("TEST SKIPPED");
+  $finish;
+`endif
+endtask

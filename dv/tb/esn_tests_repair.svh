@@ -1799,6 +1799,7 @@ task automatic run_repair_test(input string name, output bit found);
     "way_back_stash": `ESN_RUN_TEST(test_way_back_stash)
     "way_back_meta": `ESN_RUN_TEST(test_way_back_meta)
     "release_window": `ESN_RUN_TEST(test_release_window)
+    "label_scrub": `ESN_RUN_TEST(test_label_scrub)
     default: found = 0;
   endcase
 `else
