@@ -179,9 +179,9 @@ not been run against a fixed copy of the design.
   flipped bit in a label-table entry reaches the error log only when a
   command that takes, releases or rebuilds its label reads it, so the host
   does not learn of it from ERR_INFO before that command is refused. The
-  top-level test ``label_scrub`` shows this. The manager could read one
-  label-table entry in each idle slot, the scrub row modulo 512, while it
-  has no command.
+  top-level test ``label_scrub`` shows this. The manager could read the
+  label-table entry of the scrub row in each idle slot while it has no
+  command.
 
 Behaviour to note
 -----------------
