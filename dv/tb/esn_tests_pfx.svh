@@ -1,5 +1,25 @@
 // PREFIX ENGINE TESTS
 
+// The label of the bucket slot of the source engine that holds an IPv4
+// prefix, or -1.
+`ifdef ESN_FAULT_INJECT
+task automatic pfx_source_label(input logic [31:0] address, output int label);
+  logic [AddrW-1:0] stored;
+  stored = {96'b0, address};
+  label = -1;
+  fault.snap_buckets();
+  /* verilator unroll_disable */
+  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
+    /* verilator unroll_disable */
+    for (int b = 0; b < NumBuckets; b++)
+      /* verilator unroll_disable */
+      for (int s = 0; s < SlotsPerBucket; s++)
+        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
+            slot_of(fault.bucket_image[0][t][b], s).prefix == stored)
+          label = slot_of(fault.bucket_image[0][t][b], s).label;
+endtask
+`endif
+
 // FREE STASH ENTRY
 // A bit flips in a stash entry that no label uses. Every key then reads a
 // bad entry, and the cover scan of an insert with a source prefix fails.
@@ -83,7 +103,6 @@ task automatic test_release_window();
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   logic [31:0]      address;
-  logic [AddrW-1:0] stored;
   esn_spec_t        shared;
   esn_cmd_t         c;
   int               label;
@@ -92,25 +111,20 @@ task automatic test_release_window();
 
   rep_setup();
   address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
+  /* verilator unroll_disable */
   for (int i = 0; i < 2; i++) begin
     shared = ipv4_spec(address, 24, 0, 0);
     shared.sport_lo = 16'(i * 1000);
     specs.push_back(shared);
   end
+  /* verilator unroll_disable */
   for (int i = 0; i < 6; i++) specs.push_back(rep_spec(60));
   rep_load(specs, indices);
 
-  label = -1;
-  stored = {96'b0, address};
-  fault.snap_buckets();
-  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++)
-        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
-            slot_of(fault.bucket_image[0][t][b], s).prefix == stored)
-          label = slot_of(fault.bucket_image[0][t][b], s).label;
+  pfx_source_label(address, label);
   require(label > 0, "the shared prefix is in no bucket slot");
   model.set_label(0, shared, label);
+  /* verilator unroll_disable */
   for (int i = 0; i < 3000; i++) key_list.push_back(rep_key_for(20));
   start_traffic(KeysList);
   run_cycles(300);
@@ -200,6 +214,7 @@ task automatic test_cuckoo_move_flip();
 
   // keys of the moved prefix, after the insert
   key_list.delete();
+  /* verilator unroll_disable */
   repeat (200) key_list.push_back(cuckoo_key(moving));
   start_traffic(KeysList, key_list.size());
   wait_keys_sent();
@@ -224,7 +239,6 @@ task automatic test_label_scrub();
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   logic [31:0]      address;
-  logic [AddrW-1:0] stored;
   logic [31:0]      value;
   int               label;
   int unsigned      flip_bit;
@@ -232,18 +246,11 @@ task automatic test_label_scrub();
   rep_setup();
   address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
   specs.push_back(ipv4_spec(address, 24, 0, 0));
+  /* verilator unroll_disable */
   for (int i = 0; i < 3; i++) specs.push_back(rep_spec(60));
   rep_load(specs, indices);
 
-  label = -1;
-  stored = {96'b0, address};
-  fault.snap_buckets();
-  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++)
-        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
-            slot_of(fault.bucket_image[0][t][b], s).prefix == stored)
-          label = slot_of(fault.bucket_image[0][t][b], s).label;
+  pfx_source_label(address, label);
   require(label > 0, "the source prefix is in no bucket slot");
   run_cycles(200);
   host.read(RegErrInfo, value);

@@ -639,6 +639,18 @@ module tb_esn_pfx;
 
   seen_write_t seen_writes[$];
 
+  // a bucket row as the logged writes left it
+  function automatic esn_pfx_row_t row_after(int table_index, int bucket);
+    esn_pfx_row_t row = v_row[table_index][bucket];
+    /* verilator unroll_disable */
+    foreach (seen_writes[index]) begin
+      if (!seen_writes[index].stash && seen_writes[index].table_sel == table_index
+          && seen_writes[index].bucket == bucket)
+        row = seen_writes[index].row;
+    end
+    return row;
+  endfunction
+
   task automatic log_write();
     seen_write_t write;
     write.stash = pfxmgr_pfx_req.stash;
@@ -1360,6 +1372,7 @@ module tb_esn_pfx;
     int flagged_before, checked_before;
     esn_pfx_stash_t seen;
 
+    /* verilator unroll_disable */
     repeat (6) begin
       acquire(1'b0, 24, AddrW'($urandom()), label);
       labels.push_back(label);
@@ -1373,6 +1386,7 @@ module tb_esn_pfx;
     free_heal_ok = 1'b1;
     flip_stash_bit(entry, 40);
     idle_cycles(300);
+    /* verilator unroll_disable */
     for (int round = 0; round < Rounds; round++) begin
       automatic bit [AddrW-1:0] prefix = AddrW'($urandom());
       acquire(1'b0, 24, prefix, label);
@@ -1429,6 +1443,7 @@ module tb_esn_pfx;
     leaf_bucket = s_bucket[leaf];
     moving_label = int'(m_row[source_table][source_bucket][source_slot].label);
     other_label = 0;
+    /* verilator unroll_disable */
     for (int flip = 0; flip < LabelW && other_label == 0; flip++) begin
       automatic int candidate = moving_label ^ (1 << flip);
       if (candidate != 0 && label_used[candidate]) other_label = candidate;
@@ -1462,9 +1477,11 @@ module tb_esn_pfx;
     idle_cycles(100);
     other_after = label_row_read(other_label);
 
+    /* verilator unroll_disable */
     foreach (seen_writes[index]) begin
       automatic seen_write_t write = seen_writes[index];
       if (write.stash) continue;
+      /* verilator unroll_disable */
       for (int slot = 0; slot < SlotsPerBucket; slot++) begin
         automatic bit at_source = (write.table_sel == source_table)
             && (write.bucket == source_bucket) && (slot == source_slot);
@@ -1488,22 +1505,19 @@ module tb_esn_pfx;
     $display("move_bad: acquire status %s, %0d bucket writes", sts.status.name(), seen_writes.size());
 
     // The moving label's prefix must still sit in some slot of the group,
-    // as the bad entry or as a good copy. The image is the rows before the
-    // command with its writes applied.
+    // as the bad entry or as a good copy, in the rows as the command left
+    // them.
     begin
       automatic bit [KeyBits-1:0] key = label_key[moving_label];
       automatic bit present = 1'b0;
-      esn_pfx_row_t image[NumTables][NumBuckets];
       esn_pm_sts_t found;
-      image = v_row;
-      foreach (seen_writes[index]) begin
-        if (!seen_writes[index].stash)
-          image[seen_writes[index].table_sel][seen_writes[index].bucket] = seen_writes[index].row;
+      /* verilator unroll_disable */
+      for (int index = 0; index < 2 * NumBuckets; index++) begin
+        automatic esn_pfx_row_t row = row_after(group * 2 + index / NumBuckets, index % NumBuckets);
+        /* verilator unroll_disable */
+        for (int slot = 0; slot < SlotsPerBucket; slot++)
+          if (row[slot].prefix == key[AddrW-1:0]) present = 1'b1;
       end
-      for (int table_sel = 0; table_sel < 2; table_sel++)
-      for (int bucket = 0; bucket < NumBuckets; bucket++)
-      for (int slot = 0; slot < SlotsPerBucket; slot++)
-      if (image[group*2+table_sel][bucket][slot].prefix == key[AddrW-1:0]) present = 1'b1;
       if (!present) begin
         $display("FAULT: prefix %h of label %0d is left in no bucket", key[AddrW-1:0], moving_label);
         faults++;
@@ -1521,6 +1535,7 @@ module tb_esn_pfx;
     begin
       automatic bit [KeyBits-1:0] key = label_key[other_label];
       esn_pm_sts_t found;
+      /* verilator unroll_disable */
       for (int holder = 0; holder < label_count[other_label]; holder++)
         pm_run(PmRelease, 1'b0, 0, '0, other_label, 0, found);
       pm_run(PmCheck, 1'b0, 32, key[AddrW-1:0], 0, 0, found);
