@@ -887,11 +887,7 @@ module tb_esn_pfx;
 
   task automatic compare_stash();
     for (int entry = 0; entry < StashDepth; entry++) begin
-      if (free_heal_ok && !stash_taken[entry] && u_pfx.stash_q[entry] === '0) begin
-        v_stash[entry] = '0;
-        m_stash[entry] = '0;
-        count_bad();
-      end
+      if (free_heal_ok && !stash_taken[entry] && u_pfx.stash_q[entry] === '0) continue;
       if (u_pfx.stash_q[entry] !== v_stash[entry])
         $fatal(1, "stash entry %0d holds %h, expected %h", entry, u_pfx.stash_q[entry],
                v_stash[entry]);
@@ -1359,6 +1355,18 @@ module tb_esn_pfx;
     if (model_label.size() != 0) $fatal(1, "rebuild test left labels");
   endtask
 
+  // The model copy follows a free stash entry that the block has zeroed.
+  task automatic sync_free_stash();
+    /* verilator unroll_disable */
+    for (int entry = 0; entry < StashDepth; entry++) begin
+      if (!stash_taken[entry] && u_pfx.stash_q[entry] === '0) begin
+        v_stash[entry] = '0;
+        m_stash[entry] = '0;
+      end
+    end
+    count_bad();
+  endtask
+
   // FREE STASH ENTRY
   // A flipped bit in a stash entry that no label uses flags every key and
   // fails every cover scan. The host's only commands in that state are
@@ -1390,12 +1398,14 @@ module tb_esn_pfx;
     for (int round = 0; round < Rounds; round++) begin
       automatic bit [AddrW-1:0] prefix = AddrW'($urandom());
       acquire(1'b0, 24, prefix, label);
+      sync_free_stash();
       check_cover(1'b0, 24, prefix, (bad_entries > 0) ? StTableError : StOk);
       release_label(label);
     end
     release_all(labels);
     idle_cycles(2000);
     compare_stash();
+    sync_free_stash();
 
     flagged_before = keys_flagged;
     checked_before = keys_checked;
