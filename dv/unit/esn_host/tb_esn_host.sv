@@ -520,6 +520,67 @@ module tb_esn_host;
     repeat (5) @(posedge clk);
   endtask
 
+  // OVERFLOW CLEAR AGAINST A DROP
+  // A clear of ERR_OVERFLOW is raced against one drop at several offsets. A drop
+  // that lands after the clear leaves a nonzero count, which is a change to a
+  // nonzero value, so IRQ_STATUS bit 3 must then be set.
+  task automatic overflow_clear_race();
+    logic [31:0] count;
+    logic [31:0] status;
+    logic [ 1:0] write_resp;
+    int unsigned next_row;
+    int unsigned raced;
+
+    next_row = 0;
+    raced = 0;
+    write_reg(RegIrqEnable, 32'h8);
+    for (int index = 0; index < LogDepth; index++) begin
+      report_one(0, make_report(TblAction, 3, index));
+    end
+    expect_reg(RegErrOverflow, 32'h0, "log filled without a drop");
+
+    for (int lead = 0; lead < 8; lead++) begin
+      // one drop, so the count is 1 and bit 3 was raised, then bit 3 cleared
+      write_reg(RegErrOverflow, 32'h1);
+      report_one(1, make_report(TblRule, 0, next_row++));
+      repeat (10) @(posedge clk);
+      expect_reg(RegErrOverflow, 32'h1, "count after one drop");
+      read_reg(RegIrqStatus, status);
+      if (!status[3]) fail("IRQ_STATUS bit 3 not set by the first drop");
+      write_reg(RegIrqStatus, 32'hF);
+      expect_reg(RegIrqStatus, 32'h0, "flags cleared");
+
+      // a second drop and the clear, the clear write started lead cycles
+      // after the report
+      fork
+        begin
+          repeat (lead) @(posedge clk);
+          axi_write(RegErrOverflow, 32'h1, 4'hF, 0, 0, 0, write_resp);
+        end
+        begin
+          units_scrub_err[1] <= make_report(TblRule, 0, next_row++);
+          @(posedge clk);
+          units_scrub_err[1] <= '0;
+        end
+      join
+      repeat (10) @(posedge clk);
+      read_reg(RegErrOverflow, count);
+      read_reg(RegIrqStatus, status);
+      $display("tb_esn_host: clear write %0d cycles after the report, ERR_OVERFLOW %0d, IRQ_STATUS %h",
+               lead, count, status);
+      if (count != 0) begin
+        raced++;
+        if (!status[3]) begin
+          fail($sformatf({"ERR_OVERFLOW reads %0d after its clear, but IRQ_STATUS bit 3 is ",
+                          "clear and irq is low (clear write %0d cycles after the report)"},
+                         count, lead));
+        end
+      end
+      write_reg(RegIrqStatus, 32'hF);
+    end
+    if (raced == 0) fail("no drop landed after a clear");
+  endtask
+
   // TEST SEQUENCE
   int unsigned seed;
   logic [31:0] data;
@@ -558,6 +619,12 @@ module tb_esn_host;
     #1;
     if (!s_axi_awready || !s_axi_wready || !s_axi_arready) begin
       fail("AXI slave not ready in the first cycle after reset");
+    end
+
+    if ($test$plusargs("overflow_clear_race")) begin
+      overflow_clear_race();
+      $display("TEST PASSED");
+      $finish;
     end
 
     // RESET VALUES AND ACCESS TYPES
