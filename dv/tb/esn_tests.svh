@@ -1388,3 +1388,4 @@ endtask
 `include "esn_tests_cuckoo.svh"
 `include "esn_tests_repair.svh"
 `include "esn_tests_full.svh"
+`include "esn_tests_log.svh"

@@ -1126,6 +1126,7 @@ module tb_esn_acl;
       "place_evict_blocks": `ESN_RUN_TEST(test_place_evict_blocks)
       "place_evict_tie": `ESN_RUN_TEST(test_place_evict_tie)
       "place_meta_bad": `ESN_RUN_TEST(test_place_meta_bad)
+      "log_same_row": `ESN_RUN_TEST(test_log_same_row)
       default: found = 0;
     endcase
   endtask
