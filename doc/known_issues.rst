@@ -2,8 +2,46 @@ Known issues
 ============
 
 Each item is something that is missing, not yet right, or not yet measured,
-with its reason. No test is listed as known failing (``dv/known_failing.list``
-is empty).
+with its reason. Two tests are listed as known failing in
+``dv/known_failing.list``, one for each design fault under Faults.
+
+Faults
+------
+
+These faults of the design were found by reading the lookup path and the host
+and were then shown by a test. The RTL was frozen for a layout run, so the
+design was not changed and each test stays in the known-failing list until it
+is.
+
+* A clear of ERR_OVERFLOW in the cycle in which a drop is added does not set
+  IRQ_STATUS bit 3. The scrubber loads the drops of that cycle in place of the
+  old count, and the host sets bit 3 only when the count differs from its
+  value one cycle earlier, so a count of 1 that is cleared while one more
+  drop arrives reads 1 again with bit 3 clear and ``irq`` low. The interface
+  document asks for bit 3 whenever ERR_OVERFLOW changes to a nonzero value,
+  and the drop is counted after the clear. The unit test
+  ``host_overflow_clear_race`` races the clear against one drop and fails
+  when the clear write starts three cycles after the report. Setting bit 3
+  also in the cycle after a clear that leaves the count nonzero fixes it: a
+  copy of esn_host with that change passed the race and the rest of the host
+  unit test (seed 1).
+* A unit reports at most one error per slot, that of its lowest table and
+  lowest part (architecture document, Protection). A fault that stays bad in
+  a lower table therefore hides a fault at the same row of a higher table of
+  the same unit from the scrub for as long as it stays, and the hidden report
+  is neither logged nor counted in ERR_OVERFLOW. Only a key that reads the
+  higher table's row and a good row of the lower table reports it.
+  ``top_log_same_row`` flips one bit of the same row and column of small
+  strides 0 and 1 (tables 3 and 4) in a column that holds a rule, with no
+  keys. Alone, the table 4 fault is logged again after every pop. Beside the
+  table 3 fault it is not logged in four scrub passes, and ERR_OVERFLOW stays
+  0. By reading of the RTL, the same holds for two parts of one row, the
+  metadata of two blocks at the same index, two pieces of the action store
+  at the same row (full build) and two value-map entries. For two parts of
+  one row and for the value maps no key reports the hidden fault either,
+  because every key reads the whole row and every map entry. The host learns
+  of it only after the lower fault is repaired. These other cases have no
+  test.
 
 Timing
 ------
@@ -377,6 +415,15 @@ Verification
 
 Style
 -----
+
+* Two RTL comments no longer match the logic they describe, and the RTL is
+  frozen, so they were left. The comment on the node compare of esn_resolve
+  says that an input wins when it beats every later input and no earlier
+  input beats it; the logic does the reverse (it must beat every earlier
+  input, and no later input may beat it), which is what gives ties to the
+  lower input as the comment concludes. The comment on the staging array of
+  esn_host names CMD_OP to SPEC_DIP_MASK_3, but CMD_TARGET is in the array
+  too.
 
 * ``esn_pfxmgr`` holds 609 lines of logic (non-blank lines that are not
   comments), just above the guide of about 600 per module. The release
