@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each item is something that is missing, not yet right, or not yet measured,
-with its reason. Two tests are listed as known failing in
-``dv/known_failing.list``, one for each design fault under Faults.
+with its reason. Three tests are listed as known failing in
+``dv/known_failing.list``, for the two design faults under Faults.
 
 Faults
 ------
@@ -35,13 +35,15 @@ is.
   strides 0 and 1 (tables 3 and 4) in a column that holds a rule, with no
   keys. Alone, the table 4 fault is logged again after every pop. Beside the
   table 3 fault it is not logged in four scrub passes, and ERR_OVERFLOW stays
-  0. By reading of the RTL, the same holds for two parts of one row, the
-  metadata of two blocks at the same index, two pieces of the action store
-  at the same row (full build) and two value-map entries. For two parts of
-  one row and for the value maps no key reports the hidden fault either,
-  because every key reads the whole row and every map entry. The host learns
-  of it only after the lower fault is repaired. These other cases have no
-  test.
+  0. ``top_log_same_row_parts`` does the same for two parts of one row of
+  small stride 0, with a rule in part 0 and a free column in part 1. Alone,
+  the part 1 fault is logged and healed. Beside the part 0 fault it is
+  neither logged nor healed, because a heal is started only by a logged
+  entry, and every key reads the whole row, so no key reports it either. By
+  reading of the RTL, the same holds for the metadata of two blocks at the
+  same index, two pieces of the action store at the same row (full build)
+  and two value-map entries, which have no test. The host learns of a hidden
+  fault only after the lower one is repaired.
 
 Timing
 ------

@@ -256,6 +256,27 @@ module esn_fault_inject;
     end
   end
 
+  // Whether part 0 or 1 of a row of small stride 0 (table 3) fails its
+  // parity, read from the macro and the parity flops. Both parts lie in the
+  // first 256-bit tile in either build.
+  function automatic bit small0_part_bad(input int unsigned row, input int unsigned part);
+    logic [MacroW-1:0] data;
+    logic              parity;
+    if (part > 1 || row >= 2 * BankRows) $fatal(1, "small0_part_bad: row %0d part %0d", row, part);
+    if (row < BankRows) begin
+      data = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0]
+          .g_macro.u_tile.g_256x256.u_macro.mem[row];
+      parity = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[0].u_parity.g_flops.u_flops
+          .mem_q[row][part];
+    end else begin
+      data = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[1].u_data.g_row.u_row.g_tile[0]
+          .g_macro.u_tile.g_256x256.u_macro.mem[row-BankRows];
+      parity = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[1].u_parity.g_flops.u_flops
+          .mem_q[row-BankRows][part];
+    end
+    return (^data[part*PartBits+:PartBits]) ^ parity;
+  endfunction
+
   // Tables 0 to 22 in the error-log numbering.
   task automatic inject_parity(input int unsigned table_id, input int unsigned row,
                                input int unsigned part);

@@ -1127,6 +1127,7 @@ module tb_esn_acl;
       "place_evict_tie": `ESN_RUN_TEST(test_place_evict_tie)
       "place_meta_bad": `ESN_RUN_TEST(test_place_meta_bad)
       "log_same_row": `ESN_RUN_TEST(test_log_same_row)
+      "log_same_row_parts": `ESN_RUN_TEST(test_log_same_row_parts)
       default: found = 0;
     endcase
   endtask
