@@ -39,11 +39,12 @@ is.
   small stride 0, with a rule in part 0 and a free column in part 1. Alone,
   the part 1 fault is logged and healed. Beside the part 0 fault it is
   neither logged nor healed, because a heal is started only by a logged
-  entry, and every key reads the whole row, so no key reports it either. By
-  reading of the RTL, the same holds for the metadata of two blocks at the
-  same index, two pieces of the action store at the same row (full build)
-  and two value-map entries, which have no test. The host learns of a hidden
-  fault only after the lower one is repaired.
+  entry. Both tests run without keys. By reading of the RTL, no key reports
+  the part 1 fault either, because every key reads the whole row, and the
+  same hiding holds for the metadata of two blocks at the same index, two
+  pieces of the action store at the same row (full build) and two value-map
+  entries, which have no test. The host learns of a hidden fault only after
+  the lower one is repaired.
 
 Timing
 ------
