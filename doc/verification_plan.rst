@@ -288,6 +288,17 @@ Tests
        stall and must then stay empty until the stall ends, after the burst
        it holds each entry at most once and every entry whose row was read
        after the pops, and ERR_OVERFLOW stays 0
+   * - log_same_row
+     - a flipped bit at the same row and column of small strides 0 and 1, in
+       a column holding a rule, with no keys: the table 4 entry alone is
+       logged again after every pop, and once table 3 also reads bad it must
+       still be logged or be counted in ERR_OVERFLOW (known failing, and not
+       run in the full build)
+   * - log_same_row_parts
+     - as log_same_row for two parts of one small stride 0 row, part 0 in a
+       column holding a rule and part 1 in a free column: part 1 alone is
+       logged and healed, and beside part 0 it must still be logged or be
+       counted (known failing; reduced build only, the full build skips it)
    * - cover_parity
      - a flipped bit in the bucket slot of a labelled /16, then an insert of
        a /8 over it must return TABLE_ERROR while the keys keep the old rule
