@@ -44,7 +44,9 @@ is.
   same hiding holds for the metadata of two blocks at the same index, two
   pieces of the action store at the same row (full build) and two value-map
   entries, which have no test. The host learns of a hidden fault only after
-  the lower one is repaired.
+  the lower one is repaired. A copy of esn_bvmem and esn_bvmem_stride whose
+  report pick starts after the table or part it reported last passed both
+  tests (seed 1), so a round-robin pick in every unit would fix it.
 
 Timing
 ------
