@@ -3,8 +3,51 @@ Known issues
 
 Each item is something that is missing, not yet right, or not yet measured,
 with its reason. The tests in ``dv/known_failing.list`` fail on the faults
-listed under Protection and Prefix engine faults below, and each stays in the
-test list until its fault is fixed.
+listed under Faults, Protection and Prefix engine faults below, and each stays
+in the test list until its fault is fixed.
+
+Faults
+------
+
+These faults of the design were found by reading the lookup path and the host
+and were then shown by a test. The RTL was frozen for a layout run, so the
+design was not changed and each test stays in the known-failing list until it
+is.
+
+* A clear of ERR_OVERFLOW in the cycle in which a drop is added does not set
+  IRQ_STATUS bit 3. The scrubber loads the drops of that cycle in place of the
+  old count, and the host sets bit 3 only when the count differs from its
+  value one cycle earlier, so a count of 1 that is cleared while one more
+  drop arrives reads 1 again with bit 3 clear and ``irq`` low. The interface
+  document asks for bit 3 whenever ERR_OVERFLOW changes to a nonzero value,
+  and the drop is counted after the clear. The unit test
+  ``host_overflow_clear_race`` races the clear against one drop and fails
+  when the clear write starts three cycles after the report. Setting bit 3
+  also in the cycle after a clear that leaves the count nonzero fixes it: a
+  copy of esn_host with that change passed the race and the rest of the host
+  unit test (seed 1).
+* A unit reports at most one error per slot, that of its lowest table and
+  lowest part (architecture document, Protection). A fault that stays bad in
+  a lower table therefore hides a fault at the same row of a higher table of
+  the same unit from the scrub for as long as it stays, and the hidden report
+  is neither logged nor counted in ERR_OVERFLOW. Only a key that reads the
+  higher table's row and a good row of the lower table reports it.
+  ``top_log_same_row`` flips one bit of the same row and column of small
+  strides 0 and 1 (tables 3 and 4) in a column that holds a rule, with no
+  keys. Alone, the table 4 fault is logged again after every pop. Beside the
+  table 3 fault it is not logged in four scrub passes, and ERR_OVERFLOW stays
+  0. ``top_log_same_row_parts`` does the same for two parts of one row of
+  small stride 0, with a rule in part 0 and a free column in part 1. Alone,
+  the part 1 fault is logged and healed. Beside the part 0 fault it is
+  neither logged nor healed, because a heal is started only by a logged
+  entry. Both tests run without keys. By reading of the RTL, no key reports
+  the part 1 fault either, because every key reads the whole row, and the
+  same hiding holds for the metadata of two blocks at the same index, two
+  pieces of the action store at the same row (full build) and two value-map
+  entries, which have no test. The host learns of a hidden fault only after
+  the lower one is repaired. A copy of esn_bvmem and esn_bvmem_stride whose
+  report pick starts after the table or part it reported last passed both
+  tests (seed 1), so a round-robin pick in every unit would fix it.
 
 Timing
 ------
@@ -470,6 +513,15 @@ Verification
 
 Style
 -----
+
+* Two RTL comments no longer match the logic they describe, and the RTL is
+  frozen, so they were left. The comment on the node compare of esn_resolve
+  says that an input wins when it beats every later input and no earlier
+  input beats it; the logic does the reverse (it must beat every earlier
+  input, and no later input may beat it), which is what gives ties to the
+  lower input as the comment concludes. The comment on the staging array of
+  esn_host names CMD_OP to SPEC_DIP_MASK_3, but CMD_TARGET is in the array
+  too.
 
 * ``esn_pfxmgr`` holds 609 lines of logic (non-blank lines that are not
   comments), just above the guide of about 600 per module. The release

@@ -1389,3 +1389,4 @@ endtask
 `include "esn_tests_repair.svh"
 `include "esn_tests_full.svh"
 `include "esn_tests_pfx.svh"
+`include "esn_tests_log.svh"
