@@ -369,7 +369,8 @@ unless given.
      - STS_POP
      - WO
      - any write removes the head of the status queue; on an empty queue it
-       does nothing
+       does nothing, also when a status is posted in the cycle in which the
+       write takes effect
    * - 0x11C
      - STS_COLUMN
      - RO
@@ -383,7 +384,8 @@ unless given.
      - ERR_POP
      - WO
      - any write removes the head of the error log; on an empty log it does
-       nothing
+       nothing, also when an entry is added in the cycle in which the write
+       takes effect
    * - 0x128
      - ERR_OVERFLOW
      - RW1C
@@ -404,6 +406,11 @@ unless given.
      - 31 column holds a committed rule, 25:16 its rule index, 15:0 its
        priority
 
+COLUMN_INFO shows the metadata of the column at the time of the read. While
+a command runs (STATUS bit 1) a read can return the entry from before or after
+any step of that command, so a consistent map is read with no command
+running.
+
 A read of an address not in the map returns 0 with SLVERR; a write to one is
 ignored with SLVERR. A write to a read-only register is ignored with OKAY.
 Writes honour WSTRB byte by byte; a write with WSTRB zero changes nothing and
@@ -422,11 +429,13 @@ The host fills the staging registers and writes CMD_PUSH. The staged command
 (CMD_OP, CMD_PRIORITY, CMD_ACTION and every SPEC register) is copied into the
 command queue, which holds two commands besides the one executing. The status
 queue holds four entries. A command that waits for status-queue room stays in
-the command queue. A push to a
-full queue is dropped: no sequence number is used, IRQ_STATUS bit 2 is set and
-nothing else changes. The staging registers keep their values, so a command
-can be pushed again. Sequence numbers count accepted pushes from 0 after reset
-and wrap at 2^16.
+the command queue. A push to a full queue is dropped: no sequence number is
+used, IRQ_STATUS bit 2 is set and nothing else changes. The queue counts as
+full for a push when STATUS bit 2 would read 1 in the cycle in which the push
+takes effect. A command dequeued on the same edge makes no room for it, so
+that push is dropped too. The staging registers keep their values, so a
+command can be pushed again. Sequence numbers count accepted pushes from 0
+after reset and wrap at 2^16.
 
 .. list-table::
    :header-rows: 1
@@ -562,7 +571,9 @@ and a command that meets another refusal gets that one.
 
 The rule's own rule-table entry is checked before EXISTS and ABSENT because
 the existence of a rule is read from that entry, and a bad entry cannot say
-whether the rule exists.
+whether the rule exists. This holds for all of opcodes 1 to 5, so a counter
+read of a rule whose entry reads bad also gets TABLE_ERROR and returns no
+counts.
 
 Four more codes belong to the repair and rebuild commands:
 
@@ -756,7 +767,8 @@ Interrupt and error log
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Bit 0 is set
 whenever a status entry is posted, bit 1 when an entry is added to the error
 log, bit 2 when a push is dropped, bit 3 when ERR_OVERFLOW changes to a
-nonzero value.
+nonzero value. When an event sets a bit in the cycle in which a write clears
+it, the bit stays set, so no event is lost to a clear.
 
 Every table entry a lookup reads carries parity. A stride or range row is read
 whole, so a key that reads a row with any bad part, or any other entry with
@@ -788,9 +800,17 @@ ERR_OVERFLOW:
   still has a different report waiting for the log. Up to ten reports can
   arrive in one cycle and the log takes one per cycle.
 
-A dropped report is not lost for good, because the next key or scrub read of
-that row reports it again. A parity error never stops or fails a command
-except TABLE_ERROR above. Table numbers:
+Two cases at one edge are left open, because a dropped report comes back:
+
+* a report that reaches a full log in the cycle in which an ERR_POP takes
+  effect is either logged or dropped and counted;
+* a report of the entry that an ERR_POP removes in that same cycle is either
+  dropped as a repeat or logged again.
+
+A drop counted in the cycle in which a write clears ERR_OVERFLOW is either
+lost or counted after the clear. A dropped report is not lost for good,
+because the next key or scrub read of that row reports it again. A parity
+error never stops or fails a command except TABLE_ERROR above. Table numbers:
 
 .. list-table::
    :header-rows: 1
@@ -1000,7 +1020,8 @@ Status codes of REPAIR_OPEN, in the order in which they are checked:
      - the table is not 0 to 22, or the part or row is outside that table
        (Part layout)
    * - REPAIR_OWED
-     - the repair is open and columns are owed
+     - the part holds a committed rule, so the repair opens with its
+       columns owed
    * - OK, MISMATCH
      - the part holds no committed rule: result of the write step
 

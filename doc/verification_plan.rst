@@ -390,6 +390,9 @@ Tests
        rebuilds the entry (REPAIR_RULE gets TABLE_ERROR too); the delete
        then leaves the other rule's prefix, and after deleting everything
        the group and value-map limits are exact
+   * - counters_bad_entry
+     - a counter read of a rule whose rule-table entry is flipped gets
+       TABLE_ERROR, and reads OK once REBUILD_RULE has rebuilt the entry
    * - rebuild_label
      - a flipped label-table entry of a shared source prefix: an insert
        taking it and a delete releasing it get TABLE_ERROR until
@@ -468,8 +471,9 @@ Tests
        with a free column in place wins over the other blocks
    * - place_one_block
      - one free column at the far end of the last block: a top rule shifts
-       63 columns; RULES_FULL for an insert and a move; a MAC block as the
-       only open block for a rule without MAC match; a MAC rule that evicts
+       63 columns; RULES_FULL for a modify and a move and MAC_FULL for a
+       modify to a MAC spec on the full table; a MAC block as the only open
+       block for a rule without MAC match; a MAC rule that evicts
    * - place_meta_bad
      - a flipped rule-index bit in the metadata of a column that the
        cheapest placement would shift: the insert goes to another block and
@@ -570,8 +574,8 @@ full_adversarial builds a set that the hashes and limits find hard:
   columns;
 * three rules outside the MAC blocks deleted and a MAC rule inserted at full
   key load, which must first evict a rule without MAC match;
-* RULES_FULL for a modify and a move, and MAC_FULL or RULES_FULL for a modify
-  to a MAC spec, on the full table;
+* RULES_FULL for a modify and a move, and MAC_FULL for a modify to a MAC
+  spec, on the full table;
 * 4,000 keys along the chains, on the crowded prefixes and on live rules
   with 75 % ``res_ready``.
 
@@ -672,7 +676,7 @@ samples ``cg_command`` and the placement and repair points.
    * - ``cg_placement``
      - ``shift_count``: shifts of an insert, modify or move that returned OK,
        from STS_PASSES (passes less one, less one more after an eviction),
-       one bin per count from 0 to 255; ``eviction``: bit 16 of STS_PASSES
+       binned as below; ``eviction``: bit 16 of STS_PASSES
    * - ``cg_repair``
      - ``repair_table``: the table kind named in CMD_TARGET by a REPAIR_OPEN
        that opened a repair (OK, REPAIR_OWED or MISMATCH): code stride, label

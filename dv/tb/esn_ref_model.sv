@@ -748,7 +748,8 @@ package esn_ref_pkg;
     // version. A deterministic outcome gives one code, and STASH_FULL,
     // MAC_FULL or RULES_FULL are added where the placement rules allow them.
     // A MAC rule is refused only when MAC rules fill every MAC-block column
-    // or no column is free.
+    // or no column is free, and then always with MAC_FULL, which is checked
+    // ahead of RULES_FULL.
     function ref_codes_t expected_codes(esn_cmd_t c);
       ref_codes_t codes;
       bit exists, needs_column, full, mac_full, mac_rule, new_prefix;
@@ -769,7 +770,7 @@ package esn_ref_pkg;
       exists = rules[c.rule].valid;
       if (rule_entry_bad[c.rule]) begin
         codes[StTableError] = 1;
-        if (c.opcode != OpCounters) return codes;
+        return codes;
       end
       if (c.opcode == OpInsert && exists) begin
         codes[StExists] = 1;
@@ -822,7 +823,7 @@ package esn_ref_pkg;
       mac_full = mac_rule && (mac_rules_held() >= NumMacCols);
       if (new_prefix) codes[StStashFull] = 1;
       if (mac_full || (mac_rule && full)) codes[StMacFull] = 1;
-      if (full) codes[StRulesFull] = 1;
+      if (full && !mac_rule) codes[StRulesFull] = 1;
       if (!full && !mac_full) codes[StOk] = 1;
       return codes;
     endfunction
@@ -1510,12 +1511,14 @@ package esn_ref_pkg;
     // The two partial counts are read at different points, so a read need
     // not count a prefix of the result stream. The reads with clear so far
     // plus this one must hold every hit of a key below index low, and some of
-    // the hits of keys from low up to high, in packets and in bytes.
+    // the hits of keys from low up to high, in packets and in bytes. The
+    // counters wrap, so every sum is taken modulo the counter width.
     function bit check_counter_read(int unsigned rule, int unsigned low, int unsigned high,
                                     logic [PktCountW-1:0] packets,
                                     logic [ByteCountW-1:0] bytes, bit clear, output string why);
       longint unsigned packets_low, bytes_low, bytes_min, bytes_max;
       longint unsigned total_packets, total_bytes;
+      longint unsigned packets_extra, bytes_extra;
       int unsigned     window[$];
       int unsigned     extra;
       packets_low = 0;
@@ -1528,17 +1531,19 @@ package esn_ref_pkg;
           window.push_back(hit_len[rule][i]);
         end
       end
-      total_packets = cleared_packets[rule] + packets;
-      total_bytes = cleared_bytes[rule] + bytes;
+      total_packets = wrap_packets(cleared_packets[rule] + packets);
+      total_bytes = wrap_bytes(cleared_bytes[rule] + bytes);
+      packets_extra = wrap_packets(total_packets - packets_low);
       why = "";
-      if (total_packets < packets_low || total_packets > packets_low + window.size()) begin
-        why = $sformatf("rule %0d reads add up to %0d packets, allowed %0d to %0d", rule,
-                        total_packets, packets_low, packets_low + window.size());
+      if (packets_extra > window.size()) begin
+        why = $sformatf("rule %0d reads add up to %0d packets modulo 2^%0d, allowed %0d to %0d",
+                        rule, total_packets, PktCountW, wrap_packets(packets_low),
+                        wrap_packets(packets_low + window.size()));
         return 0;
       end
 
       // the bytes lie between the lightest and the heaviest choice of hits
-      extra = int'(total_packets - packets_low);
+      extra = int'(packets_extra);
       window.sort();
       bytes_min = bytes_low;
       bytes_max = bytes_low;
@@ -1546,9 +1551,11 @@ package esn_ref_pkg;
         bytes_min += window[i];
         bytes_max += window[window.size() - 1 - i];
       end
-      if (total_bytes < bytes_min || total_bytes > bytes_max) begin
-        why = $sformatf("rule %0d reads add up to %0d packets and %0d bytes, allowed %0d to %0d bytes",
-                        rule, total_packets, total_bytes, bytes_min, bytes_max);
+      bytes_extra = wrap_bytes(total_bytes - bytes_min);
+      if (bytes_extra > bytes_max - bytes_min) begin
+        why = $sformatf("rule %0d reads add up to %0d packets and %0d bytes modulo 2^%0d, allowed %0d to %0d bytes",
+                        rule, total_packets, total_bytes, ByteCountW, wrap_bytes(bytes_min),
+                        wrap_bytes(bytes_max));
         return 0;
       end
       if (clear) begin
@@ -1556,6 +1563,14 @@ package esn_ref_pkg;
         cleared_bytes[rule] = total_bytes;
       end
       return 1;
+    endfunction
+
+    static function longint unsigned wrap_packets(longint unsigned value);
+      return value & ((64'd1 << PktCountW) - 1);
+    endfunction
+
+    static function longint unsigned wrap_bytes(longint unsigned value);
+      return value & ((64'd1 << ByteCountW) - 1);
     endfunction
 
   endclass

@@ -1080,8 +1080,7 @@ task automatic test_full_adversarial();
   reject(make_cmd(OpMove, rule, model.rules[rule].prio ^ 16'h1, 0, any_spec()), StRulesFull);
   c = make_cmd(OpModify, rule, model.rules[rule].prio, action_of(rule), mac_spec());
   run_cmd(c, code);
-  require(code == StMacFull || code == StRulesFull,
-          $sformatf("MAC modify on a full table gave status %0d", code));
+  require(code == StMacFull, $sformatf("MAC modify on a full table gave status %0d", code));
 
   // LOOKUPS UNDER BACKPRESSURE
   sink.ready_percent = 75;

@@ -386,8 +386,9 @@ endtask
 
 // EVERY BLOCK BUT ONE FULL
 // The only free column is at the far end of its block, so the whole block
-// shifts. Then RULES_FULL, the MAC block as the last block open to a rule
-// without MAC match, and a MAC rule that must evict.
+// shifts. Then RULES_FULL, MAC_FULL for a MAC rule on the full table, the
+// MAC block as the last block open to a rule without MAC match, and a MAC
+// rule that must evict.
 task automatic test_place_one_block();
   int unsigned open_block;
   int unsigned rule;
@@ -416,6 +417,10 @@ task automatic test_place_one_block();
   rule = full_columns[place_column(NumMacBlocks, 5)].rule;
   place_step(make_cmd(OpMove, rule, model.rules[rule].prio - 16'd1, 0, any_spec()), p, code);
   require(code == StRulesFull, $sformatf("move on a full table gave status %0d", code));
+  rule = full_columns[place_column(NumMacBlocks, 7)].rule;
+  c = make_cmd(OpModify, rule, model.rules[rule].prio, action_of(rule), dmac_port_spec(rule));
+  place_step(c, p, code);
+  require(code == StMacFull, $sformatf("MAC modify on a full table gave status %0d", code));
 
   // only a MAC block open
   place_delete(place_column(0, 0));

@@ -1071,6 +1071,33 @@ task automatic test_rebuild_rule();
   pass();
 endtask
 
+// COUNTER READ OF A BAD RULE ENTRY
+// A counter read learns from the rule's own entry whether the rule exists,
+// so with that entry bad it gets TABLE_ERROR like a delete, and reads again
+// once REBUILD_RULE has rebuilt the entry.
+task automatic test_counters_bad_entry();
+  int unsigned indices[$];
+  int unsigned rule;
+  esn_status_e code;
+
+  rep_setup();
+  rep_load_plain(8, 60, indices);
+  rule = indices[0];
+  start_traffic(KeysMixed, 600);
+  wait_keys_sent();
+
+  model.note_rule_entry_flip(rule);
+  rep_flip_rule_entry(rule, 0);
+  run_cycles(50);
+  rep_plain_cmd(make_cmd(OpCounters, rule, 0, 0, any_spec()), StTableError,
+                "counter read of a rule with a bad entry");
+  repair_cmd(rep_cmd(OpRebuildRule, rule, model.rules[rule].spec, rep_target(0, 0, 0)), code);
+  require(code == StOk, $sformatf("REBUILD_RULE returned %0d", code));
+  rep_plain_cmd(make_cmd(OpCounters, rule, 0, 0, any_spec()), StOk,
+                "counter read after the rebuild");
+  pass();
+endtask
+
 // LABEL-TABLE ENTRY
 // The label of a shared source prefix goes bad: a command that takes or
 // releases it fails with TABLE_ERROR until REBUILD_LABEL rebuilds it.
@@ -1792,6 +1819,7 @@ task automatic run_repair_test(input string name, output bit found);
     "heal_freed_column": `ESN_RUN_TEST(test_heal_freed_column)
     "log_hot_cold": `ESN_RUN_TEST(test_log_hot_cold)
     "rebuild_rule": `ESN_RUN_TEST(test_rebuild_rule)
+    "counters_bad_entry": `ESN_RUN_TEST(test_counters_bad_entry)
     "rebuild_label": `ESN_RUN_TEST(test_rebuild_label)
     "way_back_vmap": `ESN_RUN_TEST(test_way_back_vmap)
     "way_back_action": `ESN_RUN_TEST(test_way_back_action)
