@@ -761,6 +761,13 @@ reads with clear plus a final read equals the hits. The counters of a deleted
 rule keep their value until the next insert of that index, but can only be
 read while the rule exists.
 
+An insert zeroes the counters, and every hit on the inserted rule is counted
+in the new counters. A key that saw the index's earlier rule, from before
+its delete, can still be in flight when the insert runs. Its hit is counted
+in the old counters, and so zeroed, when its result was presented before the
+insert was pushed. A later result may or may not be counted in the new
+counters, and the order is free.
+
 Interrupt and error log
 -----------------------
 

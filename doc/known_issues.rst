@@ -195,9 +195,12 @@ Verification
   zeroing read back (``repair_mac``, ``repair_dip_label``, ``repair_dport``,
   ``repair_parity``, ``heal_fifth``, ``ref_count``, ``zero_released``) reach
   the memories by the reduced build's paths and do not run in the full build.
-* RULES_FULL, LABELS_FULL and GROUPS_FULL are reached at the top level only
-  in the full build, by ``full_openflow`` and ``full_adversarial``, and are
-  counted from the cover lines that these simulator runs print.
+* LABELS_FULL is reached at the top level only in the full build, by
+  ``full_adversarial``, because the 256 rules of the reduced build cannot
+  hold 512 prefixes in one field. It is counted from the cover lines that
+  this simulator run prints. RULES_FULL is also reached in the reduced build
+  by ``place_one_block``, and GROUPS_FULL by ``rejects`` and
+  ``rebuild_rule``.
 * Line and branch coverage leaves out the tests on the full-size file list,
   because they run in the simulator only. The figure comes from the unit
   tests and the reduced build, which reach the same source lines.
@@ -238,7 +241,22 @@ Verification
   its placement predictor have no case for them. They have run in the
   simulator only (``update_s1`` and ``update_place_full``).
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
-  unit test, from counts preloaded into the counter macro models.
+  unit test, from counts preloaded into the counter macro models. The
+  reference model takes its counter sums modulo these widths, which only
+  its own ``ref_model`` case exercises, because no top-level test comes near
+  the wrap.
+* A hit on a deleted rule whose result is presented after an insert of the
+  same index was pushed may or may not be counted in the new counters
+  (interface document, Counters). The model accepts both, so for these hits
+  a counter read only bounds the count. No test aims at this case.
+* Several same-cycle outcomes of the interface document have no test that
+  meets them at the exact cycle: a push to a full command queue in the cycle
+  of a dequeue, a pop of an empty status queue or error log in the cycle of
+  a post, an interrupt event in the cycle of its IRQ_STATUS clear, and a log
+  drop in the cycle of an ERR_OVERFLOW clear. The first two follow from the
+  queue assertions of the host and scrub checkers, which allow a push only
+  into a queue that is not full and a pop only from one that is not empty.
+  That an event wins over its clear is not checked anywhere.
 * ``cuckoo_chain`` and ``cuckoo_bound`` build their buckets from the
   placement and search order of the architecture document (bucket with more
   free slots, breadth-first search of 18 nodes). The interface document alone

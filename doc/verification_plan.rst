@@ -121,8 +121,9 @@ whose metadata a test has flipped are passed over.
 
 The model was checked on its own by ``ref_model``, which runs hand-worked
 cases for every BAD_SPEC variant, the match of prefixes, port ranges and
-masked fields, priority ties, versions, the status order, the value-map, group and placement limits
-and the counter windows.
+masked fields, priority ties, versions, the status order, the value-map,
+group and placement limits, the counter windows across a delete and insert of
+one index, and counter wrap.
 
 Scoreboard
 ----------
@@ -182,8 +183,11 @@ happened in the cycle ending at *c*.
   hit of a result taken before staging started and only hits of keys
   accepted before the status was popped. Bytes must lie between the lightest
   and the heaviest choice of that many hits, because the two partial counts
-  are read at different points. counters_hot also checks that the reads with
-  clear and a final read add up to the hits exactly.
+  are read at different points. A hit on the index's rule from before its
+  delete, with a result taken after the insert's staging started, may or
+  may not be in the sum. The sums are taken modulo the counter widths.
+  counters_hot also checks that the reads with clear and a final read add up
+  to the hits exactly.
 * At the end every accepted key must have a result within 20,000 cycles.
 
 Tests

@@ -552,9 +552,16 @@ package esn_ref_pkg;
     // the sum of the reads with clear since then
     longint unsigned cleared_packets[NumRules];
     longint unsigned cleared_bytes[NumRules];
-    int unsigned     count_epoch[NumRules];
+    int unsigned     count_epoch[NumRules];  // results taken when the last insert was pushed
+    int unsigned     count_version[NumRules];  // first version after the last insert
     int unsigned     hit_key[NumRules][$];
     int unsigned     hit_len[NumRules][$];
+
+    // Hits of keys that may have seen the index's rule from before its
+    // delete, with results taken after the next insert was pushed. The new
+    // counters may or may not hold them.
+    int unsigned     maybe_key[NumRules][$];
+    int unsigned     maybe_len[NumRules][$];
 
     // placement-dependent outcomes seen
     int unsigned placement_rejects;
@@ -593,6 +600,9 @@ package esn_ref_pkg;
         cleared_packets[i] = 0;
         cleared_bytes[i] = 0;
         count_epoch[i] = 0;
+        count_version[i] = 0;
+        maybe_key[i].delete();
+        maybe_len[i].delete();
         hit_key[i].delete();
         hit_len[i].delete();
       end
@@ -831,7 +841,11 @@ package esn_ref_pkg;
     // APPLY
     // Called with the status the design posted, once it is known to be
     // acceptable. Anything but OK leaves the rule set as it was.
-    function void apply(esn_cmd_t c, esn_status_e code, int unsigned push_key_index);
+    // push_key_index is the count of keys accepted when the command's push
+    // started, and push_result_index the count of results taken then (-1
+    // for the same number).
+    function void apply(esn_cmd_t c, esn_status_e code, int unsigned push_key_index,
+                        int push_result_index = -1);
       ref_rule_t old;
       int        index;
       index = -1;
@@ -855,11 +869,7 @@ package esn_ref_pkg;
             rules[c.rule] = '{valid: 1'b1, prio: c.prio, action: c.action, spec: c.spec};
             cleared_packets[c.rule] = 0;
             cleared_bytes[c.rule] = 0;
-            count_epoch[c.rule] = push_key_index;
-            while (hit_key[c.rule].size() > 0 && hit_key[c.rule][0] < push_key_index) begin
-              void'(hit_key[c.rule].pop_front());
-              void'(hit_len[c.rule].pop_front());
-            end
+            restart_counts(c.rule, (push_result_index >= 0) ? push_result_index : push_key_index);
           end
           OpModify: begin
             index = c.rule;
@@ -1502,8 +1512,42 @@ package esn_ref_pkg;
     endfunction
 
     // COUNTERS
-    function void count_hit(int unsigned rule, int unsigned key_index, int unsigned pkt_len);
+    // Restarts the counts at an insert. Every hit recorded so far was on the
+    // earlier rule. One whose result was taken before the insert's push went
+    // into the old counters, and the new counters may or may not hold a later
+    // one.
+    function void restart_counts(int unsigned rule, int unsigned epoch);
+      int unsigned kept_key[$];
+      int unsigned kept_len[$];
+      foreach (maybe_key[rule][i])
+        if (maybe_key[rule][i] >= epoch) begin
+          kept_key.push_back(maybe_key[rule][i]);
+          kept_len.push_back(maybe_len[rule][i]);
+        end
+      foreach (hit_key[rule][i])
+        if (hit_key[rule][i] >= epoch) begin
+          kept_key.push_back(hit_key[rule][i]);
+          kept_len.push_back(hit_len[rule][i]);
+        end
+      maybe_key[rule] = kept_key;
+      maybe_len[rule] = kept_len;
+      hit_key[rule].delete();
+      hit_len[rule].delete();
+      count_epoch[rule] = epoch;
+      count_version[rule] = version + 1;
+    endfunction
+
+    // low_version is the first version the key may have seen. A key that
+    // may have seen the rule from before the last insert's delete gives a
+    // hit the new counters may or may not hold.
+    function void count_hit(int unsigned rule, int unsigned key_index, int unsigned pkt_len,
+                            int unsigned low_version = 32'hFFFF_FFFF);
       if (key_index < count_epoch[rule]) return;
+      if (low_version < count_version[rule] && rule_at(rule, low_version).valid) begin
+        maybe_key[rule].push_back(key_index);
+        maybe_len[rule].push_back(pkt_len);
+        return;
+      end
       hit_key[rule].push_back(key_index);
       hit_len[rule].push_back(pkt_len);
     endfunction
@@ -1531,6 +1575,7 @@ package esn_ref_pkg;
           window.push_back(hit_len[rule][i]);
         end
       end
+      foreach (maybe_key[rule][i]) if (maybe_key[rule][i] < high) window.push_back(maybe_len[rule][i]);
       total_packets = wrap_packets(cleared_packets[rule] + packets);
       total_bytes = wrap_bytes(cleared_bytes[rule] + bytes);
       packets_extra = wrap_packets(total_packets - packets_low);

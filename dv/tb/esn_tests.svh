@@ -87,6 +87,7 @@ task automatic test_ref_model();
   ref_result_t r;
   string       why;
   int unsigned limit;
+  int unsigned version_before;
 
   model.reset();
   model.default_action = 32'hDEF0_0001;
@@ -325,6 +326,28 @@ task automatic test_ref_model();
   model.count_hit(2, 8, 50);
   model.count_hit(2, 11, 60);
   require(model.check_counter_read(2, 12, 12, 36'd1, 48'd60, 0, why), {"read after insert: ", why});
+
+  // a hit on the earlier rule whose result follows the next insert's push
+  // may or may not be counted by the new rule
+  version_before = model.version;
+  model.apply(make_cmd(OpDelete, 2, 0, 0, any_spec()), StOk, 0);
+  model.apply(make_cmd(OpInsert, 2, 0, 0, any_spec()), StOk, 20, 14);
+  model.count_hit(2, 12, 90, version_before);
+  model.count_hit(2, 15, 80, version_before);
+  model.count_hit(2, 21, 40);
+  require(model.check_counter_read(2, 22, 22, 36'd1, 48'd40, 0, why),
+          {"read without the earlier rule's hit: ", why});
+  require(model.check_counter_read(2, 22, 22, 36'd2, 48'd120, 0, why),
+          {"read with the earlier rule's hit: ", why});
+  require(!model.check_counter_read(2, 22, 22, 36'd2, 48'd130, 0, why),
+          "hit taken before the insert's push counted by the new rule");
+  require(!model.check_counter_read(2, 22, 22, 36'd0, 48'd0, 0, why), "lost hit of the new rule accepted");
+
+  // the sums wrap at the counter widths
+  model.cleared_packets[2] = (64'd1 << PktCountW) - 1;
+  model.cleared_bytes[2] = (64'd1 << ByteCountW) - 40;
+  require(model.check_counter_read(2, 22, 22, 36'd2, 48'd80, 0, why), {"wrapped read: ", why});
+  require(!model.check_counter_read(2, 22, 22, 36'd1, 48'd80, 0, why), "wrapped read one packet short");
 
   model.reset();
   $display("TEST PASSED");

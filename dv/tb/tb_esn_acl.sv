@@ -564,7 +564,7 @@ module tb_esn_acl;
                        key_text(obs.flight.key), result_text(seen), expected_text));
       end
       if (obs.hit && !obs.error) begin
-        model.count_hit(obs.rule, obs.flight.index, obs.flight.key.pkt_len);
+        model.count_hit(obs.rule, obs.flight.index, obs.flight.key.pkt_len, obs.flight.low);
         rule_hits[obs.rule]++;
         rule_bytes[obs.rule] += obs.flight.key.pkt_len;
         sample_fields(model.rule_at(obs.rule, obs.flight.high).spec);
@@ -665,7 +665,7 @@ module tb_esn_acl;
   // be one that the model allows before it applies the command. passes is
   // the STS_PASSES word of the status, or -1 when it was not read.
   function automatic void check_status(input esn_cmd_t cmd, input esn_sts_t sts, input int unsigned push_key,
-                                       input longint passes = -1);
+                                       input longint passes = -1, input int push_result = -1);
     ref_codes_t allowed;
     bit         checked;
     string      why;
@@ -684,7 +684,7 @@ module tb_esn_acl;
       if (checked) passes_checked++;
       else passes_open++;
     end
-    model.apply(cmd, sts.code, push_key);
+    model.apply(cmd, sts.code, push_key, push_result);
     code_count[sts.code[4:0]]++;
     last_code = sts.code;
     last_status_cycle = cycle;
@@ -706,7 +706,7 @@ module tb_esn_acl;
     push_key = cmd_push_key.pop_front();
     push_result = cmd_push_result.pop_front();
     last_duration = cycle - cmd_push_cycle.pop_front();
-    check_status(cmd, sts, push_key, passes);
+    check_status(cmd, sts, push_key, passes, int'(push_result));
     if (sts.code == StOk && cmd.opcode == OpCounters)
       counter_reads.push_back('{cmd.rule, push_result, seen_keys, sts.packets, sts.bytes, cmd.clear});
   endtask
