@@ -755,6 +755,11 @@ broken copy, outside the repository, and failed there:
      - the same, with the case's own check of the prediction left out
      - column 22 of the MAC block reading another rule than the model's
        map after the same-priority modify
+   * - place_one_block
+     - a copy of the testbench whose status check takes every MAC_FULL as
+       RULES_FULL
+     - status 6 for the MAC modify on the full table, where only MAC_FULL is
+       allowed
 
 cuckoo_chain was run once with its two-move phase expecting three moves
 and failed there.
@@ -888,6 +893,9 @@ the repository, and failed there:
    * - heal_fifth
      - a copy of the test whose model heals the fifth part as well
      - a key of the fifth part's row flagged where that model wants none
+   * - counters_bad_entry
+     - a copy of the test that leaves out the flip of the rule-table entry
+     - OK for the counter read where the model wants TABLE_ERROR
    * - cuckoo_chain
      - mutant m034 of the mutant table (prefix manager, acquire test
        inverted)
