@@ -125,8 +125,9 @@ whose metadata a test has flipped are passed over.
 
 The model was checked on its own by ``ref_model``, which runs hand-worked
 cases for every BAD_SPEC variant, the match of prefixes, port ranges and
-masked fields, priority ties, versions, the status order, the value-map, group and placement limits
-and the counter windows.
+masked fields, priority ties, versions, the status order, the value-map,
+group and placement limits, the counter windows across a delete and insert of
+one index, and counter wrap.
 
 Scoreboard
 ----------
@@ -186,8 +187,11 @@ happened in the cycle ending at *c*.
   hit of a result taken before staging started and only hits of keys
   accepted before the status was popped. Bytes must lie between the lightest
   and the heaviest choice of that many hits, because the two partial counts
-  are read at different points. counters_hot also checks that the reads with
-  clear and a final read add up to the hits exactly.
+  are read at different points. A hit on the index's rule from before its
+  delete, with a result taken after the insert's staging started, may or
+  may not be in the sum. The sums are taken modulo the counter widths.
+  counters_hot also checks that the reads with clear and a final read add up
+  to the hits exactly.
 * At the end every accepted key must have a result within 20,000 cycles.
 
 Tests
@@ -405,6 +409,9 @@ Tests
        rebuilds the entry (REPAIR_RULE gets TABLE_ERROR too); the delete
        then leaves the other rule's prefix, and after deleting everything
        the group and value-map limits are exact
+   * - counters_bad_entry
+     - a counter read of a rule whose rule-table entry is flipped gets
+       TABLE_ERROR, and reads OK once REBUILD_RULE has rebuilt the entry
    * - rebuild_label
      - a flipped label-table entry of a shared source prefix: an insert
        taking it and a delete releasing it get TABLE_ERROR until
@@ -483,8 +490,9 @@ Tests
        with a free column in place wins over the other blocks
    * - place_one_block
      - one free column at the far end of the last block: a top rule shifts
-       63 columns; RULES_FULL for an insert and a move; a MAC block as the
-       only open block for a rule without MAC match; a MAC rule that evicts
+       63 columns; RULES_FULL for a modify and a move and MAC_FULL for a
+       modify to a MAC spec on the full table; a MAC block as the only open
+       block for a rule without MAC match; a MAC rule that evicts
    * - place_meta_bad
      - a flipped rule-index bit in the metadata of a column that the
        cheapest placement would shift: the insert goes to another block and
@@ -586,8 +594,8 @@ full_adversarial builds a set that the hashes and limits find hard:
   columns;
 * three rules outside the MAC blocks deleted and a MAC rule inserted at full
   key load, which must first evict a rule without MAC match;
-* RULES_FULL for a modify and a move, and MAC_FULL or RULES_FULL for a modify
-  to a MAC spec, on the full table;
+* RULES_FULL for a modify and a move, and MAC_FULL for a modify to a MAC
+  spec, on the full table;
 * 4,000 keys along the chains, on the crowded prefixes and on live rules
   with 75 % ``res_ready``.
 
@@ -688,7 +696,7 @@ samples ``cg_command`` and the placement and repair points.
    * - ``cg_placement``
      - ``shift_count``: shifts of an insert, modify or move that returned OK,
        from STS_PASSES (passes less one, less one more after an eviction),
-       one bin per count from 0 to 255; ``eviction``: bit 16 of STS_PASSES
+       binned as below; ``eviction``: bit 16 of STS_PASSES
    * - ``cg_repair``
      - ``repair_table``: the table kind named in CMD_TARGET by a REPAIR_OPEN
        that opened a repair (OK, REPAIR_OWED or MISMATCH): code stride, label
@@ -763,6 +771,11 @@ broken copy, outside the repository, and failed there:
      - the same, with the case's own check of the prediction left out
      - column 22 of the MAC block reading another rule than the model's
        map after the same-priority modify
+   * - place_one_block
+     - a copy of the testbench whose status check takes every MAC_FULL as
+       RULES_FULL
+     - status 6 for the MAC modify on the full table, where only MAC_FULL is
+       allowed
 
 cuckoo_chain was run once with its two-move phase expecting three moves
 and failed there.
@@ -896,6 +909,9 @@ the repository, and failed there:
    * - heal_fifth
      - a copy of the test whose model heals the fifth part as well
      - a key of the fifth part's row flagged where that model wants none
+   * - counters_bad_entry
+     - a copy of the test that leaves out the flip of the rule-table entry
+     - OK for the counter read where the model wants TABLE_ERROR
    * - cuckoo_chain
      - mutant m034 of the mutant table (prefix manager, acquire test
        inverted)

@@ -552,9 +552,16 @@ package esn_ref_pkg;
     // the sum of the reads with clear since then
     longint unsigned cleared_packets[NumRules];
     longint unsigned cleared_bytes[NumRules];
-    int unsigned     count_epoch[NumRules];
+    int unsigned     count_epoch[NumRules];  // results taken when the last insert was pushed
+    int unsigned     count_version[NumRules];  // first version after the last insert
     int unsigned     hit_key[NumRules][$];
     int unsigned     hit_len[NumRules][$];
+
+    // Hits of keys that may have seen the index's rule from before its
+    // delete, with results taken after the next insert was pushed. The new
+    // counters may or may not hold them.
+    int unsigned     maybe_key[NumRules][$];
+    int unsigned     maybe_len[NumRules][$];
 
     // placement-dependent outcomes seen
     int unsigned placement_rejects;
@@ -593,6 +600,9 @@ package esn_ref_pkg;
         cleared_packets[i] = 0;
         cleared_bytes[i] = 0;
         count_epoch[i] = 0;
+        count_version[i] = 0;
+        maybe_key[i].delete();
+        maybe_len[i].delete();
         hit_key[i].delete();
         hit_len[i].delete();
       end
@@ -748,7 +758,8 @@ package esn_ref_pkg;
     // version. A deterministic outcome gives one code, and STASH_FULL,
     // MAC_FULL or RULES_FULL are added where the placement rules allow them.
     // A MAC rule is refused only when MAC rules fill every MAC-block column
-    // or no column is free.
+    // or no column is free, and then always with MAC_FULL, which is checked
+    // ahead of RULES_FULL.
     function ref_codes_t expected_codes(esn_cmd_t c);
       ref_codes_t codes;
       bit exists, needs_column, full, mac_full, mac_rule, new_prefix;
@@ -769,7 +780,7 @@ package esn_ref_pkg;
       exists = rules[c.rule].valid;
       if (rule_entry_bad[c.rule]) begin
         codes[StTableError] = 1;
-        if (c.opcode != OpCounters) return codes;
+        return codes;
       end
       if (c.opcode == OpInsert && exists) begin
         codes[StExists] = 1;
@@ -822,7 +833,7 @@ package esn_ref_pkg;
       mac_full = mac_rule && (mac_rules_held() >= NumMacCols);
       if (new_prefix) codes[StStashFull] = 1;
       if (mac_full || (mac_rule && full)) codes[StMacFull] = 1;
-      if (full) codes[StRulesFull] = 1;
+      if (full && !mac_rule) codes[StRulesFull] = 1;
       if (!full && !mac_full) codes[StOk] = 1;
       return codes;
     endfunction
@@ -830,7 +841,11 @@ package esn_ref_pkg;
     // APPLY
     // Called with the status the design posted, once it is known to be
     // acceptable. Anything but OK leaves the rule set as it was.
-    function void apply(esn_cmd_t c, esn_status_e code, int unsigned push_key_index);
+    // push_key_index is the count of keys accepted when the command's push
+    // started, and push_result_index the count of results taken then (-1
+    // for the same number).
+    function void apply(esn_cmd_t c, esn_status_e code, int unsigned push_key_index,
+                        int push_result_index = -1);
       ref_rule_t old;
       int        index;
       index = -1;
@@ -854,11 +869,7 @@ package esn_ref_pkg;
             rules[c.rule] = '{valid: 1'b1, prio: c.prio, action: c.action, spec: c.spec};
             cleared_packets[c.rule] = 0;
             cleared_bytes[c.rule] = 0;
-            count_epoch[c.rule] = push_key_index;
-            while (hit_key[c.rule].size() > 0 && hit_key[c.rule][0] < push_key_index) begin
-              void'(hit_key[c.rule].pop_front());
-              void'(hit_len[c.rule].pop_front());
-            end
+            restart_counts(c.rule, (push_result_index >= 0) ? push_result_index : push_key_index);
           end
           OpModify: begin
             index = c.rule;
@@ -1501,8 +1512,42 @@ package esn_ref_pkg;
     endfunction
 
     // COUNTERS
-    function void count_hit(int unsigned rule, int unsigned key_index, int unsigned pkt_len);
+    // Restarts the counts at an insert. Every hit recorded so far was on the
+    // earlier rule. One whose result was taken before the insert's push went
+    // into the old counters, and the new counters may or may not hold a later
+    // one.
+    function void restart_counts(int unsigned rule, int unsigned epoch);
+      int unsigned kept_key[$];
+      int unsigned kept_len[$];
+      foreach (maybe_key[rule][i])
+        if (maybe_key[rule][i] >= epoch) begin
+          kept_key.push_back(maybe_key[rule][i]);
+          kept_len.push_back(maybe_len[rule][i]);
+        end
+      foreach (hit_key[rule][i])
+        if (hit_key[rule][i] >= epoch) begin
+          kept_key.push_back(hit_key[rule][i]);
+          kept_len.push_back(hit_len[rule][i]);
+        end
+      maybe_key[rule] = kept_key;
+      maybe_len[rule] = kept_len;
+      hit_key[rule].delete();
+      hit_len[rule].delete();
+      count_epoch[rule] = epoch;
+      count_version[rule] = version + 1;
+    endfunction
+
+    // low_version is the first version the key may have seen. A key that
+    // may have seen the rule from before the last insert's delete gives a
+    // hit the new counters may or may not hold.
+    function void count_hit(int unsigned rule, int unsigned key_index, int unsigned pkt_len,
+                            int unsigned low_version = 32'hFFFF_FFFF);
       if (key_index < count_epoch[rule]) return;
+      if (low_version < count_version[rule] && rule_at(rule, low_version).valid) begin
+        maybe_key[rule].push_back(key_index);
+        maybe_len[rule].push_back(pkt_len);
+        return;
+      end
       hit_key[rule].push_back(key_index);
       hit_len[rule].push_back(pkt_len);
     endfunction
@@ -1510,12 +1555,14 @@ package esn_ref_pkg;
     // The two partial counts are read at different points, so a read need
     // not count a prefix of the result stream. The reads with clear so far
     // plus this one must hold every hit of a key below index low, and some of
-    // the hits of keys from low up to high, in packets and in bytes.
+    // the hits of keys from low up to high, in packets and in bytes. The
+    // counters wrap, so every sum is taken modulo the counter width.
     function bit check_counter_read(int unsigned rule, int unsigned low, int unsigned high,
                                     logic [PktCountW-1:0] packets,
                                     logic [ByteCountW-1:0] bytes, bit clear, output string why);
       longint unsigned packets_low, bytes_low, bytes_min, bytes_max;
       longint unsigned total_packets, total_bytes;
+      longint unsigned packets_extra, bytes_extra;
       int unsigned     window[$];
       int unsigned     extra;
       packets_low = 0;
@@ -1528,17 +1575,20 @@ package esn_ref_pkg;
           window.push_back(hit_len[rule][i]);
         end
       end
-      total_packets = cleared_packets[rule] + packets;
-      total_bytes = cleared_bytes[rule] + bytes;
+      foreach (maybe_key[rule][i]) if (maybe_key[rule][i] < high) window.push_back(maybe_len[rule][i]);
+      total_packets = wrap_packets(cleared_packets[rule] + packets);
+      total_bytes = wrap_bytes(cleared_bytes[rule] + bytes);
+      packets_extra = wrap_packets(total_packets - packets_low);
       why = "";
-      if (total_packets < packets_low || total_packets > packets_low + window.size()) begin
-        why = $sformatf("rule %0d reads add up to %0d packets, allowed %0d to %0d", rule,
-                        total_packets, packets_low, packets_low + window.size());
+      if (packets_extra > window.size()) begin
+        why = $sformatf("rule %0d reads add up to %0d packets modulo 2^%0d, allowed %0d to %0d",
+                        rule, total_packets, PktCountW, wrap_packets(packets_low),
+                        wrap_packets(packets_low + window.size()));
         return 0;
       end
 
       // the bytes lie between the lightest and the heaviest choice of hits
-      extra = int'(total_packets - packets_low);
+      extra = int'(packets_extra);
       window.sort();
       bytes_min = bytes_low;
       bytes_max = bytes_low;
@@ -1546,9 +1596,11 @@ package esn_ref_pkg;
         bytes_min += window[i];
         bytes_max += window[window.size() - 1 - i];
       end
-      if (total_bytes < bytes_min || total_bytes > bytes_max) begin
-        why = $sformatf("rule %0d reads add up to %0d packets and %0d bytes, allowed %0d to %0d bytes",
-                        rule, total_packets, total_bytes, bytes_min, bytes_max);
+      bytes_extra = wrap_bytes(total_bytes - bytes_min);
+      if (bytes_extra > bytes_max - bytes_min) begin
+        why = $sformatf("rule %0d reads add up to %0d packets and %0d bytes modulo 2^%0d, allowed %0d to %0d bytes",
+                        rule, total_packets, total_bytes, ByteCountW, wrap_bytes(bytes_min),
+                        wrap_bytes(bytes_max));
         return 0;
       end
       if (clear) begin
@@ -1556,6 +1608,14 @@ package esn_ref_pkg;
         cleared_bytes[rule] = total_bytes;
       end
       return 1;
+    endfunction
+
+    static function longint unsigned wrap_packets(longint unsigned value);
+      return value & ((64'd1 << PktCountW) - 1);
+    endfunction
+
+    static function longint unsigned wrap_bytes(longint unsigned value);
+      return value & ((64'd1 << ByteCountW) - 1);
     endfunction
 
   endclass
