@@ -756,24 +756,7 @@ module tb_esn_bvmem;
   endfunction
 
   task automatic write_column(input int column, input tb_rule_t rule);
-    esn_pass_t pass;
-    pass = '0;
-    pass.mode = PassWrite;
-    pass.column = ColW'(column);
-    pass.source = ColW'(rand32());
-    pass.eth_code = rule.eth_code;
-    pass.eth_any = rule.eth_any;
-    pass.proto_code = rule.proto_code;
-    pass.proto_any = rule.proto_any;
-    pass.small_value = rule.small_value;
-    pass.small_mask = rule.small_mask;
-    pass.mac_value = rule.mac_value;
-    pass.mac_mask = rule.mac_mask;
-    pass.sport_lo = rule.sport_lo;
-    pass.sport_hi = rule.sport_hi;
-    pass.dport_lo = rule.dport_lo;
-    pass.dport_hi = rule.dport_hi;
-    run_pass(pass, rule.sip_cover, rule.dip_cover, rule);
+    run_pass(rule_pass(column, rule), rule.sip_cover, rule.dip_cover, rule);
   endtask
 
   // copy mode ignores every descriptor field but the columns
