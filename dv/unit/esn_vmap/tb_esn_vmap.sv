@@ -204,57 +204,29 @@ module tb_esn_vmap;
     query_valid = 1'b1;
   endtask
 
+  // A hit gives the entry's code, a miss the first free entry if any.
+  task automatic check_answer(input string query, input int unsigned hit, input int unsigned free,
+                              input int unsigned entries, input logic answer_hit,
+                              input logic answer_room, input int unsigned answer_code);
+    if (hit < entries) begin
+      if (!answer_hit || (answer_code != hit)) begin
+        fail($sformatf("%s: hit %0b code %0d, expected hit code %0d", query, answer_hit, answer_code,
+                       hit));
+      end
+    end else if (answer_hit || (answer_room != (free < entries)) ||
+                 ((free < entries) && (answer_code != free))) begin
+      fail($sformatf("%s: hit %0b room %0b code %0d, expected free %0d", query, answer_hit, answer_room,
+                     answer_code, free));
+    end
+  endtask
+
   task automatic check_query();
-    int unsigned hit;
-    int unsigned free;
     if (!query_valid) return;
-    hit  = query_eth_hit;
-    free = query_eth_free;
     checks++;
-    if (hit < NumEthEntries) begin
-      if (!eth_sts.hit || (eth_sts.code != EthCodeW'(hit))) begin
-        fail($sformatf(
-             "eth query %h: hit %0b code %0d, expected hit code %0d",
-             query_eth_value,
-             eth_sts.hit,
-             eth_sts.code,
-             hit
-             ));
-      end
-    end else if (eth_sts.hit || (eth_sts.room != (free < NumEthEntries)) ||
-                 ((free < NumEthEntries) && (eth_sts.code != EthCodeW'(free)))) begin
-      fail($sformatf(
-           "eth query %h: hit %0b room %0b code %0d, expected free %0d",
-           query_eth_value,
-           eth_sts.hit,
-           eth_sts.room,
-           eth_sts.code,
-           free
-           ));
-    end
-    hit  = query_proto_hit;
-    free = query_proto_free;
-    if (hit < NumProtoEntries) begin
-      if (!proto_sts.hit || (proto_sts.code != ProtoCodeW'(hit))) begin
-        fail($sformatf(
-             "proto query %h: hit %0b code %0d, expected hit code %0d",
-             query_proto_value,
-             proto_sts.hit,
-             proto_sts.code,
-             hit
-             ));
-      end
-    end else if (proto_sts.hit || (proto_sts.room != (free < NumProtoEntries)) ||
-                 ((free < NumProtoEntries) && (proto_sts.code != ProtoCodeW'(free)))) begin
-      fail($sformatf(
-           "proto query %h: hit %0b room %0b code %0d, expected free %0d",
-           query_proto_value,
-           proto_sts.hit,
-           proto_sts.room,
-           proto_sts.code,
-           free
-           ));
-    end
+    check_answer($sformatf("eth query %h", query_eth_value), query_eth_hit, query_eth_free,
+                 NumEthEntries, eth_sts.hit, eth_sts.room, eth_sts.code);
+    check_answer($sformatf("proto query %h", query_proto_value), query_proto_hit, query_proto_free,
+                 NumProtoEntries, proto_sts.hit, proto_sts.room, proto_sts.code);
   endtask
 
   // STIMULUS
