@@ -262,6 +262,33 @@ function automatic esn_key_t rep_key_for(input int unsigned other_percent);
   return k;
 endfunction
 
+// Thirty plain rules, and traffic of which half the keys match the rule of
+// highest priority.
+task automatic rep_start_on_top_rule(output int unsigned rule, output logic [PrioW-1:0] top);
+  int unsigned indices[$];
+  esn_key_t    k;
+
+  rep_setup();
+  keys.gap_percent = 20;
+  rep_load_plain(30, 60, indices);
+  sync_columns();
+  rule = indices[0];
+  top = 0;
+  /* verilator unroll_disable */
+  foreach (indices[i])
+    if (model.rules[indices[i]].prio > top) begin
+      top = model.rules[indices[i]].prio;
+      rule = indices[i];
+    end
+  for (int i = 0; i < 3000; i++) begin
+    k = chance(50) ? gen.key_for_spec(model.rules[rule].spec) : rep_key_for(30);
+    key_list.push_back(k);
+  end
+  start_traffic(KeysList);
+  run_cycles(300);
+  require(error_results == 0, "res_error before any flip");
+endtask
+
 // COMMANDS
 function automatic logic [31:0] rep_target_word(input esn_target_t t);
   return {2'b0, t.table_id, 3'b0, t.part, 4'b0, t.row};
@@ -1232,7 +1259,6 @@ endtask
 // zeroed by the next idle slot after its report, so once the log is read
 // nothing reports again.
 task automatic test_way_back_action();
-  int unsigned indices[$];
   int unsigned rule;
   int          column;
   int          first_column;
@@ -1240,27 +1266,8 @@ task automatic test_way_back_action();
   logic [PrioW-1:0] top;
   logic [31:0] entries[$];
   logic [31:0] none[$];
-  esn_key_t    k;
 
-  rep_setup();
-  keys.gap_percent = 20;
-  rep_load_plain(30, 60, indices);
-  sync_columns();
-  rule = indices[0];
-  top = 0;
-  /* verilator unroll_disable */
-  foreach (indices[i])
-    if (model.rules[indices[i]].prio > top) begin
-      top = model.rules[indices[i]].prio;
-      rule = indices[i];
-    end
-  for (int i = 0; i < 3000; i++) begin
-    k = chance(50) ? gen.key_for_spec(model.rules[rule].spec) : rep_key_for(30);
-    key_list.push_back(k);
-  end
-  start_traffic(KeysList);
-  run_cycles(300);
-  require(error_results == 0, "res_error before any flip");
+  rep_start_on_top_rule(rule, top);
 
   column = model.column_of(rule);
   first_column = column;
@@ -1479,7 +1486,6 @@ endtask
 // to a column with fresh metadata, the old entry is zeroed after its report,
 // and nothing reports again.
 task automatic test_way_back_meta();
-  int unsigned      indices[$];
   int unsigned      rule;
   int               column;
   int unsigned      bit_index;
@@ -1487,27 +1493,8 @@ task automatic test_way_back_meta();
   logic [31:0]      value;
   logic [31:0]      entries[$];
   logic [31:0]      none[$];
-  esn_key_t         k;
 
-  rep_setup();
-  keys.gap_percent = 20;
-  rep_load_plain(30, 60, indices);
-  sync_columns();
-  rule = indices[0];
-  top = 0;
-  /* verilator unroll_disable */
-  foreach (indices[i])
-    if (model.rules[indices[i]].prio > top) begin
-      top = model.rules[indices[i]].prio;
-      rule = indices[i];
-    end
-  for (int i = 0; i < 3000; i++) begin
-    k = chance(50) ? gen.key_for_spec(model.rules[rule].spec) : rep_key_for(30);
-    key_list.push_back(k);
-  end
-  start_traffic(KeysList);
-  run_cycles(300);
-  require(error_results == 0, "res_error before any flip");
+  rep_start_on_top_rule(rule, top);
 
   column = model.column_of(rule);
   bit_index = $urandom_range(RuleW - 1, 0);
