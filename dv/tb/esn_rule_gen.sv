@@ -197,12 +197,7 @@ package esn_rule_gen_pkg;
     function void new_pools(int unsigned count);
       logic [AddrW-1:0] value, mask;
       bit seen[string];
-      sip_pool_value.delete();
-      sip_pool_mask.delete();
-      sip_pool_ipv6.delete();
-      dip_pool_value.delete();
-      dip_pool_mask.delete();
-      dip_pool_ipv6.delete();
+      drop_pools();
       for (int field = 0; field < 2; field++) begin
         int unsigned tries;
         seen.delete();
