@@ -8,7 +8,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from run_tests import ListError, check_pass, fill, parse_tests, run_command  # noqa: E402
+from run_tests import ListError, check_pass, fill, parse_tests, read_lines, run_command  # noqa: E402
 from draw import read_table  # noqa: E402
 
 SKIP_NAMES = {".git", "build", "obj_dir", "__pycache__"}
@@ -72,10 +72,7 @@ def read_waivers(path, rows):
     ids = {row["id"] for row in rows}
     if not Path(path).is_file():
         sys.exit(f"mutants: no waiver list {path}")
-    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
+    for number, line in read_lines(path):
         fields = line.split(None, 1)
         if len(fields) < 2:
             sys.exit(f"mutants: {path}:{number}: expected a row id and a reason")
@@ -92,10 +89,7 @@ def read_equivalents(path, rows):
     ids = {row["id"] for row in rows}
     if not Path(path).is_file():
         sys.exit(f"mutants: no equivalence list {path}")
-    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
+    for number, line in read_lines(path):
         fields = line.split(None, 2)
         if len(fields) < 3:
             sys.exit(f"mutants: {path}:{number}: expected a row id, a proof job and a reason")
