@@ -77,6 +77,25 @@ function automatic void random_indices(input int unsigned count, output int unsi
   end
 endfunction
 
+// Start-up, then count rules of the generator's shape at random indices
+// and priorities.
+task automatic start_openflow(input int unsigned count, output int unsigned indices[$]);
+  esn_spec_t        specs[$];
+  logic [PrioW-1:0] prios[$];
+
+  start_up();
+  set_default_action(32'hDEF0_0000 | seed[15:0]);
+  gen.new_palette(NumGroups);
+  random_indices(count, indices);
+  /* verilator unroll_disable */
+  foreach (indices[i]) begin
+    specs.push_back(gen.openflow_spec());
+    prios.push_back(random_prio());
+  end
+  load_rules(indices, specs, prios);
+  wait_commands();
+endtask
+
 // REFERENCE MODEL ON ITS OWN
 // Expected values here are worked out by hand from the interface rules.
 task automatic test_ref_model();
@@ -397,22 +416,9 @@ endtask
 
 // RANDOM
 task automatic test_random();
-  esn_spec_t        specs[$];
-  logic [PrioW-1:0] prios[$];
-  int unsigned      indices[$];
-  int unsigned      count;
+  int unsigned indices[$];
 
-  start_up();
-  set_default_action(32'hDEF0_0000 | seed[15:0]);
-  gen.new_palette(NumGroups);
-  count = plusarg_or("rules", NumRules / 2);
-  random_indices(count, indices);
-  for (int i = 0; i < count; i++) begin
-    specs.push_back(gen.openflow_spec());
-    prios.push_back(random_prio());
-  end
-  load_rules(indices, specs, prios);
-  wait_commands();
+  start_openflow(plusarg_or("rules", NumRules / 2), indices);
 
   keys.gap_percent = 10;
   sink.ready_percent = 70;
@@ -480,24 +486,12 @@ endtask
 
 // UPDATES UNDER TRAFFIC
 task automatic test_updates();
-  esn_spec_t        specs[$];
-  logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
   int unsigned      rule;
   int unsigned      kind;
   esn_cmd_t         c;
 
-  start_up();
-  set_default_action(32'hDEF0_0000 | seed[15:0]);
-  gen.new_palette(NumGroups);
-  random_indices(plusarg_or("rules", 32), indices);
-  /* verilator unroll_disable */
-  foreach (indices[i]) begin
-    specs.push_back(gen.openflow_spec());
-    prios.push_back(random_prio());
-  end
-  load_rules(indices, specs, prios);
-  wait_commands();
+  start_openflow(plusarg_or("rules", 32), indices);
 
   sink.ready_percent = 80;
   hit_percent = 70;
@@ -1293,8 +1287,6 @@ endtask
 // key that reads the row is flagged, and the entry comes back after a pop.
 task automatic test_parity_flip();
 `ifdef ESN_FAULT_INJECT
-  esn_spec_t        specs[$];
-  logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
   int unsigned      held[$];
   int unsigned      free[$];
@@ -1306,17 +1298,7 @@ task automatic test_parity_flip();
   int unsigned      errors_before;
   esn_key_t         k;
 
-  start_up();
-  set_default_action(32'hDEF0_0000 | seed[15:0]);
-  gen.new_palette(NumGroups);
-  random_indices(8, indices);
-  /* verilator unroll_disable */
-  foreach (indices[i]) begin
-    specs.push_back(gen.openflow_spec());
-    prios.push_back(random_prio());
-  end
-  load_rules(indices, specs, prios);
-  wait_commands();
+  start_openflow(8, indices);
   host.write(RegIrqStatus, 32'hF);
   host.write(RegIrqEnable, 32'h2);
   committed_columns(held);
