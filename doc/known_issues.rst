@@ -387,3 +387,10 @@ Style
   rebuild steps, and the instances of nine units, whose port connections
   take 143 lines. The label-table count and rebuild steps are the next
   candidate, at a cost of about 20 lines of ports.
+* esn_bvmem and esn_range repeat about 60 lines of control logic: the
+  decode of the stage-5 slot (key, idle, init, pass, repair and heal
+  slots), the check enable after the last init slot, the pass target
+  decode, the reset and clear of the repair registers and the stage-6 key
+  flag. A change to the update slot encoding or to the init sequence has to
+  be made in both units. The RTL was frozen for layout when this was found,
+  so no shared module was made.
