@@ -749,7 +749,6 @@ task automatic test_zero_released();
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   logic [31:0]      address;
-  logic [AddrW-1:0] stored;
   int               where_table;
   int               where_bucket;
   int               where_slot;
@@ -760,30 +759,8 @@ task automatic test_zero_released();
 
   flt_setup();
   keys.gap_percent = 20;
-  address = {8'($urandom_range(223, 1)), 8'($urandom), 16'd0};
-  for (int i = 0; i < 2; i++) specs.push_back(ipv4_spec(address, 16, 0, 0));
-  specs[1].dport_lo = 16'd1024;
-  specs.push_back(ipv4_spec(address ^ 32'h0001_0000, 16, 0, 0));
-  for (int i = 0; i < 20; i++) begin
-    esn_spec_t s;
-    s = rep_spec(60);
-    s.sip_mask = '0;
-    s.sip_value = '0;
-    specs.push_back(s);
-  end
-  rep_load(specs, indices);
-  stored = {96'b0, address};
-  where_table = -1;
-  fault.snap_buckets();
-  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++)
-        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
-            slot_of(fault.bucket_image[0][t][b], s).prefix == stored) begin
-          where_table = t;
-          where_bucket = b;
-          where_slot = s;
-        end
+  rep_load_slash16(address, specs, indices);
+  find_source_slot({96'b0, address}, where_table, where_bucket, where_slot);
   require(where_table >= 0, "the /16 source prefix is in no bucket slot");
   for (int i = 0; i < 3000; i++) begin
     k = rep_key_for(30);

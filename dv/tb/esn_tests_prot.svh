@@ -608,29 +608,16 @@ task automatic test_vmap_parity();
 `endif
 endtask
 
-// STASH PARITY
-// Nine /24 prefixes that hash to one bucket in each table fill both
-// buckets, so one of them must go to the stash. The source engine is
-// checked first, then after a reset the destination engine.
-task automatic stash_phase(input int unsigned engine);
+// Distinct /24 prefixes that hash to one bucket in each table, one more
+// than the two buckets hold.
+function automatic void crowded_prefixes(output logic [31:0] crowd[$]);
   logic [31:0]      found[int][$];
   logic [31:0]      address;
   logic [AddrW-1:0] masked;
   int               pair;
   int               chosen;
   bit               repeated;
-  logic [31:0]      crowd[$];
-  int unsigned      indices[$];
-  esn_spec_t        specs[$];
-  logic [PrioW-1:0] prios[$];
-  int unsigned      entry;
-  int unsigned      in_use[$];
-  logic [31:0]      wanted[$];
-  int unsigned      errors_before;
-  longint unsigned  flipped_at;
 
-  prot_setup();
-  errors_before = error_results;
   chosen = -1;
   while (chosen < 0) begin
     address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
@@ -646,6 +633,26 @@ task automatic stash_phase(input int unsigned engine);
     found[pair] = crowd;
     if (crowd.size() > 2 * SlotsPerBucket) chosen = pair;
   end
+endfunction
+
+// STASH PARITY
+// Nine /24 prefixes that hash to one bucket in each table fill both
+// buckets, so one of them must go to the stash. The source engine is
+// checked first, then after a reset the destination engine.
+task automatic stash_phase(input int unsigned engine);
+  logic [31:0]      crowd[$];
+  int unsigned      indices[$];
+  esn_spec_t        specs[$];
+  logic [PrioW-1:0] prios[$];
+  int unsigned      entry;
+  int unsigned      in_use[$];
+  logic [31:0]      wanted[$];
+  int unsigned      errors_before;
+  longint unsigned  flipped_at;
+
+  prot_setup();
+  errors_before = error_results;
+  crowded_prefixes(crowd);
   random_indices(crowd.size(), indices);
   /* verilator unroll_disable */
   foreach (crowd[i]) begin
@@ -851,13 +858,30 @@ function automatic esn_pfx_pkg::esn_pfx_slot_t slot_of(input logic [esn_pfx_pkg:
   return slots[slot];
 endfunction
 
+`ifdef ESN_FAULT_INJECT
+// The source bucket slot that holds a prefix, where_table -1 when none does.
+task automatic find_source_slot(input logic [AddrW-1:0] stored, output int where_table,
+                                output int where_bucket, output int where_slot);
+  where_table = -1;
+  fault.snap_buckets();
+  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
+    for (int b = 0; b < NumBuckets; b++)
+      for (int s = 0; s < SlotsPerBucket; s++)
+        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
+            slot_of(fault.bucket_image[0][t][b], s).prefix == stored) begin
+          where_table = t;
+          where_bucket = b;
+          where_slot = s;
+        end
+endtask
+`endif
+
 task automatic test_cover_parity();
 `ifdef ESN_FAULT_INJECT
   int unsigned      indices[$];
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   logic [31:0]      target;
-  logic [AddrW-1:0] stored;
   int               where_table;
   int               where_bucket;
   int               where_slot;
@@ -889,18 +913,7 @@ task automatic test_cover_parity();
   wait_commands();
 
   // the bucket slot that holds the /16
-  fault.snap_buckets();
-  where_table = -1;
-  stored = {96'b0, target};
-  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++)
-        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
-            slot_of(fault.bucket_image[0][t][b], s).prefix == stored) begin
-          where_table = t;
-          where_bucket = b;
-          where_slot = s;
-        end
+  find_source_slot({96'b0, target}, where_table, where_bucket, where_slot);
   require(where_table >= 0, "the /16 source prefix is in no bucket slot");
 
   sink.ready_percent = 80;

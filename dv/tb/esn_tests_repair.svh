@@ -289,6 +289,26 @@ task automatic rep_start_on_top_rule(output int unsigned rule, output logic [Pri
   require(error_results == 0, "res_error before any flip");
 endtask
 
+// Two rules on a /16 source prefix, the second with its own destination
+// port, and a third /16 that keeps the group, so the keys of a released
+// prefix still read the bucket. The other rules hold no source prefix, so
+// the /16 always finds a group.
+task automatic rep_load_slash16(output logic [31:0] address, output esn_spec_t specs[$],
+                                output int unsigned indices[$]);
+  address = {8'($urandom_range(223, 1)), 8'($urandom), 16'd0};
+  for (int i = 0; i < 2; i++) specs.push_back(ipv4_spec(address, 16, 0, 0));
+  specs[1].dport_lo = 16'd1024;
+  specs.push_back(ipv4_spec(address ^ 32'h0001_0000, 16, 0, 0));
+  for (int i = 0; i < 20; i++) begin
+    esn_spec_t s;
+    s = rep_spec(60);
+    s.sip_mask = '0;
+    s.sip_value = '0;
+    specs.push_back(s);
+  end
+  rep_load(specs, indices);
+endtask
+
 // COMMANDS
 function automatic logic [31:0] rep_target_word(input esn_target_t t);
   return {2'b0, t.table_id, 3'b0, t.part, 4'b0, t.row};
@@ -1326,7 +1346,6 @@ task automatic test_way_back_bucket();
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   logic [31:0]      address;
-  logic [AddrW-1:0] stored;
   int               where_table;
   int               where_bucket;
   int               where_slot;
@@ -1337,36 +1356,10 @@ task automatic test_way_back_bucket();
 
   rep_setup();
   keys.gap_percent = 20;
-  address = {8'($urandom_range(223, 1)), 8'($urandom), 16'd0};
-  for (int i = 0; i < 2; i++) specs.push_back(ipv4_spec(address, 16, 0, 0));
-  specs[1].dport_lo = 16'd1024;
-
-  // a third /16 keeps the group, so the keys of the released prefix still
-  // read the bucket
-  specs.push_back(ipv4_spec(address ^ 32'h0001_0000, 16, 0, 0));
-
-  // the other rules hold no source prefix, so the /16 always finds a group
-  for (int i = 0; i < 20; i++) begin
-    esn_spec_t s;
-    s = rep_spec(60);
-    s.sip_mask = '0;
-    s.sip_value = '0;
-    specs.push_back(s);
-  end
-  rep_load(specs, indices);
-  stored = {96'b0, address};
+  rep_load_slash16(address, specs, indices);
   where_table = -1;
 `ifdef ESN_FAULT_INJECT
-  fault.snap_buckets();
-  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
-    for (int b = 0; b < NumBuckets; b++)
-      for (int s = 0; s < SlotsPerBucket; s++)
-        if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
-            slot_of(fault.bucket_image[0][t][b], s).prefix == stored) begin
-          where_table = t;
-          where_bucket = b;
-          where_slot = s;
-        end
+  find_source_slot({96'b0, address}, where_table, where_bucket, where_slot);
 `endif
   require(where_table >= 0, "the /16 source prefix is in no bucket slot");
   row = (where_table / 2) << 6 | (where_table % 2) << 5 | where_bucket;
@@ -1410,14 +1403,8 @@ endtask
 // so every key is flagged until the rule of that prefix is deleted, which
 // leaves no label-table location pointing at the entry.
 task automatic test_way_back_stash();
-  logic [31:0]      found[int][$];
-  logic [31:0]      address;
   logic [31:0]      crowd[$];
-  logic [AddrW-1:0] masked;
   logic [AddrW-1:0] in_stash;
-  int               pair;
-  int               chosen;
-  bit               repeated;
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   int               entry;
@@ -1426,21 +1413,7 @@ task automatic test_way_back_stash();
 
   rep_setup();
   keys.gap_percent = 20;
-  chosen = -1;
-  while (chosen < 0) begin
-    address = {8'($urandom_range(223, 1)), 16'($urandom), 8'd0};
-    masked = {96'b0, address};
-    pair = int'({esn_pfx_pkg::pfx_hash(masked, 1'b0), esn_pfx_pkg::pfx_hash(masked, 1'b1)});
-    if (!found.exists(pair)) found[pair] = {};
-    crowd = found[pair];
-    repeated = 0;
-    /* verilator unroll_disable */
-    foreach (crowd[i]) if (crowd[i] == address) repeated = 1;
-    if (repeated) continue;
-    crowd.push_back(address);
-    found[pair] = crowd;
-    if (crowd.size() > 2 * SlotsPerBucket) chosen = pair;
-  end
+  crowded_prefixes(crowd);
   /* verilator unroll_disable */
   foreach (crowd[i]) specs.push_back(ipv4_spec(crowd[i], 24, 0, 0));
   rep_load(specs, indices);
