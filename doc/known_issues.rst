@@ -552,3 +552,10 @@ Style
   candidate, at a cost of about 20 lines of ports.
 * ``esn_update`` holds 621 lines of logic, counted the same way, also above
   the guide. It has not been split.
+* esn_bvmem and esn_range repeat about 60 lines of control logic: the
+  decode of the stage-5 slot (key, idle, init, pass, repair and heal
+  slots), the check enable after the last init slot, the pass target
+  decode, the reset and clear of the repair registers and the stage-6 key
+  flag. A change to the update slot encoding or to the init sequence has to
+  be made in both units. The RTL was frozen for layout when this was found,
+  so no shared module was made.
