@@ -35,7 +35,7 @@ endtask
 // after the check, so the modify completes. The one fault must leave a way
 // back: REBUILD_LABEL with the prefix and the count of the rules that still
 // hold the label must give the entry good parity (interface document, Ways
-// back to good parity), and the last rule of the prefix must then delete.
+// back to good parity), and the prefix must then delete and insert again.
 task automatic test_release_label_flip();
   esn_spec_t   specs[$];
   int unsigned indices[$];
@@ -87,8 +87,11 @@ task automatic test_release_label_flip();
   require(code == StOk, $sformatf("REBUILD_LABEL of the flipped entry returned %0d", code));
   rep_plain_cmd(make_cmd(OpDelete, indices[1], 0, 0, any_spec()), StOk,
                 "delete of the rule that kept the prefix");
-  run_cycles(2000);
-  rep_exact_counts();
+  shared.dport_hi = 16'd1023;
+  rep_plain_cmd(make_cmd(OpInsert, indices[1], random_prio(), action_of(indices[1]), shared), StOk,
+                "insert of the prefix again");
+  rep_plain_cmd(make_cmd(OpDelete, indices[1], 0, 0, any_spec()), StOk,
+                "delete of the prefix again");
   $display("%s: ends at cycle %0d", test_name, cycle);
   pass();
 endtask
