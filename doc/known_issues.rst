@@ -103,7 +103,11 @@ status never completes.
   after every rule was deleted. ``top_release_label_flip`` flips a location
   bit while the modify's column pass runs and fails at the REBUILD_LABEL. A
   scratch copy that flips the entry after the modify's status passed. The
-  test is listed as known failing, and the RTL is not changed in this round.
+  test runs in the reduced build only, because the label-table flip is built
+  for that build, and it fails the same way in a Verilator model built by
+  hand. It is listed as known failing, and the RTL is not changed in this
+  round. The same release state follows a delete, which no test flips in
+  that window.
 * The SIP and DIP label tables (31, 32) are not read by the scrub. The
   label-table block of the prefix manager has no slot input, so a bad entry
   is logged only when a command reads it, although the interface document
