@@ -109,6 +109,30 @@ module esn_pfxmgr_release
     end
   end
 
+  // COUNT DOWN
+  // The parity bit flips by the parity of the bits the write changes, as in a
+  // location update, so an entry that read bad stays bad for a rebuild.
+  localparam int unsigned EntryW = $bits(esn_pfx_label_t);
+
+  logic rdata_bad;
+  esn_pfx_label_t counted;
+
+  assign rdata_bad = ^label_pfxmgr_rdata;
+
+  always_comb begin
+    counted = label_entry(
+        label_pfxmgr_rdata.count - 1'b1,
+        label_pfxmgr_rdata.in_stash,
+        label_pfxmgr_rdata.group,
+        label_pfxmgr_rdata.table_sel,
+        label_pfxmgr_rdata.bucket,
+        label_pfxmgr_rdata.slot,
+        label_pfxmgr_rdata.entry
+    );
+    counted.parity = label_pfxmgr_rdata.parity
+        ^ (^(label_pfxmgr_rdata[EntryW-1:1] ^ counted[EntryW-1:1]));
+  end
+
   // ROW UPDATES
   // The released slot is zeroed whatever it reads, because its own label
   // points at it. Other slots go through the owner check, whose clears the
@@ -165,24 +189,18 @@ module esn_pfxmgr_release
           state_q <= RlLabelCheck;
         end
 
+        // A release after a commit cannot be refused. One that reads its entry
+        // bad still counts down, but never frees the label, because the count
+        // and the location it read may be wrong.
         RlLabelCheck: begin
-          if (^label_pfxmgr_rdata) begin
+          if (rdata_bad) begin
             status_q <= StTableError;
-            done_q   <= 1'b1;
-            state_q  <= RlIdle;
-          end else if (pfxmgr_release_check || (label_pfxmgr_rdata.count == '0)) begin
+          end
+          if (pfxmgr_release_check || (label_pfxmgr_rdata.count == '0)) begin
             done_q  <= 1'b1;
             state_q <= RlIdle;
-          end else if (label_pfxmgr_rdata.count > RefCountW'(1)) begin
-            wdata_q <= label_entry(
-                label_pfxmgr_rdata.count - 1'b1,
-                label_pfxmgr_rdata.in_stash,
-                label_pfxmgr_rdata.group,
-                label_pfxmgr_rdata.table_sel,
-                label_pfxmgr_rdata.bucket,
-                label_pfxmgr_rdata.slot,
-                label_pfxmgr_rdata.entry
-            );
+          end else if (rdata_bad || (label_pfxmgr_rdata.count > RefCountW'(1))) begin
+            wdata_q <= counted;
             state_q <= RlLabelWrite;
           end else begin
             table_q <= label_pfxmgr_rdata.table_sel;
@@ -303,7 +321,7 @@ module esn_pfxmgr_release
   // OUTPUTS
   assign release_pfxmgr_done = done_q;
   assign release_pfxmgr_status = status_q;
-  assign release_pfxmgr_group_load = (state_q == RlLabelCheck) && !(^label_pfxmgr_rdata)
+  assign release_pfxmgr_group_load = (state_q == RlLabelCheck) && !rdata_bad
       && !pfxmgr_release_check && (label_pfxmgr_rdata.count == RefCountW'(1));
   assign release_pfxmgr_table = table_q;
   assign release_pfxmgr_bucket = bucket_q;

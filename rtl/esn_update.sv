@@ -477,7 +477,7 @@ module esn_update
       .status_owed_valid      ((is_repair_open || is_repair_rule) && owed_valid),
       .status_owed_column     ((is_repair_open || is_repair_rule) ? owed_column : '0),
       .status_pass_done       ((state_q == SeqPass) && slot_grant && slot_last),
-      .status_evict_done      ((state_q == SeqEvictPlace) && place_done && (place_status == StOk)),
+      .status_evict_done      ((state_q == SeqShiftDone) && evict_q),
       .update_host_sts        (update_host_sts)
   );
 

@@ -229,6 +229,8 @@ module esn_update_seq
       SeqDropMap: begin
         state_next = SeqPmRelease;
       end
+      // The commit is made, so a release that reads its label entry bad
+      // neither stops nor refuses the command. The manager logs the entry.
       SeqPmRelease: begin
         if (pm_done && pm_engine) begin
           state_next = SeqWrite;

@@ -183,6 +183,13 @@ module esn_update_checker
       ((update_host_sts.passes == '0) && !update_host_sts.evicted))
   else $fatal(1, "a refused command posted %0d column passes", update_host_sts.passes);
 
+  // An eviction flag stands for a finished move of the evicted rule, which
+  // ran a column pass.
+  a_evicted_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (update_host_sts_valid && update_host_sts.evicted) |-> (update_host_sts.passes != '0))
+  else $fatal(1, "eviction flag posted without a column pass");
+
   // SLOT ORDER
   a_commit_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> !pass_open_q);
