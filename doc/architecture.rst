@@ -537,6 +537,17 @@ response picks the lowest flagged entry from that register, so the hash and
 the row register are in different cycles. The stash does not change in
 between, because only the running command writes it.
 
+A label-table entry can turn bad between the release check of a modify or
+delete and the release after its commit. The release then ends with
+TABLE_ERROR, which the manager logs and the update engine does not post,
+because the commit is made. It still writes the count as read minus one,
+with the other fields as read, and flips the parity bit by the parity of the
+bits it changes, as a location update does. The entry therefore stays bad,
+and unless a low count bit flipped it differs from the one that REBUILD_LABEL
+derives in the flipped bit only (interface document, Commands). A count that reads 0 is not written. Such a
+release never takes the last-release path, because a flipped count bit can
+make a count of 3 read 1 and a flipped location bit names another slot.
+
 Label-table rebuild
 ~~~~~~~~~~~~~~~~~~~
 
@@ -594,8 +605,9 @@ above them.
 
 A delete is the release check of the labels the rule holds, one UopValid
 slot that clears the column, the wait, the release and the status. A release
-that found its label-table entry bad after the commit could not be undone, so
-the check comes before any change. A move copies the column (pass in copy mode, metadata with the
+after the commit cannot refuse the command, so the check comes before any
+change, and a release that still reads its entry bad counts down as described
+under Release and re-placement. A move copies the column (pass in copy mode, metadata with the
 new priority, action read and write) and commits like a modify. A counter read
 issues one UopCount slot of each parity and sums the two partial counts.
 
@@ -668,7 +680,9 @@ parity, so the flipped bit stays flagged. Keeping the old column would leave
 two bits wrong and the entry beyond REBUILD_RULE.
 
 esn_update_post counts the column passes of each command and the eviction
-flag, and both go into the status entry (STS_PASSES).
+flag, and both go into the status entry (STS_PASSES). The flag is set when
+the last shift of the evicted rule's walk is done, so an eviction refused at
+that rule's own move leaves it clear.
 
 Counter pipe
 ------------

@@ -607,7 +607,8 @@ version keeps everything it holds until the new one is committed, so the limits
 above count the old version's values, prefixes and column as held (a modify on
 a full table fails with RULES_FULL, or MAC_FULL for a rule matching a MAC
 address). MAP_FULL, GROUPS_FULL, LABELS_FULL and MAC_FULL are exact functions
-of the rule set. MAC_FULL is returned only for a rule matching a MAC address,
+of the rule set, apart from a label kept by a release that read its entry bad
+(below). MAC_FULL is returned only for a rule matching a MAC address,
 and only when every MAC-block column holds a rule matching a MAC address or no
 column is free. A rule without MAC match that sits in a MAC block is moved out
 of the way first, so a MAC rule is not refused while such a column and a free
@@ -618,6 +619,23 @@ a rule bringing a new prefix. A rejected command changes no rule and no lookup
 result. Only a TABLE_ERROR found after the command's first shift leaves the
 moves made before it (Placement), and every other rejected command changes
 nothing that lookups or later commands can observe.
+
+A modify or delete releases the labels of the old version after its commit.
+When a label-table entry that read good in the check reads bad at that
+release, the rule set has already changed, so the command still posts OK and
+the entry is logged as table 31 or 32. The release takes its reference off
+the count as read, keeps every other field as read, and flips the parity bit
+by the parity of the bits it changes, so the entry stays flagged. A count
+that reads 0 is left as it is. REBUILD_LABEL with the count of the rules that
+still hold the label then finds the stored entry exactly one bit away, unless
+the bad bit is a count bit at or below the lowest one bit of the count before
+the release (a count of 1 or 2 turned into 0 excepted), in which case it
+gives MISMATCH. A release that reads its entry bad never frees the label,
+because the count and location it read cannot be trusted. When it held the
+last reference, the label, its bucket slot and its group stay taken after the
+rebuild, with a count of 0, until a rule with the same prefix is inserted and
+deleted again. Until then GROUPS_FULL and LABELS_FULL can come one prefix
+earlier than the rule set alone would give.
 
 A new prefix whose two buckets are full costs up to 16 update slots for the
 path search in each of the check and take steps, plus two update slots for
