@@ -26,6 +26,10 @@ module esn_pfxmgr_checker
     input logic                           release_done,
     input logic                           release_req_valid,
     input logic                           release_stash_free,
+    input logic                           release_give,
+    input esn_status_e                    release_status,
+    input logic                           release_label_we,
+    input esn_pfx_label_t                 release_label_wdata,
     input logic          [    StashW-1:0] release_entry,
     input logic          [StashDepth-1:0] stash_used,
     input logic                           release_state,
@@ -88,6 +92,22 @@ module esn_pfxmgr_checker
   a_release_flag :
   assert property (@(posedge clk) disable iff (!rst_n) release_busy == release_state)
   else $fatal(1, "release flag differs from the manager state");
+
+  // A release whose label entry read bad neither frees the label nor touches
+  // its location, and the entry it writes back keeps bad parity.
+  logic release_bad;
+
+  assign release_bad = release_busy && (release_status == StTableError);
+
+  a_release_bad_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_bad |-> (!release_give && !release_req_valid && !release_stash_free))
+  else $fatal(1, "a release over a bad label entry freed its label or wrote its location");
+
+  a_release_bad_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_bad && release_label_we) |-> (^release_label_wdata))
+  else $fatal(1, "a release over a bad label entry wrote it with good parity");
 
   // SUB-SEQUENCES
   a_move_in_state :
@@ -280,6 +300,10 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .release_done       (release_done),
     .release_req_valid  (release_req.valid),
     .release_stash_free (release_stash_free),
+    .release_give       (release_give),
+    .release_status     (release_status),
+    .release_label_we   (release_label_we),
+    .release_label_wdata(release_label_wdata),
     .release_entry      (release_entry),
     .stash_used         (stash_used_q),
     .release_state      (state_q == MgRelease),
