@@ -1599,6 +1599,43 @@ module tb_esn_pfx;
     end
   endtask
 
+  // LAST RELEASE OVER A BAD ENTRY
+  // One rule holds the prefix, its release reads the entry bad and must not
+  // free the label. REBUILD_LABEL with a count of 0 restores the entry, and
+  // an acquire and release of the prefix then free the label.
+  task automatic test_release_last();
+    int label, again;
+    bit [AddrW-1:0] prefix;
+    esn_pm_sts_t sts;
+    logic [LabelEntryW-1:0] stored;
+
+    prefix = AddrW'($urandom()) & mask_of(1'b0, 24);
+    acquire(1'b0, 24, prefix, label);
+    if (label == 0 || label_count[label] != 1) $fatal(1, "release last setup");
+    pm_run(PmReleaseCheck, 1'b0, 0, '0, label, 0, sts);
+    if (sts.status != StOk) $fatal(1, "release check of label %0d: %p", label, sts);
+    label_flip = label;
+    flip_label_bit(label, 8);
+    pm_run(PmRelease, 1'b0, 0, '0, label, 0, sts);
+    stored = label_row_read(label);
+    $display("release_last: release of label %0d: %s, entry %h", label, sts.status.name(), stored);
+    if (sts.status != StTableError) $fatal(1, "release over a bad entry: %p", sts);
+    pm_run(PmCheck, 1'b0, 24, prefix, 0, 0, sts);
+    if (sts.label != LabelW'(label)) $fatal(1, "label %0d freed by a release over its bad entry", label);
+    pm_run(PmRebuild, 1'b0, 24, prefix, label, 0, sts);
+    $display("release_last: REBUILD_LABEL of label %0d with count 0: %s, entry %h", label,
+             sts.status.name(), label_row_read(label));
+    if (sts.status != StOk) $fatal(1, "label %0d not rebuilt with count 0", label);
+    label_flip = 0;
+    label_count[label] = 0;
+    acquire(1'b0, 24, prefix, again);
+    if (again != label) $fatal(1, "prefix acquired again as label %0d, expected %0d", again, label);
+    release_label(label);
+    pm_run(PmCheck, 1'b0, 24, prefix, 0, 0, sts);
+    $display("release_last: after acquire and release the prefix probes as label %0d", sts.label);
+    if (sts.label == LabelW'(label)) $fatal(1, "label %0d still held", label);
+  endtask
+
   // MAIN SCENARIO
   task automatic test_main();
     int labels[$];
@@ -1668,16 +1705,28 @@ module tb_esn_pfx;
     corrupt_window(1'b0);
     corrupt_window(1'b1);
 
-    // parity error in a label table row fails its release and changes nothing
+    // A parity error in a label table row is reported by its release, which
+    // still counts down and keeps the entry flagged. The reference is then
+    // taken back, so the rest of the scenario is unchanged.
     begin
+      automatic bit [KeyBits-1:0] key = label_key[labels[0]];
+      automatic logic [LabelEntryW-1:0] expected;
+      automatic int again;
       label_flip = labels[0];
       flip_label_row(label_flip);
       pm_run(PmRelease, 1'b0, 0, '0, label_flip, 0, sts);
       if (sts.status != StTableError) $fatal(1, "release over a bad label row: %p", sts);
       idle_cycles(20);
       if (label_reports != 1) $fatal(1, "%0d label table reports, expected 1", label_reports);
+      label_count[label_flip]--;
+      expected = model_label_entry(label_flip) ^ LabelEntryW'(1);
+      if (label_row_read(label_flip) !== expected)
+        $fatal(1, "label %0d reads %h after a release over its bad row, expected %h", label_flip,
+               label_row_read(label_flip), expected);
       flip_label_row(label_flip);
       label_flip = 0;
+      acquire(key[KeyBits-1], int'(key[AddrW+:PfxLenW]), key[AddrW-1:0], again);
+      if (again != labels[0]) $fatal(1, "label %0d taken back as %0d", labels[0], again);
     end
 
     // release the crowd, then the rest
@@ -1803,6 +1852,7 @@ module tb_esn_pfx;
       "free_stash": test_free_stash();
       "move_bad": test_move_bad();
       "release_window": test_release_window();
+      "release_last": test_release_last();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
