@@ -421,14 +421,16 @@ Verification
 Style
 -----
 
-* Two RTL comments no longer match the logic they describe, and the RTL is
+* Three RTL comments no longer match the logic they describe, and the RTL is
   frozen, so they were left. The comment on the node compare of esn_resolve
   says that an input wins when it beats every later input and no earlier
   input beats it; the logic does the reverse (it must beat every earlier
   input, and no later input may beat it), which is what gives ties to the
   lower input as the comment concludes. The comment on the staging array of
   esn_host names CMD_OP to SPEC_DIP_MASK_3, but CMD_TARGET is in the array
-  too.
+  too. The comment on the lookup inputs of esn_action says that only the
+  column in stage 11 and the rule in stage 12 are used, but the hit bits of
+  both stages and the error bit of stage 12 are used as well.
 
 * ``esn_pfxmgr`` holds 609 lines of logic (non-blank lines that are not
   comments), just above the guide of about 600 per module. The release
