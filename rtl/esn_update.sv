@@ -35,10 +35,7 @@ module esn_update
     output esn_meta_t update_resolve_meta,
     output esn_act_wr_t update_action_wr,
     // PLACEMENT
-    // verilator lint_off UNUSEDSIGNAL
-    // Placement reads the valid bits with the block metadata instead.
     input logic [NumCols-1:0] resolve_valid,
-    // verilator lint_on UNUSEDSIGNAL
     output logic [BlockW-1:0] update_resolve_block,
     input esn_col_info_t [BlockCols-1:0] resolve_update_block_info,
     input logic [BlockCols-1:0] resolve_update_block_bad,
@@ -68,7 +65,7 @@ module esn_update
   esn_slot_req_t req_q;
   esn_cmd_t    cmd_q;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the column, codes and labels of the old version are released.
+  // Not every field of the old version is read.
   rule_entry_t old_q;
   // verilator lint_on UNUSEDSIGNAL
   rule_entry_t new_q;

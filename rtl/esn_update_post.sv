@@ -60,8 +60,8 @@ module esn_update_post
 );
 
   // OPERAND REGISTERS
-  // Each is loaded before its first slot is requested and then held until
-  // the next command, which starts only after the commit slot has drained.
+  // Each is loaded before its first slot is requested and held until that
+  // slot has drained. Shifts and evictions load them again for each move.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_pass <= '0;

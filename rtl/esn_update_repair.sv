@@ -188,7 +188,7 @@ module esn_update_repair
 
   // HEAL QUEUE
   // One heal per log entry of a stride or range part. A heal that finds the
-  // queue full is dropped; the next pass over the row clears the free columns.
+  // queue full is dropped, and the part is healed when the scrub logs it again.
   localparam int unsigned TargetW = $bits(esn_target_t);
 
   logic                         heal_push;

@@ -17,7 +17,7 @@ module esn_update_seq
     input  logic        is_rebuild_label,
     input  logic        is_repair_rule,
     input  logic        is_rebuild_rule,
-    input  logic        check_refused,  // a check before placement has posted a refusal
+    input  logic        check_refused,  // a check before placement has recorded a refusal
     input  logic        spec_differ,
     input  logic        labels_differ,
     input  logic        meta_done,
