@@ -24,6 +24,8 @@ module esn_pfxmgr
 
   typedef enum logic [4:0] {
     MgIdle,
+    MgHealReq,
+    MgHealWait,
     MgStart,
     MgProbeReq,
     MgProbeWait,
@@ -142,6 +144,34 @@ module esn_pfxmgr
 
   // STASH OCCUPANCY
   logic [StashDepth-1:0] stash_used_q;
+
+  // FREE STASH HEAL
+  // A stash entry that no label uses and that reads bad is zeroed with the
+  // first update slot of the next command, ahead of the command's own work,
+  // because the update engine grants a manager slots only while it runs one
+  // of its commands. The flags are registered off the engine's stash flops.
+  logic [StashDepth-1:0] stash_heal_q;
+  logic [StashW-1:0] heal_entry;
+  logic heal_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_heal_q <= '0;
+    end else begin
+      for (int entry = 0; entry < StashDepth; entry++) begin
+        stash_heal_q[entry] <= !stash_used_q[entry] && (^pfx_pfxmgr_rsp.stash[entry]);
+      end
+    end
+  end
+
+  always_comb begin
+    heal_entry = '0;
+    for (int entry = StashDepth - 1; entry >= 0; entry--) begin
+      if (stash_heal_q[entry]) begin
+        heal_entry = StashW'(entry);
+      end
+    end
+  end
 
   // LABEL TABLE
   logic label_ram_ce, label_ram_we, label_own, label_move, label_done;
@@ -377,6 +407,7 @@ module esn_pfxmgr
       probe_free_q <= '0;
       probe_bucket_q <= '0;
       release_busy_q <= 1'b0;
+      heal_busy_q <= 1'b0;
       label_ram_wdata_q <= '0;
     end else begin
       if (intake_adv) begin
@@ -386,6 +417,26 @@ module esn_pfxmgr
       unique case (state_q)
         MgIdle: begin
           if (update_pfxmgr_cmd.start) begin
+            state_q <= MgStart;
+            if (|stash_heal_q) begin
+              stash_sel_q <= 1'b1;
+              entry_q <= heal_entry;
+              heal_busy_q <= 1'b1;
+              state_q <= MgHealReq;
+            end
+          end
+        end
+
+        // FREE STASH HEAL
+        MgHealReq: begin
+          if (update_pfxmgr_grant) begin
+            state_q <= MgHealWait;
+          end
+        end
+
+        MgHealWait: begin
+          if (pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxWrite)) begin
+            heal_busy_q <= 1'b0;
             state_q <= MgStart;
           end
         end
@@ -656,6 +707,7 @@ module esn_pfxmgr
   // SLOT REQUESTS
   always_comb begin
     unique case (state_q)
+      MgHealReq: pfxmgr_update_req = slot_req(1'b1, UopPfxWrite, '0);
       MgProbeReq: pfxmgr_update_req = slot_req(1'b1, UopPfxProbe, '0);
       MgSearchReq, MgMove, MgPlace: pfxmgr_update_req = take_req;
       MgRelease: pfxmgr_update_req = release_req;
@@ -666,7 +718,7 @@ module esn_pfxmgr
   end
 
   // ENGINE OPERANDS
-  // A release writes zeros to the stash entry it names.
+  // A release and a heal write zeros to the stash entry they name.
   always_comb begin
     pfxmgr_pfx_req = '0;
     pfxmgr_pfx_req.group_cfg = group_cfg;
@@ -678,7 +730,7 @@ module esn_pfxmgr
     pfxmgr_pfx_req.stash = release_busy_q ? release_stash : stash_sel_q;
     pfxmgr_pfx_req.entry = release_busy_q ? release_entry : entry_q;
     pfxmgr_pfx_req.row = row_q;
-    pfxmgr_pfx_req.stash_data = release_busy_q ? '0 : take_stash_data;
+    pfxmgr_pfx_req.stash_data = (release_busy_q || heal_busy_q) ? '0 : take_stash_data;
   end
 
   // STATUS
