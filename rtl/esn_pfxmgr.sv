@@ -184,6 +184,30 @@ module esn_pfxmgr
   assign label_own = take_own || release_own;
   assign label_move = take_reloc || release_move;
 
+  // LABEL SCRUB
+  // The entry of an idle slot's scrub row is read in the next cycle if the
+  // manager had no command, because no command uses the label table in its
+  // first cycle. Only labels in use are read, because a label that was never
+  // taken has an unknown entry after reset.
+  logic [LabelW-1:0] scrub_label;
+  logic label_scrub_q, label_scrub_bad;
+  logic [LabelW-1:0] label_scrub_row_q, label_scrub_bad_row;
+
+  assign scrub_label = intake_slot[StageKey].arg[LabelW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      label_scrub_q <= 1'b0;
+      label_scrub_row_q <= '0;
+    end else begin
+      label_scrub_q <= intake_adv && (intake_slot[StageKey].kind == SlotIdle)
+          && (state_q == MgIdle) && (scrub_label != '0) && !label_free[scrub_label];
+      if (intake_adv) begin
+        label_scrub_row_q <= scrub_label;
+      end
+    end
+  end
+
   // WORKING REGISTERS
   logic table_q;
   logic [BucketW-1:0] bucket_q;
@@ -258,7 +282,7 @@ module esn_pfxmgr
       .rst_n              (rst_n),
       .pfxmgr_label_ce    (label_ram_ce),
       .pfxmgr_label_we    (label_ram_we),
-      .pfxmgr_label_addr  (label_q),
+      .pfxmgr_label_addr  (label_scrub_q ? label_scrub_row_q : label_q),
       .pfxmgr_label_wdata (release_busy_q ? release_label_wdata : label_ram_wdata_q),
       .pfxmgr_label_own   (label_own),
       .pfxmgr_label_move  (label_move),
@@ -270,9 +294,12 @@ module esn_pfxmgr
       .pfxmgr_label_table (release_busy_q ? release_table : table_q),
       .pfxmgr_label_bucket(release_busy_q ? release_bucket : bucket_q),
       .pfxmgr_label_slot  (release_busy_q ? release_slot : slot_q),
+      .pfxmgr_label_scrub (label_scrub_q),
       .label_pfxmgr_rdata (label_ram_rdata),
       .label_pfxmgr_done  (label_done),
-      .label_pfxmgr_clear (label_clear)
+      .label_pfxmgr_clear (label_clear),
+      .label_pfxmgr_error (label_scrub_bad),
+      .label_pfxmgr_label (label_scrub_bad_row)
   );
 
   // RELEASE SEQUENCE
@@ -412,6 +439,17 @@ module esn_pfxmgr
     end else begin
       if (intake_adv) begin
         scrub_err_q.valid <= 1'b0;
+      end
+
+      // A scrub report that finds the last one still waiting is dropped, and
+      // a command's report replaces it. The next pass reads the row again.
+      if (label_scrub_bad && (!scrub_err_q.valid || intake_adv)) begin
+        scrub_err_q <= '{
+            valid: 1'b1,
+            table_id: LabelTable,
+            part: '0,
+            row: ErrRowW'(label_scrub_bad_row)
+        };
       end
 
       unique case (state_q)

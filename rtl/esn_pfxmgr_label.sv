@@ -19,9 +19,12 @@ module esn_pfxmgr_label
     input  logic                           pfxmgr_label_table,
     input  logic           [  BucketW-1:0] pfxmgr_label_bucket,
     input  logic           [    SlotW-1:0] pfxmgr_label_slot,
+    input  logic                           pfxmgr_label_scrub,   // scrub read of addr
     output esn_pfx_label_t                 label_pfxmgr_rdata,
     output logic                           label_pfxmgr_done,    // end of a check or an update
-    output logic      [SlotsPerBucket-1:0] label_pfxmgr_clear    // slots found without owner
+    output logic      [SlotsPerBucket-1:0] label_pfxmgr_clear,   // slots found without owner
+    output logic                           label_pfxmgr_error,   // scrub read of label was bad
+    output logic           [   LabelW-1:0] label_pfxmgr_label
 );
 
   localparam int unsigned EntryW = $bits(esn_pfx_label_t);
@@ -76,7 +79,10 @@ module esn_pfxmgr_label
   logic [EntryW-1:0] ram_rdata;
 
   assign move_state = (state_q == LtMoveRead) || (state_q == LtMoveWrite);
-  assign ram_ce = (state_q == LtIdle) ? pfxmgr_label_ce : (own_read || move_state);
+  // The manager asks for a scrub read only in a cycle in which neither it
+  // nor a check or update uses the table.
+  assign ram_ce = (state_q == LtIdle) ? (pfxmgr_label_ce || pfxmgr_label_scrub)
+      : (own_read || move_state);
   assign ram_we = (state_q == LtIdle) ? pfxmgr_label_we : (state_q == LtMoveWrite);
   assign ram_addr = (state_q == LtIdle) ? pfxmgr_label_addr
       : move_state ? pfxmgr_label_moved : own_label;
@@ -94,6 +100,30 @@ module esn_pfxmgr_label
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
+
+  // SCRUB CHECK
+  // The parity of a scrub read is registered with its row in the cycle after
+  // the read data arrives.
+  logic scrub_read_q, scrub_bad_q;
+  logic [LabelW-1:0] scrub_read_row_q, scrub_bad_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_q <= 1'b0;
+      scrub_bad_q <= 1'b0;
+      scrub_read_row_q <= '0;
+      scrub_bad_row_q <= '0;
+    end else begin
+      scrub_read_q <= pfxmgr_label_scrub && (state_q == LtIdle);
+      scrub_bad_q  <= scrub_read_q && (^rdata);
+      if (pfxmgr_label_scrub) begin
+        scrub_read_row_q <= pfxmgr_label_addr;
+      end
+      if (scrub_read_q) begin
+        scrub_bad_row_q <= scrub_read_row_q;
+      end
+    end
+  end
 
   // SEQUENCES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,5 +220,7 @@ module esn_pfxmgr_label
   assign label_pfxmgr_done = done_q;
   assign label_pfxmgr_rdata = rdata;
   assign label_pfxmgr_clear = clear_q;
+  assign label_pfxmgr_error = scrub_bad_q;
+  assign label_pfxmgr_label = scrub_bad_row_q;
 
 endmodule
