@@ -36,7 +36,10 @@ module esn_pfxmgr_checker
     input logic                           place_fill,
     input logic                           place_done,
     input logic                           own_start,
-    input logic                           own_end
+    input logic                           own_end,
+    input logic                           heal_busy,
+    input logic                           label_scrub,
+    input logic                           label_access
 );
 
   localparam int unsigned MaxSearchReads = 16;
@@ -255,6 +258,19 @@ module esn_pfxmgr_checker
   assert property (@(posedge clk) disable iff (!rst_n) !entry_lost)
   else $fatal(1, "a prefix write left a labelled entry in neither bucket nor the stash");
 
+  // FREE STASH HEAL
+  a_heal_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_s2 && heal_busy) |-> (pfxmgr_pfx_req.stash && !stash_used[pfxmgr_pfx_req.entry]
+      && (pfxmgr_pfx_req.stash_data == '0)))
+  else $fatal(1, "heal write to stash entry %0d, which is in use or not zeroed",
+              pfxmgr_pfx_req.entry);
+
+  // LABEL SCRUB
+  a_label_scrub_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) label_scrub |-> !label_access)
+  else $fatal(1, "label scrub read in a cycle in which a command uses the label table");
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -290,5 +306,8 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .place_fill         (take_fill),
     .place_done         (place_done),
     .own_start          (label_own),
-    .own_end            (label_done)
+    .own_end            (label_done),
+    .heal_busy          (heal_busy_q),
+    .label_scrub        (label_scrub_q),
+    .label_access       (label_ram_ce || label_ram_we || label_own || label_move)
 );
