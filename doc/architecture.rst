@@ -453,6 +453,16 @@ one reads bad. The release of a label zeroes its own slot whatever the slot
 reads. Stash occupancy is kept in flops, so a free stash entry is taken
 whatever it reads, which heals a bad bit in it.
 
+A free stash entry that reads bad is also zeroed without waiting for a
+placement. The manager registers a flag per entry, set when the entry is free
+and the parity of the engine's stash flops is bad. An op that starts with a
+flag set first writes the lowest flagged entry as zeros (MgHealReq,
+MgHealWait) and then runs as usual. The write takes the op's first update
+slot, because esn_update passes a manager's slot requests to the intake only
+while it runs an op of that manager. The slot issued on the advance before
+the write is a key or idle slot, which reads every stash entry in stage 2, so
+the entry has been reported before it is zeroed.
+
 Cuckoo path search
 ~~~~~~~~~~~~~~~~~~
 
@@ -696,6 +706,18 @@ slots do not. The value map, the prefix engines, esn_resolve and the rule
 table of esn_update register their reports, so these reach esn_scrub one
 cycle after that advance and the advance enable does not run through those
 units to the scrubber.
+
+Keys do not read the label tables. Each manager reads the label-table entry
+of an idle slot's row (its ``arg`` as the slot leaves stage 0) in the next
+cycle, when it had no op in the cycle of that advance. No op uses the table's
+single port in the cycle after it starts, so the read never meets an op's
+own. Only labels in use are read, because the entry of a label that has never
+been taken is unknown after reset. The parity is registered with the row in
+the cycle after the data arrives, and the manager's report register takes it
+as table 31 or 32 unless it still holds a report waiting for an advance. An
+op's own report overwrites a waiting scrub report, and the next pass reads
+the row again. The label tables are therefore scrubbed only between the ops
+of their manager.
 
 esn_bvmem and esn_range also report one cycle later. Each stride and range
 table registers its own error, part and row on that advance, and the unit

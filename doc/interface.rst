@@ -788,6 +788,11 @@ command work (scrub). Each error found by a key or by the scrub is reported to
 the error log with the table, row and part. The log holds 16 entries and
 ERR_INFO shows the oldest.
 
+The scrub reads a label-table entry only between the commands that use its
+prefix engine (see Ways back to good parity), and only for a label in use,
+because the entry of a free label holds nothing. A bad entry is reported as
+table 31 or 32 with the label as its row.
+
 Every key reads, in every group of both prefix engines, the two buckets
 that its address selects under that group's length, whatever the group's
 family and whether or not the group is in use, and it reads every stash
@@ -1217,13 +1222,22 @@ table, by its number in ERR_INFO.
        read in exactly one bit
      - OK when the part is written; REPAIR_OWED (14), NO_REPAIR (13) or
        MISMATCH (15) otherwise
-   * - SIP and DIP buckets (23, 24), stash entries (25, 26)
+   * - SIP and DIP buckets (23, 24), stash entries (25, 26) that a label
+       uses
      - deletes or modifies every rule whose prefix is stored in the entry
        (the prefix of the logged group that hashes to the logged bucket)
      - never chooses, moves or overwrites a bad entry, and zeroes it once no
        label-table location points at it, which the release of the prefix's
        last rule does
      - OK for each release
+   * - SIP and DIP stash entries (25, 26) that no label uses
+     - nothing; a command that uses the prefix engine of that field (below)
+       has it zeroed sooner, and REBUILD_LABEL (9) of any label of that
+       field's table does so without changing anything else
+     - zeroes the entry at the start of the next command that uses that
+       prefix engine, before the command's own work there; until then every
+       key gets ``res_error``
+     - the entry is not reported after the zeroing
    * - rule table (30)
      - REBUILD_RULE (8) with the rule index and its spec, or delete of the
        rule
@@ -1280,6 +1294,17 @@ table, by its number in ERR_INFO.
      - writes the metadata of the rule's new column with fresh parity; the
        old column is freed and then zeroed as above
      - OK
+
+A stash entry can only be rewritten in an update slot of its prefix engine,
+and the block issues those only for a command that uses that engine. An
+insert, modify, REPAIR_RULE or REBUILD_RULE uses it when its spec has a
+nonzero prefix length in that field, a delete or modify when the rule holds a
+label of that field, and a REBUILD_LABEL (its spec must have a nonzero prefix
+length there) when it names that field's table, each once it has passed the
+checks that come before. A REBUILD_LABEL of a label whose entry reads good
+gives MISMATCH and writes nothing. The zeroing comes first, so an insert whose
+cover scan would have failed on the bad entry is not refused for it. Moves,
+counter reads and REPAIR_OPEN do not use a prefix engine.
 
 While the valid bit or value of a value-map entry is bad (part 0) every key
 gets ``res_error``, because a damaged value could give any key a wrong code. A
