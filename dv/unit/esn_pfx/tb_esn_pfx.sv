@@ -531,6 +531,7 @@ module tb_esn_pfx;
   int key_percent = 70;
   int stall_percent = 20;
   bit keys_on = 1'b1;
+  bit free_heal_ok = 1'b0;  // a free stash entry may be zeroed by the block
   bit flipped[bit [31:0]];  // reports allowed for these {table_id, row, part}
   int label_flip = 0;  // label whose label table row is corrupted
   bit model_off = 1'b0;  // writes are logged, not checked, once the model cannot follow
@@ -587,6 +588,14 @@ module tb_esn_pfx;
   task automatic check_write();
     exp_write_t write;
     esn_slot_t slot = intake_slot[StageBucketRead];
+    if (free_heal_ok && pfxmgr_pfx_req.stash && !stash_taken[pfxmgr_pfx_req.entry]
+        && pfxmgr_pfx_req.stash_data === '0 && ^u_pfx.stash_q[pfxmgr_pfx_req.entry]) begin
+      $display("heal write of free stash entry %0d at cycle %0d", pfxmgr_pfx_req.entry, cycle);
+      v_stash[pfxmgr_pfx_req.entry] = '0;
+      m_stash[pfxmgr_pfx_req.entry] = '0;
+      count_bad();
+      return;
+    end
     if (exp_writes.size() == 0)
       $fatal(1, "unexpected prefix write (stash %0b group %0d table %0d bucket %0d)",
              pfxmgr_pfx_req.stash, pfxmgr_pfx_req.group, pfxmgr_pfx_req.table_sel, slot.arg);
@@ -883,7 +892,6 @@ module tb_esn_pfx;
   endtask
 
   // the engine's stash against the model after every command
-  bit free_heal_ok = 1'b0;  // a free stash entry may be zeroed by the block
 
   task automatic compare_stash();
     for (int entry = 0; entry < StashDepth; entry++) begin
