@@ -815,9 +815,11 @@ Two cases at one edge are left open, because a dropped report comes back:
   dropped as a repeat or logged again.
 
 A drop counted in the cycle in which a write clears ERR_OVERFLOW is either
-lost or counted after the clear. A dropped report is not lost for good,
-because the next key or scrub read of that row reports it again. A parity
-error never stops or fails a command except TABLE_ERROR above. Table numbers:
+lost or counted after the clear. A count that is nonzero just after a clear
+has changed from the cleared value, so it sets bit 3 even when it equals the
+count before the clear. A dropped report is not lost for good, because the
+next key or scrub read of that row reports it again. A parity error never
+stops or fails a command except TABLE_ERROR above. Table numbers:
 
 .. list-table::
    :header-rows: 1

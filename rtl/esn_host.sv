@@ -433,7 +433,9 @@ module esn_host
   logic [LogOverflowW-1:0] overflow_seen_q;
   logic irq_q;
 
-  // A clear returns the count to zero, and only a move to a nonzero value is a new drop.
+  // Only a move to a nonzero value is a new drop. The seen count is zeroed by
+  // a clear, because the scrubber loads the drops of the clear's cycle in place
+  // of the old count, and these can equal it.
   always_comb begin
     irq_set = '0;
     irq_set[IrqStsPosted] = sts_push;
@@ -453,7 +455,7 @@ module esn_host
       irq_q <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      overflow_seen_q <= scrub_host_overflow;
+      overflow_seen_q <= host_scrub_overflow_clear ? '0 : scrub_host_overflow;
       irq_q <= |(irq_status_q & irq_enable_q);
     end
   end

@@ -1,28 +1,33 @@
-// AXI4-Lite and queue assertions for esn_host.
-module esn_host_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_axi_awvalid,
-    input logic        s_axi_awready,
-    input logic        s_axi_wvalid,
-    input logic        s_axi_wready,
-    input logic        s_axi_bvalid,
-    input logic        s_axi_bready,
-    input logic [ 1:0] s_axi_bresp,
-    input logic        s_axi_arvalid,
-    input logic        s_axi_arready,
-    input logic        s_axi_rvalid,
-    input logic        s_axi_rready,
-    input logic [31:0] s_axi_rdata,
-    input logic [ 1:0] s_axi_rresp,
-    input logic        cmd_push,
-    input logic        cmd_full,
-    input logic        cmd_pop,
-    input logic        cmd_head_valid,
-    input logic        sts_push,
-    input logic        sts_full,
-    input logic        sts_pop,
-    input logic        sts_head_valid
+// AXI4-Lite, queue and interrupt assertions for esn_host.
+module esn_host_checker
+  import esn_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_axi_awvalid,
+    input logic                    s_axi_awready,
+    input logic                    s_axi_wvalid,
+    input logic                    s_axi_wready,
+    input logic                    s_axi_bvalid,
+    input logic                    s_axi_bready,
+    input logic [             1:0] s_axi_bresp,
+    input logic                    s_axi_arvalid,
+    input logic                    s_axi_arready,
+    input logic                    s_axi_rvalid,
+    input logic                    s_axi_rready,
+    input logic [            31:0] s_axi_rdata,
+    input logic [             1:0] s_axi_rresp,
+    input logic                    cmd_push,
+    input logic                    cmd_full,
+    input logic                    cmd_pop,
+    input logic                    cmd_head_valid,
+    input logic                    sts_push,
+    input logic                    sts_full,
+    input logic                    sts_pop,
+    input logic                    sts_head_valid,
+    input logic [LogOverflowW-1:0] overflow,
+    input logic                    overflow_clear,
+    input logic [             3:0] irq_status
 );
 
   // OUTSTANDING REQUESTS
@@ -103,6 +108,13 @@ module esn_host_checker (
   a_sts_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) sts_pop |-> sts_head_valid);
 
+  // OVERFLOW INTERRUPT
+  // A count that is nonzero after a clear has moved away from the zero of the
+  // clear, even when it equals the count before it.
+  a_overflow_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (overflow != '0) && ((overflow != $past(overflow)) || $past(overflow_clear)) |=> irq_status[3]);
+
 endmodule
 
 bind esn_host esn_host_checker u_host_checker (
@@ -128,5 +140,8 @@ bind esn_host esn_host_checker u_host_checker (
     .sts_push      (sts_push),
     .sts_full      (sts_full),
     .sts_pop       (sts_pop),
-    .sts_head_valid(sts_head_valid)
+    .sts_head_valid(sts_head_valid),
+    .overflow      (scrub_host_overflow),
+    .overflow_clear(host_scrub_overflow_clear),
+    .irq_status    (irq_status_q)
 );
