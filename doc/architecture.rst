@@ -689,20 +689,30 @@ Protection
 Every row, bucket slot, stash entry, value-map entry and column metadata entry
 has parity. A key whose slot reads a bad row gets ``res_error`` with the
 default action, no hit and rule 0. Idle slots read row ``arg`` of every table
-and check it the same way. A unit reports at most one error per slot (the
-lowest table number), on the advance that moves the slot out of its check
-stage, as an ``esn_err_rpt_t``. Key and idle slots report; update and init
-slots do not. The value map, the prefix engines, esn_resolve and the rule
-table of esn_update register their reports, so these reach esn_scrub one
-cycle after that advance and the advance enable does not run through those
-units to the scrubber.
+and check it the same way. A unit reports at most one error per slot, on the
+advance that moves the slot out of its check stage, as an ``esn_err_rpt_t``.
+Key and idle slots report; update and init slots do not. The value map, the
+prefix engines, esn_resolve and the rule table of esn_update register their
+reports, so these reach esn_scrub one cycle after that advance and the
+advance enable does not run through those units to the scrubber.
 
 esn_bvmem and esn_range also report one cycle later. Each stride and range
 table registers its own error, part and row on that advance, and the unit
-picks the lowest table among those registers. This keeps the macro read and
-the row parity off the report port. The report is valid for that one cycle
-only, whether or not the pipeline advances again, so a stall neither repeats
-nor loses it.
+picks one table among those registers. This keeps the macro read and the row
+parity off the report port. The report is valid for that one cycle only,
+whether or not the pipeline advances again, so a stall neither repeats nor
+loses it.
+
+When a slot finds more than one error, the pick is round-robin. A stride
+reports the first bad part after the part it reported last, and esn_bvmem
+and esn_range the first reporting table after the table they reported last,
+wrapping to the lowest. A part or table that stays bad therefore cannot keep
+another error of the same row out of the log. A lone error is reported as
+before. The stride's part register doubles as its pointer, because it loads
+only with a report, and the unit keeps the tables above its last report as
+a registered mask. Both masks are ready early in the cycle, so each pick
+gains one AND and a second priority encoder, whose results are merged by one
+more level. After reset both picks start at the lowest part and table.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of

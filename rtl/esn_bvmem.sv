@@ -463,18 +463,54 @@ module esn_bvmem
 
   assign bvmem_resolve_error_s6 = key_s6 && (|error_s6);
 
-  // Each stride registers its own report, so only the priority below lies
-  // between those registers and the port.
+  // REPORT PICK
+  // Each stride registers its own report, so only the pick below lies
+  // between those registers and the port. The pick starts after the table
+  // reported last, so a table that stays bad cannot hide a higher table at
+  // the same row. The mask of the tables after it is kept as a register.
+  logic [NumTables-1:0] report_after_q;
+  logic [NumTables-1:0] report_after_s7;
+  logic [NumTables-1:0] report_grant_s7;
+  logic [NumTables-1:0] report_after_next;  // the tables above the one granted
+
+  assign report_after_s7 = report_s7 & report_after_q;
+
   always_comb begin
-    bvmem_scrub_err = '0;
+    report_grant_s7 = '0;
     for (int index = NumTables - 1; index >= 0; index--) begin
       if (report_s7[index]) begin
-        bvmem_scrub_err.table_id = 6'(index);
-        bvmem_scrub_err.part     = report_part_s7[index];
-        bvmem_scrub_err.row      = ErrRowW'(report_row_s7[index]);
+        report_grant_s7 = NumTables'(1) << index;
       end
     end
+    for (int index = NumTables - 1; index >= 0; index--) begin
+      if (report_after_s7[index]) begin
+        report_grant_s7 = NumTables'(1) << index;
+      end
+    end
+  end
+
+  always_comb begin
+    bvmem_scrub_err = '0;
+    for (int index = 0; index < NumTables; index++) begin
+      bvmem_scrub_err.table_id |= 6'(index) & {6{report_grant_s7[index]}};
+      bvmem_scrub_err.part     |= report_part_s7[index] & {ErrPartW{report_grant_s7[index]}};
+      bvmem_scrub_err.row      |= ErrRowW'(report_row_s7[index]) & {ErrRowW{report_grant_s7[index]}};
+    end
     bvmem_scrub_err.valid = |report_s7;
+  end
+
+  assign report_after_next[0] = 1'b0;
+
+  for (genvar index = 1; index < NumTables; index++) begin : gen_report_after
+    assign report_after_next[index] = |report_grant_s7[index-1:0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_after_q <= '0;
+    end else if (|report_s7) begin
+      report_after_q <= report_after_next;
+    end
   end
 
 endmodule

@@ -447,6 +447,8 @@ module esn_bvmem_stride
 
   // ERROR
   logic [ErrPartW-1:0] error_part_s6;
+  logic [NumParts-1:0] part_after;
+  logic [NumParts-1:0] syndrome_after;
 
   always_comb begin
     error_s6 = 1'b0;
@@ -455,10 +457,26 @@ module esn_bvmem_stride
     end
   end
 
+  // The pick starts after the part reported last, so a part that stays bad
+  // cannot hide another bad part of the same row. The mask comes from the
+  // report register and is ready long before the syndromes.
+  assign part_after[0] = 1'b0;
+
+  for (genvar part = 1; part < NumParts; part++) begin : gen_part_after
+    assign part_after[part] = ErrPartW'(part) > report_part_s7;
+  end
+
+  assign syndrome_after = syndrome_s6 & part_after;
+
   always_comb begin
     error_part_s6 = '0;
     for (int part = NumParts - 1; part >= 0; part--) begin
       if (syndrome_s6[part]) begin
+        error_part_s6 = ErrPartW'(part);
+      end
+    end
+    for (int part = NumParts - 1; part >= 0; part--) begin
+      if (syndrome_after[part]) begin
         error_part_s6 = ErrPartW'(part);
       end
     end
@@ -468,18 +486,23 @@ module esn_bvmem_stride
   // The report is registered on the advance that moves the slot out of
   // stage 6, so the macro read and the parity trees end here and not on the
   // unit's report port. The unit sees it in the cycle after that advance.
+  // The part register loads only with a report and so keeps the last part
+  // reported. Its reset value starts the first pick at part 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_s7 <= 1'b0;
+      report_s7      <= 1'b0;
+      report_part_s7 <= '1;
     end else begin
       report_s7 <= intake_adv && error_s6;
+      if (intake_adv && error_s6) begin
+        report_part_s7 <= error_part_s6;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (intake_adv && check_s6) begin
-      report_part_s7 <= error_part_s6;
-      report_row_s7  <= row_s6;
+      report_row_s7 <= row_s6;
     end
   end
 
