@@ -243,20 +243,40 @@ module tb_esn_bvmem;
     return 1'b0;
   endfunction
 
+  // round-robin pointers of the report picks, reset to start at the lowest
+  int last_part[NumTables] = '{default: 31};
+  int last_table[2] = '{default: 63};
+
   function automatic esn_err_rpt_t expected_report(input int first, input int last,
                                                    input int rows[NumTables]);
     esn_err_rpt_t report;
+    int unit;
+    int pick;
+    int pick_part[NumTables];
+    unit = (first == 0) ? 0 : 1;
     report = '0;
+    pick = -1;
     for (int index = first; index <= last; index++) begin
       if (bad_parts[index][rows[index]] != '0) begin
-        report.valid = 1'b1;
-        report.table_id = 6'(index);
-        report.row = ErrRowW'(rows[index]);
+        int part_pick;
+        part_pick = -1;
         for (int part = MaxParts - 1; part >= 0; part--) begin
-          if (bad_parts[index][rows[index]][part]) report.part = ErrPartW'(part);
+          if (bad_parts[index][rows[index]][part]) part_pick = part;
         end
-        return report;
+        for (int part = MaxParts - 1; part >= 0; part--) begin
+          if (bad_parts[index][rows[index]][part] && (part > last_part[index])) part_pick = part;
+        end
+        last_part[index] = part_pick;
+        pick_part[index] = part_pick;
+        if ((pick < 0) || ((pick <= last_table[unit]) && (index > last_table[unit]))) pick = index;
       end
+    end
+    if (pick >= 0) begin
+      report.valid = 1'b1;
+      report.table_id = 6'(pick);
+      report.row = ErrRowW'(rows[pick]);
+      report.part = ErrPartW'(pick_part[pick]);
+      last_table[unit] = pick;
     end
     return report;
   endfunction
