@@ -90,6 +90,7 @@ module esn_pfxmgr
 
   // TAKE OUTPUTS
   logic take_own, take_reloc, take_fill, take_next, move_done, place_done, path_done, path_found;
+  logic move_refused;
   logic [LabelW-1:0] take_moved;
   esn_pfx_row_t row_q;
 
@@ -128,12 +129,13 @@ module esn_pfxmgr
   logic [LabelW-1:0] label_first;
   logic label_any;
   logic label_take;
+  logic label_return_q;  // label of a refused path
 
   esn_pfxmgr_free u_free (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .pfxmgr_free_take      (label_take),
-      .pfxmgr_free_give      (release_give),
+      .pfxmgr_free_give      (release_give || label_return_q),
       .pfxmgr_free_give_label(label_q),
       .free_pfxmgr_first     (label_first),
       .free_pfxmgr_any       (label_any),
@@ -306,7 +308,20 @@ module esn_pfxmgr
   assign path_start  = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
   assign path_load   = (state_q == MgSearchWait) && rsp_read;
   assign move_start  = label_take && search_ends && path_found;
-  assign place_start = (label_take && !move_start) || move_done;
+  assign place_start = (label_take && !move_start) || (move_done && take_next);
+
+  // A move sequence that ends without a step to the parent has refused its
+  // path. The label taken for it goes back a cycle later, from a register,
+  // to keep the search tree's cursor off the free list's enables.
+  assign move_refused = move_done && !take_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      label_return_q <= 1'b0;
+    end else begin
+      label_return_q <= move_refused;
+    end
+  end
 
   esn_pfxmgr_take u_take (
       .clk                     (clk),
@@ -541,7 +556,11 @@ module esn_pfxmgr
             bucket_q <= take_bucket;
             slot_q   <= take_slot;
           end
-          if (move_done) begin
+          if (move_refused) begin
+            status_q <= StTableError;
+            fresh_q <= 1'b0;
+            state_q <= MgDone;
+          end else if (move_done) begin
             state_q <= MgPlace;
           end
         end

@@ -24,7 +24,7 @@ module esn_pfxmgr_move
     output logic                        move_pfxmgr_reloc,
     output logic          [ LabelW-1:0] move_pfxmgr_moved,
     output logic                        move_pfxmgr_next,         // cursor to the parent
-    output logic                        move_pfxmgr_done
+    output logic                        move_pfxmgr_done          // without next, path refused
 );
 
   typedef enum logic [3:0] {
@@ -37,32 +37,64 @@ module esn_pfxmgr_move
     MvWriteWait,
     MvRelocStart,
     MvRelocWait,
-    MvNext
+    MvNext,
+    MvClear,
+    MvRefuse
   } esn_move_state_e;
 
   esn_move_state_e state_q;
   logic [LabelW-1:0] moved_q;
+  logic first_q;  // destination is the free end
+  logic bad_q;    // moving entry read with bad parity
 
-  logic rsp_read, rsp_write;
+  logic rsp_read, rsp_write, read_load;
   esn_pfx_slot_t moving;
 
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
   assign rsp_write = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxWrite);
+  assign read_load = (state_q == MvReadWait) && rsp_read;
   assign moving = pfx_pfxmgr_rsp.row[path_move_parent_table][path_move_node_slot];
 
   // DESTINATION ROW
-  // The moving entry goes in as stored, parity included.
+  // The moving entry goes in as stored, parity included. A refused move
+  // zeroes the slot instead.
   always_comb begin
     move_pfxmgr_row = row_cleaned(pfxmgr_move_row);
-    move_pfxmgr_row[pfxmgr_move_slot] = moving;
+    move_pfxmgr_row[pfxmgr_move_slot] = (state_q == MvClear) ? '0 : moving;
   end
 
-  assign move_pfxmgr_row_load = (state_q == MvReadWait) && rsp_read;
+  assign move_pfxmgr_row_load = read_load || (state_q == MvClear);
+
+  // PARITY CHECK
+  // Taken from the row register in the cycle after the read, so the parity
+  // tree stays off the response path. The owner check that starts in that
+  // cycle takes longer than one cycle, so the check costs no time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q <= 1'b0;
+    end else if (state_q == MvOwnStart) begin
+      bad_q <= ^pfxmgr_move_row[pfxmgr_move_slot];
+    end
+  end
+
+  // FIRST MOVE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+    end else if (pfxmgr_move_start || (state_q == MvNext)) begin
+      first_q <= pfxmgr_move_start;
+    end
+  end
 
   // SEQUENCE
   // Each move reads the source bucket, writes the destination with the entry
   // as stored, then points the label at it. The source slot keeps its copy
   // until the next move, or the new prefix, overwrites it.
+  //
+  // A moving entry that reads bad ends the path there, without a location
+  // update. The destination slot still holds the copy that the move before
+  // left, whose label now points one bucket further, so it is written back
+  // as zeros. At the free end there is no such copy and nothing is written.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= MvIdle;
@@ -92,8 +124,16 @@ module esn_pfxmgr_move
 
         MvOwnWait: begin
           if (label_pfxmgr_done) begin
-            state_q <= MvWriteReq;
+            if (!bad_q) begin
+              state_q <= MvWriteReq;
+            end else begin
+              state_q <= first_q ? MvRefuse : MvClear;
+            end
           end
+        end
+
+        MvClear: begin
+          state_q <= MvWriteReq;
         end
 
         MvWriteReq: begin
@@ -104,7 +144,7 @@ module esn_pfxmgr_move
 
         MvWriteWait: begin
           if (rsp_write) begin
-            state_q <= MvRelocStart;
+            state_q <= bad_q ? MvRefuse : MvRelocStart;
           end
         end
 
@@ -122,6 +162,10 @@ module esn_pfxmgr_move
           state_q <= path_move_parent_root ? MvIdle : MvReadReq;
         end
 
+        MvRefuse: begin
+          state_q <= MvIdle;
+        end
+
         default: begin
           state_q <= MvIdle;
         end
@@ -133,7 +177,7 @@ module esn_pfxmgr_move
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       moved_q <= '0;
-    end else if (move_pfxmgr_row_load) begin
+    end else if (read_load) begin
       moved_q <= moving.label;
     end
   end
@@ -153,7 +197,8 @@ module esn_pfxmgr_move
   assign move_pfxmgr_reloc = (state_q == MvRelocStart);
   assign move_pfxmgr_moved = moved_q;
   assign move_pfxmgr_next = (state_q == MvNext);
-  assign move_pfxmgr_done = (state_q == MvNext) && path_move_parent_root;
+  assign move_pfxmgr_done = ((state_q == MvNext) && path_move_parent_root)
+      || (state_q == MvRefuse);
 
   // Only the read and write responses are used.
   logic unused_rsp_bits;
