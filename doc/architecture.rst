@@ -502,6 +502,20 @@ A move costs two update slots (source read and destination write), so a
 prefix whose buckets are full costs up to 16 read slots in each of the check
 and take steps plus two slots per move.
 
+An entry can turn bad after the search has read it. Each move therefore
+checks the parity of the entry it has read, from the row register in the
+cycle after the read, while the owner check runs. An entry that reads bad is
+not moved, and the path ends there without a location update:
+
+* At the free end of the path nothing is written.
+* Further up, the destination slot still holds the copy that the previous
+  move left, and its label already points one bucket further. The
+  destination row is written with that slot zeroed, so no copy remains that
+  a later reuse of the label would make visible.
+
+The manager then gives back the label it took for the new prefix and ends
+the acquire with TABLE_ERROR. The entries moved before stay where they are.
+
 The manager's bucket row register sits in esn_pfxmgr_take, together with the
 path search (esn_pfxmgr_path), the moves (esn_pfxmgr_move) and the placement
 write-back (esn_pfxmgr_place), which covers the row copy, the entry write and
@@ -510,7 +524,8 @@ release offers its next row with a load of its own, and the register takes
 their OR under a single enable. The clears of an owner check are applied when
 the check ends, whichever sequence started it. The moves and the placement
 run as sub-sequences of esn_pfxmgr, which waits in one state for each and
-keeps the location, label and stash registers they read.
+keeps the location, label and stash registers they read. A move sequence
+that ends without a step to the parent has refused its path.
 
 Release and re-placement
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -575,7 +590,8 @@ An insert or modify:
    labels the check op found) and a column;
 2. takes the value-map entries;
 3. takes both prefixes (acquire op), which may move entries, copy rows and
-   place entries;
+   place entries; a TABLE_ERROR of a refused move releases what step 2 and
+   the other prefix took;
 4. builds both cover vectors (cover op); a TABLE_ERROR here releases what
    steps 2 and 3 took;
 5. runs the column pass in write mode;

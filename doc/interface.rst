@@ -557,7 +557,8 @@ order for opcodes 6 to 9 is given with those commands):
      - TABLE_ERROR
      - insert or modify with a nonzero prefix length in an address field: a
        bucket or stash entry of that field reads with bad parity (all of
-       them are read to build the prefix's cover vector)
+       them are read to build the prefix's cover vector), or an entry that a
+       cuckoo move for a new prefix of that field is about to move reads bad
    * - 0
      - OK
      - done
@@ -616,13 +617,19 @@ specification only guarantees that RULES_FULL is not returned while a column is
 free in a block that the rule may use, and that STASH_FULL is returned only for
 a rule bringing a new prefix. A rejected command changes no rule and no lookup
 result. Only a TABLE_ERROR found after the command's first shift leaves the
-moves made before it (Placement), and every other rejected command changes
-nothing that lookups or later commands can observe.
+moves made before it (Placement), and a refused cuckoo move (below) leaves the
+entries moved before it. Every other rejected command changes nothing that
+lookups or later commands can observe.
 
 A new prefix whose two buckets are full costs up to 16 update slots for the
 path search in each of the check and take steps, plus two update slots for
 every entry it moves (at most 16 cycles each at full key load). Moves change
 no lookup result.
+
+Each move reads its entry again just before it moves it. An entry that then
+reads with bad parity is not moved, and the command ends with TABLE_ERROR. The
+new prefix takes no label, and the entries moved before stay in their new
+buckets.
 
 Placement
 ---------
