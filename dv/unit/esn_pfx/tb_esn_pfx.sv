@@ -1607,6 +1607,105 @@ module tb_esn_pfx;
     end
   endtask
 
+  // BAD ENTRY AT A LATER MOVE
+  // The entry of the second move of a path turns bad after the search. The
+  // copy left by the first move is zeroed and no label is repointed.
+  task automatic test_move_bad2();
+    int label, faults = 0;
+    int group, leaf, parent, grand, m1, m2, other_label, bit_index;
+    int grand_table, grand_bucket, grand_slot, parent_table, parent_bucket, parent_slot;
+    int leaf_table, leaf_bucket;
+    bit [AddrW-1:0] prefix;
+    esn_pfx_slot_t bad;
+    esn_pfx_label_t loc;
+    logic [LabelEntryW-1:0] other_before;
+    logic [NumLabels-1:0] free_before;
+    esn_pm_sts_t sts;
+
+    forever begin
+      esn_status_e status;
+      prefix = crowd_prefix(4, 8);
+      status = model_status(1'b0, 32, prefix);
+      if (status == StOk && s_depth >= 2) break;
+      acquire(1'b0, 32, prefix, label);
+    end
+    group = model_group(1'b0, 32);
+    leaf = s_leaf;
+    parent = s_parent[leaf];
+    grand = s_parent[parent];
+    leaf_table = group * 2 + s_table[leaf];
+    leaf_bucket = s_bucket[leaf];
+    parent_table = group * 2 + s_table[parent];
+    parent_bucket = s_bucket[parent];
+    parent_slot = s_slot[leaf];
+    grand_table = group * 2 + s_table[grand];
+    grand_bucket = s_bucket[grand];
+    grand_slot = s_slot[parent];
+    m1 = int'(m_row[parent_table][parent_bucket][parent_slot].label);
+    m2 = int'(m_row[grand_table][grand_bucket][grand_slot].label);
+    other_label = 0;
+    bit_index = 0;
+    for (int flip = 0; flip < LabelW && other_label == 0; flip++) begin
+      automatic int candidate = m2 ^ (1 << flip);
+      if (candidate != 0 && label_used[candidate]) begin
+        other_label = candidate;
+        bit_index = flip;
+      end
+    end
+    $display("move_bad2: depth %0d, m1 %0d %0d/%0d.%0d -> %0d/%0d.%0d, m2 %0d at %0d/%0d.%0d, other %0d",
+             s_depth, m1, parent_table, parent_bucket, parent_slot, leaf_table, leaf_bucket, s_free,
+             m2, grand_table, grand_bucket, grand_slot, other_label);
+    if (other_label != 0) other_before = label_row_read(other_label);
+
+    keys_on = 1'b0;
+    idle_cycles(40);
+    model_off = 1'b1;
+    any_report = 1'b1;
+    seen_writes.delete();
+    free_before = u_pfxmgr.label_free;
+    fork
+      pm_run(PmAcquire, 1'b0, 32, prefix, 0, 0, sts);
+      begin
+        @(posedge clk iff u_pfxmgr.take_next);
+        @(negedge clk);
+        flip_bucket_bit(grand_table, grand_bucket, grand_slot * SlotBits + 1 + bit_index);
+        bad = v_row[grand_table][grand_bucket][grand_slot];
+      end
+    join
+    idle_cycles(100);
+    $display("move_bad2: status %s, %0d bucket writes", sts.status.name(), seen_writes.size());
+    foreach (seen_writes[index]) $display("  write %0d/%0d", seen_writes[index].table_sel, seen_writes[index].bucket);
+    if (sts.status != StTableError) begin $display("FAULT: status"); faults++; end
+    if (u_pfxmgr.label_free !== free_before) begin $display("FAULT: free list changed"); faults++; end
+    if (row_after(grand_table, grand_bucket)[grand_slot] !== bad) begin $display("FAULT: bad entry changed"); faults++; end
+    foreach (seen_writes[index])
+      for (int slot = 0; slot < SlotsPerBucket; slot++)
+        if (seen_writes[index].row[slot] === bad) begin $display("FAULT: bad entry written"); faults++; end
+    if (row_after(parent_table, parent_bucket)[parent_slot] !== '0) begin
+      $display("FAULT: stale copy of %0d left at the parent: %h", m1, row_after(parent_table, parent_bucket)[parent_slot]);
+      faults++;
+    end
+    if (row_after(leaf_table, leaf_bucket)[s_free].label != LabelW'(m1)) begin $display("FAULT: m1 not at the leaf"); faults++; end
+    loc = esn_pfx_label_t'(label_row_read(m1));
+    if (^loc || loc.table_sel != 1'(s_table[leaf]) || loc.bucket != BucketW'(leaf_bucket) || loc.slot != SlotW'(s_free)) begin
+      $display("FAULT: m1 location %p", loc); faults++;
+    end
+    if (other_label != 0 && label_row_read(other_label) !== other_before) begin $display("FAULT: other label changed"); faults++; end
+    if (row_after(leaf_table, leaf_bucket) !== v_row[leaf_table][leaf_bucket] && 0) ;
+    // release every holder of m1, then its prefix must not probe as m1
+    begin
+      automatic bit [KeyBits-1:0] key = label_key[m1];
+      esn_pm_sts_t found;
+      for (int holder = 0; holder < label_count[m1]; holder++)
+        pm_run(PmRelease, 1'b0, 0, '0, m1, 0, found);
+      pm_run(PmCheck, 1'b0, 32, key[AddrW-1:0], 0, 0, found);
+      $display("move_bad2: after releasing m1, its prefix probes as %0d", found.label);
+      if (found.label == LabelW'(m1)) begin $display("FAULT: m1 still probes"); faults++; end
+    end
+    if (faults != 0) $fatal(1, "move_bad2: %0d faults", faults);
+  endtask
+
+
   // LAST RELEASE OVER A BAD ENTRY
   // One rule holds the prefix, its release reads the entry bad and must not
   // free the label. REBUILD_LABEL with a count of 0 restores the entry, and
@@ -1861,6 +1960,7 @@ module tb_esn_pfx;
       "move_bad": test_move_bad();
       "release_window": test_release_window();
       "release_last": test_release_last();
+      "move_bad2": test_move_bad2();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
