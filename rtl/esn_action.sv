@@ -6,7 +6,8 @@ module esn_action
     input  logic                           rst_n,
     input  logic                           intake_adv,
     input  esn_slot_t      [NumStages-1:0] intake_slot,
-    // Only pkt_len of the key, the column in stage 11 and the rule in stage 12 are used.
+    // Only pkt_len of the key, the hit and column in stage 11, and the hit, error
+    // and rule in stage 12 are used.
     // verilator lint_off UNUSEDSIGNAL
     input  esn_key_t                       intake_key_s0,
     input  esn_lookup_t                    resolve_lookup_s11,

@@ -79,8 +79,8 @@ module esn_host
   };
 
   // STAGING WORDS
-  // CMD_OP to SPEC_DIP_MASK_3 sit in one array indexed from CMD_OP. The
-  // CMD_PUSH word is in the array too, with no writable bit.
+  // CMD_OP to SPEC_DIP_MASK_3 and CMD_TARGET sit in one array indexed from
+  // CMD_OP. The CMD_PUSH word is in the array too, with no writable bit.
   localparam int unsigned NumStageWords = 38;
   localparam int unsigned StageIndexW = $clog2(NumStageWords);
   localparam int unsigned StagePriority = 1;

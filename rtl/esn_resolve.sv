@@ -66,7 +66,8 @@ module esn_resolve
   // verilator lint_on UNUSEDSIGNAL
 
   // All six pairs are compared at once. Input i wins when it beats every
-  // later input and no earlier input beats it, so ties go to the lower input.
+  // other input. A lower input beats a higher one unless the higher one is
+  // better, so ties go to the lower input.
   function automatic esn_cand_t node_best(input esn_cand_t [NodeInputs-1:0] cand);
     logic [NodeInputs-1:0][NodeInputs-1:0] beats;
     logic [NodeInputs-1:0] win;
