@@ -157,7 +157,9 @@ not been run against a fixed copy of the design.
   fails with TABLE_ERROR, so no new prefix can fill the buckets that a stash
   placement needs. This holds also once every rule is deleted, so only a
   reset clears the entry. The interface document (Ways back to good parity)
-  has no row for this case. The unit test ``pfx_free_stash`` and the
+  has the block zero a stash entry once no label-table location points at
+  it, which does not happen to an entry that was free when its bit flipped.
+  The unit test ``pfx_free_stash`` and the
   top-level test ``stash_free_flip`` show this. The stash occupancy flags in
   the manager say which entries are free, so a free entry that reads bad
   could be zeroed as soon as it is seen.
