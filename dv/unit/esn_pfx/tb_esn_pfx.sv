@@ -1574,8 +1574,11 @@ module tb_esn_pfx;
     logic [LabelEntryW-1:0] stored_before, stored_after;
 
     prefix = AddrW'($urandom()) & mask_of(1'b0, 24);
-    acquire(1'b0, 24, prefix, label);
-    acquire(1'b0, 24, prefix, again);
+    /* verilator unroll_disable */
+    for (int round = 0; round < 2; round++) begin
+      acquire(1'b0, 24, prefix, again);
+      if (round == 0) label = again;
+    end
     if (again != label || label_count[label] != 2) $fatal(1, "release window setup");
 
     pm_run(PmReleaseCheck, 1'b0, 0, '0, label, 0, sts);
