@@ -244,6 +244,12 @@ Behaviour to note
 Verification
 ------------
 
+* The tests under Prefix engine faults have run in the simulator, and the
+  unit tests also in Verilator. The four top-level tests have only been
+  linted by Verilator, because no Verilator model of the top-level file
+  lists was built for them. The three unit tests add their inlined commands
+  to the unit test's Verilator model, which makes its C++ larger and its
+  build longer.
 * The full-size tests run in the simulator only, because the Verilator model
   of the full build ran ``full_adversarial`` for over 17 minutes of processor
   time without finishing. They run 1 to 2.5 million cycles each, most of it
