@@ -139,7 +139,7 @@ task automatic test_release_window();
            flip_bit, indices[0]);
   rep_flip_label_entry(0, label, flip_bit);
   wait_commands();
-  if (!rep_faults_off()) begin
+  if (!fault.off) begin
     model.note_label_entry_flip(0, label);
     rep_wait_head(err_word(SipLabelTable, label, 0), 20000, "label entry flipped in the modify");
   end
@@ -147,7 +147,7 @@ task automatic test_release_window();
   $display("%s: REBUILD_LABEL of label %0d, which rule %0d alone holds", test_name, label,
            indices[1]);
   repair_cmd(rep_cmd(OpRebuildLabel, 0, shared, rep_target(SipLabelTable, 0, label)), code);
-  require(code == (rep_faults_off() ? StMismatch : StOk),
+  require(code == (fault.off ? StMismatch : StOk),
           $sformatf("REBUILD_LABEL of label %0d returned %0d", label, code));
   rep_plain_cmd(make_cmd(OpDelete, indices[1], 0, 0, any_spec()), StOk,
                 "delete of the last rule that holds the label");
@@ -259,11 +259,11 @@ task automatic test_label_scrub();
   flip_bit = $urandom_range(RepLabelEntryW - 1, 0);
   $display("%s: label %0d entry bit %0d flipped", test_name, label, flip_bit);
   rep_flip_label_entry(0, label, flip_bit);
-  if (!rep_faults_off()) model.note_label_entry_flip(0, label);
+  if (!fault.off) model.note_label_entry_flip(0, label);
   run_cycles(Rounds * 512);
   host.read(RegErrInfo, value);
   $display("%s: ERR_INFO 0x%08h after %0d idle cycles", test_name, value, Rounds * 512);
-  if (!rep_faults_off())
+  if (!fault.off)
     require(value == err_word(SipLabelTable, label, 0),
             $sformatf("the flipped label-table entry of label %0d was not logged, ERR_INFO 0x%08h",
                       label, value));
