@@ -418,6 +418,25 @@ Tests
        table 33 and shows in COLUMN_INFO; a modify moves the rule to a
        column with fresh metadata, and the freed entry is logged at most
        once more and then stops reporting
+   * - stash_free_flip
+     - a flipped prefix bit in a source stash entry that no label uses: an
+       insert with a source prefix gets TABLE_ERROR, every rule is deleted,
+       and then no key may get ``res_error``; fails (known issues, Prefix
+       engine faults)
+   * - cuckoo_move_flip
+     - the shared buckets full so that an A insert needs one move, and a
+       label bit of the entry about to move flipped after the insert's path
+       search: every key of that entry's prefix must still hit its rule or
+       be flagged; fails (known issues, Prefix engine faults)
+   * - release_window
+     - two rules share a source /24, one is modified to another /24, and a
+       bit of the label's label-table entry flips during the modify's
+       column pass: REBUILD_LABEL must then give OK and the last rule must
+       delete; fails (known issues, Prefix engine faults)
+   * - label_scrub
+     - a flipped label-table entry of a source prefix in use, then six
+       scrub rounds with no key and no command: ERR_INFO must name it;
+       fails (known issues, Prefix engine faults)
    * - repair_mac
      - a flipped bit in a MAC-block column of a random MAC stride row that
        one MAC rule's slice selects: keys flagged exactly while they read
