@@ -9,14 +9,17 @@ task automatic pfx_source_label(input logic [31:0] address, output int label);
   label = -1;
   fault.snap_buckets();
   /* verilator unroll_disable */
-  for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
+  for (int t = 0; t < esn_pfx_pkg::NumTables; t++) begin
     /* verilator unroll_disable */
-    for (int b = 0; b < NumBuckets; b++)
+    for (int b = 0; b < NumBuckets; b++) begin
       /* verilator unroll_disable */
-      for (int s = 0; s < SlotsPerBucket; s++)
+      for (int s = 0; s < SlotsPerBucket; s++) begin
         if (slot_of(fault.bucket_image[0][t][b], s).label != 0 &&
             slot_of(fault.bucket_image[0][t][b], s).prefix == stored)
           label = slot_of(fault.bucket_image[0][t][b], s).label;
+      end
+    end
+  end
 endtask
 `endif
 
