@@ -133,8 +133,12 @@ Prefix engine faults
 
 The RTL is frozen for the layout run, so these faults are not fixed yet.
 Each has failing tests, listed in ``dv/known_failing.list``. The top-level
-tests pass with ``+fault_off``, which skips their flips. The unit tests have
-not been run against a fixed copy of the design.
+tests pass with ``+fault_off``, which skips their flips. Only the free stash
+entry was tried against a fixed copy of the design, in which the engine
+zeroes a free stash entry that reads bad (the manager's occupancy flags sent
+with the engine operands), and there ``pfx_free_stash`` and
+``stash_free_flip`` passed, as did ``pfx_s1``, ``pfx_parity``,
+``stash_parity`` and ``cuckoo_path_parity``.
 
 * A bit that flips in a bucket entry after the path search of an insert has
   read it, and before the move of that entry reads its bucket again, does not

@@ -1412,7 +1412,7 @@ module tb_esn_pfx;
     keys_on = 1'b1;
     idle_cycles(300);
     seen = u_pfx.stash_q[entry];
-    $display("free stash: entry %0d reads %h after %0d refused acquires and 6 releases, %0d of the next %0d keys flagged",
+    $display("free stash: entry %0d reads %h after %0d acquires with their cover scans and 6 releases, %0d of the next %0d keys flagged",
              entry, seen, Rounds, keys_flagged - flagged_before,
              keys_flagged - flagged_before + keys_checked - checked_before);
     if (^seen)
