@@ -210,8 +210,12 @@ Prefix engine faults
 
 The RTL is frozen for the layout run, so these faults are not fixed yet.
 Each has failing tests, listed in ``dv/known_failing.list``. The top-level
-tests pass with ``+fault_off``, which skips their flips. The unit tests have
-not been run against a fixed copy of the design.
+tests pass with ``+fault_off``, which skips their flips. Only the free stash
+entry was tried against a fixed copy of the design, in which the engine
+zeroes a free stash entry that reads bad (the manager's occupancy flags sent
+with the engine operands), and there ``pfx_free_stash`` and
+``stash_free_flip`` passed, as did ``pfx_s1``, ``pfx_parity``,
+``stash_parity`` and ``cuckoo_path_parity``.
 
 * A bit that flips in a bucket entry after the path search of an insert has
   read it, and before the move of that entry reads its bucket again, does not
@@ -234,7 +238,9 @@ not been run against a fixed copy of the design.
   fails with TABLE_ERROR, so no new prefix can fill the buckets that a stash
   placement needs. This holds also once every rule is deleted, so only a
   reset clears the entry. The interface document (Ways back to good parity)
-  has no row for this case. The unit test ``pfx_free_stash`` and the
+  has the block zero a stash entry once no label-table location points at
+  it, which does not happen to an entry that was free when its bit flipped.
+  The unit test ``pfx_free_stash`` and the
   top-level test ``stash_free_flip`` show this. The stash occupancy flags in
   the manager say which entries are free, so a free entry that reads bad
   could be zeroed as soon as it is seen.
@@ -320,6 +326,12 @@ Behaviour to note
 Verification
 ------------
 
+* The tests under Prefix engine faults have run in the simulator, and the
+  unit tests also in Verilator. The four top-level tests have only been
+  linted by Verilator, because no Verilator model of the top-level file
+  lists was built for them. The three unit tests add their inlined commands
+  to the unit test's Verilator model, which makes its C++ larger and its
+  build longer.
 * The full-size tests run in the simulator only, because the Verilator model
   of the full build ran ``full_adversarial`` for over 17 minutes of processor
   time without finishing. They run 1 to 2.5 million cycles each, most of it

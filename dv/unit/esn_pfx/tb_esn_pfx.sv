@@ -1420,7 +1420,7 @@ module tb_esn_pfx;
     keys_on = 1'b1;
     idle_cycles(300);
     seen = u_pfx.stash_q[entry];
-    $display("free stash: entry %0d reads %h after %0d refused acquires and 6 releases, %0d of the next %0d keys flagged",
+    $display("free stash: entry %0d reads %h after %0d acquires with their cover scans and 6 releases, %0d of the next %0d keys flagged",
              entry, seen, Rounds, keys_flagged - flagged_before,
              keys_flagged - flagged_before + keys_checked - checked_before);
     if (^seen)
@@ -1582,8 +1582,11 @@ module tb_esn_pfx;
     logic [LabelEntryW-1:0] stored_before, stored_after;
 
     prefix = AddrW'($urandom()) & mask_of(1'b0, 24);
-    acquire(1'b0, 24, prefix, label);
-    acquire(1'b0, 24, prefix, again);
+    /* verilator unroll_disable */
+    for (int round = 0; round < 2; round++) begin
+      acquire(1'b0, 24, prefix, again);
+      if (round == 0) label = again;
+    end
     if (again != label || label_count[label] != 2) $fatal(1, "release window setup");
 
     pm_run(PmReleaseCheck, 1'b0, 0, '0, label, 0, sts);
