@@ -2,52 +2,25 @@ Known issues
 ============
 
 Each item is something that is missing, not yet right, or not yet measured,
-with its reason. The tests in ``dv/known_failing.list`` fail on the faults
-listed under Faults, Protection and Prefix engine faults below, and each stays
-in the test list until its fault is fixed.
+with its reason. No test is listed as known failing (``dv/known_failing.list``
+is empty).
 
-Faults
-------
+Error reports
+-------------
 
-These faults of the design were found by reading the lookup path and the host
-and were then shown by a test. The RTL was frozen for a layout run, so the
-design was not changed and each test stays in the known-failing list until it
-is.
-
-* A clear of ERR_OVERFLOW in the cycle in which a drop is added does not set
-  IRQ_STATUS bit 3. The scrubber loads the drops of that cycle in place of the
-  old count, and the host sets bit 3 only when the count differs from its
-  value one cycle earlier, so a count of 1 that is cleared while one more
-  drop arrives reads 1 again with bit 3 clear and ``irq`` low. The interface
-  document asks for bit 3 whenever ERR_OVERFLOW changes to a nonzero value,
-  and the drop is counted after the clear. The unit test
-  ``host_overflow_clear_race`` races the clear against one drop and fails
-  when the clear write starts three cycles after the report. Setting bit 3
-  also in the cycle after a clear that leaves the count nonzero fixes it: a
-  copy of esn_host with that change passed the race and the rest of the host
-  unit test (seed 1).
-* A unit reports at most one error per slot, that of its lowest table and
-  lowest part (architecture document, Protection). A fault that stays bad in
-  a lower table therefore hides a fault at the same row of a higher table of
-  the same unit from the scrub for as long as it stays, and the hidden report
-  is neither logged nor counted in ERR_OVERFLOW. Only a key that reads the
-  higher table's row and a good row of the lower table reports it.
-  ``top_log_same_row`` flips one bit of the same row and column of small
-  strides 0 and 1 (tables 3 and 4) in a column that holds a rule, with no
-  keys. Alone, the table 4 fault is logged again after every pop. Beside the
-  table 3 fault it is not logged in four scrub passes, and ERR_OVERFLOW stays
-  0. ``top_log_same_row_parts`` does the same for two parts of one row of
-  small stride 0, with a rule in part 0 and a free column in part 1. Alone,
-  the part 1 fault is logged and healed. Beside the part 0 fault it is
-  neither logged nor healed, because a heal is started only by a logged
-  entry. Both tests run without keys. By reading of the RTL, no key reports
-  the part 1 fault either, because every key reads the whole row, and the
-  same hiding holds for the metadata of two blocks at the same index, two
-  pieces of the action store at the same row (full build) and two value-map
-  entries, which have no test. The host learns of a hidden fault only after
-  the lower one is repaired. A copy of esn_bvmem and esn_bvmem_stride whose
-  report pick starts after the table or part it reported last passed both
-  tests (seed 1), so a round-robin pick in every unit would fix it.
+* The bit-vector memory and the range unit pick their report round robin
+  over tables and parts, so a fault that stays bad no longer hides another
+  at the same row (``log_same_row``, ``log_same_row_parts``). The other
+  units still report at most one error per slot, their lowest, so a fault
+  that stays bad hides the metadata of another block at the same index
+  (esn_resolve), another action-store piece of the same row (full build)
+  or a protocol-map entry behind a bad EtherType-map entry (esn_vmap). The
+  hidden report is neither logged nor counted in ERR_OVERFLOW until the
+  lower fault is repaired. No test covers these three cases, and their unit
+  testbenches predict the lowest-first pick.
+* The prefix manager holds one report. A second report before the pipeline
+  advances (two refused deletes while ``res_ready`` is held low) replaces
+  the first without counting it in ERR_OVERFLOW. No test covers this.
 
 Timing
 ------
@@ -128,45 +101,10 @@ stride or range row, carries one even-parity bit (interface document,
 Interrupt and error log), which detects such a flip but cannot say which bit
 it was. Two or more faults in one entry, part or rule, and a wrong spec from
 the host meeting a fault during a repair or rebuild, are outside this model.
-Within the model we know of one case that gives a wrong result without
-``res_error`` or a refused command (a bit that flips in an entry about to
-move on a cuckoo path, under Prefix engine faults below), and none in which a
-command, key or status never completes.
+Within the model we know of no case that gives a wrong result without
+``res_error`` or a refused command, and none in which a command, key or
+status never completes.
 
-* A label-table entry that turns bad after the release check of a modify or
-  delete and before the release itself is not released. The release finds
-  the entry bad and stops, and the update engine drops the manager's status
-  in that state, so the command posts OK with the old label's reference
-  count one too high. REBUILD_LABEL then finds the stored entry two or more
-  bits from the rebuilt one and gives MISMATCH (unless the flip hit the
-  parity bit, or the count's low bit when the stored count is odd), and
-  every later command that reads the label gets TABLE_ERROR, so only a
-  reset clears the entry. When no other rule held the prefix, its label,
-  bucket slot and group stay taken. In a scratch copy of the test with one
-  rule on the prefix (seed 1), GROUPS_FULL came at the fourth prefix length
-  after every rule was deleted. ``top_release_label_flip`` flips a location
-  bit while the modify's column pass runs and fails at the REBUILD_LABEL. A
-  scratch copy that flips the entry after the modify's status passed. The
-  test runs in the reduced build only, because the label-table flip is built
-  for that build, and it fails the same way in a Verilator model built by
-  hand. It is listed as known failing, and the RTL is not changed in this
-  round. The same release state follows a delete, which no test flips in
-  that window.
-* The SIP and DIP label tables (31, 32) are not read by the scrub. The
-  label-table block of the prefix manager has no slot input, so a bad entry
-  is logged only when a command reads it, although the interface document
-  (Interrupt and error log) has the block read every table entry in idle
-  cycles. In a scratch copy of ``release_label_flip`` that flips the entry
-  after the modify's status, with keys leaving 30 per cent of the slots
-  idle, ERR_INFO stayed empty for 20,000 cycles. This was found while reviewing the update
-  engine, and no test of it is in the list.
-* A command whose eviction is refused at the evicted rule's own move (its
-  metadata entry turns bad after its search) posts STS_PASSES with bit 16
-  set, although the rule was not moved. The bit is set when the evicted
-  rule's search succeeds, not when it moves. The unit test
-  ``update_evict_refused`` shows it and is listed as known failing. A scratch
-  copy that sets the bit when the eviction's last shift is done passed it,
-  ``update_s1`` and the ``place`` cases of the update unit test.
 * A metadata entry that turns bad after the placement scan and before a
   shift or eviction moves its column ends the command with TABLE_ERROR, and
   the moves made before it stay (interface document, Placement). So does an
@@ -205,66 +143,31 @@ command, key or status never completes.
   then written with good parity. With one parity bit per part these cases
   cannot be told apart from a single flipped bit.
 
-Prefix engine faults
---------------------
+Label tables and the stash
+--------------------------
 
-The RTL is frozen for the layout run, so these faults are not fixed yet.
-Each has failing tests, listed in ``dv/known_failing.list``. The top-level
-tests pass with ``+fault_off``, which skips their flips. Only the free stash
-entry was tried against a fixed copy of the design, in which the engine
-zeroes a free stash entry that reads bad (the manager's occupancy flags sent
-with the engine operands), and there ``pfx_free_stash`` and
-``stash_free_flip`` passed, as did ``pfx_s1``, ``pfx_parity``,
-``stash_parity`` and ``cuckoo_path_parity``.
-
-* A bit that flips in a bucket entry after the path search of an insert has
-  read it, and before the move of that entry reads its bucket again, does not
-  stop the move. ``esn_pfxmgr_move`` takes the moving entry from that read
-  without a parity check. The bad entry is written into the next bucket of the
-  path, where the owner check finds no label pointing at it and zeroes it, and
-  the location of the label that the flipped bits name is rewritten with good
-  parity. The next move or the new prefix then overwrites the original slot,
-  so the entry's prefix is left in no bucket and no parity error remains. Its
-  keys lose their rule without ``res_error``. The label named by the flipped
-  bits now points at the wrong slot, so its last release zeroes that slot and
-  leaves its own entry, which keys still find once the label is reused. The
-  unit test ``pfx_move_bad`` and the top-level test ``cuckoo_move_flip`` show
-  this. A move should check the parity of the entry it reads and refuse the
-  path when it reads bad.
-* A flipped bit in a stash entry that no label uses is never cleared. Only a
-  placement into the stash rewrites a free entry, and only when both buckets
-  of the new prefix are full. Every key then gets ``res_error``, and the cover
-  scan of every insert or modify with a nonzero prefix length in that field
-  fails with TABLE_ERROR, so no new prefix can fill the buckets that a stash
-  placement needs. This holds also once every rule is deleted, so only a
-  reset clears the entry. The interface document (Ways back to good parity)
-  has the block zero a stash entry once no label-table location points at
-  it, which does not happen to an entry that was free when its bit flipped.
-  The unit test ``pfx_free_stash`` and the
-  top-level test ``stash_free_flip`` show this. The stash occupancy flags in
-  the manager say which entries are free, so a free entry that reads bad
-  could be zeroed as soon as it is seen.
-* A label-table entry that turns bad after the release check of a modify or
-  delete, and before the release that follows its commit, ends that release
-  with TABLE_ERROR. The update engine does not act on the status of that
-  release, and the count keeps the reference that the commit dropped.
-  REBUILD_LABEL counts the rules that hold the label, one fewer than the
-  stored count, so the rebuilt entry differs from the stored one in more
-  than one bit and the command gives MISMATCH. The entry stays bad, and the
-  last rule that holds the label can never be deleted. For a modify the
-  window spans its column pass of 513 update slots. The unit
-  test ``pfx_release_window`` and the top-level test ``release_window`` show
-  this. A release that reads its entry bad could still count down, and write
-  the entry with its parity bit kept inverted as a location update does, so
-  that REBUILD_LABEL finds it one bit away.
-* Idle slots do not read the label tables, although the interface document
-  (Interrupt and error log) has the scrub read every table entry in turn. A
-  flipped bit in a label-table entry reaches the error log only when a
-  command that takes, releases or rebuilds its label reads it, so the host
-  does not learn of it from ERR_INFO before that command is refused. The
-  top-level test ``label_scrub`` shows this. The manager could read the
-  label-table entry of the scrub row in each idle slot while it has no
-  command.
+* A release that reads its label-table entry bad still counts down and
+  keeps the entry flagged, so REBUILD_LABEL finds it one bit away. It gives
+  MISMATCH when the bad bit is a count bit at or below the lowest one bit of
+  the count before the release (a count of 1 or 2 that reads 0 rebuilds).
+  This rule was checked by a short script for counts 1 to 39, and no test
+  flips a count bit.
+* A last release over a bad entry never frees the label. After
+  REBUILD_LABEL the label, its bucket slot and its group stay taken with a
+  count of 0 until a rule with the same prefix is inserted and deleted
+  again, so GROUPS_FULL and LABELS_FULL can come earlier until then
+  (``pfx_release_last``).
+* A free stash entry that reads bad is zeroed in the first update slot of
+  the next command that reaches its prefix engine. Until then every key
+  gets ``res_error``.
+* The label tables are scrubbed only in idle slots while their prefix
+  manager has no command, and only for labels in use.
+* A cuckoo move refused at a later move of its path (the moving entry reads
+  bad) zeroes the copy left by the move before, but a group opened for that
+  insert is not closed. Keeping it open needs every slot of a fresh group to
+  be bad, which is outside the model. The refusal after the first move is
+  tested in ``pfx_move_bad_later`` on seed 3, where the setup finds a path
+  of two moves. Seeds 1, 2, 5 and 9 found none and ran into the watchdog.
 
 Behaviour to note
 -----------------
@@ -272,8 +175,8 @@ Behaviour to note
 * The owner check before a bucket write and the location update of a move
   both read label-table entries, and neither sends a bad entry to the error
   log. The owner check keeps the slot and the location update keeps the
-  entry bad, so the entry is logged only when a command that takes or
-  releases its label reads it.
+  entry bad, so the entry is logged by the label-table scrub or by the next
+  command that reads it.
 * A prefix manager gets at most one update slot every three cycles, because
   its request and grant pass through registers in esn_update. At full key
   load the spacing rule allows one in eight anyway, so only updates with few

@@ -199,8 +199,8 @@ package esn_pfx_pkg;
     return (diff != '0) && ((diff & (diff - 1'b1)) == '0);
   endfunction
 
-  // Free slots are written as zeros, which heals a bad bit in their prefix
-  // field. A slot with bad parity is carried as read.
+  // A free slot (label 0, good parity) is written as zeros. A slot with bad
+  // parity is carried as read.
   function automatic esn_pfx_row_t row_cleaned(input esn_pfx_row_t row);
     esn_pfx_row_t result;
     for (int slot = 0; slot < SlotsPerBucket; slot++) begin
