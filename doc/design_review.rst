@@ -330,3 +330,86 @@ CR. Each was shown with a concrete case before it was fixed.
        engine; bit-vector checker ``held_part_select`` in the bit-vector
        unit test; resolve checker
        ``a_block_read_valid`` and ``a_host_read_valid``
+   * - CR8
+     - A bit flips in a bucket entry after the cuckoo path search of an
+       insert has read it and before the move of that entry reads its bucket
+       again. The move copied the entry without a parity check, the owner
+       check zeroed the copy, and the label that the flipped bits named was
+       pointed at it. The new prefix then overwrote the original slot, so
+       the prefix was in no bucket and its keys lost their rule without
+       ``res_error``.
+     - high
+     - Each move checks the parity of the entry it has read, registered in
+       the cycle after the read. A bad entry is not moved and the path ends
+       without a location update. A copy that an earlier move left in the
+       destination slot is zeroed, the new prefix's label goes back, and
+       the command ends with TABLE_ERROR (interface document, status codes
+       and cuckoo moves).
+     - prefix unit tests ``pfx_move_bad`` and ``pfx_move_bad_later``;
+       top-level ``cuckoo_move_flip``
+   * - CR9
+     - A flipped bit in a stash entry that no label uses was never
+       rewritten. Every key got ``res_error`` and every cover scan of that
+       field gave TABLE_ERROR until a reset, also after every rule was
+       deleted.
+     - high
+     - The manager flags each free stash entry that reads bad and zeroes
+       the lowest flagged one in the first update slot of its next command.
+       The entry is reported first, by the key or idle slot just ahead of
+       the write (interface document, Ways back to good parity).
+     - top-level ``stash_free_flip``; prefix unit test ``pfx_free_stash``;
+       prefix manager checker ``a_heal_free``
+   * - CR10
+     - Idle slots did not read the SIP and DIP label tables, so a flipped
+       entry reached ERR_INFO only when a command read it and was refused.
+     - medium
+     - When an idle slot advances and the manager has no command, the
+       label-table block reads that row's entry, for labels in use, and
+       reports a bad entry as table 31 or 32.
+     - top-level ``label_scrub``; prefix manager checker
+       ``a_label_scrub_alone``
+   * - CR11
+     - A label-table entry that turns bad between the release check of a
+       modify or delete and the release after its commit ended that release
+       with TABLE_ERROR, which the update engine ignores. The count kept the
+       released reference, REBUILD_LABEL gave MISMATCH, and the last rule
+       holding the label could never be deleted.
+     - high
+     - The release still counts down and flips the parity bit by the parity
+       of the bits it changes, so the entry stays flagged and one bit from
+       the rebuilt entry. It never frees the label on a bad read. The
+       command posts OK and the entry is logged (interface document,
+       Commands).
+     - prefix unit tests ``pfx_release_window`` and ``pfx_release_last``;
+       top-level ``release_window`` and ``release_label_flip``; prefix
+       manager checker ``a_release_bad_keeps`` and ``a_release_bad_flagged``
+   * - CR12
+     - STS_PASSES bit 16 was set when the evicted rule's search succeeded,
+       so an eviction refused at that rule's own move reported one.
+     - low
+     - The bit is set when the last shift of the evicted rule's walk is
+       done.
+     - update unit test ``update_evict_refused``; update checker
+       ``a_evicted_moved``
+   * - CR13
+     - A clear of ERR_OVERFLOW in the cycle in which a drop is added left
+       IRQ_STATUS bit 3 clear, because the host set it only when the count
+       differed from the cycle before.
+     - low
+     - A clear zeroes the host's copy of the count, so a nonzero count after
+       a clear sets bit 3.
+     - host unit test ``host_overflow_clear_race``; host checker
+       ``a_overflow_irq``
+   * - CR14
+     - The bit-vector memory and the range unit reported only their lowest
+       bad table, and each stride only its lowest bad part. A fault that
+       stayed bad hid a fault at the same row of a higher table or part from
+       the log and from ERR_OVERFLOW, and kept a higher part's free-column
+       fault from being healed.
+     - medium
+     - Both units and every stride pick their report round robin, starting
+       after the table or part reported last (architecture document,
+       Protection). The other units keep the lowest-first pick (known
+       issues, Error reports).
+     - top-level ``log_same_row`` and ``log_same_row_parts``; bit-vector
+       unit test
