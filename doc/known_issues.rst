@@ -27,7 +27,7 @@ Timing
 
 * The full-size design has no layout, only the ``make synth`` figures below.
   ``make pnr`` lays out the reduced build one unit at a time, because the
-  reduced build is 412,173 cells, far past the 40,000 that one layout takes
+  reduced build is 413,092 cells, far past the 40,000 that one layout takes
   in reasonable time. Each unit is timed with port budgets of 40 percent of
   the cycle on each side. At the top level a port path runs between registers
   of neighbouring units, so the unit figures bound the block's timing but are
@@ -54,24 +54,29 @@ Timing
   place of its parity, and folding the parity of the data difference into
   the exactly-one check of the next cycle. esn_range shares the stride and
   its part outputs, so we left it.
-* ``make synth`` at full size has no negative endpoint, but its margins are
-  thin. The layout estimate meets 2,083 ps by 55.9 ps (a bit-vector stride
-  row to the repair difference register). The report of the netlist as
-  written (buffer trees, wires estimated from cell area, no placement) meets
-  by 5.4 ps and has 234 endpoints under the 150 ps that layout is expected to
-  take. Among them are:
+* ``make synth`` at full size misses 2,083 ps in the report of the netlist
+  as written (buffer trees, wires estimated from cell area, no placement),
+  by 147.4 ps, with a total negative slack of 2,505 ps and 258 endpoints
+  under the 150 ps that layout is expected to take. Its layout estimate
+  meets by 28.1 ps (a bit-vector stride row to the repair difference
+  register). The negative endpoints are:
 
-  * the update engine's repair register through its status to the host's
-    status FIFO, 5.4 ps, the worst path, with 31 endpoints under 150 ps in
-    the host;
-  * the host's read data register, 91.0 ps from ``s_axi_araddr``;
-  * two endpoints in the resolve unit, the worst at 145.1 ps from the
-    placement scan's shift cursor to the registered valid bits of the block
-    read.
+  * in the destination prefix engine, from the prefix manager's group
+    configuration register to the engine's response and group-label
+    registers, -147.4 ps. The same path of the source engine, whose RTL is
+    the same, has 83.8 ps, and neither engine changed since the run before,
+    which had no negative endpoint;
+  * in the host, from the update engine's repair register through its
+    status to the host's status FIFO, -30.9 ps (5.4 ps in the run before,
+    with 40 endpoints under 150 ps now).
 
-  The two reports differ by several hundred picoseconds on the same path,
-  and runs on unchanged RTL have moved single paths by about 100 ps, so one
-  run's figures are only a guide.
+  The run before these fixes met by 5.4 ps in the netlist report and by
+  55.9 ps in the layout estimate. Both engines' unit layout meets at the
+  reduced size (Layout table). The two reports differ by several hundred
+  picoseconds on the same path, and runs on unchanged RTL have moved single
+  paths by about 100 ps, so one run's figures are only a guide. The clock
+  was not tried again on this RTL, and the miss is left as it is for this
+  release.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The

@@ -82,7 +82,7 @@ done or not yet right is listed in [doc/known_issues.rst](doc/known_issues.rst).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow_s1 and full_openflow_s2 |
 | the same, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
 | insert or modify that needs shifts or an eviction, full key load | (none) | 10,040 to 10,143 cycles for one shift, 30,948 and 35,077 for an eviction | full | `make test`, full_openflow_s1 and full_openflow_s2 |
-| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 55.9 ps, netlist report met by 5.4 ps | full | `make synth` |
+| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 28.1 ps; the netlist report misses by 147.4 ps, 258 endpoints under 150 ps (see known issues, Timing) | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
 
@@ -143,7 +143,7 @@ listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
-`make pnr` runs outside CI. The reduced build synthesizes to 412,173 cells
+`make pnr` runs outside CI. The reduced build synthesizes to 413,092 cells
 (`make pnr-gls`), far past the 40,000 that one layout takes in reasonable
 time, so each of its units is synthesized, placed and routed on its own, from
 one config and one SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow
@@ -155,25 +155,29 @@ synthesized netlist of the whole reduced build passes a short top-level test
 of its own in the simulator from unknown state (`make pnr-gls`). esn_bvmem is
 past the size of one layout, so one of its two-bank strides stands for it. The
 destination prefix engine differs from the source engine only in a parameter,
-and the reset synchronizer (two registers) is not laid out. The table is the one
-`make pnr` printed (`syn/pnr_report.py`) in one call from a clean clone of
-the current RTL, with three units at a time of two cores each (`PNR_JOBS=3
-PNR_CORES=2`), on six cores shared with other work. It took 2,857 s, and
-every unit and `make pnr-gls` passed.
+and the reset synchronizer (two registers) is not laid out. `syn/pnr_report.py` prints the table. It comes from runs on clean clones,
+on six cores shared with other work. `make pnr` ran as one call over every
+unit, three units at a time of two cores each (`PNR_JOBS=3 PNR_CORES=2`),
+in 2,857 s, and every unit and `make pnr-gls` passed. After the fixes of the
+last code reading, the units whose logic changed were laid out again from
+the current RTL, by `make pnr PNR_UNITS="esn_range esn_pfxmgr esn_host
+esn_bvmem_stride" PNR_JOBS=2 PNR_CORES=2` (588 s, `make pnr-gls` included,
+all passed) and `make pnr-esn_update PNR_CORES=2` (252 s, passed). Since the
+first run the other units have changed in comments only.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
 | esn_intake | 10,285 | 0 | 59.7 | 20.2 | 188.5 | 17.8 | all nets, 0, equal | pass |
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
 | esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
-| esn_host | 20,666 | 0 | 473.5 | 27.4 | 774.2 | 20.9 | all nets, 0, equal | pass |
-| esn_pfxmgr | 47,444 | 4 | 17.5 | 23.4 | 154.1 | 11.0 | all nets, 0, equal | pass |
+| esn_host | 20,246 | 0 | 447.3 | 26.7 | 765.4 | 19.5 | all nets, 0, equal | pass |
+| esn_pfxmgr | 47,537 | 4 | 37.7 | 29.0 | 169.1 | 11.1 | all nets, 0, equal | pass |
 | esn_vmap | 18,436 | 0 | 292.3 | 43.6 | 697.8 | 20.4 | all nets, 0, equal | pass |
-| esn_update | 44,508 | 1 | 58.4 | 29.4 | 653.5 | 17.4 | all nets, 0, equal | pass |
-| esn_range | 67,523 | 10 | 83.8 | 46.8 | 511.4 | 24.0 | all nets, 0, equal | pass |
+| esn_update | 44,785 | 1 | 35.8 | 26.3 | 652.2 | 18.7 | all nets, 0, equal | pass |
+| esn_range | 67,714 | 10 | 123.7 | 39.0 | 530.7 | 16.6 | all nets, 0, equal | pass |
 | esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
 | esn_resolve | 61,992 | 0 | 198.3 | 46.7 | 720.5 | 21.6 | all nets, 0, equal | pass |
-| esn_bvmem_stride, for esn_bvmem | 13,421 | 2 | 206.9 | 30.8 | 634.7 | 18.3 | all nets, 0, equal | pass |
+| esn_bvmem_stride, for esn_bvmem | 13,523 | 2 | 209.4 | 38.7 | 648.9 | 20.1 | all nets, 0, equal | pass |
 
 What is not yet laid out or not yet met is listed in
 [doc/known_issues.rst](doc/known_issues.rst), Timing.
