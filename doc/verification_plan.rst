@@ -300,13 +300,13 @@ Tests
      - a flipped bit at the same row and column of small strides 0 and 1, in
        a column holding a rule, with no keys: the table 4 entry alone is
        logged again after every pop, and once table 3 also reads bad it must
-       still be logged or be counted in ERR_OVERFLOW (known failing, and not
-       run in the full build)
+       still be logged or be counted in ERR_OVERFLOW (not run in the full
+       build)
    * - log_same_row_parts
      - as log_same_row for two parts of one small stride 0 row, part 0 in a
        column holding a rule and part 1 in a free column: part 1 alone is
        logged and healed, and beside part 0 it must still be logged or be
-       counted (known failing; reduced build only, the full build skips it)
+       counted (reduced build only, the full build skips it)
    * - cover_parity
      - a flipped bit in the bucket slot of a labelled /16, then an insert of
        a /8 over it must return TABLE_ERROR while the keys keep the old rule
@@ -439,22 +439,20 @@ Tests
    * - stash_free_flip
      - a flipped prefix bit in a source stash entry that no label uses: an
        insert with a source prefix gets TABLE_ERROR, every rule is deleted,
-       and then no key may get ``res_error``; fails (known issues, Prefix
-       engine faults)
+       and then no key may get ``res_error``
    * - cuckoo_move_flip
      - the shared buckets full so that an A insert needs one move, and a
        label bit of the entry about to move flipped after the insert's path
        search: every key of that entry's prefix must still hit its rule or
-       be flagged; fails (known issues, Prefix engine faults)
+       be flagged, and the insert ends with TABLE_ERROR
    * - release_window
      - two rules share a source /24, one is modified to another /24, and a
        bit of the label's label-table entry flips during the modify's
        column pass: REBUILD_LABEL must then give OK and the last rule must
-       delete; fails (known issues, Prefix engine faults)
+       delete
    * - label_scrub
      - a flipped label-table entry of a source prefix in use, then six
-       scrub rounds with no key and no command: ERR_INFO must name it;
-       fails (known issues, Prefix engine faults)
+       scrub rounds with no key and no command: ERR_INFO must name it
    * - repair_mac
      - a flipped bit in a MAC-block column of a random MAC stride row that
        one MAC rule's slice selects: keys flagged exactly while they read
