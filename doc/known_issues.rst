@@ -481,7 +481,7 @@ Style
 * esn_bvmem and esn_range repeat about 60 lines of control logic: the
   decode of the stage-5 slot (key, idle, init, pass, repair and heal
   slots), the check enable after the last init slot, the pass target
-  decode, the reset and clear of the repair registers and the stage-6 key
-  flag. A change to the update slot encoding or to the init sequence has to
+  decode, the reset and clear of the repair registers, the stage-6 key
+  flag and the round-robin report pick. A change to the update slot encoding or to the init sequence has to
   be made in both units. The RTL was frozen for layout when this was found,
   so no shared module was made.
