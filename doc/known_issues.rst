@@ -39,13 +39,15 @@ Timing
   into ``bvmem_resolve_error_s6``, the repair target select and the report
   priority) is timed only by the layout estimate of the synthesis step of
   ``make pnr-esn_bvmem PNR_UNITS=esn_bvmem``, which ``make pnr`` does not
-  run, because esn_bvmem is not in its default unit list. That estimate
-  meets the clock by 32.1 ps, on the path from a stride's bank bit through
-  the part select and the row parity into the repair difference register,
-  and the key error flag by 79.5 ps.
-  The netlist figures of the same run have 688 endpoints under 150 ps, the
-  worst at -99.4 ps from ``intake_slot`` to the parity registers of a MAC
-  stride, a path the layout estimate gives at least 43.6 ps.
+  run, because esn_bvmem is not in its default unit list. On the current
+  RTL, with the round-robin report pick, that estimate meets the clock by
+  43.2 ps on the key error flag (``bvmem_resolve_error_s6``), by 46.5 ps on
+  a pass operand into a stride's chunk register and by 78.6 ps into the
+  repair difference register. The netlist figures of the same run have
+  4,716 endpoints under 150 ps, the worst at -152.4 ps from ``intake_slot``
+  to the parity registers of a stride, on a port with a budget of 40
+  percent of the cycle. Before the round-robin pick the estimate met by
+  32.1 ps (repair difference) and the netlist figures were at -99.4 ps.
 * These esn_bvmem estimates move by tens of picoseconds from one synthesis to
   the next. A trial that formed the repair part's parity per bank moved the
   key error flag from 79.5 ps to 24.0 ps and the repair difference path from
