@@ -300,8 +300,8 @@ Verification
 * The metadata flips of the update unit test that land after the placement
   scan are timed from the engine's own placement results and sequencer
   state, because no port shows these windows. The top-level testbench and
-  its placement predictor have no case for them. They have run in the
-  simulator only (``update_s1`` and ``update_place_full``).
+  its placement predictor have no case for them. ``update_s1`` runs them in
+  both simulators and ``update_place_full`` in the simulator only.
 * Counter wrap at 2^36 packets and 2^48 bytes is tested only in the action
   unit test, from counts preloaded into the counter macro models. The
   reference model takes its counter sums modulo these widths, which only
@@ -360,15 +360,18 @@ Verification
   its compile can start.
 * Line and branch coverage is off in the testbenches, checkers and macro
   models (``dv/coverage.vlt``), which the coverage report does not read.
-* The last ``make ci`` (``.ci/run`` from a clean clone, ``JOBS=8`` on 8
-  cores, other jobs on the machine for its first half hour) took 3,225 s,
-  against the aim of about half an hour. Its test run used 19,354 s of
-  processor time, so on two cores the test run alone would take about 2.7
-  hours, past the two hours that CI allows. No run with ``JOBS=2`` was
-  made. The longest runs are the full-size tests in the simulator (928 to
-  2,250 s each); ``full_openflow`` now takes over half an hour of processor
-  time, against 200 to 990 s of wall time in earlier rounds, and its
-  time-out was raised to 4,800 s of processor time.
+* ``make ci`` misses the aim of about half an hour. ``.ci/run`` from a
+  clean clone took 3,486 s with ``JOBS=8`` on 8 cores, two of which a
+  second CI run held throughout, and 10,227 s with ``JOBS=2`` held to two
+  cores (README, Building and testing). The CI run of an earlier commit took
+  2,786 s on 8 cores. The test run needs 16,000 to 18,000 s of processor time. Its
+  critical path on 8 cores is the Verilator model of ``tb_operation.f``
+  (2,216 s to build on the loaded machine, of which the conversion runs on
+  one core), and on 2 cores the total processor time. The full-size tests
+  take 260 to 1,270 s each in the simulator, most of it in loading 1,024
+  rules. The next steps would be a third top-level Verilator model, so that
+  no conversion exceeds about ten minutes, and fewer checker evaluations in
+  the load phase of the full-size tests.
 * Simulator runs now take one build thread (see the tools folder). On
   100,000 cycles of ``full_openflow`` that alone took the processor time from
   172 s to 75 s. The testbench and checkers were then cut in the load phase,
@@ -379,8 +382,7 @@ Verification
   ``full_openflow_s1`` runs side by side, before and after these changes,
   used 155 to 192 s against 94 to 104 s of processor time per 500,000 cycles
   of the load. The run after them took 2,289,499 cycles, passed, and used
-  595 s of processor time and 462 s of wall time on its own. No ``make ci``
-  was run with these changes.
+  595 s of processor time and 462 s of wall time on its own.
 * The simulator keeps a second thread busy beside the one that simulates,
   also in a run held to one thread, and the processor time of a run moved by
   up to a factor of two with the load of the machine. Differences below
@@ -396,10 +398,6 @@ Verification
 * A switch of the simulator that turns off some of its own run-time checks
   saved about a tenth of the processor time. It is left at its default,
   because its help does not say which checks it turns off.
-* That run failed on ``insert_time`` in both simulators and on
-  ``prefix_edges`` in Verilator, on two stale mutant rows and one survivor,
-  on the commit proof and on 52 shift-count cover bins. Each was fixed and
-  rerun on its own, but no complete ``make ci`` of the final commit has run.
 * ``make ci`` runs the proofs beside the test run, which holds every core.
   A proof that waits for the processor can reach its wall-clock limit (now
   an hour) without having used much processor time, and a proof that reaches

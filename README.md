@@ -115,21 +115,23 @@ stopping at the first failure, and its test report comes last:
 
 `JOBS` sets the parallel jobs (the number of cores by default).
 
-The last `make ci`, run through `.ci/run` from a clean clone with an empty
-HOME (`JOBS=8` on the 8-core build machine), took 3,225 s in all. Other jobs
-held the machine's load average between 25 and 75 for its first half hour,
-so the figure is an upper bound for an idle machine. The test run took
-3,210 s and 19,354 s of processor time (the five group models and nine unit
-models built with coverage, 92 runs in the simulator and 85 in Verilator);
-its longest single run was `full_openflow` seed 2, over half an hour of
-processor time in the simulator. Mutants, proofs, lint and elaboration ran
-beside it and were done within its first 15 minutes. That run found three
-test failures, two stale mutant rows and one survivor, a commit proof that
-no longer closed and 52 shift-count cover bins not hit, all fixed since and
-rerun one by one, without a complete run of the final commit (known issues,
-Verification). The half-hour aim is not met, and no run with
-`JOBS=2` was made; by its processor time the test run alone would take some
-2.7 hours on two cores.
+Two runs of `.ci/run` from clean clones with an empty HOME passed. Both
+shared the 8-core development machine with each other and with layout and
+test jobs for part of the time, so their figures are upper bounds.
+
+| run | cores | commit | wall time | test run, processor time | runs | result |
+|---|---|---|---|---|---|---|
+| `JOBS=2`, held to two cores | 2 | before the fixes of the last code reading | 10,227 s | 16,426 s | 179 | pass |
+| `JOBS=8` | 8, two of them shared with the run above | with those fixes | 3,486 s | 18,024 s | 209 | pass |
+
+In the `JOBS=8` run the test run took 3,294 s. Its critical path was the
+Verilator model of `dv/tb/tb_operation.f`, built in 2,216 s, whose
+single-threaded conversion must end before its compile starts; the longest
+simulator run was `full_openflow_s2` (1,268 s). Mutants, proofs, lint and
+elaboration ran beside it. The coverage report of that run gave 98.2% line
+and 99.3% branch coverage and hit all 119 testbench cover points. The aim of
+about half an hour on 8 cores is not met, and on two cores CI takes close to
+three hours (known issues, Verification).
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
