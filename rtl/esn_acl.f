@@ -23,6 +23,7 @@ rtl/esn_update_check.sv
 rtl/esn_update_rtab.sv
 rtl/esn_update_place.sv
 rtl/esn_fifo.sv
+rtl/esn_report_pick.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
 rtl/esn_update_repair.sv
