@@ -835,7 +835,19 @@ ERR_OVERFLOW:
 * the log is full when the report reaches it;
 * the report loses arbitration, which happens when the unit that found it
   still has a different report waiting for the log. Up to ten reports can
-  arrive in one cycle and the log takes one per cycle.
+  arrive in one cycle and the log takes one per cycle;
+* the report meets a different one still waiting in its prefix manager. A
+  prefix manager holds one label-table report until the pipeline advances,
+  so while results are held a second one (two commands refused on bad
+  label-table entries, or a scrub read beside a command's report) drops one
+  of the two. A command's report replaces a waiting scrub report, and a
+  scrub report is dropped while any report waits. A report equal to the one
+  waiting is a repeat.
+
+When a unit finds several errors in one slot, it reports one of them, the
+first after the one it reported last in its own order of tables, parts,
+blocks or entries, and the next read reports the next. So an error that
+stays bad cannot keep another error of the same unit out of the log.
 
 Two cases at one edge are left open, because a dropped report comes back:
 
