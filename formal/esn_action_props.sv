@@ -205,6 +205,62 @@ module esn_action_props
       || (action_update_count_rsp.packets == data_op_q.prior.packets
       && action_update_count_rsp.bytes == data_op_q.prior.bytes));
 
+  // REPORT PICK
+  // Each grant is one requesting piece, the first after the piece granted
+  // last, and every request is granted. The harness keeps the last grant,
+  // and the design's mask of the pieces above it is an invariant.
+  localparam int unsigned NumPieces = NumCols / MacroRows;
+  localparam int unsigned PieceW = (NumPieces > 1) ? $clog2(NumPieces) : 1;
+
+  logic [NumPieces-1:0] pick_request;
+  logic [NumPieces-1:0] pick_grant;
+  logic                 pick_granted_q;
+  logic [   PieceW-1:0] pick_last_q;
+  int unsigned          pick_index;
+  logic                 pick_skipped;
+  logic [NumPieces-1:0] pick_above;
+
+  assign pick_request = u_action.report_request_s12;
+  assign pick_grant = u_action.report_grant_s12;
+
+  always_comb begin
+    pick_index = 0;
+    for (int piece = 0; piece < NumPieces; piece++) begin
+      if (pick_grant[piece]) pick_index = piece;
+    end
+    pick_skipped = 1'b0;
+    pick_above = '0;
+    for (int piece = 0; piece < NumPieces; piece++) begin
+      logic ahead;
+      if (!pick_granted_q) begin
+        ahead = piece < pick_index;
+      end else if (int'(pick_last_q) < pick_index) begin
+        ahead = (piece > int'(pick_last_q)) && (piece < pick_index);
+      end else begin
+        ahead = (piece > int'(pick_last_q)) || (piece < pick_index);
+      end
+      pick_skipped |= pick_request[piece] && ahead;
+      pick_above[piece] = pick_granted_q && (piece > int'(pick_last_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_granted_q <= 1'b0;
+      pick_last_q <= '0;
+    end else if (|pick_grant) begin
+      pick_granted_q <= 1'b1;
+      pick_last_q <= PieceW'(pick_index);
+    end
+  end
+
+  a_pick_one : assert property (@(posedge clk) !rst_n || (pick_grant & (pick_grant - 1'b1)) == '0);
+  a_pick_requested : assert property (@(posedge clk) !rst_n || (pick_grant & ~pick_request) == '0);
+  a_pick_on_request : assert property (@(posedge clk) !rst_n || !(|pick_request) || (|pick_grant));
+  a_pick_order : assert property (@(posedge clk) !rst_n || !(|pick_grant) || !pick_skipped);
+  i_pick_mask : assert property (@(posedge clk)
+      !rst_n || u_action.u_report_pick.after_q == pick_above);
+
   // INDUCTION INVARIANTS
   // Each watched operation sits in the design's register of its stage, with
   // the value it read. A bank entry lags its ghost count by the watched

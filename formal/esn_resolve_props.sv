@@ -203,6 +203,59 @@ module esn_resolve_props
   i_cand_s10 : assert property (@(posedge clk)
       !rst_n || !tracking_q || stage_q != StageW'(StageTreeHigh) || u_resolve.cand_s10_q[0] == tree);
 
+  // REPORT PICK
+  // Each grant is one requesting block, the first after the block granted
+  // last, and every request is granted. The harness keeps the last grant,
+  // and the design's mask of the blocks above it is an invariant.
+  logic [NumBlocks-1:0] pick_request;
+  logic [NumBlocks-1:0] pick_grant;
+  logic                 pick_granted_q;
+  logic [   BlockW-1:0] pick_last_q;
+  int unsigned          pick_index;
+  logic                 pick_skipped;
+  logic [NumBlocks-1:0] pick_above;
+
+  assign pick_request = u_resolve.report_request_s9;
+  assign pick_grant = u_resolve.report_grant_s9;
+
+  always_comb begin
+    pick_index = 0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      if (pick_grant[block]) pick_index = block;
+    end
+    pick_skipped = 1'b0;
+    pick_above = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      logic ahead;
+      if (!pick_granted_q) begin
+        ahead = block < pick_index;
+      end else if (int'(pick_last_q) < pick_index) begin
+        ahead = (block > int'(pick_last_q)) && (block < pick_index);
+      end else begin
+        ahead = (block > int'(pick_last_q)) || (block < pick_index);
+      end
+      pick_skipped |= pick_request[block] && ahead;
+      pick_above[block] = pick_granted_q && (block > int'(pick_last_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_granted_q <= 1'b0;
+      pick_last_q <= '0;
+    end else if (|pick_grant) begin
+      pick_granted_q <= 1'b1;
+      pick_last_q <= BlockW'(pick_index);
+    end
+  end
+
+  a_pick_one : assert property (@(posedge clk) !rst_n || (pick_grant & (pick_grant - 1'b1)) == '0);
+  a_pick_requested : assert property (@(posedge clk) !rst_n || (pick_grant & ~pick_request) == '0);
+  a_pick_on_request : assert property (@(posedge clk) !rst_n || !(|pick_request) || (|pick_grant));
+  a_pick_order : assert property (@(posedge clk) !rst_n || !(|pick_grant) || !pick_skipped);
+  i_pick_mask : assert property (@(posedge clk)
+      !rst_n || u_resolve.u_report_pick.after_q == pick_above);
+
   // COMMITTED-VALID MASK
   // The mask changes only on the advance that moves a commit slot out of
   // stage 6, and then the set and the clear land in that same cycle.

@@ -212,17 +212,60 @@ module esn_action
     end
   end
 
-  // lowest bad piece of an idle read
-  always_comb begin
-    idle_bad_s12   = 1'b0;
-    idle_piece_s12 = '0;
-    for (int piece = NumPieces - 1; piece >= 0; piece--) begin
-      if (piece_bad[piece] && !heal_s12_q[piece]) begin
-        idle_bad_s12   = 1'b1;
-        idle_piece_s12 = PieceW'(piece);
-      end
+  // REPORT PICK
+  // A slot picks its piece once, in its first cycle in stage 12, so the
+  // pointer moves once per report and the late advance stays off the pick. A
+  // slot held in stage 12 reports the piece picked then, because the pieces
+  // hold their read data until the next advance. A key requests only the
+  // piece it read.
+  logic                 fresh_s12_q;
+  logic [NumPieces-1:0] report_request_s12;
+  logic [NumPieces-1:0] report_grant_s12;
+  logic [   PieceW-1:0] grant_piece_s12;
+  logic [   PieceW-1:0] held_piece_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_s12_q <= 1'b0;
+    end else begin
+      fresh_s12_q <= intake_adv;
     end
   end
+
+  always_comb begin
+    for (int piece = 0; piece < NumPieces; piece++) begin
+      report_request_s12[piece] = fresh_s12_q && piece_bad[piece] &&
+          ((key_read_s12_q && (piece_s12_q == PieceW'(piece))) ||
+           (idle_s12_q && !heal_s12_q[piece]));
+    end
+  end
+
+  esn_report_pick #(
+      .NumSources(NumPieces)
+  ) u_report_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .report_request(report_request_s12),
+      .report_grant  (report_grant_s12)
+  );
+
+  always_comb begin
+    grant_piece_s12 = '0;
+    for (int piece = 0; piece < NumPieces; piece++) begin
+      grant_piece_s12 |= PieceW'(piece) & {PieceW{report_grant_s12[piece]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_piece_q <= '0;
+    end else if (fresh_s12_q) begin
+      held_piece_q <= grant_piece_s12;
+    end
+  end
+
+  assign idle_piece_s12 = fresh_s12_q ? grant_piece_s12 : held_piece_q;
+  assign idle_bad_s12 = |(piece_bad & ~heal_s12_q);
 
   assign action_intake_action_s12 = action_s12;
   assign action_intake_error_s12  = key_read_s12_q && entry_bad_s12;

@@ -65,9 +65,9 @@ module esn_resolve
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // All six pairs are compared at once. Input i wins when it beats every
-  // other input. A lower input beats a higher one unless the higher one is
-  // better, so ties go to the lower input.
+  // All six pairs are compared at once. An input wins when it is better than
+  // every earlier input and no later input is better than it, so ties go to
+  // the lower input.
   function automatic esn_cand_t node_best(input esn_cand_t [NodeInputs-1:0] cand);
     logic [NodeInputs-1:0][NodeInputs-1:0] beats;
     logic [NodeInputs-1:0] win;
@@ -300,17 +300,55 @@ module esn_resolve
     end
   end
 
-  // lowest bad block
-  always_comb begin
-    meta_bad_column_s9 = '0;
-    for (int block = NumBlocks - 1; block >= 0; block--) begin
-      if (meta_bad_s9[block]) begin
-        meta_bad_column_s9 = cand_s9_q[block].column[ColIndexW-1:0];
-      end
+  // REPORT PICK
+  // A slot picks its block once, in its first cycle in stage 9, so the
+  // pointer moves once per report and the late advance stays off the pick. A
+  // slot held in stage 9 reports the column picked then, because its check
+  // registers do not change until it leaves.
+  logic                 fresh_s9_q;
+  logic [NumBlocks-1:0] report_request_s9;
+  logic [NumBlocks-1:0] report_grant_s9;
+  logic [ColIndexW-1:0] grant_column_s9;
+  logic [ColIndexW-1:0] held_column_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_s9_q <= 1'b0;
+    end else begin
+      fresh_s9_q <= intake_adv;
     end
   end
 
-  assign meta_error_s9  = key_s9 && (|meta_bad_s9);
+  assign report_request_s9 = meta_bad_s9 & {NumBlocks{fresh_s9_q && (key_s9 || idle_s9)}};
+
+  esn_report_pick #(
+      .NumSources(NumBlocks)
+  ) u_report_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .report_request(report_request_s9),
+      .report_grant  (report_grant_s9)
+  );
+
+  always_comb begin
+    grant_column_s9 = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      grant_column_s9 |= cand_s9_q[block].column[ColIndexW-1:0]
+          & {ColIndexW{report_grant_s9[block]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_column_q <= '0;
+    end else if (fresh_s9_q) begin
+      held_column_q <= grant_column_s9;
+    end
+  end
+
+  assign meta_bad_column_s9 = fresh_s9_q ? grant_column_s9 : held_column_q;
+
+  assign meta_error_s9 = key_s9 && (|meta_bad_s9);
   assign meta_report_s9 = (key_s9 || idle_s9) && (|meta_bad_s9);
 
   // PLACEMENT REPORTS

@@ -390,10 +390,8 @@ module esn_vmap
   logic [NumProtoEntries-1:0] proto_fix_count_q;
   logic [NumProtoEntries-1:0] proto_fix_copy_q;
 
-  assign eth_fix_sel = eth_report_sel & {NumEthEntries{eth_report}} & ~eth_write_q &
-      ~eth_count_lost;
-  assign proto_fix_sel = proto_report_sel & {NumProtoEntries{proto_report}} & ~proto_write_q &
-      ~proto_count_lost;
+  assign eth_fix_sel   = eth_report_sel & ~eth_write_q & ~eth_count_lost;
+  assign proto_fix_sel = proto_report_sel & ~proto_write_q & ~proto_count_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -546,47 +544,50 @@ module esn_vmap
   // ERROR REPORT
   // Raised only in the advancing cycle, so a stalled slot reports once. Part
   // 0 names the valid bit and value, part 1 a count copy.
-  assign eth_report   = intake_adv && slot_reports_s1 && (|eth_error_s1);
-  assign proto_report = intake_adv && slot_reports_s1 && !(|eth_error_s1) && (|proto_error_s1);
-
   logic                  eth_count_part;
   logic                  proto_count_part;
   logic [  EthCodeW-1:0] eth_bad_row;
   logic [ProtoCodeW-1:0] proto_bad_row;
 
-  // The reported entry is also picked one-hot, so its correction does not
-  // wait for the row encoder.
-  always_comb begin
-    logic eth_error_below;
-    logic proto_error_below;
-    eth_error_below = 1'b0;
-    for (int i = 0; i < NumEthEntries; i++) begin
-      eth_report_sel[i] = eth_error_s1[i] && !eth_error_below;
-      eth_error_below   = eth_error_below || eth_error_s1[i];
-    end
-    proto_error_below = 1'b0;
-    for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_report_sel[i] = proto_error_s1[i] && !proto_error_below;
-      proto_error_below   = proto_error_below || proto_error_s1[i];
-    end
-  end
+  // REPORT PICK
+  // The protocol entries follow the EtherType entries in one round robin.
+  // The request carries the advance so that the pointer moves only with a
+  // report. A held slot cannot pick early, because the entries can change
+  // while it waits in stage 1. The one-hot grant also selects the correction.
+  localparam int unsigned NumEntries = NumEthEntries + NumProtoEntries;
+
+  logic [NumEntries-1:0] report_request;
+  logic [NumEntries-1:0] report_grant;
+
+  assign report_request = {proto_error_s1, eth_error_s1} &
+      {NumEntries{intake_adv && slot_reports_s1}};
+
+  esn_report_pick #(
+      .NumSources(NumEntries)
+  ) u_report_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .report_request(report_request),
+      .report_grant  (report_grant)
+  );
+
+  assign eth_report_sel   = report_grant[NumEthEntries-1:0];
+  assign proto_report_sel = report_grant[NumEntries-1:NumEthEntries];
+  assign eth_report       = |eth_report_sel;
+  assign proto_report     = |proto_report_sel;
 
   always_comb begin
     eth_bad_row = '0;
     eth_count_part = 1'b0;
-    for (int i = NumEthEntries - 1; i >= 0; i--) begin
-      if (eth_error_s1[i]) begin
-        eth_bad_row = EthCodeW'(i);
-        eth_count_part = !eth_entry_bad[i];
-      end
+    for (int i = 0; i < NumEthEntries; i++) begin
+      eth_bad_row = eth_bad_row | (EthCodeW'(i) & {EthCodeW{eth_report_sel[i]}});
+      eth_count_part = eth_count_part || (eth_report_sel[i] && !eth_entry_bad[i]);
     end
     proto_bad_row = '0;
     proto_count_part = 1'b0;
-    for (int i = NumProtoEntries - 1; i >= 0; i--) begin
-      if (proto_error_s1[i]) begin
-        proto_bad_row = ProtoCodeW'(i);
-        proto_count_part = !proto_entry_bad[i];
-      end
+    for (int i = 0; i < NumProtoEntries; i++) begin
+      proto_bad_row = proto_bad_row | (ProtoCodeW'(i) & {ProtoCodeW{proto_report_sel[i]}});
+      proto_count_part = proto_count_part || (proto_report_sel[i] && !proto_entry_bad[i]);
     end
   end
 

@@ -91,6 +91,8 @@ module tb_esn_action;
   bit arm_request;
   int unsigned arm_column;
   int unsigned heals_done;
+  int model_last_piece;  // piece of the last report, -1 after reset
+  int unsigned report_log[$];  // rows of the scrub reports of idle slots
   int unsigned stored_reports[NumCols];
   logic [PktCountW-1:0] packets_model[2][NumRules];
   logic [ByteCountW-1:0] bytes_model[2][NumRules];
@@ -190,6 +192,7 @@ module tb_esn_action;
         expect_err.valid = 1'b1;
         expect_err.table_id = TblAction;
         expect_err.row = ErrRowW'(item.column);
+        model_last_piece = item.column / BankRows;
         if (item.force_bad) errors_seen++;
       end else begin
         packets_model[bank][item.rule] += 1;
@@ -206,12 +209,15 @@ module tb_esn_action;
       fail("error flagged on a slot that is not a hit key");
     end
 
-    // an idle slot reports the lowest piece whose entry in its row is bad,
-    // leaving out a piece that a heal wrote instead of reading
+    // An idle slot reports the first piece after the piece reported last
+    // whose entry in its row is bad, wrapping to piece 0. A piece that a heal
+    // wrote instead of reading is left out.
     if (item.kind == SlotIdle) begin
-      for (int piece = NumPieces - 1; piece >= 0; piece--) begin
+      for (int step = 1; step <= NumPieces && !expect_err.valid; step++) begin
+        int piece;
         int unsigned column;
         bit bad;
+        piece = (model_last_piece + step) % NumPieces;
         column = piece * BankRows + item.arg[BankRowW-1:0];
         bad = (item.force_bad && (item.column / BankRows) == piece) ||
             (stored_bad[column] && !(item.healed && item.heal_piece == 2'(piece)));
@@ -219,8 +225,10 @@ module tb_esn_action;
           expect_err.valid = 1'b1;
           expect_err.table_id = TblAction;
           expect_err.row = ErrRowW'(column);
+          model_last_piece = piece;
         end
       end
+      if (expect_err.valid) report_log.push_back(int'(expect_err.row));
       if (item.force_bad) errors_seen++;
       if (expect_err.valid && stored_bad[expect_err.row]) begin
         stored_reports[expect_err.row]++;
@@ -316,8 +324,12 @@ module tb_esn_action;
   // INTAKE MODEL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      // the pipeline leaves reset holding init slots, as the intake's does
       for (int stage = 0; stage < NumStages; stage++) begin
-        pipe_q[stage] <= idle_item('0);
+        item_t init_item;
+        init_item = '0;
+        init_item.kind = SlotInit;
+        pipe_q[stage] <= init_item;
         parity_pipe_q[stage] <= 1'b0;
       end
       parity_q   <= 1'b0;
@@ -472,6 +484,126 @@ module tb_esn_action;
     return $urandom_range(NumRules - 1);
   endfunction
 
+  // COUNTER PRELOAD
+  task automatic preload_count(input int unsigned bank, input int unsigned rule,
+                               input logic [127:0] word);
+`ifdef ESN_BUILD_SMALL
+    if (bank == 0) begin
+      u_dut.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[rule] = word;
+    end else begin
+      u_dut.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[rule] = word;
+    end
+`else
+    case ({bank[0], 2'(rule / BankRows)})
+      3'd0: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[0].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      3'd1: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[1].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      3'd2: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[2].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      3'd3: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[3].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      3'd4: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[0].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      3'd5: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[1].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      3'd6: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[2].u_row.g_tile[0].g_macro.u_tile.g_256x128
+          .u_macro.mem[rule%BankRows] = word;
+      default: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[3].u_row.g_tile[0].g_macro.u_tile
+          .g_256x128.u_macro.mem[rule%BankRows] = word;
+    endcase
+`endif
+  endtask
+
+  // TWO BAD PIECES
+  // Two committed columns of one row, in different pieces, hold copied bad
+  // actions and stay bad. Scrub reads of the row must report them in turn,
+  // and between keys that keep reporting the first one, the scrub must
+  // report the second. The reduced build has one piece, so there the case
+  // does not run.
+  task automatic two_piece_case();
+    int unsigned row;
+    int unsigned source;
+    int unsigned column[2];
+    int unsigned log_start;
+    int unsigned count[2];
+    item_t item;
+    if (NumPieces < 2) begin
+      $display("tb_esn_action: two bad pieces not run, the build has one piece");
+      return;
+    end
+    stall_percent = 15;
+    drain();
+    do begin
+      bit clash;
+      row = $urandom_range(BankRows - 1);
+      source = $urandom_range(NumCols - 1);
+      column[0] = $urandom_range(NumPieces - 2) * BankRows + row;
+      column[1] = $urandom_range(column[0] / BankRows + 1, NumPieces - 1) * BankRows + row;
+      clash = (source % BankRows) == row;
+      for (int piece = 0; piece < NumPieces; piece++) begin
+        if (stored_bad[piece * BankRows + row]) clash = 1;
+      end
+      if (!clash) break;
+    end while (1);
+    for (int index = 0; index < 2; index++) begin
+      logic [ActionW-1:0] copied;
+      item = update_item(UopActRead, source, '0);
+      item.force_bad = 1'b1;
+      issue_queue.push_back(item);
+      drain();
+      copied = action_model[source];
+      copied[0] = ~copied[0];
+      issue_queue.push_back(update_item(UopActWrite, column[index], copied));
+      issue_queue.push_back(update_item(UopValid, 0, '0));
+      drain();
+      if (!stored_bad[column[index]]) fail("copy of a bad read not modelled bad");
+    end
+
+    // scrub reads alone alternate
+    log_start = report_log.size();
+    repeat (12) issue_queue.push_back(idle_item(StrideAddrW'(row)));
+    drain();
+    count = '{0, 0};
+    for (int entry = log_start; entry < report_log.size(); entry++) begin
+      if (report_log[entry] == column[0]) count[0]++;
+      else if (report_log[entry] == column[1]) count[1]++;
+      if (entry > log_start && report_log[entry] == report_log[entry-1]) begin
+        fail($sformatf("column %0d reported twice in a row beside column %0d", report_log[entry],
+                       report_log[entry] == column[0] ? column[1] : column[0]));
+      end
+    end
+    if (count[0] < 6 || count[1] < 6) begin
+      fail($sformatf("scrub reports: column %0d %0d times, column %0d %0d times", column[0],
+                     count[0], column[1], count[1]));
+    end
+
+    // keys that report the first column, each followed by a scrub read
+    log_start = report_log.size();
+    for (int key = 0; key < 12; key++) begin
+      issue_queue.push_back(key_item(1'b1, pick_rule(), column[0], 1'b0));
+      issue_queue.push_back(idle_item(StrideAddrW'(row)));
+    end
+    drain();
+    count = '{0, 0};
+    for (int entry = log_start; entry < report_log.size(); entry++) begin
+      if (report_log[entry] == column[1]) count[1]++;
+    end
+    if (count[1] < 12) begin
+      fail($sformatf("column %0d reported by %0d scrub reads between keys on column %0d",
+                     column[1], count[1], column[0]));
+    end
+    $display("tb_esn_action: columns %0d and %0d of row %0d reported in turn", column[0],
+             column[1], row);
+
+    // fresh writes seal both again
+    issue_queue.push_back(update_item(UopActWrite, column[0], ActionW'($urandom)));
+    issue_queue.push_back(update_item(UopActWrite, column[1], ActionW'($urandom)));
+    issue_queue.push_back(update_item(UopValid, 0, '0));
+    drain();
+    if (stored_bad[column[0]] || stored_bad[column[1]]) fail("fresh writes left a column bad");
+  endtask
+
   // TEST SEQUENCE
   int unsigned seed;
 
@@ -490,6 +622,7 @@ module tb_esn_action;
     heal_column_model = 0;
     arm_request = 0;
     heals_done = 0;
+    model_last_piece = -1;
     for (int column = 0; column < NumCols; column++) begin
       stored_bad[column] = 0;
       stored_reports[column] = 0;
@@ -712,13 +845,16 @@ module tb_esn_action;
                target[2], target[3], target[0]);
     end
 
+    two_piece_case();
+
     // COUNTER WRAP
     // Both banks of one rule are preloaded just below 2^36 packets and 2^48
     // bytes by writing the counter macro models' arrays through the
-    // hierarchy; this bench runs the reduced build, where each bank is one
-    // 256x128 macro holding {packets, bytes} in its low 84 bits. The rule is
-    // then hit past the wrap, and the counts read back are checked against
-    // sums taken modulo 2^36 and 2^48 here.
+    // hierarchy. Each bank is one 256x128 macro in the reduced build and
+    // four at full size, one per quarter of the rule index, holding
+    // {packets, bytes} in their low 84 bits. The rule is then hit past the
+    // wrap, and the counts read back are checked against sums taken modulo
+    // 2^36 and 2^48 here.
     begin
       longint unsigned packet_base[2];
       longint unsigned byte_base[2];
@@ -740,13 +876,7 @@ module tb_esn_action;
         bytes_model[bank][wrap_rule] = ByteCountW'(byte_base[bank]);
         wrap_hits[bank] = 0;
         wrap_len[bank] = 0;
-        if (bank == 0) begin
-          u_dut.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[wrap_rule]
-              = word;
-        end else begin
-          u_dut.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[wrap_rule]
-              = word;
-        end
+        preload_count(bank, wrap_rule, word);
       end
       wrap_read_packets = 0;
       wrap_read_bytes = 0;

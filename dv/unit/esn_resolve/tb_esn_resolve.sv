@@ -89,10 +89,11 @@ module tb_esn_resolve;
   logic model_heal_valid;
   int unsigned model_heal_column;
 
-  // what the slot in stage 9 found bad when it left stage 8
+  // what the slot in stage 9 found bad when it left stage 8, per block
   typedef struct {
     logic        bad;
-    int unsigned column;
+    logic        block_bad[NumBlocks];
+    int unsigned column[NumBlocks];
   } check_t;
 
   check_t model_check_s9;
@@ -184,8 +185,7 @@ module tb_esn_resolve;
   function automatic check_t stage8_check(input esn_slot_t slot);
     check_t found;
     found.bad = 1'b0;
-    found.column = 0;
-    for (int block = NumBlocks - 1; block >= 0; block--) begin
+    for (int block = 0; block < NumBlocks; block++) begin
       int column;
       column = -1;
       if (slot.kind == SlotIdle) begin
@@ -195,12 +195,28 @@ module tb_esn_resolve;
           if (hits_at_s6[slot.arg][block*BlockCols+index]) column = block * BlockCols + index;
         end
       end
-      if (column >= 0 && model_bad[column]) begin
-        found.bad = 1'b1;
-        found.column = column;
-      end
+      found.block_bad[block] = column >= 0 && model_bad[column];
+      found.column[block] = (column >= 0) ? column : 0;
+      found.bad |= found.block_bad[block];
     end
     return found;
+  endfunction
+
+  // A report names the first bad block after the block reported last,
+  // wrapping to block 0. After reset the order starts at block 0.
+  int model_last_block;
+
+  function automatic int unsigned report_pick(input check_t found);
+    for (int step = 1; step <= NumBlocks; step++) begin
+      int block;
+      block = (model_last_block + step) % NumBlocks;
+      if (found.block_bad[block]) begin
+        model_last_block = block;
+        return found.column[block];
+      end
+    end
+    $fatal(1, "report pick without a bad block");
+    return 0;
   endfunction
 
   int unsigned meta_reports;
@@ -209,6 +225,8 @@ module tb_esn_resolve;
   int unsigned report_count[NumCols];
   logic report_expected_q;
   int unsigned report_column_q;
+  int unsigned picked_column;  // column of this advance's report
+  int unsigned report_log[$];  // reported columns, as seen at the port
 
   // The block read answer is registered at the edge of a flip, so it may
   // hold the entry from before the flip. These columns are not checked.
@@ -234,12 +252,15 @@ module tb_esn_resolve;
                resolve_scrub_err.table_id, resolve_scrub_err.part, resolve_scrub_err.row,
                report_column_q);
       end
+      if (report_expected_q) report_log.push_back(int'(resolve_scrub_err.row));
+      picked_column = 0;
       if (report_expected) begin
+        picked_column = report_pick(model_check_s9);
         meta_reports++;
-        report_count[model_check_s9.column]++;
+        report_count[picked_column]++;
       end
       report_expected_q = report_expected;
-      report_column_q = model_check_s9.column;
+      report_column_q = picked_column;
     end else begin
       report_expected_q = 1'b0;
     end
@@ -263,7 +284,7 @@ module tb_esn_resolve;
           && !(meta_write && meta_column == model_heal_column);
       heal_column = model_heal_column;
       model_heal_valid = (is_key(slot9) || slot9.kind == SlotIdle) && model_check_s9.bad;
-      model_heal_column = model_check_s9.column;
+      model_heal_column = picked_column;
 
       // stage 8 parity check, then the key's flag
       model_check_s9 = stage8_check(slot8);
@@ -510,6 +531,28 @@ module tb_esn_resolve;
     next_id = (next_id + 1) % MaxIds;
   endtask
 
+  // a key that matches exactly two columns
+  task automatic add_key_on_both(input int unsigned first, input int unsigned second);
+    add_key_on(first);
+    key_stim[(next_id + MaxIds - 1) % MaxIds].bvmem[second] = 1'b1;
+    key_stim[(next_id + MaxIds - 1) % MaxIds].range[second] = 1'b1;
+  endtask
+
+  // metadata of a column, then a commit that sets only that column
+  task automatic add_set(input int unsigned column);
+    esn_slot_t slot;
+    add_meta(column);
+    slot = '0;
+    slot.kind = SlotUpdate;
+    slot.uop = UopValid;
+    slot.arg = SlotArgW'(next_id);
+    commit_op[next_id] = '0;
+    commit_op[next_id].set_en = 1'b1;
+    commit_op[next_id].set_column = ColW'(column);
+    slot_list.push_back(slot);
+    next_id = (next_id + 1) % MaxIds;
+  endtask
+
   task automatic add_slot(input esn_slot_kind_e kind, input int unsigned arg);
     esn_slot_t slot;
     slot = '0;
@@ -609,6 +652,56 @@ module tb_esn_resolve;
     if (report_count[column] != reports_before) $fatal(1, "column %0d reported after heal", column);
   endtask
 
+  // TWO BAD BLOCKS
+  // Two valid columns at one index of two blocks go bad and stay bad. Keys
+  // that select both and scrub reads of the index must report them in turn,
+  // so neither keeps the other out of the log.
+  task automatic two_block_case();
+    int unsigned index;
+    int unsigned first;
+    int unsigned second;
+    int unsigned log_start;
+    int unsigned first_reports;
+    int unsigned second_reports;
+    do begin
+      index = $urandom_range(0, BlockCols - 1);
+      first = $urandom_range(0, NumBlocks - 2) * BlockCols + index;
+      second = $urandom_range(first / BlockCols + 1, NumBlocks - 1) * BlockCols + index;
+    end while (model_bad[first] || model_bad[second]);
+    add_set(first);
+    add_set(second);
+    drain();
+    @(posedge clk);
+    #1;
+    flip_bit(first, $urandom_range(0, PrioW + RuleW));
+    flip_bit(second, $urandom_range(0, PrioW + RuleW));
+    log_start = report_log.size();
+    for (int key = 0; key < 32; key++) begin
+      add_key_on_both(first, second);
+      if ((key % 4) == 0) add_slot(SlotIdle, index);
+    end
+    drain();
+    first_reports = 0;
+    second_reports = 0;
+    for (int entry = log_start; entry < report_log.size(); entry++) begin
+      if (report_log[entry] == first) first_reports++;
+      else if (report_log[entry] == second) second_reports++;
+      else $fatal(1, "column %0d reported beside columns %0d and %0d", report_log[entry], first,
+                  second);
+      if (entry > log_start && report_log[entry] == report_log[entry-1]) begin
+        $fatal(1, "column %0d reported twice in a row beside column %0d", report_log[entry],
+               report_log[entry] == first ? second : first);
+      end
+    end
+    $display("two bad blocks: column %0d reported %0d times, column %0d %0d times", first,
+             first_reports, second, second_reports);
+    if (first_reports < 16 || second_reports < 16) $fatal(1, "two bad blocks not both reported");
+    add_meta(first);
+    add_meta(second);
+    add_empty_commit();
+    drain();
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -632,7 +725,11 @@ module tb_esn_resolve;
     model_heal_valid = 1'b0;
     model_heal_column = 0;
     model_check_s9.bad = 1'b0;
-    model_check_s9.column = 0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      model_check_s9.block_bad[block] = 1'b0;
+      model_check_s9.column[block] = 0;
+    end
+    model_last_block = -1;
     for (int column = 0; column < NumCols; column++) begin
       model_prio[column] = '0;
       model_rule[column] = '0;
@@ -703,6 +800,8 @@ module tb_esn_resolve;
     valid_column_case(PrioW + RuleW);
     free_column_case($urandom_range(0, PrioW - 1));
     free_column_case(PrioW + RuleW);
+    two_block_case();
+    two_block_case();
 
     $display("lookups %0d, hits %0d, errors %0d, ties %0d, info checks %0d, valid columns %0d",
              lookups_checked, hits_checked, errors_checked, ties_seen, info_checks,

@@ -184,6 +184,23 @@ module tb_esn_vmap;
     return 1'b0;
   endfunction
 
+  // REPORT ORDER
+  // The protocol entries follow the EtherType entries in one order. A report
+  // names the first entry with an error after the entry reported last,
+  // wrapping to EtherType entry 0, where the order also starts after reset.
+  int model_last_entry;
+
+  function automatic int report_pick();
+    for (int step = 1; step <= NumEthEntries + NumProtoEntries; step++) begin
+      int entry;
+      entry = (model_last_entry + step) % (NumEthEntries + NumProtoEntries);
+      if (entry < NumEthEntries ? eth_error(entry) : proto_error(entry - NumEthEntries)) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic fail(input string what);
     errors++;
     $display("ERROR at %0t: %s", $time, what);
@@ -297,12 +314,12 @@ module tb_esn_vmap;
     next_fix_proto = -1;
     next_fix_proto_zero = 1'b0;
     if (intake_adv && (intake_slot[StageHash].kind inside {SlotKey, SlotIdle})) begin
-      if (any_eth_error()) begin
-        report_eth = 0;
-        while (!eth_error(report_eth)) report_eth++;
-      end else if (any_proto_error()) begin
-        report_proto = 0;
-        while (!proto_error(report_proto)) report_proto++;
+      int entry;
+      entry = report_pick();
+      if (entry >= 0) begin
+        model_last_entry = entry;
+        if (entry < NumEthEntries) report_eth = entry;
+        else report_proto = entry - NumEthEntries;
       end
     end
     if ((report_eth >= 0) && (report_eth != pend_eth)) begin
@@ -450,19 +467,24 @@ module tb_esn_vmap;
         (any_eth_error() || any_proto_error());
     if (!report_valid) return;
     reports++;
-    report_row = 0;
-    report_proto_table = !any_eth_error();
+    report_row = report_pick();
+    report_proto_table = report_row >= NumEthEntries;
     if (!report_proto_table) begin
-      while (!eth_error(report_row)) report_row++;
       report_part = eth_bad[report_row] ? 0 : 1;
     end else begin
-      while (!proto_error(report_row)) report_row++;
+      report_row -= NumEthEntries;
       report_part = proto_bad[report_row] ? 0 : 1;
     end
     if (report_part == 1) count_reports++;
   endtask
 
+  int unsigned report_log[$];  // reported entries, protocol entries after EtherType entries
+
   task automatic check_report();
+    if (scrub_err.valid) begin
+      report_log.push_back((scrub_err.table_id == TblVmapProto) ? NumEthEntries + scrub_err.row :
+                           scrub_err.row);
+    end
     if (scrub_err.valid != report_valid) begin
       fail($sformatf("scrub report valid %0b, expected %0b", scrub_err.valid, report_valid));
     end else if (report_valid && ((scrub_err.table_id != (report_proto_table ? TblVmapProto :
@@ -885,6 +907,61 @@ module tb_esn_vmap;
     repeat (50) cycle(20, 40);
   endtask
 
+  // BAD ENTRIES IN BOTH MAPS
+  // A referenced EtherType entry and a referenced protocol entry go bad and
+  // stay bad while keys and scrub reads go on, with no takes or releases.
+  // They must be reported in turn, so the EtherType entry cannot keep the
+  // protocol entry out of the log.
+  task automatic two_map_case();
+    int unsigned eth_entry;
+    int unsigned proto_entry;
+    int unsigned log_start;
+    int unsigned eth_reports;
+    int unsigned proto_reports;
+    int unsigned guard;
+    bit found;
+    guard = 0;
+    do begin
+      pick_referenced(1'b0, eth_entry, found);
+      if (!found) return;
+      pick_referenced(1'b1, proto_entry, found);
+      if (!found) return;
+      guard++;
+      if (guard > 100) begin
+        fail("no referenced entries in both maps to damage");
+        return;
+      end
+    end while (eth_count[eth_entry] == 0 || any_eth_error() || any_proto_error());
+    @(posedge clk);
+    #1;
+    dut.eth_entry_q[eth_entry].parity = ~dut.eth_entry_q[eth_entry].parity;
+    eth_bad[eth_entry] = 1'b1;
+    dut.proto_entry_q[proto_entry].parity = ~dut.proto_entry_q[proto_entry].parity;
+    proto_bad[proto_entry] = 1'b1;
+    log_start = report_log.size();
+    repeat (80) cycle(20, 0);
+    eth_reports = 0;
+    proto_reports = 0;
+    for (int entry = log_start; entry < report_log.size(); entry++) begin
+      if (report_log[entry] == eth_entry) eth_reports++;
+      else if (report_log[entry] == NumEthEntries + proto_entry) proto_reports++;
+      else fail($sformatf("entry %0d reported beside the two bad ones", report_log[entry]));
+      if (entry > log_start && report_log[entry] == report_log[entry-1]) begin
+        fail($sformatf("entry %0d reported twice in a row", report_log[entry]));
+      end
+    end
+    $display("bad entries in both maps: eth %0d reported %0d times, proto %0d %0d times",
+             eth_entry, eth_reports, proto_entry, proto_reports);
+    if (eth_reports < 8 || proto_reports < 8) fail("bad entries in both maps not both reported");
+    @(posedge clk);
+    #1;
+    dut.eth_entry_q[eth_entry].parity = ~dut.eth_entry_q[eth_entry].parity;
+    eth_bad[eth_entry] = 1'b0;
+    dut.proto_entry_q[proto_entry].parity = ~dut.proto_entry_q[proto_entry].parity;
+    proto_bad[proto_entry] = 1'b0;
+    repeat (50) cycle(20, 40);
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -916,6 +993,7 @@ module tb_esn_vmap;
       proto_bad[i]   = 1'b0;
       proto_count_flip[i] = 1'b0;
     end
+    model_last_entry = -1;
     count_reports = 0;
     count_fixed = 0;
     count_by_update = 0;
@@ -973,6 +1051,8 @@ module tb_esn_vmap;
     way_back_case(1'b0, 1'b1);
     way_back_case(1'b1, 1'b0);
     if (zeroed < 2) fail("no unreferenced bad entry was zeroed");
+    two_map_case();
+    two_map_case();
 
     // Count copies: each copy of each table, referenced and free entries.
     count_case(1'b0, 1'b0, 1'b1);
