@@ -335,8 +335,8 @@ module esn_commit_props
       && (!(state == SeqShiftStart || state == SeqShiftCheck || state == SeqShiftRead
       || state == SeqShiftWrite) || u_update.shift_q)
       && (state != SeqShiftDone || !u_update.shift_q)
-      && (state != SeqPlace || !u_update.place_started_q || !u_update.u_place.other_q)
-      && (state != SeqEvictPlace || !u_update.place_started_q || u_update.u_place.other_q)
+      && (state != SeqPlace || !u_update.u_seq.place_started_q || !u_update.u_place.other_q)
+      && (state != SeqEvictPlace || !u_update.u_seq.place_started_q || u_update.u_place.other_q)
       && (state != SeqPlace || u_update.shift_q == (u_update.place_done && u_update.place_shift))
       && (state != SeqPlace || !u_update.place_done || !u_update.place_shift
       || (u_update.place_status == StOk && !u_update.place_evict_ready))
@@ -427,13 +427,13 @@ module esn_commit_props
       || (u_update.u_pm.pm_req_q.uop >= UopRowRead && u_update.u_pm.pm_req_q.uop <= UopPfxScan);
 
   i_cmd_ready : assert property (@(posedge clk)
-      !rst_n || !u_update.cmd_ready_q || state == SeqIdle);
+      !rst_n || !u_update.u_seq.cmd_ready_q || state == SeqIdle);
   i_opcode : assert property (@(posedge clk) !rst_n || opcode_q == opcode);
   i_flow : assert property (@(posedge clk) !rst_n || flow_ok);
   i_request : assert property (@(posedge clk) !rst_n || request_ok);
   i_search_idle : assert property (@(posedge clk)
-      !rst_n || ((in_search && u_update.place_started_q) || search_idle)
-      && (in_search || !u_update.place_started_q));
+      !rst_n || ((in_search && u_update.u_seq.place_started_q) || search_idle)
+      && (in_search || !u_update.u_seq.place_started_q));
   i_search_order : assert property (@(posedge clk) !rst_n || search_order_ok);
   i_walk : assert property (@(posedge clk) !rst_n || walk_ok);
   i_line_slots : assert property (@(posedge clk) !rst_n || (line_order_ok && line_ok));

@@ -119,14 +119,18 @@ module esn_host_props
   end
 
   // TRACKED STATUS
+  // A status taken from the engine sits in the host's input register for a
+  // cycle before it enters the queue, so it counts as taken but not queued.
   logic sts_take;
   logic [StsLevelW-1:0] sts_count_q;
+  logic [StsLevelW-1:0] sts_queued;
   logic tracking_q;
   esn_sts_t tracked_q;
   logic [StsLevelW-1:0] ahead_q;
   logic track_start;
 
   assign sts_take = update_host_sts_valid && host_update_sts_ready;
+  assign sts_queued = sts_count_q - StsLevelW'(u_host.sts_in_valid_q);
   assign track_start = sts_take && track_pick
       && (!tracking_q || (u_host.sts_pop && ahead_q == '0));
 
@@ -161,23 +165,27 @@ module esn_host_props
       !rst_n || u_host.cmd_dequeued_q == cmd_expected_q);
 
   // STATUS PROPERTIES
-  a_sts_count : assert property (@(posedge clk) !rst_n || u_host.sts_level == sts_count_q);
+  a_sts_count : assert property (@(posedge clk) !rst_n || u_host.sts_level == sts_queued);
+  a_sts_in_pushed : assert property (@(posedge clk)
+      !rst_n || !u_host.sts_in_valid_q || (u_host.sts_push && !u_host.sts_full));
   a_sts_ready : assert property (@(posedge clk)
       !rst_n || host_update_sts_ready == (sts_count_q != StsLevelW'(StsQueueDepth)));
   a_sts_tracked_inside : assert property (@(posedge clk)
       !rst_n || !tracking_q || ahead_q < sts_count_q);
   a_sts_tracked_at_head : assert property (@(posedge clk)
-      !rst_n || !tracking_q || ahead_q != '0 || u_host.sts_head == tracked_q);
+      !rst_n || !tracking_q || ahead_q != '0 || !u_host.sts_head_valid
+      || u_host.sts_head == tracked_q);
   a_pop_needs_write : assert property (@(posedge clk)
       !rst_n || !u_host.sts_pop || (txn_ready && !txn_started_q && txn_pop_write));
   a_pop_when_waiting : assert property (@(posedge clk)
-      !rst_n || !(txn_ready && !txn_started_q && txn_pop_write && sts_count_q != '0)
+      !rst_n || !(txn_ready && !txn_started_q && txn_pop_write && sts_queued != '0)
       || u_host.sts_pop);
   a_one_pop_per_write : assert property (@(posedge clk) !rst_n || txn_pops_q <= 2'd1);
 
   // INDUCTION INVARIANTS
   // Queued commands carry consecutive numbers from the next one to leave, and
-  // the tracked status sits ahead_q entries behind the status queue head.
+  // the tracked status sits ahead_q entries behind the status queue head, or
+  // in the input register when every queued entry is ahead of it.
   localparam int unsigned CmdPtrW = $clog2(CmdQueueDepth);
   localparam int unsigned StsPtrW = $clog2(StsQueueDepth);
 
@@ -198,9 +206,10 @@ module esn_host_props
       end
     end
     tracked_slot = u_host.u_sts_fifo.read_ptr_q + StsPtrW'(ahead_q);
-    tracked_entry_ok = 1'b0;
+    tracked_entry_ok = u_host.sts_in_valid_q && (ahead_q == sts_queued)
+        && (u_host.sts_in_q == tracked_q);
     for (int index = 0; index < StsQueueDepth; index++) begin
-      tracked_entry_ok |= (tracked_slot == StsPtrW'(index))
+      tracked_entry_ok |= (ahead_q < sts_queued) && (tracked_slot == StsPtrW'(index))
           && (esn_sts_t'(u_host.u_sts_fifo.entry_q[index]) == tracked_q);
     end
   end
@@ -215,7 +224,7 @@ module esn_host_props
   i_cmd_write_ptr : assert property (@(posedge clk) !rst_n
       || u_host.u_cmd_fifo.write_ptr_q == u_host.u_cmd_fifo.read_ptr_q + CmdPtrW'(cmd_count_q));
   i_sts_write_ptr : assert property (@(posedge clk) !rst_n
-      || u_host.u_sts_fifo.write_ptr_q == u_host.u_sts_fifo.read_ptr_q + StsPtrW'(sts_count_q));
+      || u_host.u_sts_fifo.write_ptr_q == u_host.u_sts_fifo.read_ptr_q + StsPtrW'(sts_queued));
   i_sts_tracked_entry : assert property (@(posedge clk) !rst_n || !tracking_q || tracked_entry_ok);
   i_aw_held : assert property (@(posedge clk) !rst_n || !u_host.aw_held_q
       || (aw_seen_q && !txn_started_q && u_host.aw_word_q == aw_addr_q[AxiAddrW-1:2]));

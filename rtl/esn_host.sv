@@ -79,8 +79,8 @@ module esn_host
   };
 
   // STAGING WORDS
-  // CMD_OP to SPEC_DIP_MASK_3 and CMD_TARGET sit in one array indexed from
-  // CMD_OP. The CMD_PUSH word is in the array too, with no writable bit.
+  // CMD_OP to CMD_TARGET sit in one array indexed from CMD_OP. The CMD_PUSH
+  // word is in the array too, with no writable bit.
   localparam int unsigned NumStageWords = 38;
   localparam int unsigned StageIndexW = $clog2(NumStageWords);
   localparam int unsigned StagePriority = 1;
@@ -397,6 +397,12 @@ module esn_host
   assign host_update_cmd_valid = cmd_head_valid;
 
   // STATUS QUEUE
+  // A status is registered on its way in and pushed in the next cycle, so the
+  // engine's status logic and the queue's write enables, which fan out to
+  // every entry bit, do not share a cycle. The ready counts the registered
+  // status, which always finds room when it is pushed.
+  logic                     sts_in_valid_q;
+  esn_sts_t                 sts_in_q;
   logic                     sts_push;
   logic                     sts_full;
   logic                     sts_pop;
@@ -405,9 +411,22 @@ module esn_host
   logic     [StsLevelW-1:0] sts_level;
   esn_sts_t                 sts_head;
 
-  assign host_update_sts_ready = !sts_full;
-  assign sts_push = update_host_sts_valid && !sts_full;
+  assign host_update_sts_ready = (sts_level + StsLevelW'(sts_in_valid_q)) !=
+      StsLevelW'(StsQueueDepth);
+  assign sts_push = sts_in_valid_q && !sts_full;
   assign sts_pop = sts_pop_req && sts_head_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_in_valid_q <= 1'b0;
+    end else begin
+      sts_in_valid_q <= update_host_sts_valid && host_update_sts_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sts_in_q <= update_host_sts;
+  end
 
   esn_fifo #(
       .Depth(StsQueueDepth),
@@ -416,7 +435,7 @@ module esn_host
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (sts_push),
-      .push_data (update_host_sts),
+      .push_data (sts_in_q),
       .pop       (sts_pop),
       .head_data (sts_head_data),
       .head_valid(sts_head_valid),

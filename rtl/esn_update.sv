@@ -62,6 +62,7 @@ module esn_update
   seq_state_e  state_q;
   seq_state_e  state_next;
   logic        entered_q;  // first cycle of a state
+  logic [StepW-1:0] step_q;
   esn_slot_req_t req_q;
   esn_cmd_t    cmd_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -115,6 +116,7 @@ module esn_update
   logic                                     meta_done;
   logic                                     meta_ok;
   logic                                     spec_differ;
+  logic                                     spec_differ_q;
   logic                                     labels_differ;
   logic                                     scan_error;
   logic                                     scan_block_last;
@@ -122,42 +124,9 @@ module esn_update
   logic        [             RefCountW-1:0] label_count_q;
 
   // COMMAND INTAKE
-  // A waiting heal goes ahead of the next command, but never twice in a row
-  // while a command waits. The ready is registered so that no input reaches
-  // it within the cycle. It is decided a cycle ahead from the next state, and
-  // it stays low in the cycle after a status push, because that push may
-  // have filled the status queue.
   logic cmd_pop;
-  logic cmd_ready_next;
-  logic cmd_ready_q;
   logic heal_valid;
   logic heal_go;
-  logic heal_last_q;
-
-  assign cmd_pop = cmd_ready_q && host_update_cmd_valid;
-  assign heal_go = (state_q == SeqIdle) && intake_init_done && heal_valid && !cmd_pop;
-  assign cmd_ready_next = (state_next == SeqIdle) && (state_q != SeqStatus) && intake_init_done &&
-      host_update_sts_ready && !(heal_valid && !heal_last_q);
-  assign update_host_cmd_ready = cmd_ready_q;
-  assign update_host_busy = (state_q != SeqIdle);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_ready_q <= 1'b0;
-    end else begin
-      cmd_ready_q <= cmd_ready_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      heal_last_q <= 1'b0;
-    end else if (heal_go) begin
-      heal_last_q <= 1'b1;
-    end else if (cmd_pop) begin
-      heal_last_q <= 1'b0;
-    end
-  end
 
   // RULE TABLE
   logic                    index_bad;
@@ -220,41 +189,8 @@ module esn_update
       .check_pass     (check_pass)
   );
 
-  // VALUE MAP ROOM
-  // The value maps register their answers, and the room and spec checks made
-  // from them are registered here before they steer the sequencer. Both are
-  // only used in the map state, which is entered at least two cycles after
-  // the command's values were first presented to the maps. The codes of a
-  // take are loaded in the cycle after it from the answer registered in the
-  // take cycle, which is the entry the map takes, to keep the value compare
-  // off the rule entry's enable logic.
-  logic                eth_needed;
-  logic                proto_needed;
-  logic                map_full;
-  logic                map_full_q;
-  logic                spec_differ_q;
-  logic                map_take_q;
-
-  assign eth_needed = !check_pass.eth_any;
-  assign proto_needed = !check_pass.proto_any;
-  assign map_full = (eth_needed && !vmap_update_eth_sts.hit && !vmap_update_eth_sts.room) ||
-      (proto_needed && !vmap_update_proto_sts.hit && !vmap_update_proto_sts.room);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_full_q    <= 1'b0;
-      spec_differ_q <= 1'b0;
-      map_take_q    <= 1'b0;
-    end else begin
-      map_full_q    <= map_full;
-      spec_differ_q <= spec_differ;
-      map_take_q    <= (state_q == SeqTake);
-    end
-  end
-
   // PLACEMENT
   logic                    place_start;
-  logic                    place_started_q;
   logic                    place_done;
   logic                    place_shift;
   logic                    place_evict_ready;
@@ -272,8 +208,6 @@ module esn_update
   logic                    copy_flow;
   esn_status_e             place_status;
   logic        [ ColW-1:0] place_column;
-
-  assign place_start = ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_started_q;
 
   // Repair checks and the rebuild scan read the metadata of other blocks.
   logic [BlockW-1:0] place_block;
@@ -393,7 +327,6 @@ module esn_update
   );
 
   // SLOT REQUESTS AND RESPONSES
-  logic [StepW-1:0] step_q;
   logic             slot_last;
   logic             slot_seen;
   logic             valid_done;
@@ -479,141 +412,117 @@ module esn_update
   );
 
   // SEQUENCER
-  esn_update_seq u_seq (
-      .state_q          (state_q),
-      .state_next       (state_next),
-      .cmd_pop          (cmd_pop),
-      .heal_go          (heal_go),
-      .check_fail       (check_fail),
-      .is_insert        (is_insert),
-      .is_modify        (is_modify),
-      .is_delete        (is_delete),
-      .is_move          (is_move),
-      .is_repair_open   (is_repair_open),
-      .is_rebuild_label (is_rebuild_label),
-      .is_repair_rule   (is_repair_rule),
-      .is_rebuild_rule  (is_rebuild_rule),
-      .check_refused    (code_q != StOk),
-      .spec_differ      (spec_differ_q),
-      .labels_differ    (labels_differ),
-      .meta_done        (meta_done),
-      .meta_ok          (meta_ok),
-      .repair_label     (repair_label),
-      .pm_done          (pm_done),
-      .pm_skipped       (pm_skipped),
-      .pm_engine        (pm_engine),
-      .pm_status        (pm_result.status),
-      .place_done       (place_done),
-      .place_evict_ready(place_evict_ready),
-      .place_status     (place_status),
-      .place_shift      (place_shift),
-      .slot_grant       (slot_grant),
-      .slot_last        (slot_last),
-      .slot_seen        (slot_seen),
-      .copy_flow        (copy_flow),
-      .act_rsp_valid    (action_update_act_rsp.valid),
-      .valid_done       (valid_done),
-      .shift_q          (shift_q),
-      .evict_q          (evict_q),
-      .shift_last       (shift_last),
-      .shift_checked    (shift_checked),
-      .shift_bad        (move_bad_q),
-      .count_seen       (count_seen),
-      .sts_ready        (host_update_sts_ready),
-      .owed_valid       (owed_valid),
-      .repair_ok        (repair_ok),
-      .scan_block_last  (scan_block_last),
-      .scan_last        (scan_last),
-      .scan_error       (scan_error),
-      .rebuild_accept   (rebuild_accept)
+  esn_update_seq #(
+      .StepW(StepW)
+  ) u_seq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .state_q              (state_q),
+      .state_next           (state_next),
+      .entered_q            (entered_q),
+      .step_q               (step_q),
+      .intake_init_done     (intake_init_done),
+      .host_update_cmd_valid(host_update_cmd_valid),
+      .update_host_cmd_ready(update_host_cmd_ready),
+      .update_host_busy     (update_host_busy),
+      .cmd_pop              (cmd_pop),
+      .heal_valid           (heal_valid),
+      .heal_go              (heal_go),
+      .check_fail           (check_fail),
+      .is_insert            (is_insert),
+      .is_modify            (is_modify),
+      .is_delete            (is_delete),
+      .is_move              (is_move),
+      .is_repair_open       (is_repair_open),
+      .is_rebuild_label     (is_rebuild_label),
+      .is_repair_rule       (is_repair_rule),
+      .is_rebuild_rule      (is_rebuild_rule),
+      .check_refused        (code_q != StOk),
+      .spec_differ          (spec_differ_q),
+      .labels_differ        (labels_differ),
+      .meta_done            (meta_done),
+      .meta_ok              (meta_ok),
+      .repair_label         (repair_label),
+      .pm_done              (pm_done),
+      .pm_skipped           (pm_skipped),
+      .pm_engine            (pm_engine),
+      .pm_status            (pm_result.status),
+      .place_start          (place_start),
+      .place_done           (place_done),
+      .place_evict_ready    (place_evict_ready),
+      .place_status         (place_status),
+      .place_shift          (place_shift),
+      .slot_grant           (slot_grant),
+      .slot_last            (slot_last),
+      .slot_seen            (slot_seen),
+      .copy_flow            (copy_flow),
+      .act_rsp_valid        (action_update_act_rsp.valid),
+      .valid_done           (valid_done),
+      .shift_q              (shift_q),
+      .evict_q              (evict_q),
+      .shift_last           (shift_last),
+      .shift_checked        (shift_checked),
+      .shift_bad            (move_bad_q),
+      .count_seen           (count_seen),
+      .sts_ready            (host_update_sts_ready),
+      .owed_valid           (owed_valid),
+      .repair_ok            (repair_ok),
+      .scan_block_last      (scan_block_last),
+      .scan_last            (scan_last),
+      .scan_error           (scan_error),
+      .rebuild_accept       (rebuild_accept)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q   <= SeqIdle;
-      step_q    <= '0;
-      entered_q <= 1'b0;
-    end else begin
-      state_q   <= state_next;
-      entered_q <= state_next != state_q;
-      if (state_next != state_q) begin
-        step_q <= '0;
-      end else if (slot_grant) begin
-        step_q <= step_q + 1'b1;
-      end
-    end
-  end
-
-  // PLACEMENT START
-  // After an eviction the rule is placed again, and it finds the column the
-  // evicted rule left.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      place_started_q <= 1'b0;
-      evict_q <= 1'b0;
-    end else begin
-      place_started_q <= ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_done;
-      if (state_q == SeqIdle) begin
-        evict_q <= 1'b0;
-      end else if ((state_q == SeqEvictPlace) && place_done) begin
-        evict_q <= (place_status == StOk);
-      end else if (state_q == SeqShiftDone) begin
-        evict_q <= 1'b0;
-      end
-    end
-  end
 
   // COMMAND REGISTERS
   esn_update_regs u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .state_q           (state_q),
-      .cmd_pop           (cmd_pop),
-      .host_update_cmd   (host_update_cmd),
-      .is_insert         (is_insert),
-      .is_modify         (is_modify),
-      .is_delete         (is_delete),
-      .is_repair_rule    (is_repair_rule),
-      .is_rebuild_rule   (is_rebuild_rule),
-      .repair_flow       (repair_flow),
-      .rtab_rdata        (rtab_rdata),
-      .verify_code       (verify_code),
-      .check_mac         (check_mac),
-      .check_eth_any     (check_pass.eth_any),
-      .check_proto_any   (check_pass.proto_any),
-      .map_full          (map_full_q),
-      .spec_differ       (spec_differ_q),
-      .derived_eth_code  (derived_eth_code),
-      .derived_proto_code(derived_proto_code),
-      .map_code_load     (map_take_q),
-      .map_eth_code      (eth_needed ? vmap_update_eth_sts.code : '0),
-      .map_proto_code    (proto_needed ? vmap_update_proto_sts.code : '0),
-      .pm_done           (pm_done),
-      .pm_skipped        (pm_skipped),
-      .pm_engine         (pm_engine),
-      .pm_status         (pm_result.status),
-      .pm_label          (pm_result.label),
-      .place_done        (place_done),
-      .place_status      (place_status),
-      .place_column      (place_column),
-      .move_rule         (move_rule_q),
-      .shift_cursor      (shift_cursor),
-      .shift_refused     (shift_refused),
-      .owed_valid        (owed_valid),
-      .meta_done         (meta_done),
-      .meta_ok           (meta_ok),
-      .labels_differ     (labels_differ),
-      .slot_seen         (slot_seen),
-      .repair_ok         (repair_ok),
-      .rebuild_entry     (rebuild_entry),
-      .rebuild_accept    (rebuild_accept),
-      .rebuild_meta_bad  (rebuild_meta_bad),
-      .scan_error        (scan_error),
-      .cmd_q             (cmd_q),
-      .old_q             (old_q),
-      .new_q             (new_q),
-      .code_q            (code_q),
-      .acquired_q        (acquired_q)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .state_q              (state_q),
+      .cmd_pop              (cmd_pop),
+      .host_update_cmd      (host_update_cmd),
+      .is_insert            (is_insert),
+      .is_modify            (is_modify),
+      .is_delete            (is_delete),
+      .is_repair_rule       (is_repair_rule),
+      .is_rebuild_rule      (is_rebuild_rule),
+      .repair_flow          (repair_flow),
+      .rtab_rdata           (rtab_rdata),
+      .verify_code          (verify_code),
+      .check_mac            (check_mac),
+      .check_eth_any        (check_pass.eth_any),
+      .check_proto_any      (check_pass.proto_any),
+      .spec_differ          (spec_differ),
+      .spec_differ_q        (spec_differ_q),
+      .derived_eth_code     (derived_eth_code),
+      .derived_proto_code   (derived_proto_code),
+      .vmap_update_eth_sts  (vmap_update_eth_sts),
+      .vmap_update_proto_sts(vmap_update_proto_sts),
+      .pm_done              (pm_done),
+      .pm_skipped           (pm_skipped),
+      .pm_engine            (pm_engine),
+      .pm_status            (pm_result.status),
+      .pm_label             (pm_result.label),
+      .place_done           (place_done),
+      .place_status         (place_status),
+      .place_column         (place_column),
+      .move_rule            (move_rule_q),
+      .shift_cursor         (shift_cursor),
+      .shift_refused        (shift_refused),
+      .owed_valid           (owed_valid),
+      .meta_done            (meta_done),
+      .meta_ok              (meta_ok),
+      .labels_differ        (labels_differ),
+      .slot_seen            (slot_seen),
+      .repair_ok            (repair_ok),
+      .rebuild_entry        (rebuild_entry),
+      .rebuild_accept       (rebuild_accept),
+      .rebuild_meta_bad     (rebuild_meta_bad),
+      .scan_error           (scan_error),
+      .cmd_q                (cmd_q),
+      .old_q                (old_q),
+      .new_q                (new_q),
+      .code_q               (code_q),
+      .acquired_q           (acquired_q)
   );
 
   assign update_host_sts_valid = (state_q == SeqStatus);

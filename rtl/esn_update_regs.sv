@@ -1,4 +1,4 @@
-// Command, rule-entry and status-code registers of the update engine.
+// Command, rule-entry, value-map check and status-code registers of the update engine.
 module esn_update_regs
   import esn_pkg::*;
   import esn_update_pkg::*;
@@ -21,13 +21,13 @@ module esn_update_regs
     input  logic                              check_mac,
     input  logic                              check_eth_any,
     input  logic                              check_proto_any,
-    input  logic                              map_full,
     input  logic                              spec_differ,
+    output logic                              spec_differ_q,
     input  logic        [       EthCodeW-1:0] derived_eth_code,
     input  logic        [     ProtoCodeW-1:0] derived_proto_code,
-    input  logic                              map_code_load,  // the take was in the last cycle
-    input  logic        [       EthCodeW-1:0] map_eth_code,  // zero when no entry is needed
-    input  logic        [     ProtoCodeW-1:0] map_proto_code,
+    // VALUE MAPS
+    input  esn_vmap_eth_sts_t                 vmap_update_eth_sts,
+    input  esn_vmap_proto_sts_t               vmap_update_proto_sts,
     // PREFIX MANAGERS
     input  logic                              pm_done,
     input  logic                              pm_skipped,
@@ -59,6 +59,37 @@ module esn_update_regs
     output esn_status_e                       code_q,
     output logic        [     NumEngines-1:0] acquired_q
 );
+
+  // VALUE MAP ROOM
+  // The value maps register their answers, and the room and spec checks made
+  // from them are registered here before they steer the sequencer. Both are
+  // only used in the map state, which is entered at least two cycles after
+  // the command's values were first presented to the maps. The codes of a
+  // take are loaded in the cycle after it from the answer registered in the
+  // take cycle, which is the entry the map takes, to keep the value compare
+  // off the rule entry's enable logic.
+  logic eth_needed;
+  logic proto_needed;
+  logic map_full;
+  logic map_full_q;
+  logic map_take_q;
+
+  assign eth_needed = !check_eth_any;
+  assign proto_needed = !check_proto_any;
+  assign map_full = (eth_needed && !vmap_update_eth_sts.hit && !vmap_update_eth_sts.room) ||
+      (proto_needed && !vmap_update_proto_sts.hit && !vmap_update_proto_sts.room);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_full_q    <= 1'b0;
+      spec_differ_q <= 1'b0;
+      map_take_q    <= 1'b0;
+    end else begin
+      map_full_q    <= map_full;
+      spec_differ_q <= spec_differ;
+      map_take_q    <= (state_q == SeqTake);
+    end
+  end
 
   // REFUSAL ORDER
   // Place of a refusal among those found from the label-table check on,
@@ -114,13 +145,13 @@ module esn_update_regs
         end
         SeqMap: begin
           if (is_repair_rule) begin
-            code_q <= spec_differ ? StSpecDiffer : code_q;
+            code_q <= spec_differ_q ? StSpecDiffer : code_q;
           end else if (is_rebuild_rule) begin
             new_q.eth_any    <= check_eth_any;
             new_q.eth_code   <= derived_eth_code;
             new_q.proto_any  <= check_proto_any;
             new_q.proto_code <= derived_proto_code;
-          end else if (map_full) begin
+          end else if (map_full_q) begin
             code_q <= StMapFull;
           end
         end
@@ -202,9 +233,9 @@ module esn_update_regs
           end
         end
         SeqPmAcquire: begin
-          if (map_code_load) begin
-            new_q.eth_code   <= map_eth_code;
-            new_q.proto_code <= map_proto_code;
+          if (map_take_q) begin
+            new_q.eth_code   <= eth_needed ? vmap_update_eth_sts.code : '0;
+            new_q.proto_code <= proto_needed ? vmap_update_proto_sts.code : '0;
           end
           if (pm_done && !pm_skipped) begin
             code_q <= pm_status;

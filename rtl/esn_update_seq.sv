@@ -1,59 +1,147 @@
-// Next-state logic of the update engine's command sequencer.
+// Command intake, state register and next-state logic of the update engine's sequencer.
 module esn_update_seq
   import esn_pkg::*;
   import esn_update_pkg::*;
-(
-    input  seq_state_e  state_q,
-    output seq_state_e  state_next,
+#(
+    parameter int unsigned StepW = 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    output seq_state_e       state_q,
+    output seq_state_e       state_next,
+    output logic             entered_q,  // first cycle of a state
+    output logic [StepW-1:0] step_q,
+    // COMMAND INTAKE
+    input  logic             intake_init_done,
+    input  logic             host_update_cmd_valid,
+    output logic             update_host_cmd_ready,
+    output logic             update_host_busy,
+    output logic             cmd_pop,
+    input  logic             heal_valid,
+    output logic             heal_go,
     // COMMAND
-    input  logic        cmd_pop,
-    input  logic        heal_go,
-    input  logic        check_fail,  // any verify check failed
-    input  logic        is_insert,
-    input  logic        is_modify,
-    input  logic        is_delete,
-    input  logic        is_move,
-    input  logic        is_repair_open,
-    input  logic        is_rebuild_label,
-    input  logic        is_repair_rule,
-    input  logic        is_rebuild_rule,
-    input  logic        check_refused,  // a check before placement has recorded a refusal
-    input  logic        spec_differ,
-    input  logic        labels_differ,
-    input  logic        meta_done,
-    input  logic        meta_ok,
-    input  logic        repair_label,
+    input  logic             check_fail,  // any verify check failed
+    input  logic             is_insert,
+    input  logic             is_modify,
+    input  logic             is_delete,
+    input  logic             is_move,
+    input  logic             is_repair_open,
+    input  logic             is_rebuild_label,
+    input  logic             is_repair_rule,
+    input  logic             is_rebuild_rule,
+    input  logic             check_refused,  // a check before placement has recorded a refusal
+    input  logic             spec_differ,
+    input  logic             labels_differ,
+    input  logic             meta_done,
+    input  logic             meta_ok,
+    input  logic             repair_label,
     // PREFIX MANAGERS AND PLACEMENT
-    input  logic        pm_done,
-    input  logic        pm_skipped,
-    input  logic        pm_engine,
-    input  esn_status_e pm_status,
-    input  logic        place_done,
-    input  logic        place_evict_ready,
-    input  esn_status_e place_status,
-    input  logic        place_shift,
+    input  logic             pm_done,
+    input  logic             pm_skipped,
+    input  logic             pm_engine,
+    input  esn_status_e      pm_status,
+    output logic             place_start,
+    input  logic             place_done,
+    input  logic             place_evict_ready,
+    input  esn_status_e      place_status,
+    input  logic             place_shift,
     // SLOTS AND RESPONSES
-    input  logic        slot_grant,
-    input  logic        slot_last,
-    input  logic        slot_seen,
-    input  logic        copy_flow,
-    input  logic        act_rsp_valid,
-    input  logic        valid_done,
-    input  logic        shift_q,
-    input  logic        evict_q,
-    input  logic        shift_last,
-    input  logic        shift_checked,  // the moved column's metadata has been read
-    input  logic        shift_bad,
-    input  logic [1:0]  count_seen,
-    input  logic        sts_ready,
+    input  logic             slot_grant,
+    input  logic             slot_last,
+    input  logic             slot_seen,
+    input  logic             copy_flow,
+    input  logic             act_rsp_valid,
+    input  logic             valid_done,
+    input  logic             shift_q,
+    output logic             evict_q,
+    input  logic             shift_last,
+    input  logic             shift_checked,  // the moved column's metadata has been read
+    input  logic             shift_bad,
+    input  logic [1:0]       count_seen,
+    input  logic             sts_ready,
     // REPAIR AND REBUILD
-    input  logic        owed_valid,
-    input  logic        repair_ok,
-    input  logic        scan_block_last,
-    input  logic        scan_last,
-    input  logic        scan_error,
-    input  logic        rebuild_accept
+    input  logic             owed_valid,
+    input  logic             repair_ok,
+    input  logic             scan_block_last,
+    input  logic             scan_last,
+    input  logic             scan_error,
+    input  logic             rebuild_accept
 );
+
+  // COMMAND INTAKE
+  // A waiting heal goes ahead of the next command, but never twice in a row
+  // while a command waits. The ready is registered so that no input reaches
+  // it within the cycle. It is decided a cycle ahead from the next state, and
+  // it stays low in the cycle after a status push, because that push may
+  // have filled the status queue.
+  logic cmd_ready_next;
+  logic cmd_ready_q;
+  logic heal_last_q;
+
+  assign cmd_pop = cmd_ready_q && host_update_cmd_valid;
+  assign heal_go = (state_q == SeqIdle) && intake_init_done && heal_valid && !cmd_pop;
+  assign cmd_ready_next = (state_next == SeqIdle) && (state_q != SeqStatus) && intake_init_done &&
+      sts_ready && !(heal_valid && !heal_last_q);
+  assign update_host_cmd_ready = cmd_ready_q;
+  assign update_host_busy = (state_q != SeqIdle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= cmd_ready_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_last_q <= 1'b0;
+    end else if (heal_go) begin
+      heal_last_q <= 1'b1;
+    end else if (cmd_pop) begin
+      heal_last_q <= 1'b0;
+    end
+  end
+
+  // STATE REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= SeqIdle;
+      step_q    <= '0;
+      entered_q <= 1'b0;
+    end else begin
+      state_q   <= state_next;
+      entered_q <= state_next != state_q;
+      if (state_next != state_q) begin
+        step_q <= '0;
+      end else if (slot_grant) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // PLACEMENT START
+  // After an eviction the rule is placed again, and it finds the column the
+  // evicted rule left.
+  logic place_started_q;
+
+  assign place_start = ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_started_q <= 1'b0;
+      evict_q <= 1'b0;
+    end else begin
+      place_started_q <= ((state_q == SeqPlace) || (state_q == SeqEvictPlace)) && !place_done;
+      if (state_q == SeqIdle) begin
+        evict_q <= 1'b0;
+      end else if ((state_q == SeqEvictPlace) && place_done) begin
+        evict_q <= (place_status == StOk);
+      end else if (state_q == SeqShiftDone) begin
+        evict_q <= 1'b0;
+      end
+    end
+  end
 
   // VERIFY BRANCH
   // The branch a command takes once its rule-table entry has been read.

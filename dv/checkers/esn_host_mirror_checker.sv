@@ -24,8 +24,12 @@ module esn_host_mirror_checker
     input logic                          cmd_push,
     input logic       [   CmdLevelW-1:0] cmd_level,
     input logic       [        SeqW-1:0] cmd_dequeued_q,
+    input logic                          sts_in_valid_q,
+    input logic                          sts_push,
+    input logic                          sts_full,
     input logic                          sts_pop,
     input logic       [   StsLevelW-1:0] sts_level,
+    input logic                          sts_head_valid,
     input esn_sts_t                      sts_head
 );
 
@@ -89,9 +93,12 @@ module esn_host_mirror_checker
   end
 
   // TRACKED STATUS
+  // A status taken from the engine sits in the host's input register for a
+  // cycle before it enters the queue, so it counts as taken but not queued.
   logic track_pick;
   logic sts_take;
   logic [StsLevelW-1:0] sts_count_q;
+  logic [StsLevelW-1:0] sts_queued;
   logic tracking_q;
   esn_sts_t tracked_q;
   logic [StsLevelW-1:0] ahead_q;
@@ -100,6 +107,7 @@ module esn_host_mirror_checker
   always_ff @(posedge clk) track_pick <= 1'($urandom);
 
   assign sts_take = update_host_sts_valid && host_update_sts_ready;
+  assign sts_queued = sts_count_q - StsLevelW'(sts_in_valid_q);
   assign track_start = sts_take && track_pick && (!tracking_q || (sts_pop && ahead_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,7 +148,11 @@ module esn_host_mirror_checker
 
   // STATUS PROPERTIES
   a_sts_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sts_level == sts_count_q);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sts_level == sts_queued);
+
+  a_sts_in_pushed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    sts_in_valid_q |-> sts_push && !sts_full);
 
   a_sts_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -151,7 +163,7 @@ module esn_host_mirror_checker
 
   a_sts_tracked_at_head :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    tracking_q && ahead_q == '0 |-> sts_head == tracked_q);
+    tracking_q && ahead_q == '0 && sts_head_valid |-> sts_head == tracked_q);
 
   a_pop_needs_write :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -159,7 +171,7 @@ module esn_host_mirror_checker
 
   a_pop_when_waiting :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    txn_ready && !txn_started_q && txn_pop_write && sts_count_q != '0 |-> sts_pop);
+    txn_ready && !txn_started_q && txn_pop_write && sts_queued != '0 |-> sts_pop);
 
   a_one_pop_per_write :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) txn_pops_q <= 2'd1);
@@ -171,7 +183,7 @@ module esn_host_mirror_checker
 
   c_pop_write_when_empty :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    txn_ready && !txn_started_q && txn_pop_write && sts_count_q == '0);
+    txn_ready && !txn_started_q && txn_pop_write && sts_queued == '0);
 
 endmodule
 

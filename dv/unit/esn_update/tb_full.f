@@ -6,6 +6,7 @@ rtl/mem/esn_ram_tile.sv
 rtl/mem/esn_ram_sp.sv
 -f rtl/mem/sim/models.f
 rtl/esn_vmap.sv
+rtl/esn_report_pick.sv
 rtl/esn_update_check.sv
 rtl/esn_update_rtab.sv
 rtl/esn_update_place.sv
