@@ -7,6 +7,7 @@ rtl/esn_intake.sv
 rtl/esn_vmap.sv
 rtl/esn_pfx.sv
 rtl/esn_pfxmgr.sv
+rtl/esn_stride_control.sv
 rtl/esn_bvmem.sv
 rtl/esn_range.sv
 rtl/esn_resolve.sv

@@ -32,7 +32,6 @@ module esn_bvmem
   localparam int unsigned TableDip = 32'(TblDipLabel);
   localparam int unsigned TableSmall = 32'(TblSmall0);
   localparam int unsigned TableMac = 32'(TblMac0);
-  localparam int unsigned StepW = $clog2(PassSteps);
 
   // 512-row tables are two banks of 256 rows
   function automatic int unsigned table_bank_count(input int unsigned index);
@@ -67,92 +66,102 @@ module esn_bvmem
     end
   end
 
-  // STAGE 5 SLOT DECODE
+  // SLOT DECODE, REPAIR REGISTERS AND REPORT
+  logic                                    key_s5;
+  logic                                    idle_s5;
+  logic                                    init_s5;
+  logic                                    check_s5;
+  logic [StrideAddrW-1:0]                  slot_row_s5;
+  logic [StrideAddrW-1:0]                  init_row_s5;
+  logic                                    narrow_read_s5;
+  logic                                    narrow_write_s5;
+  logic [StrideAddrW-1:0]                  narrow_row_s5;
+  logic                                    wide_read_s5;
+  logic                                    wide_write_s5;
+  logic [StrideAddrW-1:0]                  wide_read_row_s5;
+  logic [StrideAddrW-1:0]                  wide_write_row_s5;
+  logic                                    target_read_s5;
+  logic                                    target_load_s5;
+  logic                                    target_write_s5;
+  logic                                    rebuild_read_s5;
+  logic [    NumCols-1:0]                  pass_target_s6;
+  logic                                    pass_copy_s6;
+  logic [  NumTables-1:0]                  target_table_q;
+  logic                                    target_here;
+  logic [   PartBits-1:0]                  repair_mask;
+  logic [   PartBits-1:0]                  repair_value;
+  logic [   PartBits-1:0]                  repair_acc;
+  logic [  NumTables-1:0]                  error_s6;
+  logic [  NumTables-1:0]                  part_parity_s6;
+  logic [  NumTables-1:0][   PartBits-1:0] part_data_s6;
+  logic [  NumTables-1:0]                  report_s7;
+  logic [  NumTables-1:0][   ErrPartW-1:0] report_part_s7;
+  logic [  NumTables-1:0][StrideAddrW-1:0] report_row_s7;
+
+  esn_stride_control #(
+      .NumTables (NumTables),
+      .FirstTable(TblCode)
+  ) u_control (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .intake_adv         (intake_adv),
+      .intake_slot        (intake_slot),
+      .update_pass        (update_pass),
+      .update_repair_clear(update_repair_clear),
+      .repair_target      (target_table_q),
+      .repair_here        (target_here),
+      .repair_mask        (repair_mask),
+      .repair_value       (repair_value),
+      .error_s6           (error_s6),
+      .part_parity_s6     (part_parity_s6),
+      .part_data_s6       (part_data_s6),
+      .report_s7          (report_s7),
+      .report_part_s7     (report_part_s7),
+      .report_row_s7      (report_row_s7),
+      .key_s5             (key_s5),
+      .idle_s5            (idle_s5),
+      .init_s5            (init_s5),
+      .check_s5           (check_s5),
+      .slot_row_s5        (slot_row_s5),
+      .init_row_s5        (init_row_s5),
+      .narrow_read_s5     (narrow_read_s5),
+      .narrow_write_s5    (narrow_write_s5),
+      .narrow_row_s5      (narrow_row_s5),
+      .wide_read_s5       (wide_read_s5),
+      .wide_write_s5      (wide_write_s5),
+      .wide_read_row_s5   (wide_read_row_s5),
+      .wide_write_row_s5  (wide_write_row_s5),
+      .target_read_s5     (target_read_s5),
+      .target_load_s5     (target_load_s5),
+      .target_write_s5    (target_write_s5),
+      .rebuild_read_s5    (rebuild_read_s5),
+      .pass_target_s6     (pass_target_s6),
+      .pass_copy_s6       (pass_copy_s6),
+      .repair_acc         (repair_acc),
+      .repair_ok          (bvmem_update_repair_ok),
+      .resolve_error_s6   (bvmem_resolve_error_s6),
+      .scrub_err          (bvmem_scrub_err)
+  );
+
+  // LABEL ROW COPY
   // verilator lint_off UNUSEDSIGNAL
-  esn_slot_t                   slot_s5;  // parity and tag are not needed here
+  esn_slot_t                  slot_s5;  // kind, uop and engine only
   // verilator lint_on UNUSEDSIGNAL
-  logic                        key_s5;
-  logic                        idle_s5;
-  logic                        init_s5;
-  logic                        pass_s5;
-  logic      [      StepW-1:0] step_s5;
-  logic      [StrideAddrW-1:0] step_prev_s5;
-  logic      [            1:0] copy_read_s5;  // per engine
-  logic      [            1:0] copy_write_s5;
+  logic      [NumEngines-1:0] copy_read_s5;
+  logic      [NumEngines-1:0] copy_write_s5;
 
-  assign slot_s5      = intake_slot[StageStrideRead];
-  assign key_s5       = slot_s5.kind == SlotKey;
-  assign idle_s5      = slot_s5.kind == SlotIdle;
-  assign init_s5      = slot_s5.kind == SlotInit;
-  assign pass_s5      = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopPass);
-  assign step_s5      = slot_s5.arg[StepW-1:0];
-  assign step_prev_s5 = step_s5[StrideAddrW-1:0] - StrideAddrW'(1);
+  assign slot_s5 = intake_slot[StageStrideRead];
 
-  // REPAIR AND HEAL SLOTS
-  // Each is a read or a write of the posted target row in the target table
-  // only; arg bit 0 tells the write of a rebuild or heal from its read.
-  logic repair_acc_s5;
-  logic repair_read_s5;
-  logic repair_write_s5;
-  logic heal_read_s5;
-  logic heal_write_s5;
-  logic repair_ok_q;
-
-  assign repair_acc_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepAcc);
-  assign repair_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
-      !slot_s5.arg[0];
-  assign repair_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
-      slot_s5.arg[0];
-  assign heal_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && !slot_s5.arg[0];
-  assign heal_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && slot_s5.arg[0];
-
-  for (genvar engine = 0; engine < 2; engine++) begin : gen_copy
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_copy
     assign copy_read_s5[engine] = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRowRead) &&
         (slot_s5.engine == 1'(engine));
     assign copy_write_s5[engine] = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRowWrite) &&
         (slot_s5.engine == 1'(engine));
   end
 
-  // CHECK ENABLE
-  // Slots already in the pipeline at reset read rows the init slots have not
-  // cleared yet, so rows are checked only after the last init slot has passed.
-  logic init_done_q;
-  logic check_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-    end else if (intake_adv && init_s5 && (slot_s5.arg[BankRowW-1:0] == BankRowW'(InitSteps - 1))) begin
-      init_done_q <= 1'b1;
-    end
-  end
-
-  assign check_s5 = init_done_q && (key_s5 || idle_s5);
-
-  // PASS SCHEDULE
-  // Two-bank tables read one bank and write the row of the step before in the
-  // other; one-bank tables read at even steps and write at odd ones.
-  logic                   wide_read_s5;
-  logic                   wide_write_s5;
-  logic                   narrow_read_s5;
-  logic                   narrow_write_s5;
-  logic [StrideAddrW-1:0] wide_read_row_s5;
-  logic [StrideAddrW-1:0] wide_write_row_s5;
-  logic [StrideAddrW-1:0] narrow_row_s5;
-
-  assign wide_read_s5      = pass_s5 && (step_s5 < StepW'(PassSteps - 1));
-  assign wide_write_s5     = pass_s5 && (step_s5 != '0) && (step_s5 <= StepW'(PassSteps - 1));
-  assign narrow_read_s5    = wide_read_s5 && !step_s5[0];
-  assign narrow_write_s5   = pass_s5 && step_s5[0] && !step_s5[StepW-1];
-  assign wide_read_row_s5  = {step_s5[0], step_s5[BankRowW:1]};
-  assign wide_write_row_s5 = {step_prev_s5[0], step_prev_s5[BankRowW:1]};
-  assign narrow_row_s5     = {1'b0, step_s5[BankRowW:1]};
-
   // REPAIR TARGET DECODE
   // The posted target is held from before its first slot is requested, so
   // the registered decode is current by the time that slot reaches stage 5.
-  logic [NumTables-1:0] target_table_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_table_q <= '0;
@@ -217,33 +226,33 @@ module esn_bvmem
     assign copy_read               = Label && copy_read_s5[Engine];
     assign copy_write              = Label && copy_write_s5[Engine];
     assign target                  = target_table_q[index];
-    assign part_read               = target && (repair_read_s5 || heal_read_s5);
-    assign part_write              = target && (heal_write_s5 || (repair_write_s5 && repair_ok_q));
+    assign part_read               = target && target_load_s5;
+    assign part_write              = target && target_write_s5;
 
-    assign read_en_s5[index]       = key_s5 || idle_s5 || pass_read || copy_read || part_read ||
-        (target && repair_acc_s5);
+    assign read_en_s5[index]       = key_s5 || idle_s5 || pass_read || copy_read ||
+        (target && target_read_s5);
     assign read_load_s5[index]     = pass_read || copy_read || part_read;
     assign read_verbatim_s5[index] = copy_read;
     assign read_part_s5[index]     = part_read;
-    assign read_rebuild_s5[index]  = target && repair_read_s5;
+    assign read_rebuild_s5[index]  = target && rebuild_read_s5;
     assign write_en_s5[index]      = init_s5 || pass_write || copy_write || part_write;
     assign write_copy_s5[index]    = copy_write;
 
     always_comb begin
-      read_row_s5[index] = slot_s5.arg[StrideAddrW-1:0];
+      read_row_s5[index] = slot_row_s5;
       if (key_s5) begin
         read_row_s5[index] = key_row_s5[index];
       end else if (pass_read) begin
         read_row_s5[index] = pass_read_row;
-      end else if (part_read || (target && repair_acc_s5)) begin
+      end else if (target && target_read_s5) begin
         read_row_s5[index] = update_repair_target.row[StrideAddrW-1:0];
       end
     end
 
     always_comb begin
-      write_row_s5[index] = slot_s5.arg[StrideAddrW-1:0];
+      write_row_s5[index] = slot_row_s5;
       if (init_s5) begin
-        write_row_s5[index] = {1'b0, slot_s5.arg[BankRowW-1:0]};
+        write_row_s5[index] = init_row_s5;
       end else if (pass_write) begin
         write_row_s5[index] = pass_write_row;
       end else if (part_write) begin
@@ -252,32 +261,10 @@ module esn_bvmem
     end
   end
 
-  // PASS OPERANDS
-  // A heal clears free columns and writes no target.
-  logic [NumCols-1:0] pass_target_s6;
-  logic               pass_copy_s6;
-  logic               heal_s6;
-
-  assign heal_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
-      (intake_slot[StageStrideCheck].uop == UopHeal);
-
-  for (genvar column = 0; column < NumCols; column++) begin : gen_target
-    assign pass_target_s6[column] = !heal_s6 && (update_pass.column == ColW'(column));
-  end
-
-  assign pass_copy_s6 = update_pass.mode == PassCopy;
-
   // TABLES
   logic [NumTables-1:0][StrideAddrW-1:0] row_s6;
   logic [NumTables-1:0]                  value_s6;
-  logic [NumTables-1:0]                  error_s6;
-  logic [NumTables-1:0]                  report_s7;
-  logic [NumTables-1:0][   ErrPartW-1:0] report_part_s7;
-  logic [NumTables-1:0][StrideAddrW-1:0] report_row_s7;
   logic [NumTables-1:0][    NumCols-1:0] rdata_s6;
-  logic [NumTables-1:0][   PartBits-1:0] part_data_s6;
-  logic [NumTables-1:0]                  part_parity_s6;
-  logic [   PartBits-1:0]                  repair_acc_q;
 
   assign value_s6[TableCode] =
       (update_pass.eth_any || (row_s6[TableCode][StrideAddrW-1-:EthCodeW] == update_pass.eth_code)) &&
@@ -314,7 +301,7 @@ module esn_bvmem
         .pass_source_s6  (update_pass.source),
         .pass_written_s6 (update_written),
         .repair_part     (update_repair_target.part),
-        .repair_acc      (repair_acc_q),
+        .repair_acc      (repair_acc),
         .rdata_s6        (rdata_s6[index]),
         .row_s6          (row_s6[index]),
         .error_s6        (error_s6[index]),
@@ -370,7 +357,7 @@ module esn_bvmem
         .pass_source_s6  (update_pass.source),
         .pass_written_s6 (update_written[NumMacCols-1:0]),
         .repair_part     (update_repair_target.part),
-        .repair_acc      (repair_acc_q),
+        .repair_acc      (repair_acc),
         .rdata_s6        (rdata_s6[TableMac+stride][NumMacCols-1:0]),
         .row_s6          (row_s6[TableMac+stride]),
         .error_s6        (error_s6[TableMac+stride]),
@@ -388,128 +375,28 @@ module esn_bvmem
   end
 
   // PART ACCUMULATOR
-  // A repair builds its part here one column at a time, from the same
-  // descriptor logic as a pass step at the logged row.
-  logic                repair_acc_s6;
-  logic                repair_read_s6;
-  logic [  PartBits:0] repair_diff_q;
-  logic                target_value;
-  logic [PartBits-1:0] target_part;
-  logic                target_parity;
-  logic                target_here;
+  // A repair builds its part one column at a time, from the same descriptor
+  // logic as a pass step at the logged row. The table select is one-hot, so
+  // the target is picked by an AND-OR.
+  logic target_value;
 
-  assign repair_acc_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
-      (intake_slot[StageStrideCheck].uop == UopRepAcc);
-  assign repair_read_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
-      (intake_slot[StageStrideCheck].uop == UopRepWrite) && !intake_slot[StageStrideCheck].arg[0];
   assign target_here = update_repair_target.table_id < 6'(NumTables);
 
-  // The table select is one-hot, so the target is picked by an AND-OR.
-  logic [NumTables-1:0] table_sel;
-
-  assign table_sel = target_table_q;
-
   always_comb begin
-    target_value  = 1'b0;
-    target_part   = '0;
-    target_parity = 1'b0;
+    target_value = 1'b0;
     for (int index = 0; index < NumTables; index++) begin
-      target_value  |= table_sel[index] && value_s6[index];
-      target_part   |= part_data_s6[index] & {PartBits{table_sel[index]}};
-      target_parity |= table_sel[index] && part_parity_s6[index];
+      target_value |= target_table_q[index] && value_s6[index];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_acc_q  <= '0;
-      repair_diff_q <= '0;
-      repair_ok_q   <= 1'b0;
-    end else begin
-      if (update_repair_clear) begin
-        repair_acc_q <= '0;
-      end else if (intake_adv && repair_acc_s6 && target_here) begin
-        repair_acc_q[update_pass.column[BlockColW:0]] <= target_value;
-      end
-      if (intake_adv && repair_read_s6 && target_here) begin
-        repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
-      end
-      repair_ok_q <= exactly_one(FlagTreeW'(repair_diff_q));
-    end
-  end
-
-  assign bvmem_update_repair_ok = repair_ok_q;
+  assign repair_mask  = PartBits'(1) << update_pass.column[BlockColW:0];
+  assign repair_value = {PartBits{target_value}};
 
   // MATCH
   always_comb begin
     bvmem_resolve_match_s6 = '1;
     for (int index = 0; index < NumTables; index++) begin
       bvmem_resolve_match_s6 &= rdata_s6[index];
-    end
-  end
-
-  // ERRORS
-  // The key flag of stage 6 is kept here, so the slot input does not run
-  // through to the error output.
-  logic key_s6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_s6 <= 1'b0;
-    end else if (intake_adv) begin
-      key_s6 <= key_s5;
-    end
-  end
-
-  assign bvmem_resolve_error_s6 = key_s6 && (|error_s6);
-
-  // REPORT PICK
-  // Each stride registers its own report, so only the pick below lies
-  // between those registers and the port. The pick starts after the table
-  // reported last, so a table that stays bad cannot hide a higher table at
-  // the same row. The mask of the tables after it is kept as a register.
-  logic [NumTables-1:0] report_after_q;
-  logic [NumTables-1:0] report_after_s7;
-  logic [NumTables-1:0] report_grant_s7;
-  logic [NumTables-1:0] report_after_next;  // the tables above the one granted
-
-  assign report_after_s7 = report_s7 & report_after_q;
-
-  always_comb begin
-    report_grant_s7 = '0;
-    for (int index = NumTables - 1; index >= 0; index--) begin
-      if (report_s7[index]) begin
-        report_grant_s7 = NumTables'(1) << index;
-      end
-    end
-    for (int index = NumTables - 1; index >= 0; index--) begin
-      if (report_after_s7[index]) begin
-        report_grant_s7 = NumTables'(1) << index;
-      end
-    end
-  end
-
-  always_comb begin
-    bvmem_scrub_err = '0;
-    for (int index = 0; index < NumTables; index++) begin
-      bvmem_scrub_err.table_id |= 6'(index) & {6{report_grant_s7[index]}};
-      bvmem_scrub_err.part     |= report_part_s7[index] & {ErrPartW{report_grant_s7[index]}};
-      bvmem_scrub_err.row      |= ErrRowW'(report_row_s7[index]) & {ErrRowW{report_grant_s7[index]}};
-    end
-    bvmem_scrub_err.valid = |report_s7;
-  end
-
-  assign report_after_next[0] = 1'b0;
-
-  for (genvar index = 1; index < NumTables; index++) begin : gen_report_after
-    assign report_after_next[index] = |report_grant_s7[index-1:0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_after_q <= '0;
-    end else if (|report_s7) begin
-      report_after_q <= report_after_next;
     end
   end
 

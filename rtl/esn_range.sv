@@ -22,7 +22,6 @@ module esn_range
 
   localparam int unsigned NumPorts = 2;  // 0 source, 1 destination
   localparam int unsigned NumTables = 2 * NumPorts;
-  localparam int unsigned StepW = $clog2(PassSteps);
   localparam int unsigned ByteW = 8;
 
   // KEY PORTS, STAGES 1 TO 5
@@ -37,118 +36,124 @@ module esn_range
     end
   end
 
-  // STAGE 5 SLOT DECODE
+  // SLOT DECODE, REPAIR REGISTERS AND REPORT
   // Range tables have one bank, so a pass reads row s/2 at even steps and
   // writes it back at the odd step after.
+  logic                                    key_s5;
+  logic                                    idle_s5;
+  logic                                    init_s5;
+  logic                                    check_s5;
+  logic [StrideAddrW-1:0]                  slot_row_s5;
+  logic [StrideAddrW-1:0]                  init_row_s5;
+  logic                                    pass_read_s5;
+  logic                                    pass_write_s5;
+  logic [StrideAddrW-1:0]                  pass_row_s5;
   // verilator lint_off UNUSEDSIGNAL
-  esn_slot_t                   slot_s5;  // parity, engine and tag are not needed here
+  logic                                    wide_read_s5;  // no two-bank tables here
+  logic                                    wide_write_s5;
+  logic [StrideAddrW-1:0]                  wide_read_row_s5;
+  logic [StrideAddrW-1:0]                  wide_write_row_s5;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        key_s5;
-  logic                        idle_s5;
-  logic                        init_s5;
-  logic                        pass_s5;
-  logic      [      StepW-1:0] step_s5;
-  logic                        read_en_s5;
-  logic                        pass_read_s5;
-  logic                        pass_write_s5;
-  logic                        write_en_s5;
-  logic      [StrideAddrW-1:0] pass_row_s5;
-  logic      [StrideAddrW-1:0] write_row_s5;
+  logic                                    target_read_s5;
+  logic                                    target_load_s5;
+  logic                                    target_write_s5;
+  logic                                    rebuild_read_s5;
+  logic [    NumCols-1:0]                  pass_target_s6;
+  logic                                    pass_copy_s6;
+  logic [  NumTables-1:0]                  target_s5;
+  logic                                    target_here;
+  logic [   PartBits-1:0]                  repair_mask;
+  logic [   PartBits-1:0]                  repair_value;
+  logic [   PartBits-1:0]                  repair_acc;
+  logic [  NumTables-1:0]                  error_s6;
+  logic [  NumTables-1:0]                  part_parity_s6;
+  logic [  NumTables-1:0][   PartBits-1:0] part_data_s6;
+  logic [  NumTables-1:0]                  report_s7;
+  logic [  NumTables-1:0][   ErrPartW-1:0] report_part_s7;
+  logic [  NumTables-1:0][StrideAddrW-1:0] report_row_s7;
 
-  assign slot_s5       = intake_slot[StageStrideRead];
-  assign key_s5        = slot_s5.kind == SlotKey;
-  assign idle_s5       = slot_s5.kind == SlotIdle;
-  assign init_s5       = slot_s5.kind == SlotInit;
-  assign pass_s5       = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopPass);
-  assign step_s5       = slot_s5.arg[StepW-1:0];
-  assign pass_read_s5  = pass_s5 && !step_s5[StepW-1] && !step_s5[0];
-  assign pass_write_s5 = pass_s5 && !step_s5[StepW-1] && step_s5[0];
-  assign pass_row_s5   = {1'b0, step_s5[BankRowW:1]};
-  assign read_en_s5    = key_s5 || idle_s5 || pass_read_s5;
-  assign write_en_s5   = init_s5 || pass_write_s5;
-  assign write_row_s5  = init_s5 ? {1'b0, slot_s5.arg[BankRowW-1:0]} : pass_row_s5;
+  esn_stride_control #(
+      .NumTables (NumTables),
+      .FirstTable(TblSportHigh)
+  ) u_control (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .intake_adv         (intake_adv),
+      .intake_slot        (intake_slot),
+      .update_pass        (update_pass),
+      .update_repair_clear(update_repair_clear),
+      .repair_target      (target_s5),
+      .repair_here        (target_here),
+      .repair_mask        (repair_mask),
+      .repair_value       (repair_value),
+      .error_s6           (error_s6),
+      .part_parity_s6     (part_parity_s6),
+      .part_data_s6       (part_data_s6),
+      .report_s7          (report_s7),
+      .report_part_s7     (report_part_s7),
+      .report_row_s7      (report_row_s7),
+      .key_s5             (key_s5),
+      .idle_s5            (idle_s5),
+      .init_s5            (init_s5),
+      .check_s5           (check_s5),
+      .slot_row_s5        (slot_row_s5),
+      .init_row_s5        (init_row_s5),
+      .narrow_read_s5     (pass_read_s5),
+      .narrow_write_s5    (pass_write_s5),
+      .narrow_row_s5      (pass_row_s5),
+      .wide_read_s5       (wide_read_s5),
+      .wide_write_s5      (wide_write_s5),
+      .wide_read_row_s5   (wide_read_row_s5),
+      .wide_write_row_s5  (wide_write_row_s5),
+      .target_read_s5     (target_read_s5),
+      .target_load_s5     (target_load_s5),
+      .target_write_s5    (target_write_s5),
+      .rebuild_read_s5    (rebuild_read_s5),
+      .pass_target_s6     (pass_target_s6),
+      .pass_copy_s6       (pass_copy_s6),
+      .repair_acc         (repair_acc),
+      .repair_ok          (range_update_repair_ok),
+      .resolve_error_s6   (range_resolve_error_s6),
+      .scrub_err          (range_scrub_err)
+  );
 
-  // REPAIR AND HEAL SLOTS
-  // Each is a read or a write of the posted target row in the target table
-  // only; arg bit 0 tells the write of a rebuild or heal from its read.
-  logic                 repair_acc_s5;
-  logic                 repair_read_s5;
-  logic                 repair_write_s5;
-  logic                 heal_read_s5;
-  logic                 heal_write_s5;
-  logic                 repair_ok_q;
-  logic [NumTables-1:0] target_s5;
-  logic [NumTables-1:0] part_read_s5;
-  logic [NumTables-1:0] part_write_s5;
-  logic [NumTables-1:0] table_read_s5;
-  logic [NumTables-1:0] table_write_s5;
+  // TABLE ACCESS
+  // Repair and heal slots read or write the posted target row in the target
+  // table only.
+  logic                   read_en_s5;
+  logic [StrideAddrW-1:0] read_row_s5;  // of every slot but a key
+  logic                   write_en_s5;
+  logic [StrideAddrW-1:0] write_row_s5;
+  logic [  NumTables-1:0] part_read_s5;
+  logic [  NumTables-1:0] part_write_s5;
+  logic [  NumTables-1:0] table_read_s5;
+  logic [  NumTables-1:0] table_write_s5;
 
-  assign repair_acc_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepAcc);
-  assign repair_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
-      !slot_s5.arg[0];
-  assign repair_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopRepWrite) &&
-      slot_s5.arg[0];
-  assign heal_read_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && !slot_s5.arg[0];
-  assign heal_write_s5 = (slot_s5.kind == SlotUpdate) && (slot_s5.uop == UopHeal) && slot_s5.arg[0];
+  assign read_en_s5   = key_s5 || idle_s5 || pass_read_s5;
+  assign read_row_s5  = ({StrideAddrW{pass_read_s5}} & pass_row_s5) |
+      ({StrideAddrW{target_read_s5}} & update_repair_target.row[StrideAddrW-1:0]) |
+      ({StrideAddrW{!(key_s5 || pass_read_s5 || target_read_s5)}} & slot_row_s5);
+  assign write_en_s5  = init_s5 || pass_write_s5;
+  assign write_row_s5 = init_s5 ? init_row_s5 : pass_row_s5;
 
   for (genvar index = 0; index < NumTables; index++) begin : gen_table
     assign target_s5[index] = update_repair_target.table_id == (TblSportHigh + 6'(index));
-    assign part_read_s5[index] = target_s5[index] && (repair_read_s5 || heal_read_s5);
-    assign part_write_s5[index] = target_s5[index] &&
-        (heal_write_s5 || (repair_write_s5 && repair_ok_q));
-    assign table_read_s5[index] = read_en_s5 || part_read_s5[index] ||
-        (target_s5[index] && repair_acc_s5);
+    assign part_read_s5[index] = target_s5[index] && target_load_s5;
+    assign part_write_s5[index] = target_s5[index] && target_write_s5;
+    assign table_read_s5[index] = read_en_s5 || (target_s5[index] && target_read_s5);
     assign table_write_s5[index] = write_en_s5 || part_write_s5[index];
   end
-
-  // CHECK ENABLE
-  // Slots already in the pipeline at reset read rows the init slots have not
-  // cleared yet, so rows are checked only after the last init slot has passed.
-  logic init_done_q;
-  logic check_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-    end else if (intake_adv && init_s5 && (slot_s5.arg[BankRowW-1:0] == BankRowW'(InitSteps - 1))) begin
-      init_done_q <= 1'b1;
-    end
-  end
-
-  assign check_s5 = init_done_q && (key_s5 || idle_s5);
-
-  // PASS TARGET DECODE
-  // A heal clears free columns and writes no target.
-  logic [NumCols-1:0] pass_target_s6;
-  logic               pass_copy_s6;
-  logic               heal_s6;
-
-  assign heal_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
-      (intake_slot[StageStrideCheck].uop == UopHeal);
-
-  for (genvar column = 0; column < NumCols; column++) begin : gen_target
-    assign pass_target_s6[column] = !heal_s6 && (update_pass.column == ColW'(column));
-  end
-
-  assign pass_copy_s6 = update_pass.mode == PassCopy;
 
   // TABLES
   logic [ NumPorts-1:0][    L4PortW-1:0]                pass_lo;
   logic [ NumPorts-1:0][    L4PortW-1:0]                pass_hi;
   logic [NumTables-1:0][StrideAddrW-1:0]                row_s6;
-  logic [NumTables-1:0]                                 error_s6;
-  logic [NumTables-1:0]                                 report_s7;
-  logic [NumTables-1:0][   ErrPartW-1:0]                report_part_s7;
-  logic [NumTables-1:0][StrideAddrW-1:0]                report_row_s7;
   logic [ NumPorts-1:0][    NumCols-1:0][HighCodeW-1:0] high_s6;
   logic [ NumPorts-1:0][    NumCols-1:0][ LowCodeW-1:0] low_s6;
   logic [ NumPorts-1:0][    NumCols-1:0]                port_match_s6;
-  logic [NumTables-1:0][   PartBits-1:0]                part_data_s6;
-  logic [NumTables-1:0]                                 part_parity_s6;
   logic [ NumPorts-1:0][  HighCodeW-1:0]                high_value_s6;
   logic [ NumPorts-1:0][   LowCodeW-1:0]                low_value_s6;
   logic [NumTables-1:0][StrideAddrW-1:0]                table_row_s5;
-  logic [    PartBits-1:0]                              repair_acc_q;
 
   assign pass_lo = {update_pass.dport_lo, update_pass.sport_lo};
   assign pass_hi = {update_pass.dport_hi, update_pass.sport_hi};
@@ -175,20 +180,12 @@ module esn_range
     assign high_row = row_s6[HighTable][ByteW-1:0];
     assign low_row  = row_s6[LowTable][ByteW-1:0];
 
-    always_comb begin
-      high_read_row_s5 = slot_s5.arg[StrideAddrW-1:0];
-      low_read_row_s5  = slot_s5.arg[StrideAddrW-1:0];
-      if (key_s5) begin
-        high_read_row_s5 = StrideAddrW'(key_port_q[StageStrideRead][port][L4PortW-1-:ByteW]);
-        low_read_row_s5  = StrideAddrW'(key_port_q[StageStrideRead][port][ByteW-1:0]);
-      end else if (pass_read_s5) begin
-        high_read_row_s5 = pass_row_s5;
-        low_read_row_s5  = pass_row_s5;
-      end else if (repair_acc_s5 || repair_read_s5 || heal_read_s5) begin
-        high_read_row_s5 = update_repair_target.row[StrideAddrW-1:0];
-        low_read_row_s5  = update_repair_target.row[StrideAddrW-1:0];
-      end
-    end
+    // The key, pass and target reads are distinct slots, so the row is an
+    // AND-OR of the candidates and no select waits for another.
+    assign high_read_row_s5 = read_row_s5 |
+        ({StrideAddrW{key_s5}} & StrideAddrW'(key_port_q[StageStrideRead][port][L4PortW-1-:ByteW]));
+    assign low_read_row_s5 = read_row_s5 |
+        ({StrideAddrW{key_s5}} & StrideAddrW'(key_port_q[StageStrideRead][port][ByteW-1:0]));
 
     assign table_row_s5[HighTable] = part_write_s5[HighTable] ?
         update_repair_target.row[StrideAddrW-1:0] : write_row_s5;
@@ -227,7 +224,7 @@ module esn_range
         .read_load_s5    (pass_read_s5 || part_read_s5[HighTable]),
         .read_verbatim_s5(1'b0),
         .read_part_s5    (part_read_s5[HighTable]),
-        .read_rebuild_s5 (target_s5[HighTable] && repair_read_s5),
+        .read_rebuild_s5 (target_s5[HighTable] && rebuild_read_s5),
         .write_en_s5     (table_write_s5[HighTable]),
         .write_row_s5    (table_row_s5[HighTable]),
         .write_init_s5   (init_s5),
@@ -239,7 +236,7 @@ module esn_range
         .pass_source_s6  (update_pass.source),
         .pass_written_s6 (update_written),
         .repair_part     (update_repair_target.part),
-        .repair_acc      (repair_acc_q),
+        .repair_acc      (repair_acc),
         .rdata_s6        (high_s6[port]),
         .row_s6          (row_s6[HighTable]),
         .error_s6        (error_s6[HighTable]),
@@ -264,7 +261,7 @@ module esn_range
         .read_load_s5    (pass_read_s5 || part_read_s5[LowTable]),
         .read_verbatim_s5(1'b0),
         .read_part_s5    (part_read_s5[LowTable]),
-        .read_rebuild_s5 (target_s5[LowTable] && repair_read_s5),
+        .read_rebuild_s5 (target_s5[LowTable] && rebuild_read_s5),
         .write_en_s5     (table_write_s5[LowTable]),
         .write_row_s5    (table_row_s5[LowTable]),
         .write_init_s5   (init_s5),
@@ -276,7 +273,7 @@ module esn_range
         .pass_source_s6  (update_pass.source),
         .pass_written_s6 (update_written),
         .repair_part     (update_repair_target.part),
-        .repair_acc      (repair_acc_q),
+        .repair_acc      (repair_acc),
         .rdata_s6        (low_s6[port]),
         .row_s6          (row_s6[LowTable]),
         .error_s6        (error_s6[LowTable]),
@@ -305,47 +302,24 @@ module esn_range
   end
 
   // PART ACCUMULATOR
-  // A repair builds its part here one column at a time, from the same code
-  // logic as a pass step at the logged row. A column's code bits that fall
-  // outside the part are dropped, so a column straddling two parts is
-  // supplied to each part's repair.
+  // A repair builds its part one column at a time, from the same code logic
+  // as a pass step at the logged row. A column's code bits that fall outside
+  // the part are dropped, so a column straddling two parts is supplied to
+  // each part's repair.
   localparam int unsigned OffsetW = ColW + 4;
 
-  logic                                repair_acc_s6;
-  logic                                repair_read_s6;
-  logic [     PartBits:0]              repair_diff_q;
-  logic                                target_here;
-  logic                                target_high;
-  logic                                target_port;
-  logic [  HighCodeW-1:0]              target_value;
-  logic [   PartBits-1:0]              target_part;
-  logic                                target_parity;
-  logic [    OffsetW-1:0]              target_base;
-  logic [  HighCodeW-1:0][OffsetW-1:0] target_offset;  // from the first bit of the part
+  logic                              target_high;
+  logic                              target_port;
+  logic [HighCodeW-1:0]              target_value;
+  logic [  OffsetW-1:0]              target_base;
+  logic [HighCodeW-1:0][OffsetW-1:0] target_offset;  // from the first bit of the part
 
-  assign repair_acc_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
-      (intake_slot[StageStrideCheck].uop == UopRepAcc);
-  assign repair_read_s6 = (intake_slot[StageStrideCheck].kind == SlotUpdate) &&
-      (intake_slot[StageStrideCheck].uop == UopRepWrite) && !intake_slot[StageStrideCheck].arg[0];
   assign target_here = (update_repair_target.table_id >= TblSportHigh) &&
       (update_repair_target.table_id <= TblDportLow);
   assign target_high = update_repair_target.table_id[0];  // 19 and 21
   assign target_port = update_repair_target.table_id >= TblDportHigh;
-
-  always_comb begin
-    target_value  = '0;
-    target_part   = '0;
-    target_parity = 1'b0;
-    for (int index = 0; index < NumTables; index++) begin
-      target_part   |= part_data_s6[index] & {PartBits{target_s5[index]}};
-      target_parity |= target_s5[index] && part_parity_s6[index];
-    end
-    if (target_high) begin
-      target_value = high_value_s6[target_port];
-    end else begin
-      target_value = HighCodeW'(low_value_s6[target_port]);
-    end
-  end
+  assign target_value = target_high ? high_value_s6[target_port] :
+      HighCodeW'(low_value_s6[target_port]);
 
   // row bit of code bit 0
   assign target_base = target_high ?
@@ -357,96 +331,19 @@ module esn_range
         (OffsetW'(update_repair_target.part) << $clog2(PartBits));
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_acc_q  <= '0;
-      repair_diff_q <= '0;
-      repair_ok_q   <= 1'b0;
-    end else begin
-      if (update_repair_clear) begin
-        repair_acc_q <= '0;
-      end else if (intake_adv && repair_acc_s6 && target_here) begin
-        for (int code_bit = 0; code_bit < HighCodeW; code_bit++) begin
-          if ((target_high || (code_bit < LowCodeW)) &&
-              (target_offset[code_bit] < OffsetW'(PartBits))) begin
-            repair_acc_q[target_offset[code_bit][$clog2(PartBits)-1:0]] <= target_value[code_bit];
-          end
-        end
+  always_comb begin
+    repair_mask  = '0;
+    repair_value = '0;
+    for (int code_bit = 0; code_bit < HighCodeW; code_bit++) begin
+      if ((target_high || (code_bit < LowCodeW)) &&
+          (target_offset[code_bit] < OffsetW'(PartBits))) begin
+        repair_mask[target_offset[code_bit][$clog2(PartBits)-1:0]]  = 1'b1;
+        repair_value[target_offset[code_bit][$clog2(PartBits)-1:0]] = target_value[code_bit];
       end
-      if (intake_adv && repair_read_s6 && target_here) begin
-        repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
-      end
-      repair_ok_q <= exactly_one(FlagTreeW'(repair_diff_q));
     end
   end
-
-  assign range_update_repair_ok = repair_ok_q;
 
   // MATCH
   assign range_resolve_match_s6 = port_match_s6[0] & port_match_s6[1];
-
-  // ERRORS
-  // The key flag of stage 6 is kept here, so the slot input does not run
-  // through to the error output.
-  logic key_s6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_s6 <= 1'b0;
-    end else if (intake_adv) begin
-      key_s6 <= key_s5;
-    end
-  end
-
-  assign range_resolve_error_s6 = key_s6 && (|error_s6);
-
-  // REPORT PICK
-  // Each table registers its own report, so only the pick below lies
-  // between those registers and the port. As in esn_bvmem, the pick starts
-  // after the table reported last, from a registered mask.
-  logic [NumTables-1:0] report_after_q;
-  logic [NumTables-1:0] report_after_s7;
-  logic [NumTables-1:0] report_grant_s7;
-  logic [NumTables-1:0] report_after_next;  // the tables above the one granted
-
-  assign report_after_s7 = report_s7 & report_after_q;
-
-  always_comb begin
-    report_grant_s7 = '0;
-    for (int index = NumTables - 1; index >= 0; index--) begin
-      if (report_s7[index]) begin
-        report_grant_s7 = NumTables'(1) << index;
-      end
-    end
-    for (int index = NumTables - 1; index >= 0; index--) begin
-      if (report_after_s7[index]) begin
-        report_grant_s7 = NumTables'(1) << index;
-      end
-    end
-  end
-
-  always_comb begin
-    range_scrub_err = '0;
-    for (int index = 0; index < NumTables; index++) begin
-      range_scrub_err.table_id |= (TblSportHigh + 6'(index)) & {6{report_grant_s7[index]}};
-      range_scrub_err.part     |= report_part_s7[index] & {ErrPartW{report_grant_s7[index]}};
-      range_scrub_err.row      |= ErrRowW'(report_row_s7[index]) & {ErrRowW{report_grant_s7[index]}};
-    end
-    range_scrub_err.valid = |report_s7;
-  end
-
-  assign report_after_next[0] = 1'b0;
-
-  for (genvar index = 1; index < NumTables; index++) begin : gen_report_after
-    assign report_after_next[index] = |report_grant_s7[index-1:0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_after_q <= '0;
-    end else if (|report_s7) begin
-      report_after_q <= report_after_next;
-    end
-  end
 
 endmodule

@@ -5,6 +5,7 @@
 dv/checkers/esn_action_checker.sv
 dv/checkers/esn_action_mirror_checker.sv
 dv/checkers/esn_bvmem_checker.sv
+dv/checkers/esn_stride_control_checker.sv
 dv/checkers/esn_commit_checker.sv
 dv/checkers/esn_fifo_mirror_checker.sv
 dv/checkers/esn_host_checker.sv
@@ -15,6 +16,7 @@ dv/checkers/esn_pfx_checker.sv
 dv/checkers/esn_pfxmgr_checker.sv
 dv/checkers/esn_resolve_checker.sv
 dv/checkers/esn_resolve_mirror_checker.sv
+dv/checkers/esn_report_pick_checker.sv
 dv/checkers/esn_scrub_checker.sv
 dv/checkers/esn_update_checker.sv
 dv/checkers/esn_vmap_checker.sv

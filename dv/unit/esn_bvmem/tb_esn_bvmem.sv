@@ -1136,7 +1136,7 @@ module tb_esn_bvmem;
   endtask
 
   function automatic logic [127:0] accumulator(input int table_index);
-    return (table_index >= NumStrideTables) ? dut_range.repair_acc_q : dut_bvmem.repair_acc_q;
+    return (table_index >= NumStrideTables) ? dut_range.repair_acc : dut_bvmem.repair_acc;
   endfunction
 
   function automatic logic repair_ok(input int table_index);

@@ -1,0 +1,215 @@
+// Slot decode, part repair registers and error report of a stride unit.
+module esn_stride_control
+  import esn_pkg::*;
+#(
+    parameter int unsigned NumTables  = 4,
+    parameter esn_table_e  FirstTable = TblCode  // table number of table 0 in reports
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic intake_adv,
+    input esn_slot_t [NumStages-1:0] intake_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    input esn_pass_t update_pass,  // only mode and column are used
+    // verilator lint_on UNUSEDSIGNAL
+    input logic update_repair_clear,
+    input logic [NumTables-1:0] repair_target,
+    input logic repair_here,
+    input logic [PartBits-1:0] repair_mask,
+    input logic [PartBits-1:0] repair_value,
+    input logic [NumTables-1:0] error_s6,
+    input logic [NumTables-1:0] part_parity_s6,
+    input logic [NumTables-1:0][PartBits-1:0] part_data_s6,
+    input logic [NumTables-1:0] report_s7,
+    input logic [NumTables-1:0][ErrPartW-1:0] report_part_s7,
+    input logic [NumTables-1:0][StrideAddrW-1:0] report_row_s7,
+    output logic key_s5,
+    output logic idle_s5,
+    output logic init_s5,
+    output logic check_s5,
+    output logic [StrideAddrW-1:0] slot_row_s5,
+    output logic [StrideAddrW-1:0] init_row_s5,
+    output logic narrow_read_s5,
+    output logic narrow_write_s5,
+    output logic [StrideAddrW-1:0] narrow_row_s5,
+    output logic wide_read_s5,
+    output logic wide_write_s5,
+    output logic [StrideAddrW-1:0] wide_read_row_s5,
+    output logic [StrideAddrW-1:0] wide_write_row_s5,
+    output logic target_read_s5,
+    output logic target_load_s5,
+    output logic target_write_s5,
+    output logic rebuild_read_s5,
+    output logic [NumCols-1:0] pass_target_s6,
+    output logic pass_copy_s6,
+    output logic [PartBits-1:0] repair_acc,
+    output logic repair_ok,
+    output logic resolve_error_s6,
+    output esn_err_rpt_t scrub_err
+);
+
+  localparam int unsigned StepW = $clog2(PassSteps);
+
+  // STAGE 5 SLOT DECODE
+  // verilator lint_off UNUSEDSIGNAL
+  esn_slot_t                   slot_s5;  // parity, engine and tag are not needed here
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        update_s5;
+  logic                        pass_s5;
+  logic      [      StepW-1:0] step_s5;
+  logic      [StrideAddrW-1:0] step_prev_s5;
+
+  assign slot_s5           = intake_slot[StageStrideRead];
+  assign key_s5            = slot_s5.kind == SlotKey;
+  assign idle_s5           = slot_s5.kind == SlotIdle;
+  assign init_s5           = slot_s5.kind == SlotInit;
+  assign update_s5         = slot_s5.kind == SlotUpdate;
+  assign pass_s5           = update_s5 && (slot_s5.uop == UopPass);
+  assign step_s5           = slot_s5.arg[StepW-1:0];
+  assign step_prev_s5      = step_s5[StrideAddrW-1:0] - StrideAddrW'(1);
+  assign slot_row_s5       = slot_s5.arg[StrideAddrW-1:0];
+  assign init_row_s5       = {1'b0, slot_s5.arg[BankRowW-1:0]};
+
+  // PASS SCHEDULE
+  // Two-bank tables read one bank and write the row of the step before in the
+  // other; one-bank tables read at even steps and write at odd ones.
+  assign wide_read_s5      = pass_s5 && (step_s5 < StepW'(PassSteps - 1));
+  assign wide_write_s5     = pass_s5 && (step_s5 != '0) && (step_s5 <= StepW'(PassSteps - 1));
+  assign narrow_read_s5    = wide_read_s5 && !step_s5[0];
+  assign narrow_write_s5   = pass_s5 && step_s5[0] && !step_s5[StepW-1];
+  assign wide_read_row_s5  = {step_s5[0], step_s5[BankRowW:1]};
+  assign wide_write_row_s5 = {step_prev_s5[0], step_prev_s5[BankRowW:1]};
+  assign narrow_row_s5     = {1'b0, step_s5[BankRowW:1]};
+
+  // REPAIR AND HEAL SLOTS
+  // Each is a read or a write of the posted target row in the target table
+  // only; arg bit 0 tells the write of a rebuild or heal from its read.
+  logic repair_acc_s5;
+  logic repair_write_s5;
+  logic heal_read_s5;
+  logic heal_write_s5;
+  logic repair_ok_q;
+
+  assign repair_acc_s5   = update_s5 && (slot_s5.uop == UopRepAcc);
+  assign rebuild_read_s5 = update_s5 && (slot_s5.uop == UopRepWrite) && !slot_s5.arg[0];
+  assign repair_write_s5 = update_s5 && (slot_s5.uop == UopRepWrite) && slot_s5.arg[0];
+  assign heal_read_s5    = update_s5 && (slot_s5.uop == UopHeal) && !slot_s5.arg[0];
+  assign heal_write_s5   = update_s5 && (slot_s5.uop == UopHeal) && slot_s5.arg[0];
+  assign target_read_s5  = repair_acc_s5 || rebuild_read_s5 || heal_read_s5;
+  assign target_load_s5  = rebuild_read_s5 || heal_read_s5;
+  assign target_write_s5 = heal_write_s5 || (repair_write_s5 && repair_ok_q);
+
+  // CHECK ENABLE
+  // Slots already in the pipeline at reset read rows the init slots have not
+  // cleared yet, so rows are checked only after the last init slot has passed.
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (intake_adv && init_s5 && (slot_s5.arg[BankRowW-1:0] == BankRowW'(InitSteps - 1))) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign check_s5 = init_done_q && (key_s5 || idle_s5);
+
+  // PASS TARGET DECODE
+  // A heal clears free columns and writes no target.
+  // verilator lint_off UNUSEDSIGNAL
+  esn_slot_t slot_s6;  // kind, uop and arg bit 0 only
+  // verilator lint_on UNUSEDSIGNAL
+  logic      heal_s6;
+
+  assign slot_s6 = intake_slot[StageStrideCheck];
+  assign heal_s6 = (slot_s6.kind == SlotUpdate) && (slot_s6.uop == UopHeal);
+
+  for (genvar column = 0; column < NumCols; column++) begin : gen_target
+    assign pass_target_s6[column] = !heal_s6 && (update_pass.column == ColW'(column));
+  end
+
+  assign pass_copy_s6 = update_pass.mode == PassCopy;
+
+  // PART ACCUMULATOR
+  logic                repair_acc_s6;
+  logic                rebuild_read_s6;
+  logic [PartBits-1:0] repair_acc_q;
+  logic [  PartBits:0] repair_diff_q;
+  logic [PartBits-1:0] target_part;
+  logic                target_parity;
+
+  assign repair_acc_s6 = (slot_s6.kind == SlotUpdate) && (slot_s6.uop == UopRepAcc);
+  assign rebuild_read_s6 = (slot_s6.kind == SlotUpdate) && (slot_s6.uop == UopRepWrite) &&
+      !slot_s6.arg[0];
+
+  // The target select is one-hot, so the part is picked by an AND-OR.
+  always_comb begin
+    target_part   = '0;
+    target_parity = 1'b0;
+    for (int index = 0; index < NumTables; index++) begin
+      target_part |= part_data_s6[index] & {PartBits{repair_target[index]}};
+      target_parity |= repair_target[index] && part_parity_s6[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_acc_q  <= '0;
+      repair_diff_q <= '0;
+      repair_ok_q   <= 1'b0;
+    end else begin
+      if (update_repair_clear) begin
+        repair_acc_q <= '0;
+      end else if (intake_adv && repair_acc_s6 && repair_here) begin
+        repair_acc_q <= (repair_acc_q & ~repair_mask) | (repair_value & repair_mask);
+      end
+      if (intake_adv && rebuild_read_s6 && repair_here) begin
+        repair_diff_q <= {target_parity ^ (^repair_acc_q), target_part ^ repair_acc_q};
+      end
+      repair_ok_q <= exactly_one(FlagTreeW'(repair_diff_q));
+    end
+  end
+
+  assign repair_acc = repair_acc_q;
+  assign repair_ok  = repair_ok_q;
+
+  // KEY ERROR
+  // The key flag of stage 6 is kept here, so the slot input does not run
+  // through to the error output.
+  logic key_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_s6 <= 1'b0;
+    end else if (intake_adv) begin
+      key_s6 <= key_s5;
+    end
+  end
+
+  assign resolve_error_s6 = key_s6 && (|error_s6);
+
+  // REPORT PICK
+  // Each table registers its own report, so only the pick lies between those
+  // registers and the port.
+  logic [NumTables-1:0] report_grant_s7;
+
+  esn_report_pick #(
+      .NumSources(NumTables)
+  ) u_report_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .report_request(report_s7),
+      .report_grant  (report_grant_s7)
+  );
+
+  always_comb begin
+    scrub_err = '0;
+    for (int index = 0; index < NumTables; index++) begin
+      scrub_err.table_id |= (FirstTable + 6'(index)) & {6{report_grant_s7[index]}};
+      scrub_err.part |= report_part_s7[index] & {ErrPartW{report_grant_s7[index]}};
+      scrub_err.row |= ErrRowW'(report_row_s7[index]) & {ErrRowW{report_grant_s7[index]}};
+    end
+    scrub_err.valid = |report_s7;
+  end
+
+endmodule
