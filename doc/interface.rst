@@ -842,7 +842,8 @@ ERR_OVERFLOW:
   label-table entries, or a scrub read beside a command's report) drops one
   of the two. A command's report replaces a waiting scrub report, and a
   scrub report is dropped while any report waits. A report equal to the one
-  waiting is a repeat.
+  waiting is a repeat. The manager does not see the log, so a report dropped
+  here is counted even when it equals a log entry.
 
 When a unit finds several errors in one slot, it reports one of them, the
 first after the one it reported last in its own order of tables, parts,

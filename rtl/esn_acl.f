@@ -42,3 +42,5 @@ rtl/esn_pfxmgr_release.sv
 rtl/esn_pfxmgr_move.sv
 rtl/esn_pfxmgr_place.sv
 rtl/esn_pfxmgr_take.sv
+rtl/esn_pfxmgr_count.sv
+rtl/esn_pfxmgr_report.sv

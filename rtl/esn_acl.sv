@@ -110,6 +110,7 @@ module esn_acl
 
   // PROTECTION
   esn_err_rpt_t [NumErrSources-1:0] units_scrub_err;
+  logic [NumEngines-1:0]         pfxmgr_scrub_drop;
   logic [StrideAddrW-1:0]        scrub_intake_row;
   esn_err_rpt_t                  scrub_host_log_head;
   logic                          host_scrub_log_pop;
@@ -199,7 +200,8 @@ module esn_acl
       .pfxmgr_update_req  (pfxmgr_update_req[engine]),
       .update_pfxmgr_grant(update_pfxmgr_grant[engine]),
       .pfxmgr_bvmem_cover (pfxmgr_bvmem_cover[engine]),
-      .pfxmgr_scrub_err   (units_scrub_err[ErrSrcSipPfxmgr+engine])
+      .pfxmgr_scrub_err   (units_scrub_err[ErrSrcSipPfxmgr+engine]),
+      .pfxmgr_scrub_drop  (pfxmgr_scrub_drop[engine])
     );
   end
 
@@ -340,6 +342,7 @@ module esn_acl
     .intake_adv               (intake_adv),
     .intake_slot              (intake_slot),
     .units_scrub_err          (units_scrub_err),
+    .pfxmgr_scrub_drop        (pfxmgr_scrub_drop),
     .scrub_intake_row         (scrub_intake_row),
     .scrub_host_log_head      (scrub_host_log_head),
     .host_scrub_log_pop       (host_scrub_log_pop),

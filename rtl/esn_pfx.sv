@@ -72,15 +72,30 @@ module esn_pfx
     end
   end
 
-  // GROUP MASKS
-  esn_pfx_group_t [NumGroups-1:0] group_cfg;
-  logic [NumGroups-1:0][AddrW-1:0] group_mask;
+  // GROUP TABLE COPY
+  // The engine works from a copy of the manager's group table, one cycle
+  // behind, with the masks decoded on the way in, so the hashes and compares
+  // start from local flops. The manager changes its table only in the first
+  // cycle of an acquire and after the last write of a release, so its own op
+  // slots reach stage 1 after the copy has followed. Keys may see a change a
+  // cycle later than the manager, which is harmless because a group opens
+  // and closes empty.
+  esn_pfx_group_t [NumGroups-1:0] group_cfg_q;
+  logic [NumGroups-1:0][AddrW-1:0] group_mask_q;
 
-  assign group_cfg = pfxmgr_pfx_req.group_cfg;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_cfg_q <= '0;
+    end else begin
+      group_cfg_q <= pfxmgr_pfx_req.group_cfg;
+    end
+  end
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int group = 0; group < NumGroups; group++) begin
-      group_mask[group] = pfx_mask(group_cfg[group].ipv6, group_cfg[group].length);
+      group_mask_q[group] <= pfx_mask(
+          pfxmgr_pfx_req.group_cfg[group].ipv6, pfxmgr_pfx_req.group_cfg[group].length
+      );
     end
   end
 
@@ -104,7 +119,7 @@ module esn_pfx
 
   always_comb begin
     for (int table_index = 0; table_index < NumTables; table_index++) begin
-      bucket_hash_s1[table_index] = pfx_hash(addr_s1 & group_mask[table_index/2], table_index[0]);
+      bucket_hash_s1[table_index] = pfx_hash(addr_s1 & group_mask_q[table_index/2], table_index[0]);
     end
   end
 
@@ -185,8 +200,8 @@ module esn_pfx
       logic [AddrW-1:0] entry_mask;
       // A reduced build has fewer groups than the group field can name, so
       // the field is cut to the index width. Only a bad entry can hold more.
-      entry_cfg = group_cfg[stash_q[entry].group[GroupIndexW-1:0]];
-      entry_mask = group_mask[stash_q[entry].group[GroupIndexW-1:0]];
+      entry_cfg = group_cfg_q[stash_q[entry].group[GroupIndexW-1:0]];
+      entry_mask = group_mask_q[stash_q[entry].group[GroupIndexW-1:0]];
       stash_hit_s2[entry] = (stash_q[entry].label != '0) && entry_cfg.valid
           && (entry_cfg.ipv6 == ipv6_s2) && (stash_q[entry].prefix == (addr_s2 & entry_mask));
       stash_cover_s2[entry] = (entry_cfg.ipv6 == ipv6_s2) && (entry_cfg.length >= length_s2)
@@ -235,8 +250,8 @@ module esn_pfx
       esn_pfx_group_t table_cfg;
       logic [AddrW-1:0] operand, compare_mask;
       logic family_ok;
-      table_cfg = group_cfg[table_index/2];
-      operand = scan_s3 ? addr_s3 : (addr_s3 & group_mask[table_index/2]);
+      table_cfg = group_cfg_q[table_index/2];
+      operand = scan_s3 ? addr_s3 : (addr_s3 & group_mask_q[table_index/2]);
       compare_mask = scan_s3 ? scan_mask_s3 : '1;
       family_ok = (table_cfg.ipv6 == ipv6_s3);
       for (int slot = 0; slot < SlotsPerBucket; slot++) begin
@@ -348,8 +363,8 @@ module esn_pfx
       group_win_s4[group] = group_hit_s4[group];
       for (int other = 0; other < NumGroups; other++) begin
         if ((other != group) && group_hit_s4[other]
-            && ((group_cfg[other].length > group_cfg[group].length)
-            || ((group_cfg[other].length == group_cfg[group].length) && (other < group)))) begin
+            && ((group_cfg_q[other].length > group_cfg_q[group].length)
+            || ((group_cfg_q[other].length == group_cfg_q[group].length) && (other < group)))) begin
           group_win_s4[group] = 1'b0;
         end
       end

@@ -48,8 +48,9 @@ package esn_pfx_pkg;
   } esn_pfx_group_t;
 
   // MANAGER TO ENGINE
-  // The group table is driven all the time. The op operands only have to
-  // hold while an op slot is between stage 0 and the end of stage 2.
+  // The group table is driven all the time, and the engine copies it a cycle
+  // later. The op operands only have to hold while an op slot is between
+  // stage 0 and the end of stage 2.
   typedef struct packed {
     esn_pfx_group_t [NumGroups-1:0] group_cfg;
     logic                           ipv6;        // probe and scan

@@ -16,13 +16,13 @@ module esn_pfxmgr
     output esn_slot_req_t                 pfxmgr_update_req,
     input  logic                          update_pfxmgr_grant,
     output logic          [NumLabels-1:0] pfxmgr_bvmem_cover,
-    output esn_err_rpt_t                  pfxmgr_scrub_err
+    output esn_err_rpt_t                  pfxmgr_scrub_err,
+    output logic                          pfxmgr_scrub_drop
 );
 
   localparam logic EngineBit = Engine[0];
-  localparam esn_table_e LabelTable = (Engine == 0) ? TblSipLabelTab : TblDipLabelTab;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     MgIdle,
     MgHealReq,
     MgHealWait,
@@ -35,11 +35,7 @@ module esn_pfxmgr
     MgMove,
     MgPlace,
     MgRelease,
-    MgLabelRead,
-    MgLabelCheck,
-    MgLabelWrite,
-    MgRebuildRead,
-    MgRebuildCheck,
+    MgCount,
     MgScan,
     MgDone
   } esn_pfxmgr_state_e;
@@ -148,67 +144,23 @@ module esn_pfxmgr
   logic [StashDepth-1:0] stash_used_q;
 
   // FREE STASH HEAL
-  // A stash entry that no label uses and that reads bad is zeroed with the
-  // first update slot of the next command, ahead of the command's own work,
-  // because the update engine grants a manager slots only while it runs one
-  // of its commands. The flags are registered off the engine's stash flops.
-  logic [StashDepth-1:0] stash_heal_q;
+  logic heal_any, heal_busy_q;
   logic [StashW-1:0] heal_entry;
-  logic heal_busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stash_heal_q <= '0;
-    end else begin
-      for (int entry = 0; entry < StashDepth; entry++) begin
-        stash_heal_q[entry] <= !stash_used_q[entry] && (^pfx_pfxmgr_rsp.stash[entry]);
-      end
-    end
-  end
-
-  always_comb begin
-    heal_entry = '0;
-    for (int entry = StashDepth - 1; entry >= 0; entry--) begin
-      if (stash_heal_q[entry]) begin
-        heal_entry = StashW'(entry);
-      end
-    end
-  end
 
   // LABEL TABLE
   logic label_ram_ce, label_ram_we, label_own, label_move, label_done;
+  logic count_ce, count_we;
   logic [SlotsPerBucket-1:0] label_clear;
-  esn_pfx_label_t label_ram_wdata_q, label_ram_rdata;
+  esn_pfx_label_t count_wdata, label_ram_rdata;
 
-  assign label_ram_ce = (state_q == MgLabelRead) || (state_q == MgLabelWrite)
-      || (state_q == MgRebuildRead) || release_label_ce;
-  assign label_ram_we = (state_q == MgLabelWrite) || release_label_we;
+  assign label_ram_ce = count_ce || release_label_ce;
+  assign label_ram_we = count_we || release_label_we;
   assign label_own = take_own || release_own;
   assign label_move = take_reloc || release_move;
 
   // LABEL SCRUB
-  // The entry of an idle slot's scrub row is read in the next cycle if the
-  // manager had no command, because no command uses the label table in its
-  // first cycle. Only labels in use are read, because a label that was never
-  // taken has an unknown entry after reset.
-  logic [LabelW-1:0] scrub_label;
-  logic label_scrub_q, label_scrub_bad;
-  logic [LabelW-1:0] label_scrub_row_q, label_scrub_bad_row;
-
-  assign scrub_label = intake_slot[StageKey].arg[LabelW-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      label_scrub_q <= 1'b0;
-      label_scrub_row_q <= '0;
-    end else begin
-      label_scrub_q <= intake_adv && (intake_slot[StageKey].kind == SlotIdle)
-          && (state_q == MgIdle) && (scrub_label != '0) && !label_free[scrub_label];
-      if (intake_adv) begin
-        label_scrub_row_q <= scrub_label;
-      end
-    end
-  end
+  logic label_scrub, label_scrub_bad;
+  logic [LabelW-1:0] label_scrub_row, label_scrub_bad_row;
 
   // WORKING REGISTERS
   logic table_q;
@@ -219,36 +171,8 @@ module esn_pfxmgr
   logic [LabelW-1:0] ancestor_q;
   esn_status_e status_q;
   logic [LabelW-1:0] sts_label_q;
-  esn_err_rpt_t scrub_err_q;
 
   // RESPONSE DECODE
-  logic [1:0][SlotsPerBucket-1:0] probe_free, probe_free_q;
-  logic [BucketW-1:0] probe_bucket_q;  // table 1 bucket of the probe
-  logic probe_room, probe_table;
-  logic [SlotW-1:0] probe_slot;
-  logic locate_found, locate_stash, locate_table;
-  logic [SlotW-1:0] locate_slot;
-  logic [StashW-1:0] locate_entry, stash_free;
-
-  esn_pfxmgr_probe u_probe (
-      .pfx_pfxmgr_rsp         (pfx_pfxmgr_rsp),
-      .pfxmgr_probe_prefix    (prefix_q),
-      .pfxmgr_probe_label     (label_q),
-      .pfxmgr_probe_group     (group_sel_q),
-      .pfxmgr_probe_stash_used(stash_used_q),
-      .pfxmgr_probe_held_free (probe_free_q),
-      .probe_pfxmgr_free      (probe_free),
-      .probe_pfxmgr_room      (probe_room),
-      .probe_pfxmgr_table     (probe_table),
-      .probe_pfxmgr_slot      (probe_slot),
-      .probe_pfxmgr_found     (locate_found),
-      .probe_pfxmgr_in_stash  (locate_stash),
-      .probe_pfxmgr_at_table  (locate_table),
-      .probe_pfxmgr_at_slot   (locate_slot),
-      .probe_pfxmgr_at_entry  (locate_entry),
-      .probe_pfxmgr_stash_free(stash_free)
-  );
-
   logic row_write_s5, write_s4;
   logic rsp_probe, rsp_read;
 
@@ -260,6 +184,38 @@ module esn_pfxmgr
       && (intake_slot[StageLongest].engine == EngineBit);
   assign rsp_probe = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe);
   assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
+
+  logic [1:0][SlotsPerBucket-1:0] probe_free;
+  logic [BucketW-1:0] probe_bucket;  // table 1 bucket of the probe
+  logic probe_room, probe_table;
+  logic [SlotW-1:0] probe_slot;
+  logic locate_found, locate_stash, locate_table;
+  logic [SlotW-1:0] locate_slot;
+  logic [StashW-1:0] locate_entry, stash_free;
+
+  esn_pfxmgr_probe u_probe (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pfx_pfxmgr_rsp         (pfx_pfxmgr_rsp),
+      .pfxmgr_probe_prefix    (prefix_q),
+      .pfxmgr_probe_label     (label_q),
+      .pfxmgr_probe_group     (group_sel_q),
+      .pfxmgr_probe_stash_used(stash_used_q),
+      .pfxmgr_probe_hold      ((state_q == MgProbeWait) && rsp_probe && (op_q != PmRebuild)),
+      .probe_pfxmgr_free      (probe_free),
+      .probe_pfxmgr_bucket    (probe_bucket),
+      .probe_pfxmgr_room      (probe_room),
+      .probe_pfxmgr_table     (probe_table),
+      .probe_pfxmgr_slot      (probe_slot),
+      .probe_pfxmgr_found     (locate_found),
+      .probe_pfxmgr_in_stash  (locate_stash),
+      .probe_pfxmgr_at_table  (locate_table),
+      .probe_pfxmgr_at_slot   (locate_slot),
+      .probe_pfxmgr_at_entry  (locate_entry),
+      .probe_pfxmgr_stash_free(stash_free),
+      .probe_pfxmgr_heal      (heal_any),
+      .probe_pfxmgr_heal_entry(heal_entry)
+  );
 
   // COVER SCAN
   logic cover_done, cover_error;
@@ -284,8 +240,8 @@ module esn_pfxmgr
       .rst_n              (rst_n),
       .pfxmgr_label_ce    (label_ram_ce),
       .pfxmgr_label_we    (label_ram_we),
-      .pfxmgr_label_addr  (label_scrub_q ? label_scrub_row_q : label_q),
-      .pfxmgr_label_wdata (release_busy_q ? release_label_wdata : label_ram_wdata_q),
+      .pfxmgr_label_addr  (label_scrub ? label_scrub_row : label_q),
+      .pfxmgr_label_wdata (release_busy_q ? release_label_wdata : count_wdata),
       .pfxmgr_label_own   (label_own),
       .pfxmgr_label_move  (label_move),
       .pfxmgr_label_row   (row_q),
@@ -296,12 +252,40 @@ module esn_pfxmgr
       .pfxmgr_label_table (release_busy_q ? release_table : table_q),
       .pfxmgr_label_bucket(release_busy_q ? release_bucket : bucket_q),
       .pfxmgr_label_slot  (release_busy_q ? release_slot : slot_q),
-      .pfxmgr_label_scrub (label_scrub_q),
+      .pfxmgr_label_scrub (label_scrub),
       .label_pfxmgr_rdata (label_ram_rdata),
       .label_pfxmgr_done  (label_done),
       .label_pfxmgr_clear (label_clear),
       .label_pfxmgr_error (label_scrub_bad),
       .label_pfxmgr_label (label_scrub_bad_row)
+  );
+
+  // COUNT, ENTRY WRITE AND REBUILD
+  logic count_read, count_bad, count_done;
+  esn_status_e count_status;
+
+  esn_pfxmgr_count u_count (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pfxmgr_count_add     ((state_q == MgDecide) && decide_hit && (op_q == PmAcquire)),
+      .pfxmgr_count_place   ((state_q == MgPlace) && place_done),
+      .pfxmgr_count_rebuild ((state_q == MgProbeWait) && rsp_probe && (op_q == PmRebuild)),
+      .pfxmgr_count_value   (cmd_count_q),
+      .pfxmgr_count_found   (hit_q),
+      .pfxmgr_count_in_stash(stash_sel_q),
+      .pfxmgr_count_group   (group_sel_q),
+      .pfxmgr_count_table   (table_q),
+      .pfxmgr_count_bucket  (bucket_q),
+      .pfxmgr_count_slot    (slot_q),
+      .pfxmgr_count_entry   (entry_q),
+      .label_pfxmgr_rdata   (label_ram_rdata),
+      .count_pfxmgr_ce      (count_ce),
+      .count_pfxmgr_we      (count_we),
+      .count_pfxmgr_wdata   (count_wdata),
+      .count_pfxmgr_read    (count_read),
+      .count_pfxmgr_bad     (count_bad),
+      .count_pfxmgr_done    (count_done),
+      .count_pfxmgr_status  (count_status)
   );
 
   // RELEASE SEQUENCE
@@ -424,10 +408,6 @@ module esn_pfxmgr
   );
 
   // CONTROL
-  esn_err_rpt_t label_error;
-
-  assign label_error = '{valid: 1'b1, table_id: LabelTable, part: '0, row: ErrRowW'(label_q)};
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= MgIdle;
@@ -435,7 +415,6 @@ module esn_pfxmgr
       status_q <= StOk;
       sts_label_q <= '0;
       fresh_q <= 1'b0;
-      scrub_err_q <= '0;
       label_q <= '0;
       group_sel_q <= '0;
       table_q <= 1'b0;
@@ -446,32 +425,14 @@ module esn_pfxmgr
       stash_sel_q <= 1'b0;
       entry_q <= '0;
       ancestor_q <= '0;
-      probe_free_q <= '0;
-      probe_bucket_q <= '0;
       release_busy_q <= 1'b0;
       heal_busy_q <= 1'b0;
-      label_ram_wdata_q <= '0;
     end else begin
-      if (intake_adv) begin
-        scrub_err_q.valid <= 1'b0;
-      end
-
-      // A scrub report that finds the last one still waiting is dropped, and
-      // a command's report replaces it. The next pass reads the row again.
-      if (label_scrub_bad && (!scrub_err_q.valid || intake_adv)) begin
-        scrub_err_q <= '{
-            valid: 1'b1,
-            table_id: LabelTable,
-            part: '0,
-            row: ErrRowW'(label_scrub_bad_row)
-        };
-      end
-
       unique case (state_q)
         MgIdle: begin
           if (update_pfxmgr_cmd.start) begin
             state_q <= MgStart;
-            if (|stash_heal_q) begin
+            if (heal_any) begin
               stash_sel_q <= 1'b1;
               entry_q <= heal_entry;
               heal_busy_q <= 1'b1;
@@ -560,11 +521,9 @@ module esn_pfxmgr
               bucket_q <= pfx_pfxmgr_rsp.bucket[locate_table];
               slot_q <= locate_slot;
               entry_q <= locate_entry;
-              state_q <= MgRebuildRead;
+              state_q <= MgCount;
             end else begin
               bucket_q <= pfx_pfxmgr_rsp.bucket[0];
-              probe_bucket_q <= pfx_pfxmgr_rsp.bucket[1];
-              probe_free_q <= probe_free;
               state_q <= MgDecide;
             end
           end
@@ -578,13 +537,13 @@ module esn_pfxmgr
           slot_q <= probe_slot;
           room_q <= probe_room;
           if (probe_table) begin
-            bucket_q <= probe_bucket_q;
+            bucket_q <= probe_bucket;
           end
           state_q <= MgDone;
           if (decide_hit) begin
             sts_label_q <= decide_label;
             if (op_q == PmAcquire) begin
-              state_q <= MgLabelRead;
+              state_q <= MgCount;
             end
           end else if (!label_any) begin
             status_q <= StLabelsFull;
@@ -663,41 +622,21 @@ module esn_pfxmgr
             if (stash_sel_q) begin
               stash_used_q[entry_q] <= 1'b1;
             end
-            label_ram_wdata_q <= label_entry(
-                RefCountW'(1), stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
-            );
-            state_q <= MgLabelWrite;
+            state_q <= MgCount;
           end
         end
 
-        // LABEL TABLE
-        MgLabelRead: begin
-          state_q <= MgLabelCheck;
-        end
-
-        MgLabelCheck: begin
-          sts_label_q <= label_q;
-          state_q <= MgDone;
-          if (^label_ram_rdata) begin
-            status_q <= StTableError;
-            scrub_err_q <= label_error;
-          end else begin
-            label_ram_wdata_q <= label_entry(
-                label_ram_rdata.count + 1'b1,
-                label_ram_rdata.in_stash,
-                label_ram_rdata.group,
-                label_ram_rdata.table_sel,
-                label_ram_rdata.bucket,
-                label_ram_rdata.slot,
-                label_ram_rdata.entry
-            );
-            state_q <= MgLabelWrite;
+        // COUNT, ENTRY WRITE AND REBUILD
+        MgCount: begin
+          if (count_read) begin
+            sts_label_q <= label_q;
           end
-        end
-
-        MgLabelWrite: begin
-          sts_label_q <= label_q;
-          state_q <= MgDone;
+          if (count_done) begin
+            if (count_status != StOk) begin
+              status_q <= count_status;
+            end
+            state_q <= MgDone;
+          end
         end
 
         // RELEASE
@@ -711,34 +650,8 @@ module esn_pfxmgr
           if (release_done) begin
             status_q <= release_status;
             sts_label_q <= label_q;
-            if (release_status == StTableError) begin
-              scrub_err_q <= label_error;
-            end
             release_busy_q <= 1'b0;
             state_q <= MgDone;
-          end
-        end
-
-        // REBUILD
-        MgRebuildRead: begin
-          state_q <= MgRebuildCheck;
-        end
-
-        MgRebuildCheck: begin
-          sts_label_q <= label_q;
-          label_ram_wdata_q <= label_entry(
-              cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
-          );
-          if (hit_q && one_bit_apart(
-                  label_entry(
-                      cmd_count_q, stash_sel_q, group_sel_q, table_q, bucket_q, slot_q, entry_q
-                  ),
-                  label_ram_rdata
-              )) begin
-            state_q <= MgLabelWrite;
-          end else begin
-            status_q <= StMismatch;
-            state_q  <= MgDone;
           end
         end
 
@@ -800,10 +713,29 @@ module esn_pfxmgr
     pfxmgr_update_sts.fresh = fresh_q;
   end
 
-  // The report waits for an advance so a stalled pipeline does not lose it.
-  always_comb begin
-    pfxmgr_scrub_err = scrub_err_q;
-    pfxmgr_scrub_err.valid = scrub_err_q.valid && intake_adv;
-  end
+  // LABEL-TABLE SCRUB AND REPORTS
+  logic command_bad;  // a command read its label's entry bad
+
+  assign command_bad = count_bad
+      || ((state_q == MgRelease) && release_done && (release_status == StTableError));
+
+  esn_pfxmgr_report #(
+      .Engine(Engine)
+  ) u_report (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .intake_adv           (intake_adv),
+      .pfxmgr_report_slot   ((intake_slot[StageKey].kind == SlotIdle) && (state_q == MgIdle)),
+      .pfxmgr_report_row    (intake_slot[StageKey].arg[LabelW-1:0]),
+      .pfxmgr_report_free   (label_free),
+      .pfxmgr_report_command(command_bad),
+      .pfxmgr_report_label  (label_q),
+      .label_pfxmgr_error   (label_scrub_bad),
+      .label_pfxmgr_label   (label_scrub_bad_row),
+      .report_pfxmgr_scrub  (label_scrub),
+      .report_pfxmgr_row    (label_scrub_row),
+      .report_pfxmgr_err    (pfxmgr_scrub_err),
+      .report_pfxmgr_drop   (pfxmgr_scrub_drop)
+  );
 
 endmodule

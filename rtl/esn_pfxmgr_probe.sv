@@ -3,13 +3,16 @@ module esn_pfxmgr_probe
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 (
+    input  logic                           clk,
+    input  logic                           rst_n,
     input  esn_pfx_rsp_t                   pfx_pfxmgr_rsp,
     input  logic           [    AddrW-1:0] pfxmgr_probe_prefix,
     input  logic           [   LabelW-1:0] pfxmgr_probe_label,
     input  logic           [   GroupW-1:0] pfxmgr_probe_group,
     input  logic           [StashDepth-1:0] pfxmgr_probe_stash_used,
-    input  logic [1:0][SlotsPerBucket-1:0] pfxmgr_probe_held_free,   // placement
+    input  logic                           pfxmgr_probe_hold,        // keep this response
     output logic [1:0][SlotsPerBucket-1:0] probe_pfxmgr_free,
+    output logic           [  BucketW-1:0] probe_pfxmgr_bucket,      // held table-1 bucket
     output logic                           probe_pfxmgr_room,
     output logic                           probe_pfxmgr_table,
     output logic           [    SlotW-1:0] probe_pfxmgr_slot,
@@ -18,7 +21,9 @@ module esn_pfxmgr_probe
     output logic                           probe_pfxmgr_at_table,
     output logic           [    SlotW-1:0] probe_pfxmgr_at_slot,
     output logic           [   StashW-1:0] probe_pfxmgr_at_entry,
-    output logic           [   StashW-1:0] probe_pfxmgr_stash_free
+    output logic           [   StashW-1:0] probe_pfxmgr_stash_free,
+    output logic                           probe_pfxmgr_heal,        // a free entry reads bad
+    output logic           [   StashW-1:0] probe_pfxmgr_heal_entry
 );
 
   localparam int unsigned GroupIndexW = $clog2(NumGroups);
@@ -42,27 +47,40 @@ module esn_pfxmgr_probe
   // PLACEMENT
   // From the flags held since the probe response. Placement prefers the
   // bucket with more free slots, table 0 on a tie, and its lowest free slot.
+  logic [1:0][SlotsPerBucket-1:0] held_free_q;
+  logic [BucketW-1:0] held_bucket_q;
   logic [1:0][SlotW:0] probe_free_count;
   logic probe_table;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_free_q <= '0;
+      held_bucket_q <= '0;
+    end else if (pfxmgr_probe_hold) begin
+      held_free_q <= probe_pfxmgr_free;
+      held_bucket_q <= pfx_pfxmgr_rsp.bucket[1];
+    end
+  end
 
   always_comb begin
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
       probe_free_count[table_sel] = '0;
       for (int slot = 0; slot < SlotsPerBucket; slot++) begin
-        probe_free_count[table_sel] += (SlotW + 1)'(pfxmgr_probe_held_free[table_sel][slot]);
+        probe_free_count[table_sel] += (SlotW + 1)'(held_free_q[table_sel][slot]);
       end
     end
     probe_table = (probe_free_count[1] > probe_free_count[0]);
     probe_pfxmgr_slot = '0;
     for (int slot = SlotsPerBucket - 1; slot >= 0; slot--) begin
-      if (pfxmgr_probe_held_free[probe_table][slot]) begin
+      if (held_free_q[probe_table][slot]) begin
         probe_pfxmgr_slot = SlotW'(slot);
       end
     end
   end
 
-  assign probe_pfxmgr_room  = |pfxmgr_probe_held_free;
+  assign probe_pfxmgr_room = |held_free_q;
   assign probe_pfxmgr_table = probe_table;
+  assign probe_pfxmgr_bucket = held_bucket_q;
 
   // REBUILD LOCATION
   // The first entry of the probed buckets, then of the used stash entries,
@@ -107,6 +125,34 @@ module esn_pfxmgr_probe
       end
     end
   end
+
+  // FREE STASH HEAL
+  // A stash entry that no label uses and that reads bad is zeroed with the
+  // first update slot of the next command, ahead of the command's own work,
+  // because the update engine grants a manager slots only while it runs one
+  // of its commands. The flags are registered off the engine's stash flops.
+  logic [StashDepth-1:0] heal_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_q <= '0;
+    end else begin
+      for (int entry = 0; entry < StashDepth; entry++) begin
+        heal_q[entry] <= !pfxmgr_probe_stash_used[entry] && (^pfx_pfxmgr_rsp.stash[entry]);
+      end
+    end
+  end
+
+  always_comb begin
+    probe_pfxmgr_heal_entry = '0;
+    for (int entry = StashDepth - 1; entry >= 0; entry--) begin
+      if (heal_q[entry]) begin
+        probe_pfxmgr_heal_entry = StashW'(entry);
+      end
+    end
+  end
+
+  assign probe_pfxmgr_heal = |heal_q;
 
   // The scan fields and the summary error are the manager's own.
   logic unused_rsp_bits;

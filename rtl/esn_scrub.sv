@@ -7,6 +7,7 @@ module esn_scrub
     input  logic                             intake_adv,
     input  esn_slot_t    [    NumStages-1:0] intake_slot,
     input  esn_err_rpt_t [NumErrSources-1:0] units_scrub_err,
+    input  logic         [   NumEngines-1:0] pfxmgr_scrub_drop,  // report lost in a manager
     output logic         [  StrideAddrW-1:0] scrub_intake_row,
     output esn_err_rpt_t                     scrub_host_log_head,
     input  logic                             host_scrub_log_pop,
@@ -18,7 +19,8 @@ module esn_scrub
 
   localparam int unsigned EntryW = $bits(esn_err_rpt_t) - 1;
   localparam int unsigned SourceW = $clog2(NumErrSources);
-  localparam int unsigned DropW = $clog2(NumErrSources + 2);
+  localparam int unsigned NumDrops = NumErrSources + 1 + NumEngines;
+  localparam int unsigned DropW = $clog2(NumDrops + 1);
   localparam int unsigned LogPtrW = $clog2(LogDepth);
   localparam logic [LogPtrW-1:0] LogPtrLast = LogPtrW'(LogDepth - 1);
   localparam logic [SourceW-1:0] SourceLast = SourceW'(NumErrSources - 1);
@@ -44,8 +46,9 @@ module esn_scrub
   end
 
   // REPORT REGISTERS
-  // Reports are registered as they arrive, so the repeat filter's compares
-  // start from flops whatever logic a unit has behind its report.
+  // Every unit sends its report from a register, and the report is registered
+  // again here, so the repeat filter's compares start from flops beside it
+  // and not from the wires that bring the reports in.
   logic [NumErrSources-1:0]             report_valid_q;
   logic [NumErrSources-1:0][EntryW-1:0] report_entry_q;
 
@@ -264,7 +267,7 @@ module esn_scrub
   // between the registered drops and the saturated sum, so the host write
   // that clears the count stays off the adder. Drops seen in the cycle of a
   // clear are counted after it.
-  logic [NumErrSources:0]  drop_q;  // one per source, and the full log
+  logic [NumDrops-1:0]     drop_q;  // one per source, the full log and each manager
   logic [       DropW-1:0] drop_count;
   logic [  LogOverflowW:0] overflow_sum;
   logic [LogOverflowW-1:0] overflow_q;
@@ -273,13 +276,13 @@ module esn_scrub
     if (!rst_n) begin
       drop_q <= '0;
     end else begin
-      drop_q <= {log_full_drop, hold_overrun};
+      drop_q <= {pfxmgr_scrub_drop, log_full_drop, hold_overrun};
     end
   end
 
   always_comb begin
     drop_count = '0;
-    for (int index = 0; index <= NumErrSources; index++) begin
+    for (int index = 0; index < NumDrops; index++) begin
       drop_count = drop_count + DropW'(drop_q[index]);
     end
   end

@@ -22,6 +22,8 @@ module esn_pfx_checker
     input logic                                     read_s3,
     input logic                                     scan_s3,
     input esn_err_rpt_t                             pfx_scrub_err,
+    input esn_pfx_req_t                             pfxmgr_pfx_req,
+    input esn_pfx_group_t [NumGroups-1:0]           group_cfg_q,
     input esn_pfx_rsp_t                             pfx_pfxmgr_rsp
 );
 
@@ -39,6 +41,26 @@ module esn_pfx_checker
       intake_slot[StageBucketCheck], UopPfxScan
   );
   assign stage2_write = slot_is(intake_slot[StageBucketRead], UopPfxWrite);
+
+  // GROUP TABLE COPY
+  // Ops hash, compare and cover with the engine's copy of the group table in
+  // stages 1 to 3, so the manager's table must have held for a cycle by then.
+  logic op_reads_groups;
+
+  always_comb begin
+    op_reads_groups = 1'b0;
+    for (int stage = StageHash; stage <= StageBucketCheck; stage++) begin
+      if (slot_is(intake_slot[stage], UopPfxProbe) || slot_is(intake_slot[stage], UopPfxScan)
+          || slot_is(intake_slot[stage], UopPfxRead)) begin
+        op_reads_groups = 1'b1;
+      end
+    end
+  end
+
+  a_group_copy_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_reads_groups |-> (group_cfg_q == pfxmgr_pfx_req.group_cfg))
+  else $fatal(1, "op slot in stages 1 to 3 while the group table copy lags the manager's");
 
   // STAGE 3 DECODE
   // The engine keeps its own copy of the stage 3 slot kinds.
@@ -125,5 +147,7 @@ bind esn_pfx esn_pfx_checker #(
     .read_s3             (read_s3),
     .scan_s3             (scan_s3),
     .pfx_scrub_err       (pfx_scrub_err),
+    .pfxmgr_pfx_req      (pfxmgr_pfx_req),
+    .group_cfg_q         (group_cfg_q),
     .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)
 );

@@ -43,7 +43,11 @@ module esn_pfxmgr_checker
     input logic                           own_end,
     input logic                           heal_busy,
     input logic                           label_scrub,
-    input logic                           label_access
+    input logic                           label_access,
+    input logic                           scrub_bad,
+    input logic                           command_bad,
+    input logic                           probe_read,
+    input esn_pfx_group_t [NumGroups-1:0] group_cfg
 );
 
   localparam int unsigned MaxSearchReads = 16;
@@ -291,6 +295,20 @@ module esn_pfxmgr_checker
   assert property (@(posedge clk) disable iff (!rst_n) label_scrub |-> !label_access)
   else $fatal(1, "label scrub read in a cycle in which a command uses the label table");
 
+  // LABEL-TABLE REPORTS
+  // A scrub read starts only while the manager is idle, so its report comes
+  // before any command report. One drop bit per cycle is therefore enough.
+  a_reports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(scrub_bad && command_bad))
+  else $fatal(1, "scrub and command label-table reports in one cycle");
+
+  // GROUP TABLE
+  // The probe hits come from the engine's copy of the table and are read
+  // against the manager's own, so the table holds from the probe to its use.
+  a_groups_held_for_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_read |-> $stable(group_cfg))
+  else $fatal(1, "group table changed between a probe and the use of its hits");
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -332,6 +350,10 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .own_start          (label_own),
     .own_end            (label_done),
     .heal_busy          (heal_busy_q),
-    .label_scrub        (label_scrub_q),
-    .label_access       (label_ram_ce || label_ram_we || label_own || label_move)
+    .label_scrub        (label_scrub),
+    .label_access       (label_ram_ce || label_ram_we || label_own || label_move),
+    .scrub_bad          (label_scrub_bad),
+    .command_bad        (command_bad),
+    .probe_read         ((state_q == MgProbeWait) || (state_q == MgDecide)),
+    .group_cfg          (group_cfg)
 );

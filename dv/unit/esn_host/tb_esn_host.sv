@@ -135,6 +135,7 @@ module tb_esn_host;
       .intake_adv               (intake_adv),
       .intake_slot              (intake_slot),
       .units_scrub_err          (units_scrub_err),
+      .pfxmgr_scrub_drop        ('0),
       .scrub_intake_row         (scrub_intake_row),
       .scrub_host_log_head      (scrub_host_log_head),
       .host_scrub_log_pop       (host_scrub_log_pop),

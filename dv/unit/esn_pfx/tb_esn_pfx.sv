@@ -24,6 +24,7 @@ module tb_esn_pfx;
   logic [LabelW-1:0] pfx_bvmem_label_s5;
   logic pfx_resolve_error_s4;
   esn_err_rpt_t pfx_scrub_err, pfxmgr_scrub_err;
+  logic pfxmgr_scrub_drop;
   esn_pfx_req_t pfxmgr_pfx_req;
   esn_pfx_rsp_t pfx_pfxmgr_rsp;
   esn_pm_cmd_t update_pfxmgr_cmd;
@@ -61,7 +62,8 @@ module tb_esn_pfx;
       .pfxmgr_update_req  (pfxmgr_update_req),
       .update_pfxmgr_grant(update_pfxmgr_grant),
       .pfxmgr_bvmem_cover (pfxmgr_bvmem_cover),
-      .pfxmgr_scrub_err   (pfxmgr_scrub_err)
+      .pfxmgr_scrub_err   (pfxmgr_scrub_err),
+      .pfxmgr_scrub_drop  (pfxmgr_scrub_drop)
   );
 
   // REFERENCE MODEL
@@ -88,6 +90,9 @@ module tb_esn_pfx;
   bit group_valid[NumGroups];
   bit group_ipv6[NumGroups];
   int group_length[NumGroups];
+  bit group_opening[NumGroups];  // an acquire that opens the group runs
+  bit group_ipv6_before[NumGroups];
+  int group_length_before[NumGroups];
   int group_entries[NumGroups];
 
   typedef struct {
@@ -204,18 +209,31 @@ module tb_esn_pfx;
     for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) bad_entries++;
   endfunction
 
-  function automatic bit model_key_error(bit [AddrW-1:0] addr);
-    if (bad_entries == 0) return 1'b0;
-    for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) return 1'b1;
-    for (int group = 0; group < NumGroups; group++) begin
-      bit [AddrW-1:0] masked = addr & mask_of(group_ipv6[group], group_length[group]);
-      for (int table_sel = 0; table_sel < 2; table_sel++) begin
-        int bucket = model_hash(masked, table_sel);
-        for (int slot = 0; slot < SlotsPerBucket; slot++)
-        if (bad_slot(v_row[group*2+table_sel][bucket][slot])) return 1'b1;
-      end
+  function automatic bit group_rows_bad(int group, bit ipv6, int length, bit [AddrW-1:0] addr);
+    bit [AddrW-1:0] masked = addr & mask_of(ipv6, length);
+    for (int table_sel = 0; table_sel < 2; table_sel++) begin
+      int bucket = model_hash(masked, table_sel);
+      for (int slot = 0; slot < SlotsPerBucket; slot++)
+      if (bad_slot(v_row[group*2+table_sel][bucket][slot])) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // 0 or 1, or 2 where a group that an acquire is opening decides it, because
+  // keys may read that group under its old or its new length while it runs
+  function automatic int model_key_error(bit [AddrW-1:0] addr);
+    bit error_after = 1'b0;
+    bit error_before = 1'b0;
+    if (bad_entries == 0) return 0;
+    for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) return 1;
+    for (int group = 0; group < NumGroups; group++) begin
+      bit after = group_rows_bad(group, group_ipv6[group], group_length[group], addr);
+      error_after |= after;
+      error_before |= group_opening[group] ? group_rows_bad(
+          group, group_ipv6_before[group], group_length_before[group], addr
+      ) : after;
+    end
+    return (error_after == error_before) ? int'(error_after) : 2;
   endfunction
 
   function automatic int model_group(bit ipv6, int length);
@@ -428,6 +446,9 @@ module tb_esn_pfx;
     command_label = label;
     if (group < 0) begin
       group = model_free_group();
+      group_opening[group] = 1'b1;
+      group_ipv6_before[group] = group_ipv6[group];
+      group_length_before[group] = group_length[group];
       group_valid[group] = 1'b1;
       group_ipv6[group] = ipv6;
       group_length[group] = length;
@@ -534,6 +555,11 @@ module tb_esn_pfx;
   bit free_heal_ok = 1'b0;  // a free stash entry may be zeroed by the block
   bit flipped[bit [31:0]];  // reports allowed for these {table_id, row, part}
   int label_flip = 0;  // label whose label table row is corrupted
+  bit label_bad[int];  // further labels whose reports are allowed
+  int label_rows[$];  // label table reports in the order they left
+  int label_drops = 0;
+  bit hold_adv = 1'b0;  // no advance while set
+  int hold_after_row = -1;  // set hold_adv as the idle slot of this row leaves stage 0
   bit model_off = 1'b0;  // writes are logged, not checked, once the model cannot follow
   bit any_report = 1'b0;  // scrub reports of any entry are allowed
   int scrub_reports = 0;
@@ -546,7 +572,7 @@ module tb_esn_pfx;
   bit [AddrW-1:0] tb_addr[NumStages];
   bit tb_ipv6[NumStages];
   int tb_label[NumStages];
-  bit tb_error[NumStages];
+  int tb_error[NumStages];  // 2 when the key's error is not decided
 
   // row copy order of the running command
   int copy_state = 0;  // 0 none, 1 read seen, 2 write seen, 3 entry written
@@ -686,11 +712,16 @@ module tb_esn_pfx;
     end else begin
       cycle <= cycle + 1;
       grant_roll_q <= ($urandom_range(99, 0) < 60);
-      adv_q <= !init_done || ($urandom_range(99, 0) >= stall_percent);
+      if (hold_after_row >= 0 && adv_q && intake_slot[StageKey].kind == SlotIdle
+          && intake_slot[StageKey].arg == SlotArgW'(hold_after_row)) begin
+        hold_adv = 1'b1;
+        hold_after_row = -1;
+      end
+      adv_q <= !init_done || (!hold_adv && $urandom_range(99, 0) >= stall_percent);
 
       // checks at stage 4 and 5
       if (intake_slot[StageLongest].kind == SlotKey) begin
-        if (pfx_resolve_error_s4 !== tb_error[StageLongest])
+        if (tb_error[StageLongest] != 2 && pfx_resolve_error_s4 !== 1'(tb_error[StageLongest]))
           $fatal(
               1,
               "key %h error flag %0b, expected %0b",
@@ -702,7 +733,7 @@ module tb_esn_pfx;
         $fatal(1, "error flag on a slot that is not a key");
       end
       // A flagged key takes the default action, so its label is not checked.
-      if (intake_slot[StageStrideRead].kind == SlotKey && !tb_error[StageStrideRead]) begin
+      if (intake_slot[StageStrideRead].kind == SlotKey && tb_error[StageStrideRead] == 0) begin
         if (pfx_bvmem_label_s5 !== LabelW'(tb_label[StageStrideRead]))
           $fatal(
               1,
@@ -713,7 +744,8 @@ module tb_esn_pfx;
               tb_label[StageStrideRead]
           );
         if (intake_adv) keys_checked++;
-      end else if (intake_slot[StageStrideRead].kind == SlotKey && intake_adv) begin
+      end else if (intake_slot[StageStrideRead].kind == SlotKey && intake_adv
+          && tb_error[StageStrideRead] == 1) begin
         keys_flagged++;
       end
 
@@ -732,11 +764,14 @@ module tb_esn_pfx;
       report_adv_q = intake_adv;
       report_slot_q = intake_slot[StageBucketCheck];
       if (pfxmgr_scrub_err.valid) begin
-        if (!intake_adv || label_flip == 0 || pfxmgr_scrub_err.table_id != TblSipLabelTab
-            || pfxmgr_scrub_err.row != ErrRowW'(label_flip))
+        if (!intake_adv || pfxmgr_scrub_err.table_id != TblSipLabelTab
+            || !((label_flip != 0 && pfxmgr_scrub_err.row == ErrRowW'(label_flip))
+            || label_bad.exists(int'(pfxmgr_scrub_err.row))))
           $fatal(1, "unexpected label table report %p", pfxmgr_scrub_err);
         label_reports++;
+        label_rows.push_back(int'(pfxmgr_scrub_err.row));
       end
+      if (pfxmgr_scrub_drop) label_drops++;
 
       if (adv_q) begin
         esn_slot_t next_slot;
@@ -969,6 +1004,7 @@ module tb_esn_pfx;
       copy_state = 0;
     end
     pm_run(PmAcquire, ipv6, length, prefix, 0, 0, sts);
+    group_opening = '{default: 1'b0};
     status_seen[sts.status]++;
     if (sts.status != expected || sts.label != LabelW'(expected_label))
       $fatal(
@@ -1746,6 +1782,120 @@ module tb_esn_pfx;
     if (sts.label == LabelW'(label)) $fatal(1, "label %0d still held", label);
   endtask
 
+  // LABEL-TABLE REPORT DROPS
+  // The manager holds one label-table report until the pipeline advances. A
+  // report that meets a different one there drops one of the two, and the
+  // drop is counted. A command's report replaces a waiting one, and a scrub
+  // report is dropped while one waits.
+  task automatic report_check(input int label);
+    esn_pm_sts_t sts;
+    pm_run(PmReleaseCheck, 1'b0, 0, '0, label, 0, sts);
+    if (sts.status != StTableError) $fatal(1, "release check of bad label %0d: %p", label, sts);
+  endtask
+
+  // Waits until the scrub has passed the rows, so that both are read after
+  // their flips, then stops the pipeline as the idle slot of the last row
+  // leaves stage 0.
+  task automatic hold_after_scrub(input int first_row, input int last_row);
+    while (scrub_row != (last_row + 8) % 512) @(negedge clk);
+    flip_label_bit(first_row, 8);
+    label_bad[first_row] = 1'b1;
+    if (last_row != first_row) begin
+      flip_label_bit(last_row, 8);
+      label_bad[last_row] = 1'b1;
+    end
+    hold_after_row = last_row;
+    while (!hold_adv) @(negedge clk);
+    idle_cycles(8);
+  endtask
+
+  task automatic release_hold(input int expected_row, input string what);
+    if (label_rows.size() != 0) $fatal(1, "%s: label report %0d while held", what, label_rows[0]);
+    hold_adv = 1'b0;
+    while (label_rows.size() == 0) @(negedge clk);
+    if (label_rows[0] != expected_row)
+      $fatal(1, "%s: first label report after the hold names %0d, expected %0d", what,
+             label_rows[0], expected_row);
+  endtask
+
+  task automatic report_drop_case(input int drops_before, input int expected, input string what);
+    if (label_drops - drops_before != expected)
+      $fatal(1, "%s: %0d label report drops counted, expected %0d", what,
+             label_drops - drops_before, expected);
+    $display("report_drop: %s, %0d drop counted", what, label_drops - drops_before);
+  endtask
+
+  task automatic heal_labels();
+    foreach (label_bad[label]) flip_label_bit(label, 8);
+    idle_cycles(20);
+    label_bad.delete();
+    label_rows.delete();
+  endtask
+
+  task automatic test_report_drop();
+    int labels[$];
+    int label, drops_before;
+
+    for (int index = 0; index < 4; index++) begin
+      acquire(1'b0, 24, AddrW'(32'h0a00_0000 + (index << 8)), label);
+      labels.push_back(label);
+    end
+    if (labels[1] != labels[0] + 1) $fatal(1, "labels %0d and %0d are not adjacent", labels[0], labels[1]);
+    keys_on = 1'b0;
+    stall_percent = 0;
+    idle_cycles(40);
+
+    // two refused commands, then the second again, which is a repeat
+    hold_adv = 1'b1;
+    idle_cycles(8);
+    flip_label_bit(labels[0], 8);
+    flip_label_bit(labels[1], 8);
+    label_bad[labels[0]] = 1'b1;
+    label_bad[labels[1]] = 1'b1;
+    drops_before = label_drops;
+    report_check(labels[0]);
+    report_check(labels[1]);
+    report_check(labels[1]);
+    idle_cycles(4);
+    report_drop_case(drops_before, 1, "two commands while held");
+    release_hold(labels[1], "two commands");
+    heal_labels();
+
+    // a scrub report waits and a command's report replaces it
+    hold_after_scrub(labels[2], labels[2]);
+    flip_label_bit(labels[3], 8);
+    label_bad[labels[3]] = 1'b1;
+    label_rows.delete();
+    drops_before = label_drops;
+    report_check(labels[3]);
+    idle_cycles(4);
+    report_drop_case(drops_before, 1, "command over a scrub report");
+    release_hold(labels[3], "command over a scrub report");
+    heal_labels();
+
+    // the scrub reports two adjacent rows on consecutive advances
+    drops_before = label_drops;
+    hold_after_scrub(labels[0], labels[1]);
+    label_rows.delete();
+    report_drop_case(drops_before, 1, "scrub report while one waits");
+    release_hold(labels[0], "two scrub reports");
+    heal_labels();
+
+    // a scrub report equal to the command's waiting one is a repeat
+    hold_after_scrub(labels[2], labels[2]);
+    label_rows.delete();
+    drops_before = label_drops;
+    report_check(labels[2]);
+    idle_cycles(4);
+    report_drop_case(drops_before, 0, "command equal to the waiting scrub report");
+    release_hold(labels[2], "equal reports");
+    heal_labels();
+
+    stall_percent = 20;
+    keys_on = 1'b1;
+    release_all(labels);
+  endtask
+
   // MAIN SCENARIO
   task automatic test_main();
     int labels[$];
@@ -1964,6 +2114,7 @@ module tb_esn_pfx;
       "release_window": test_release_window();
       "release_last": test_release_last();
       "move_bad2": test_move_bad2();
+      "report_drop": test_report_drop();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
