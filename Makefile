@@ -48,7 +48,7 @@ MUTANT_TIMEOUT ?= 300
 
 export SIM_RUN SIM_CHECK
 
-.PHONY: all ci lint test test-run test-report elab synth mutants check-tools versions clean
+.PHONY: all ci lint test test-run test-report test-full elab synth mutants check-tools versions clean
 .PHONY: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build) elab-$(build))
 
 all: lint test elab
@@ -77,11 +77,16 @@ $(BUILDS:%=lint-slang-%): lint-slang-%:
 	slang -q -Werror --error-limit 0 -f $(MACRO_LIST) -f $(FILELIST_$*) --top $(TOP)
 
 # TEST
-# One run builds every Verilator model once, with coverage, and runs every
-# test once. Its results and coverage data in $(TEST_RUNS) serve both reports.
+# One run builds every Verilator model it needs once, with coverage, and runs
+# every test of its tier once. The landing tier is what CI runs, and its
+# results and coverage data in $(TEST_RUNS) serve both reports. The full tier
+# runs every test wherever the test list lets it run, in its own folder.
 TEST_RUNS = $(BUILD)/test
-RUN_TESTS = $(PYTHON) dv/run_tests.py --list dv/tests.list --known dv/known_failing.list \
-  --out $(TEST_RUNS) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+TEST_FULL_RUNS = $(BUILD)/test-full
+RUN_TESTS_ALL = $(PYTHON) dv/run_tests.py --list dv/tests.list --known dv/known_failing.list \
+  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+RUN_TESTS = $(RUN_TESTS_ALL) --tier landing --out $(TEST_RUNS)
+RUN_TESTS_FULL = $(RUN_TESTS_ALL) --tier full --out $(TEST_FULL_RUNS)
 
 test:
 	$(RUN_TESTS)
@@ -91,6 +96,14 @@ test-run:
 
 test-report:
 	@$(RUN_TESTS) --report-only
+
+# The coverage report of the full run goes to its own folder as well.
+test-full:
+	@status=0; start=$$(date +%s); \
+	$(RUN_TESTS_FULL) || status=1; \
+	$(COVERAGE_FULL_REPORT) || status=1; \
+	echo "test-full: $$(( $$(date +%s) - start )) s on $$(nproc) cores, JOBS=$(JOBS)"; \
+	exit $$status
 
 # ELAB
 elab: $(foreach build,$(BUILDS),elab-$(build))
@@ -148,8 +161,10 @@ COVERAGE_MIN ?= 90
 
 .PHONY: coverage coverage-report
 
-COVERAGE_REPORT = $(PYTHON) dv/coverage.py --list dv/tests.list --results $(TEST_RUNS) --rtl $(FILELIST_full) \
-  --exclusions dv/coverage_exclusions --waivers dv/cover_waivers --out $(BUILD)/coverage --min $(COVERAGE_MIN)
+COVERAGE_ALL = $(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_full) \
+  --exclusions dv/coverage_exclusions --waivers dv/cover_waivers --min $(COVERAGE_MIN)
+COVERAGE_REPORT = $(COVERAGE_ALL) --tier landing --results $(TEST_RUNS) --out $(BUILD)/coverage
+COVERAGE_FULL_REPORT = $(COVERAGE_ALL) --tier full --results $(TEST_FULL_RUNS) --out $(BUILD)/coverage-full
 
 # Test failures are reported here by the coverage report, which counts
 # passing runs only.

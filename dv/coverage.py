@@ -7,7 +7,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-from run_tests import (RESULTS, SIMULATORS, ListError, parse_tests, read_lines, read_results, run_command)
+from run_tests import (RESULTS, SIMULATORS, TIERS, ListError, parse_tests, read_lines, read_results, run_command,
+                       tier_simulators)
 
 KINDS = ("line", "branch")
 COVER_LINE = re.compile(r"^COVER (\S+) (\d+)$")
@@ -158,6 +159,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
     parser.add_argument("--results", required=True, help="output folder of the test run")
+    parser.add_argument("--tier", choices=TIERS, required=True, help="tier of the test run, whose runs count")
     parser.add_argument("--rtl", required=True, help="RTL file list whose files are measured")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waivers", required=True, help="cover points that no run needs to hit")
@@ -177,27 +179,30 @@ def main():
         exclusions = parse_exclusions(args.exclusions)
         waivers = parse_waivers(args.waivers)
         measured = [os.path.normpath(file) for file in rtl_files(args.rtl)]
-        results, _, _, _ = read_results(runs_dir / RESULTS)
+        results, _, _, _, selected = read_results(runs_dir / RESULTS, args.tier)
     except (OSError, ListError) as error:
         sys.exit(f"coverage: {error}")
     if not tests:
         sys.exit(f"coverage: no tests in {args.list}")
 
     # RUNS
-    # Every run of the list counts: Verilator runs through their coverage
-    # data, and every run through the cover lines its log prints.
+    # Every run of the tier counts: Verilator runs through their coverage
+    # data, and every run through the cover lines its log prints. A run of
+    # a selection of tests is not a run of the tier.
     problems = {}
+    if selected is not None:
+        problems["selection"] = f"the test run ran {len(selected)} selected tests, not the whole tier"
     data_files = []
     printed = {}
     for name, test in tests.items():
         for simulator in SIMULATORS:
-            if simulator not in test["simulators"]:
+            if simulator not in tier_simulators(test, args.tier):
                 continue
             run = f"{name} in {simulator}"
             if (name, simulator) not in results:
                 problems[run] = "no result in the test run"
                 continue
-            problem, _, data = results[(name, simulator)]
+            problem, _, data, _ = results[(name, simulator)]
             if problem:
                 problems[run] = problem
                 continue
@@ -303,7 +308,7 @@ def main():
         lines.append(f"  {point}: {count} bins above the largest count reached, not needed")
     lines += [f"  waived but hit, the waiver can go: {name}" for name in hit if waiver_of(waivers, name)]
     stale = sorted(pattern for pattern in waivers if not any(waiver_of({pattern: ""}, name) for name in user))
-    lines.append(f"Verilator runs passed: {verilator_runs}, simulator runs read for cover lines: "
+    lines.append(f"tier {args.tier}, Verilator runs passed: {verilator_runs}, simulator runs read for cover lines: "
                  f"{sum(1 for (_, simulator), found in printed.items() if simulator == 'simulator' and found)}")
 
     failures = [f"run {name}: {problem}" for name, problem in sorted(problems.items())]

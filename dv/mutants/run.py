@@ -8,7 +8,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from run_tests import ListError, check_pass, fill, parse_tests, read_lines, run_command  # noqa: E402
+from run_tests import WALL_FACTOR, ListError, check_pass, fill, parse_tests, read_lines, run_command  # noqa: E402
 from draw import read_table  # noqa: E402
 
 SKIP_NAMES = {".git", "build", "obj_dir", "__pycache__"}
@@ -22,17 +22,21 @@ def copy_tree(root, folder, out):
     shutil.copytree(root, folder, ignore=ignore)
 
 
+# Time-outs count processor seconds, as in the test runner, so that a run
+# beside the test run on two cores is not cut short by the wait for a core.
 def run_test(test, folder, log_stem, timeout):
-    """Give (result, seconds): killed, survived, or a reason the row was not decided."""
+    """Give (result, processor seconds): killed, survived, or a reason the row was not decided."""
+    used = [0.0]
     outcome, _ = run_command(fill(os.environ["SIM_CHECK"], test), Path(f"{log_stem}.check.log"),
-                             folder, timeout)
+                             folder, WALL_FACTOR * timeout, cpu_limit=timeout, used=used)
     if outcome:
-        return f"build error ({outcome})", 0.0
+        return f"build error ({outcome})", used[0]
     log_path = Path(f"{log_stem}.log")
-    outcome, seconds = run_command(fill(os.environ["SIM_RUN"], test), log_path, folder, timeout)
+    outcome, _ = run_command(fill(os.environ["SIM_RUN"], test), log_path, folder, WALL_FACTOR * timeout,
+                             cpu_limit=timeout, used=used)
     if outcome and outcome.startswith("timeout"):
-        return outcome, seconds
-    return ("killed" if check_pass(outcome, log_path) else "survived"), seconds
+        return outcome, used[0]
+    return ("killed" if check_pass(outcome, log_path) else "survived"), used[0]
 
 
 # A line moved by edits above it is still the drawn line, as long as its text
@@ -195,7 +199,7 @@ def main():
     results = [(settle(row, result), seconds, line) for row, (result, seconds, line) in zip(rows, results)]
 
     # REPORT
-    print(f"{'id':5} {'unit':18} {'class':8} {'line':14} {'test':24} {'result':24} seconds")
+    print(f"{'id':5} {'unit':18} {'class':8} {'line':14} {'test':24} {'result':24} processor seconds")
     for row, (result, seconds, line) in zip(rows, results):
         where = row["line"] if line is None or str(line) == row["line"] else f"{line} (was {row['line']})"
         print(f"{row['id']:5} {row['unit']:18} {row['class']:8} {where:14} {row['test'] or '-':24} "
