@@ -162,9 +162,10 @@ COVERAGE_MIN ?= 90
 .PHONY: coverage coverage-report
 
 COVERAGE_ALL = $(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_full) \
-  --exclusions dv/coverage_exclusions --waivers dv/cover_waivers --min $(COVERAGE_MIN)
-COVERAGE_REPORT = $(COVERAGE_ALL) --tier landing --results $(TEST_RUNS) --out $(BUILD)/coverage
-COVERAGE_FULL_REPORT = $(COVERAGE_ALL) --tier full --results $(TEST_FULL_RUNS) --out $(BUILD)/coverage-full
+  --exclusions dv/coverage_exclusions --min $(COVERAGE_MIN)
+COVERAGE_REPORT = $(COVERAGE_ALL) --tier landing --waivers dv/cover_waivers --results $(TEST_RUNS) --out $(BUILD)/coverage
+# The full tier must hit every cover point, so its report takes no waiver.
+COVERAGE_FULL_REPORT = $(COVERAGE_ALL) --tier full --waivers /dev/null --results $(TEST_FULL_RUNS) --out $(BUILD)/coverage-full
 
 # Test failures are reported here by the coverage report, which counts
 # passing runs only.
