@@ -26,6 +26,9 @@ module esn_axil_host
   input  logic [1:0]            rresp
 );
 
+  // Tasks are called out of line and use the module state.
+  // verilator lint_off IMPURE
+
   // REGISTER OFFSETS
   localparam logic [11:0] RegCmdOp = 12'h040;
   localparam logic [11:0] RegCmdPriority = 12'h044;
@@ -104,10 +107,12 @@ module esn_axil_host
   end
 
   function automatic void forget_staging();
+    /* verilator no_inline_task */
     foreach (staged_known[i]) staged_known[i] = 0;
   endfunction
 
   function automatic int unsigned delay();
+    /* verilator no_inline_task */
     return (max_delay == 0) ? 0 : $urandom_range(max_delay, 0);
   endfunction
 
@@ -184,6 +189,7 @@ module esn_axil_host
   // SINGLE WRITE
   task automatic write_strb(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
+    /* verilator no_inline_task */
     int unsigned ticket;
     ticket = write_ticket++;
     write_queue.push_back('{addr: addr, data: data, strb: strb});
@@ -194,6 +200,7 @@ module esn_axil_host
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     write_strb(addr, data, 4'hF, resp);
     if (resp != 2'b00 && !abort) begin
@@ -205,6 +212,7 @@ module esn_axil_host
   // SINGLE READ
   task automatic read_timed(input logic [11:0] addr, output logic [31:0] data,
                             output logic [1:0] resp, output longint unsigned ar_cycle);
+    /* verilator no_inline_task */
     int unsigned ticket;
     ticket = read_ticket++;
     read_queue.push_back(addr);
@@ -218,11 +226,13 @@ module esn_axil_host
 
   task automatic read_resp(input logic [11:0] addr, output logic [31:0] data,
                            output logic [1:0] resp);
+    /* verilator no_inline_task */
     longint unsigned ar_cycle;
     read_timed(addr, data, resp, ar_cycle);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     read_resp(addr, data, resp);
     if (resp != 2'b00 && !abort) begin
@@ -233,6 +243,7 @@ module esn_axil_host
 
   // COMMAND STAGING
   function automatic void spec_words(input esn_spec_t s, output logic [31:0] words[NumSpecRegs]);
+    /* verilator no_inline_task */
     words[0] = {12'b0, s.policy_mask, 12'b0, s.policy_value};
     words[1] = {15'b0, s.key_type_mask, 15'b0, s.key_type_value};
     words[2] = {s.in_port_mask, s.in_port_value};
@@ -259,6 +270,7 @@ module esn_axil_host
   endfunction
 
   task automatic stage_word(input logic [11:0] addr, input logic [31:0] data);
+    /* verilator no_inline_task */
     int unsigned slot;
     slot = addr[7:2];
     if (staged_known[slot] && staged[slot] == data) return;
@@ -268,6 +280,7 @@ module esn_axil_host
   endtask
 
   task automatic stage_cmd(input esn_cmd_t cmd);
+    /* verilator no_inline_task */
     logic [31:0] words[NumSpecRegs];
     stage_word(RegCmdOp, {6'b0, cmd.rule, 7'b0, cmd.clear, 4'b0, cmd.opcode});
     stage_word(RegCmdPriority, {16'b0, cmd.prio});
@@ -277,11 +290,13 @@ module esn_axil_host
   endtask
 
   task automatic push();
+    /* verilator no_inline_task */
     write(RegCmdPush, 32'h1);
   endtask
 
   // STATUS AND COUNTERS
   task automatic pop_status(output bit valid, output esn_sts_t sts);
+    /* verilator no_inline_task */
     logic [31:0] info, seq, packets_lo, packets_hi, bytes_lo, bytes_hi;
     read(RegStsInfo, info);
     valid = info[31];
@@ -302,6 +317,7 @@ module esn_axil_host
   endtask
 
   task automatic push_cmd(input esn_cmd_t cmd);
+    /* verilator no_inline_task */
     stage_cmd(cmd);
     push();
   endtask

@@ -3,6 +3,9 @@ module esn_fault_inject;
   import esn_pkg::*;
   import esn_pfx_pkg::*;
 
+  // Tasks are called out of line and use the module state.
+  // verilator lint_off IMPURE
+
   localparam int unsigned BucketTileW = 46;
   localparam int unsigned BucketTiles = BucketRowW / BucketTileW;
   localparam int unsigned MacroW = 256;  // stride and range rows are 256-bit macros
@@ -16,7 +19,11 @@ module esn_fault_inject;
     FlipRangeLow,
     FlipBucket,
     FlipMac,
-    FlipParity
+    FlipParity,
+    FlipVmap,
+    FlipRefCount,
+    FlipStash,
+    FlipMeta
   } flip_kind_e;
 
   // With +fault_off every flip is skipped, which shows that a test fails
@@ -44,6 +51,7 @@ module esn_fault_inject;
   task automatic raise_flip(input flip_kind_e kind, input int unsigned table_id,
                             input int unsigned unit, input int unsigned row,
                             input int unsigned bit_index);
+    /* verilator no_inline_task */
     int unsigned earlier;
     @(negedge tb_esn_acl.clk);
     if (off) return;
@@ -77,6 +85,7 @@ module esn_fault_inject;
 
   task automatic inject_flip(input int unsigned table_id, input int unsigned row,
                              input int unsigned column);
+    /* verilator no_inline_task */
     int unsigned bank;
     bank = row / BankRows;
     if (table_id >= NumFullStrides || column >= NumCols ||
@@ -102,6 +111,7 @@ module esn_fault_inject;
 
   task automatic inject_range_low(input int unsigned table_id, input int unsigned row,
                                   input int unsigned bit_index);
+    /* verilator no_inline_task */
     if ((table_id != 20 && table_id != 22) || row >= BankRows || bit_index >= NumCols * LowCodeW)
       $fatal(1, "inject_range_low: table %0d row %0d bit %0d has no path", table_id, row,
              bit_index);
@@ -110,6 +120,7 @@ module esn_fault_inject;
 
   // VALUE MAPS
   function automatic bit vmap_in_use(input int unsigned table_id, input int unsigned entry);
+    /* verilator no_inline_task */
     if (table_id == 27) return tb_esn_acl.dut.u_vmap.eth_entry_q[entry].valid;
     return tb_esn_acl.dut.u_vmap.proto_entry_q[entry].valid;
   endfunction
@@ -119,30 +130,73 @@ module esn_fault_inject;
   // different sides of the flip, and then misses with no error.
   task automatic inject_vmap(input int unsigned table_id, input int unsigned entry,
                              input int unsigned bit_index);
-    @(negedge tb_esn_acl.clk);
-    if (off) return;
-    case (table_id)
-      27: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].value[bit_index] ^= 1'b1;
-      28: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].value[bit_index] ^= 1'b1;
-      default: $fatal(1, "inject_vmap: table %0d is not a value map", table_id);
-    endcase
+    /* verilator no_inline_task */
+    if (table_id != 27 && table_id != 28)
+      $fatal(1, "inject_vmap: table %0d is not a value map", table_id);
+    raise_flip(FlipVmap, table_id, 0, entry, bit_index);
   endtask
 
   // STASH
   function automatic logic [LabelW-1:0] stash_label(input int unsigned engine,
                                                    input int unsigned entry);
+    /* verilator no_inline_task */
     if (engine == 0) return tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[entry].label;
     return tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[entry].label;
   endfunction
 
+  // Bit 0 of an entry is its parity, the label sits above it and the prefix
+  // above that. The flip is made away from the rising edge, where stage 2
+  // compares the stash.
+  task automatic flip_stash_entry(input int unsigned engine, input int unsigned entry,
+                                  input int unsigned entry_bit);
+    /* verilator no_inline_task */
+    raise_flip(FlipStash, 0, engine, entry, entry_bit);
+  endtask
+
   task automatic inject_stash(input int unsigned engine, input int unsigned entry,
                               input int unsigned bit_index);
-    // flip away from the rising edge, where stage 2 compares the stash
-    @(negedge tb_esn_acl.clk);
-    if (off) return;
-    if (engine == 0) tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[entry].prefix[bit_index] ^= 1'b1;
-    else tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[entry].prefix[bit_index] ^= 1'b1;
+    /* verilator no_inline_task */
+    flip_stash_entry(engine, entry, 1 + LabelW + bit_index);
   endtask
+
+  // Bit of the rule index in the metadata entry of a column.
+  task automatic flip_meta_rule(input int unsigned column, input int unsigned bit_index);
+    /* verilator no_inline_task */
+    raise_flip(FlipMeta, 0, 0, column, bit_index);
+  endtask
+
+  // FLOP TABLES
+  // Flops that the design writes with non-blocking assignments take no
+  // blocking write from a called task in Verilator, so their flips are made
+  // here as well.
+  always @(flip_event) begin
+    case (flip_kind)
+      FlipVmap: begin
+        if (flip_table == 27) tb_esn_acl.dut.u_vmap.eth_entry_q[flip_row].value[flip_bit] ^= 1'b1;
+        else tb_esn_acl.dut.u_vmap.proto_entry_q[flip_row].value[flip_bit] ^= 1'b1;
+        flips_done++;
+      end
+      FlipStash: begin
+        if (flip_unit == 0) begin
+          if (flip_bit == 0) tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[flip_row].parity ^= 1'b1;
+          else if (flip_bit <= LabelW)
+            tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[flip_row].label[flip_bit-1] ^= 1'b1;
+          else tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[flip_row].prefix[flip_bit-LabelW-1] ^= 1'b1;
+        end else begin
+          if (flip_bit == 0) tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[flip_row].parity ^= 1'b1;
+          else if (flip_bit <= LabelW)
+            tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[flip_row].label[flip_bit-1] ^= 1'b1;
+          else tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[flip_row].prefix[flip_bit-LabelW-1] ^= 1'b1;
+        end
+        flips_done++;
+      end
+      FlipMeta: begin
+        tb_esn_acl.dut.u_resolve.meta_q[flip_row].rule[flip_bit] ^= 1'b1;
+        flips_done++;
+      end
+      default: ;
+    endcase
+  end
 
   // BUCKETS
   // A bucket row is twelve 46-bit macros.
@@ -177,6 +231,7 @@ module esn_fault_inject;
   end
 
   task automatic snap_buckets();
+    /* verilator no_inline_task */
     int unsigned earlier;
     @(negedge tb_esn_acl.clk);
     earlier = snaps_done;
@@ -189,6 +244,7 @@ module esn_fault_inject;
   task automatic inject_bucket(input int unsigned engine, input int unsigned table_index,
                                input int unsigned bucket, input int unsigned slot,
                                input int unsigned slot_bit);
+    /* verilator no_inline_task */
     if (engine >= NumEngines || table_index >= NumTables || bucket >= NumBuckets ||
         slot >= SlotsPerBucket)
       $fatal(1, "inject_bucket: engine %0d table %0d bucket %0d slot %0d has no path", engine,
@@ -222,6 +278,7 @@ module esn_fault_inject;
 
   task automatic inject_mac(input int unsigned table_id, input int unsigned row,
                             input int unsigned column);
+    /* verilator no_inline_task */
     if (table_id < 8 || table_id > 18 || column >= NumMacCols ||
         row >= ((table_id < 8 + TwoBankMacStrides) ? 2 : 1) * BankRows)
       $fatal(1, "inject_mac: table %0d row %0d column %0d has no path", table_id, row, column);
@@ -260,6 +317,7 @@ module esn_fault_inject;
   // parity, read from the macro and the parity flops. Both parts lie in the
   // first 256-bit tile in either build.
   function automatic bit small0_part_bad(input int unsigned row, input int unsigned part);
+    /* verilator no_inline_task */
     logic [MacroW-1:0] data;
     logic              parity;
     if (part > 1 || row >= 2 * BankRows) $fatal(1, "small0_part_bad: row %0d part %0d", row, part);
@@ -280,6 +338,7 @@ module esn_fault_inject;
   // Tables 0 to 22 in the error-log numbering.
   task automatic inject_parity(input int unsigned table_id, input int unsigned row,
                                input int unsigned part);
+    /* verilator no_inline_task */
     int unsigned banks;
     banks = (table_id < TwoBankStrides || (table_id >= 8 && table_id < 8 + TwoBankMacStrides)) ? 2 : 1;
     if (table_id > 22 || row >= banks * BankRows)
@@ -292,24 +351,31 @@ module esn_fault_inject;
   // RefCountW flips that parity bit.
   task automatic inject_ref_count(input int unsigned table_id, input int unsigned entry,
                                   input bit copy, input int unsigned bit_index);
-    @(negedge tb_esn_acl.clk);
-    if (off) return;
-    case ({table_id == 28, copy, bit_index == RefCountW})
-      3'b000: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count[bit_index] ^= 1'b1;
-      3'b001: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_parity ^= 1'b1;
-      3'b010: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_copy[bit_index] ^= 1'b1;
-      3'b011: tb_esn_acl.dut.u_vmap.eth_entry_q[entry].copy_parity ^= 1'b1;
-      3'b100: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count[bit_index] ^= 1'b1;
-      3'b101: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count_parity ^= 1'b1;
-      3'b110: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].count_copy[bit_index] ^= 1'b1;
-      default: tb_esn_acl.dut.u_vmap.proto_entry_q[entry].copy_parity ^= 1'b1;
-    endcase
+    /* verilator no_inline_task */
+    raise_flip(FlipRefCount, table_id, copy, entry, bit_index);
   endtask
+
+  always @(flip_event) begin
+    if (flip_kind == FlipRefCount) begin
+      case ({flip_table == 28, flip_unit == 1, flip_bit == RefCountW})
+        3'b000: tb_esn_acl.dut.u_vmap.eth_entry_q[flip_row].count[flip_bit] ^= 1'b1;
+        3'b001: tb_esn_acl.dut.u_vmap.eth_entry_q[flip_row].count_parity ^= 1'b1;
+        3'b010: tb_esn_acl.dut.u_vmap.eth_entry_q[flip_row].count_copy[flip_bit] ^= 1'b1;
+        3'b011: tb_esn_acl.dut.u_vmap.eth_entry_q[flip_row].copy_parity ^= 1'b1;
+        3'b100: tb_esn_acl.dut.u_vmap.proto_entry_q[flip_row].count[flip_bit] ^= 1'b1;
+        3'b101: tb_esn_acl.dut.u_vmap.proto_entry_q[flip_row].count_parity ^= 1'b1;
+        3'b110: tb_esn_acl.dut.u_vmap.proto_entry_q[flip_row].count_copy[flip_bit] ^= 1'b1;
+        default: tb_esn_acl.dut.u_vmap.proto_entry_q[flip_row].copy_parity ^= 1'b1;
+      endcase
+      flips_done++;
+    end
+  end
 
   // Both copies of a count with their parity bits, as {parity, count}.
   function automatic void ref_counts(input int unsigned table_id, input int unsigned entry,
                                      output logic [RefCountW:0] count,
                                      output logic [RefCountW:0] copy);
+    /* verilator no_inline_task */
     if (table_id == 27) begin
       count = {tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count_parity,
                tb_esn_acl.dut.u_vmap.eth_entry_q[entry].count};
@@ -324,6 +390,7 @@ module esn_fault_inject;
   endfunction
 
   function automatic bit vmap_zero(input int unsigned table_id, input int unsigned entry);
+    /* verilator no_inline_task */
     if (table_id == 27) return tb_esn_acl.dut.u_vmap.eth_entry_q[entry] == '0;
     return tb_esn_acl.dut.u_vmap.proto_entry_q[entry] == '0;
   endfunction
@@ -331,6 +398,7 @@ module esn_fault_inject;
 
   // A whole stash entry, group and parity included.
   function automatic bit stash_zero(input int unsigned engine, input int unsigned entry);
+    /* verilator no_inline_task */
     if (engine == 0) return tb_esn_acl.dut.g_engine[0].u_pfx.stash_q[entry] == '0;
     return tb_esn_acl.dut.g_engine[1].u_pfx.stash_q[entry] == '0;
   endfunction

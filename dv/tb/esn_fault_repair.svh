@@ -7,6 +7,7 @@
 localparam int unsigned RepTileW = 256;
 
 function automatic bit rep_faults_off();
+  /* verilator no_inline_task */
   return fault.off;
 endfunction
 
@@ -15,6 +16,7 @@ endfunction
 // one macro wide.
 task automatic rep_flip_stride(input int unsigned table_id, input int unsigned row,
                                input int unsigned column);
+  /* verilator no_inline_task */
   int unsigned bank;
   int unsigned index;
   bank  = row / BankRows;
@@ -46,6 +48,7 @@ endtask
 // two in the low ones, so a high row spans three macros and a low row two.
 task automatic rep_flip_range(input int unsigned table_id, input int unsigned row,
                               input int unsigned bit_index);
+  /* verilator no_inline_task */
   int unsigned tile;
   int unsigned offset;
   tile   = bit_index / RepTileW;
@@ -75,6 +78,7 @@ endtask
 
 // One rule-table entry: a 58-bit word in a 256x64 macro.
 task automatic rep_flip_rule_entry(input int unsigned rule, input int unsigned bit_index);
+  /* verilator no_inline_task */
   @(negedge clk);
   if (rep_faults_off()) return;
   dut.u_update.u_rtab.g_piece[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x64.u_macro
@@ -84,6 +88,7 @@ endtask
 // One label-table entry: a 28-bit word over four 512x8 macros.
 task automatic rep_flip_label_entry(input int unsigned engine, input int unsigned label,
                                     input int unsigned bit_index);
+  /* verilator no_inline_task */
   @(negedge clk);
   if (rep_faults_off()) return;
   case ({engine[0], 2'(bit_index / 8)})
@@ -108,6 +113,7 @@ endtask
 
 // One action-store entry: 32 action bits and parity in a 256x34 macro.
 task automatic rep_flip_action(input int unsigned column, input int unsigned bit_index);
+  /* verilator no_inline_task */
   @(negedge clk);
   if (rep_faults_off()) return;
   dut.u_action.g_piece[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
@@ -116,14 +122,15 @@ endtask
 
 // One bit of the rule index in a column's metadata entry, in flops.
 task automatic rep_flip_meta_rule(input int unsigned column, input int unsigned bit_index);
-  @(negedge clk);
+  /* verilator no_inline_task */
+  fault.flip_meta_rule(column, bit_index);
   if (rep_faults_off()) return;
-  dut.u_resolve.meta_q[column].rule[bit_index] ^= 1'b1;
   model.meta_bad[column] = 1;
 endtask
 
 // The value-map entry that holds a value, or -1.
 function automatic int rep_vmap_entry(input int unsigned table_id, input int unsigned value);
+  /* verilator no_inline_task */
   if (table_id == 27) begin
     for (int i = 0; i < NumEthEntries; i++)
       if (dut.u_vmap.eth_entry_q[i].valid && dut.u_vmap.eth_entry_q[i].value == 16'(value)) return i;
@@ -137,46 +144,55 @@ endfunction
 
 function automatic logic [AddrW-1:0] rep_stash_prefix(input int unsigned engine,
                                                       input int unsigned entry);
+  /* verilator no_inline_task */
   if (engine == 0) return dut.g_engine[0].u_pfx.stash_q[entry].prefix;
   return dut.g_engine[1].u_pfx.stash_q[entry].prefix;
 endfunction
 
 `else
 task automatic rep_flip_meta_rule(input int unsigned column, input int unsigned bit_index);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
 endtask
 
 function automatic logic [AddrW-1:0] rep_stash_prefix(input int unsigned engine,
                                                       input int unsigned entry);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
   return '0;
 endfunction
 
 function automatic int rep_vmap_entry(input int unsigned table_id, input int unsigned value);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
   return -1;
 endfunction
 
 task automatic rep_flip_stride(input int unsigned table_id, input int unsigned row,
                                input int unsigned column);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
 endtask
 
 task automatic rep_flip_range(input int unsigned table_id, input int unsigned row,
                               input int unsigned bit_index);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
 endtask
 
 task automatic rep_flip_rule_entry(input int unsigned rule, input int unsigned bit_index);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
 endtask
 
 task automatic rep_flip_label_entry(input int unsigned engine, input int unsigned label,
                                     input int unsigned bit_index);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
 endtask
 
 task automatic rep_flip_action(input int unsigned column, input int unsigned bit_index);
+  /* verilator no_inline_task */
   $fatal(1, "repair fault injection is built for the reduced build only");
 endtask
 `endif

@@ -11,6 +11,9 @@ module esn_key_source
   output esn_key_t           key
 );
 
+  // Tasks are called out of line and use the module state.
+  // verilator lint_off IMPURE
+
   int unsigned gap_percent;  // chance of an idle cycle before each key
   bit          abort;  // drops every queued key, used around resets
   longint unsigned cycle;
@@ -61,6 +64,7 @@ module esn_key_source
   // Returns once the key is queued behind at most one other, which keeps
   // the stream gap-free. Taken is low when the key was dropped by abort.
   task automatic send(input esn_key_t value, input logic [TagW-1:0] tag, output bit taken);
+    /* verilator no_inline_task */
     taken = 0;
     if (abort) return;
     queued_key.push_back(value);
@@ -70,10 +74,12 @@ module esn_key_source
   endtask
 
   function automatic int unsigned pending();
+    /* verilator no_inline_task */
     return queued_key.size() + (key_valid ? 1 : 0);
   endfunction
 
   function automatic void clear_log();
+    /* verilator no_inline_task */
     accept_cycle.delete();
   endfunction
 

@@ -7,6 +7,9 @@ module esn_result_sink (
   output logic res_ready
 );
 
+  // Tasks are called out of line and use the module state.
+  // verilator lint_off IMPURE
+
   int unsigned ready_percent;  // chance of res_ready high in a cycle
   int unsigned stall_cycles;
 
@@ -18,7 +21,7 @@ module esn_result_sink (
 
   always @(posedge clk) begin
     if (stall_cycles > 0) begin
-      stall_cycles <= stall_cycles - 1;
+      stall_cycles = stall_cycles - 1;
       res_ready <= 1'b0;
     end else begin
       res_ready <= ($urandom_range(99, 0) < ready_percent);
@@ -27,6 +30,7 @@ module esn_result_sink (
 
   // LONG STALL
   task automatic stall(input int unsigned cycles);
+    /* verilator no_inline_task */
     stall_cycles = cycles;
     wait (stall_cycles == 0);
   endtask

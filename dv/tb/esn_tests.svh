@@ -28,6 +28,7 @@ function automatic esn_spec_t ipv6_spec(logic [AddrW-1:0] sip, int unsigned sip_
 endfunction
 
 function automatic esn_key_t ipv4_key(logic [31:0] sip, logic [31:0] dip);
+  /* verilator no_inline_task */
   esn_key_t k;
   k = gen.random_key();
   k.key_type = 1'b0;
@@ -38,6 +39,7 @@ function automatic esn_key_t ipv4_key(logic [31:0] sip, logic [31:0] dip);
 endfunction
 
 function automatic esn_key_t ipv6_key(logic [AddrW-1:0] sip, logic [AddrW-1:0] dip);
+  /* verilator no_inline_task */
   esn_key_t k;
   k = gen.random_key();
   k.key_type = 1'b1;
@@ -48,14 +50,17 @@ function automatic esn_key_t ipv6_key(logic [AddrW-1:0] sip, logic [AddrW-1:0] d
 endfunction
 
 task automatic run_cycles(input int unsigned n);
+  /* verilator no_inline_task */
   repeat (n) @(posedge clk);
 endtask
 
 function automatic void require(input bit condition, input string what);
+  /* verilator no_inline_task */
   if (!condition) fail(what);
 endfunction
 
 function automatic int unsigned plusarg_or(input string name, input int unsigned value);
+  /* verilator no_inline_task */
   int unsigned given;
   if ($value$plusargs({name, "=%d"}, given)) return given;
   return value;
@@ -63,6 +68,7 @@ endfunction
 
 // Distinct random rule indices below NumRules.
 function automatic void random_indices(input int unsigned count, output int unsigned indices[$]);
+  /* verilator no_inline_task */
   bit used[NumRules];
   int unsigned index;
   indices.delete();
@@ -80,6 +86,7 @@ endfunction
 // Start-up, then count rules of the generator's shape at random indices
 // and priorities.
 task automatic start_openflow(input int unsigned count, output int unsigned indices[$]);
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
 
@@ -99,6 +106,7 @@ endtask
 // REFERENCE MODEL ON ITS OWN
 // Expected values here are worked out by hand from the interface rules.
 task automatic test_ref_model();
+  /* verilator no_inline_task */
   esn_spec_t   s;
   esn_key_t    k;
   esn_cmd_t    c;
@@ -375,6 +383,7 @@ endtask
 
 // SMOKE
 task automatic test_smoke();
+  /* verilator no_inline_task */
   esn_spec_t       specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned     indices[$];
@@ -439,6 +448,7 @@ endtask
 
 // RANDOM
 task automatic test_random();
+  /* verilator no_inline_task */
   int unsigned indices[$];
 
   start_openflow(plusarg_or("rules", NumRules / 2), indices);
@@ -455,6 +465,7 @@ endtask
 // Nested DIP chains, one rule per length, next to a crowded SIP group of
 // many /24 prefixes that crowds the buckets of one group.
 task automatic test_adversarial();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
@@ -509,6 +520,7 @@ endtask
 
 // UPDATES UNDER TRAFFIC
 task automatic test_updates();
+  /* verilator no_inline_task */
   int unsigned      indices[$];
   int unsigned      rule;
   int unsigned      kind;
@@ -546,6 +558,7 @@ endtask
 
 // NESTED PREFIXES
 task automatic test_nested_prefix();
+  /* verilator no_inline_task */
   esn_spec_t   s;
   logic [31:0] dips[$];
 
@@ -583,6 +596,7 @@ endtask
 
 // PORT RANGES
 task automatic test_port_ranges();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
@@ -652,6 +666,7 @@ endtask
 
 // PREFIX EDGES
 task automatic test_prefix_edges();
+  /* verilator no_inline_task */
   logic [AddrW-1:0] address6;
   logic [AddrW-1:0] low6;
   logic [31:0]      address4;
@@ -715,6 +730,7 @@ endtask
 
 // ZERO ADDRESS
 task automatic test_zero_address();
+  /* verilator no_inline_task */
   logic [31:0] sips[$];
 
   start_up();
@@ -748,6 +764,7 @@ endtask
 
 // MODIFY THE HOT RULE
 task automatic test_modify_hot();
+  /* verilator no_inline_task */
   esn_spec_t s;
   esn_cmd_t  c;
   int unsigned hot;
@@ -790,6 +807,7 @@ endtask
 
 // DELETE THE HOT RULE
 task automatic test_delete_hot();
+  /* verilator no_inline_task */
   int unsigned hot;
 
   start_up();
@@ -827,6 +845,7 @@ endtask
 
 // COUNTERS UNDER LOAD
 task automatic test_counters_hot();
+  /* verilator no_inline_task */
   int unsigned hot;
 
   start_up();
@@ -856,6 +875,7 @@ endtask
 
 // REJECTED COMMANDS
 task automatic reject(input esn_cmd_t c, input esn_status_e want);
+  /* verilator no_inline_task */
   esn_status_e code;
   run_cmd(c, code);
   if (code != want)
@@ -863,6 +883,7 @@ task automatic reject(input esn_cmd_t c, input esn_status_e want);
 endtask
 
 task automatic test_rejects();
+  /* verilator no_inline_task */
   esn_spec_t   s;
   esn_spec_t   base;
   esn_cmd_t    c;
@@ -1003,6 +1024,7 @@ endtask
 
 // COMMAND QUEUE FULL
 task automatic test_queue_full();
+  /* verilator no_inline_task */
   logic [31:0] status;
   logic [31:0] irq_status;
   int unsigned pushed;
@@ -1060,6 +1082,7 @@ endtask
 
 // RESET UNDER TRAFFIC
 task automatic test_reset_traffic();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
@@ -1144,6 +1167,7 @@ endtask
 
 // THROUGHPUT
 task automatic test_throughput();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
@@ -1225,6 +1249,7 @@ typedef struct {
 } duration_t;
 
 task automatic timed_cmd(input esn_cmd_t c, inout duration_t stats);
+  /* verilator no_inline_task */
   esn_status_e code;
   run_cmd(c, code);
   if (code != StOk) return;
@@ -1234,6 +1259,7 @@ task automatic timed_cmd(input esn_cmd_t c, inout duration_t stats);
 endtask
 
 function automatic void print_durations(input string what, input duration_t stats);
+  /* verilator no_inline_task */
   if (stats.count == 0) $display("insert_time: %s none completed", what);
   else $display("insert_time: %s %0d, worst %0d, mean %0d cycles push to status", what,
                 stats.count, stats.worst, stats.total / stats.count);
@@ -1244,6 +1270,7 @@ endfunction
 // changed place, or neighbour columns shifted. The limit applies to every
 // update with a free column in place, prefix moves included.
 task automatic test_insert_time();
+  /* verilator no_inline_task */
   duration_t   in_place;
   duration_t   prefix_moved;
   duration_t   shifted;
@@ -1309,6 +1336,7 @@ endtask
 // is logged. A bit flipped in a column holding a rule stays: every later
 // key that reads the row is flagged, and the entry comes back after a pop.
 task automatic test_parity_flip();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   int unsigned      indices[$];
   int unsigned      held[$];

@@ -7,6 +7,7 @@
 // entry of that bucket back into it, which frees a stash entry for the other
 // crowd.
 task automatic test_stash_full();
+  /* verilator no_inline_task */
   logic [AddrW-1:0] taken[$];
   logic [AddrW-1:0] crowd_x[$];
   logic [AddrW-1:0] crowd_y[$];
@@ -108,6 +109,7 @@ endtask
 // Partial masks of policy, in_port and PCP, an IPv6 SIP /128 and an IPv6 DIP
 // /64, each the best rule for its own keys.
 task automatic test_field_forms();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];

@@ -50,6 +50,7 @@ endfunction
 function automatic logic [AddrW-1:0] cuckoo_find(input bit ipv6, input int unsigned length,
                                                  input int bucket0, input int bucket1,
                                                  input logic [AddrW-1:0] taken[$]);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] value;
   bit               clash;
   /* verilator unroll_disable */
@@ -142,6 +143,7 @@ for (genvar engine = 0; engine < NumEngines; engine++) begin : g_cuckoo_engine
 end
 
 task automatic cuckoo_snap();
+  /* verilator no_inline_task */
   cuckoo_snap_on = 1;
   @(negedge clk);
   /* verilator unroll_disable */
@@ -157,6 +159,7 @@ endtask
 task automatic cuckoo_flip_slot(input int unsigned engine, input int unsigned table_index,
                                 input int unsigned bucket, input int unsigned slot,
                                 input int unsigned slot_bit);
+  /* verilator no_inline_task */
   cuckoo_flip_engine = engine;
   cuckoo_flip_table = table_index;
   cuckoo_flip_bucket = bucket;
@@ -167,27 +170,18 @@ task automatic cuckoo_flip_slot(input int unsigned engine, input int unsigned ta
   cuckoo_flip_on = 0;
 endtask
 
-// Same bit numbering for a stash entry. The stash is flops compared in
-// stage 2, so the flip is made on the falling edge.
+// Same bit numbering for a stash entry.
 task automatic cuckoo_flip_stash(input int unsigned engine, input int unsigned entry,
                                  input int unsigned entry_bit);
-  @(negedge clk);
-  if (cuckoo_fault_off) return;
-  if (engine == 0) begin
-    if (entry_bit == 0) dut.g_engine[0].u_pfx.stash_q[entry].parity ^= 1'b1;
-    else if (entry_bit <= LabelW) dut.g_engine[0].u_pfx.stash_q[entry].label[entry_bit-1] ^= 1'b1;
-    else dut.g_engine[0].u_pfx.stash_q[entry].prefix[entry_bit-LabelW-1] ^= 1'b1;
-  end else begin
-    if (entry_bit == 0) dut.g_engine[1].u_pfx.stash_q[entry].parity ^= 1'b1;
-    else if (entry_bit <= LabelW) dut.g_engine[1].u_pfx.stash_q[entry].label[entry_bit-1] ^= 1'b1;
-    else dut.g_engine[1].u_pfx.stash_q[entry].prefix[entry_bit-LabelW-1] ^= 1'b1;
-  end
+  /* verilator no_inline_task */
+  fault.flip_stash_entry(engine, entry, entry_bit);
 endtask
 
 function automatic logic [CuckooSlotW-1:0] cuckoo_slot(input int unsigned engine,
                                                        input int unsigned table_index,
                                                        input int unsigned bucket,
                                                        input int unsigned slot);
+  /* verilator no_inline_task */
   return cuckoo_bucket[engine][table_index][bucket][slot*CuckooSlotW+:CuckooSlotW];
 endfunction
 
@@ -214,24 +208,29 @@ endfunction
 
 function automatic logic [CuckooSlotW-1:0] stash_slot(input int unsigned engine,
                                                       input int unsigned entry);
+  /* verilator no_inline_task */
   return cuckoo_stash[engine][entry][CuckooSlotW-1:0];
 endfunction
 
 function automatic bit stash_good(input int unsigned engine, input int unsigned entry);
+  /* verilator no_inline_task */
   return !(^cuckoo_stash[engine][entry]);
 endfunction
 
 function automatic int unsigned stash_group(input int unsigned engine, input int unsigned entry);
+  /* verilator no_inline_task */
   return int'(cuckoo_stash[engine][entry][CuckooStashW-1-:GroupW]);
 endfunction
 
 function automatic bit stash_free(input int unsigned engine, input int unsigned entry);
+  /* verilator no_inline_task */
   return slot_label(stash_slot(engine, entry)) == 0 && stash_good(engine, entry);
 endfunction
 
 function automatic int unsigned bucket_free_slots(input int unsigned engine,
                                                   input int unsigned table_index,
                                                   input int unsigned bucket);
+  /* verilator no_inline_task */
   int unsigned n;
   n = 0;
   /* verilator unroll_disable */
@@ -240,6 +239,7 @@ function automatic int unsigned bucket_free_slots(input int unsigned engine,
 endfunction
 
 function automatic int unsigned stash_free_entries(input int unsigned engine);
+  /* verilator no_inline_task */
   int unsigned n;
   n = 0;
   /* verilator unroll_disable */
@@ -267,6 +267,7 @@ endfunction
 // Labelled entries holding a value, from the last image.
 function automatic void cuckoo_where(input int unsigned engine, input logic [AddrW-1:0] value,
                                     output cuckoo_place_t places[$]);
+  /* verilator no_inline_task */
   logic [CuckooSlotW-1:0] slot;
   places.delete();
   for (int index = 0; index < CuckooTables * NumBuckets * SlotsPerBucket; index++) begin
@@ -293,6 +294,7 @@ endfunction
 // found in the last image, or -1.
 function automatic int cuckoo_group_of(input int unsigned engine, input bit ipv6,
                                        input int unsigned length);
+  /* verilator no_inline_task */
   bit               family;
   int unsigned      held_length;
   logic [AddrW-1:0] value;
@@ -311,6 +313,7 @@ endfunction
 function automatic bit cuckoo_prefix_held(input int unsigned engine, input bit ipv6,
                                           input int unsigned length,
                                           input logic [AddrW-1:0] value);
+  /* verilator no_inline_task */
   bit               family;
   int unsigned      held_length;
   logic [AddrW-1:0] held;
@@ -348,6 +351,7 @@ function automatic int unsigned cuckoo_place_rule(input int unsigned engine, inp
                                                   input int unsigned length,
                                                   input logic [AddrW-1:0] value,
                                                   output string why, output int unsigned lands);
+  /* verilator no_inline_task */
   int                     group;
   int unsigned            level_table[$];
   int unsigned            level_bucket[$];
@@ -445,6 +449,7 @@ cuckoo_damage_t cuckoo_damaged[$];
 function automatic bit cuckoo_is_damaged(input int unsigned engine, input bit in_stash,
                                          input int unsigned table_index, input int unsigned bucket,
                                          input int unsigned slot);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (cuckoo_damaged[i])
     if (cuckoo_damaged[i].engine == engine && cuckoo_damaged[i].place.in_stash == in_stash &&
@@ -460,6 +465,7 @@ endfunction
 // stored, and nothing else is. A damaged entry must still hold exactly the
 // bits it was left with.
 function automatic void cuckoo_check_tables(input string what);
+  /* verilator no_inline_task */
   logic [CuckooSlotW-1:0] slot;
   logic [AddrW-1:0]       stored[NumEngines][$];
   int unsigned            label_uses[NumEngines][NumLabels];
@@ -559,6 +565,7 @@ function automatic int unsigned cuckoo_moves_between(input string earlier[int], 
 endfunction
 
 function automatic void cuckoo_label_places(input int unsigned engine, output string places[int]);
+  /* verilator no_inline_task */
   logic [CuckooSlotW-1:0] slot;
   places.delete();
   for (int index = 0; index < CuckooTables * NumBuckets * SlotsPerBucket; index++) begin
@@ -598,6 +605,7 @@ esn_status_e cuckoo_reply_code;
 int unsigned cuckoo_reply_moved;
 
 task automatic cuckoo_cmd(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
+  /* verilator no_inline_task */
   cuckoo_request = c;
   cuckoo_request_valid = 1;
   while (cuckoo_request_valid) @(posedge clk);
@@ -606,6 +614,7 @@ task automatic cuckoo_cmd(input esn_cmd_t c, output esn_status_e code, output in
 endtask
 
 task automatic cuckoo_server();
+  /* verilator no_inline_task */
   forever begin
     while (!cuckoo_request_valid) @(posedge clk);
     cuckoo_execute(cuckoo_request, cuckoo_reply_code, cuckoo_reply_moved);
@@ -617,6 +626,7 @@ endtask
 initial cuckoo_server();
 
 task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, output int unsigned moved);
+  /* verilator no_inline_task */
   ref_codes_t       allowed;
   bit               ipv6;
   int unsigned      length;
@@ -693,6 +703,7 @@ task automatic cuckoo_execute(input esn_cmd_t c, output esn_status_e code, outpu
 endtask
 
 function automatic void cuckoo_summary(input string test);
+  /* verilator no_inline_task */
   $display("%s: %0d commands moved %0d entries, longest %0d; placement required %0d times, STASH_FULL required %0d times",
            test, cuckoo_moved_commands, cuckoo_moved_total, cuckoo_longest_path,
            cuckoo_placed_checked, cuckoo_refused);
@@ -730,6 +741,7 @@ int unsigned      cuckoo_next_rule;
 int unsigned      cuckoo_next_prio;
 
 function automatic void distinct_buckets(output int unsigned picks[$]);
+  /* verilator no_inline_task */
   int unsigned b;
   bit          seen;
   picks.delete();
@@ -744,6 +756,7 @@ endfunction
 
 function automatic cuckoo_set_t cuckoo_new_set(input int unsigned engine, input bit ipv6,
                                                input int unsigned length);
+  /* verilator no_inline_task */
   cuckoo_set_t set;
   int unsigned picks[$];
   set.engine = engine;
@@ -772,6 +785,7 @@ function automatic void kind_buckets(input cuckoo_set_t set, input byte kind, ou
 endfunction
 
 function automatic cuckoo_prefix_t cuckoo_fresh(input cuckoo_set_t set, input byte kind);
+  /* verilator no_inline_task */
   cuckoo_prefix_t p;
   int             bucket0;
   int             bucket1;
@@ -795,6 +809,7 @@ endfunction
 // Each command takes a priority below every earlier one, so the rule is
 // appended after the others and no neighbour column has to shift.
 function automatic logic [PrioW-1:0] next_prio();
+  /* verilator no_inline_task */
   cuckoo_next_prio = (cuckoo_next_prio > 2) ? cuckoo_next_prio - 1 : 60000;
   return PrioW'(cuckoo_next_prio);
 endfunction
@@ -802,6 +817,7 @@ endfunction
 // Inserts a fresh prefix of one kind; the placement rule decides the code.
 task automatic cuckoo_add(input cuckoo_set_t set, input byte kind, output esn_status_e code,
                           output int unsigned moved);
+  /* verilator no_inline_task */
   cuckoo_prefix_t p;
   p = cuckoo_fresh(set, kind);
   cuckoo_cmd(make_cmd(OpInsert, p.rule, next_prio(), action_of(p.rule), prefix_spec(p)), code, moved);
@@ -809,6 +825,7 @@ task automatic cuckoo_add(input cuckoo_set_t set, input byte kind, output esn_st
 endtask
 
 task automatic cuckoo_delete(input int unsigned index);
+  /* verilator no_inline_task */
   esn_status_e code;
   int unsigned moved;
   cuckoo_cmd(make_cmd(OpDelete, cuckoo_live[index].rule, 0, 0, any_spec()), code, moved);
@@ -817,6 +834,7 @@ task automatic cuckoo_delete(input int unsigned index);
 endtask
 
 function automatic int cuckoo_live_index(input int unsigned engine, input logic [AddrW-1:0] value);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (cuckoo_live[i]) if (cuckoo_live[i].engine == engine && cuckoo_live[i].value == value) return i;
   return -1;
@@ -826,6 +844,7 @@ endfunction
 function automatic void cuckoo_in_bucket(input cuckoo_set_t set, input int unsigned table_sel,
                                          input int unsigned bucket, input byte kind,
                                          output int unsigned found[$]);
+  /* verilator no_inline_task */
   cuckoo_place_t places[$];
   found.delete();
   /* verilator unroll_disable */
@@ -840,10 +859,12 @@ function automatic void cuckoo_in_bucket(input cuckoo_set_t set, input int unsig
 endfunction
 
 function automatic int cuckoo_set_group(input cuckoo_set_t set);
+  /* verilator no_inline_task */
   return cuckoo_group_of(set.engine, set.ipv6, set.length);
 endfunction
 
 function automatic int unsigned shared_free(input cuckoo_set_t set);
+  /* verilator no_inline_task */
   int group;
   group = cuckoo_set_group(set);
   if (group < 0) return 2 * SlotsPerBucket;
@@ -853,6 +874,7 @@ endfunction
 
 // Fills the stash with Z prefixes until one is refused.
 task automatic cuckoo_fill_stash(input cuckoo_set_t set);
+  /* verilator no_inline_task */
   esn_status_e code;
   int unsigned moved;
   /* verilator unroll_disable */
@@ -869,6 +891,7 @@ endtask
 
 // KEYS
 function automatic esn_key_t cuckoo_key(input cuckoo_prefix_t p);
+  /* verilator no_inline_task */
   esn_key_t k;
   k = gen.key_for_spec(prefix_spec(p));
   k.ethertype = p.ipv6 ? 16'h86DD : 16'h0800;
@@ -876,12 +899,14 @@ function automatic esn_key_t cuckoo_key(input cuckoo_prefix_t p);
 endfunction
 
 function automatic esn_key_t random_ipv4_key();
+  /* verilator no_inline_task */
   return ipv4_key($urandom, $urandom);
 endfunction
 
 // A key of the other family whose address has the prefix key's bits 31:0,
 // so that it reads the same buckets of an IPv4 group.
 function automatic esn_key_t cuckoo_other_key(input cuckoo_prefix_t p);
+  /* verilator no_inline_task */
   esn_key_t         k;
   logic [AddrW-1:0] sip;
   logic [AddrW-1:0] dip;
@@ -897,6 +922,7 @@ endfunction
 // Keys on every live prefix, keys of the other family on the same buckets
 // and keys on random addresses of both families.
 function automatic void cuckoo_key_list(input int unsigned per_prefix, input int unsigned random_keys);
+  /* verilator no_inline_task */
   esn_key_t k;
   key_list.delete();
   /* verilator unroll_disable */
@@ -955,6 +981,7 @@ localparam int unsigned ReadsNo = 0;
 localparam int unsigned ReadsYes = 1;
 
 function automatic int unsigned cuckoo_reads_bad(input esn_key_t k);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] address;
   if (cuckoo_bad_stash) return ReadsYes;
   /* verilator unroll_disable */
@@ -968,6 +995,7 @@ function automatic int unsigned cuckoo_reads_bad(input esn_key_t k);
 endfunction
 
 task automatic cuckoo_watch();
+  /* verilator no_inline_task */
   esn_key_t        k;
   longint unsigned accepted;
   int unsigned     reads;
@@ -1006,6 +1034,7 @@ endtask
 // as read bad from now on.
 task automatic cuckoo_damage_slot(input cuckoo_set_t set, input cuckoo_place_t place,
                                   input logic [AddrW-1:0] value, input bit label_to_zero);
+  /* verilator no_inline_task */
   int unsigned    slot_bit;
   cuckoo_damage_t damage;
   if (label_to_zero) begin
@@ -1037,6 +1066,7 @@ endtask
 // and no report of another one. Which bad slot of a bucket a key reports is
 // not specified, so a bucket report may name any slot of a damaged bucket.
 task automatic cuckoo_expect_logged();
+  /* verilator no_inline_task */
   logic [31:0] entries[$];
   logic [31:0] wanted;
   bit          known;
@@ -1077,6 +1107,7 @@ endtask
 
 // SETUP
 task automatic cuckoo_setup();
+  /* verilator no_inline_task */
   start_up();
   set_default_action({16'hDEF0, seed[15:0]});
   gen.new_palette(NumGroups);
@@ -1097,6 +1128,7 @@ endtask
 // only ones a path for a further A prefix can move.
 task automatic cuckoo_fill_shared(input cuckoo_set_t set, input int unsigned blockers,
                                   output int unsigned movable[$]);
+  /* verilator no_inline_task */
   esn_status_e code;
   int unsigned moved;
   int unsigned in_a0[$];
@@ -1133,6 +1165,7 @@ endtask
 // Priorities fall with every command, so no neighbour column shifts and the
 // time goes to the prefix engines.
 task automatic test_cuckoo_crowd();
+  /* verilator no_inline_task */
   cuckoo_set_t    sets[NumEngines];
   int unsigned    table0[NumEngines][$];
   int unsigned    table1[NumEngines][$];
@@ -1267,6 +1300,7 @@ endtask
 // entries that can move and offered every cycle, and each entry that moved
 // must have been hit by keys while the command ran.
 task automatic cuckoo_hot_phase(input int unsigned engine, input int unsigned ready);
+  /* verilator no_inline_task */
   cuckoo_set_t   set;
   esn_status_e   code;
   int unsigned   moved;
@@ -1355,6 +1389,7 @@ task automatic cuckoo_hot_phase(input int unsigned engine, input int unsigned re
 endtask
 
 task automatic test_cuckoo_hot();
+  /* verilator no_inline_task */
   cuckoo_setup();
   cuckoo_hot_phase(0, 100);
   cuckoo_hot_phase(1, 70);
@@ -1370,6 +1405,7 @@ endtask
 // with STASH_FULL and leave both buckets as they were. Keys that read the
 // bad buckets stay flagged and every other key stays exact.
 task automatic cuckoo_path_phase(input int unsigned engine);
+  /* verilator no_inline_task */
   cuckoo_set_t   set;
   int unsigned   movable[$];
   cuckoo_place_t places[$];
@@ -1435,6 +1471,7 @@ task automatic cuckoo_path_phase(input int unsigned engine);
 endtask
 
 task automatic test_cuckoo_path_parity();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   fork
     cuckoo_watch();
@@ -1457,6 +1494,7 @@ endtask
 // stashed A prefix back into the freed slot, never into the bad one, which
 // frees a stash entry for a new Z prefix.
 task automatic cuckoo_shared_by_a(input cuckoo_set_t set, output int stashed);
+  /* verilator no_inline_task */
   esn_status_e   code;
   int unsigned   moved;
   int unsigned   in_a0[$];
@@ -1486,6 +1524,7 @@ task automatic cuckoo_shared_by_a(input cuckoo_set_t set, output int stashed);
 endtask
 
 task automatic test_cuckoo_label_zero();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   cuckoo_set_t   set;
   int            stashed;
@@ -1582,6 +1621,7 @@ endtask
 // an A entry of the shared buckets must leave the bad stash entry where it
 // is, so every key stays flagged and the freed slot stays free.
 task automatic test_cuckoo_stash_skip();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   cuckoo_set_t    set;
   int             stashed;
@@ -1665,6 +1705,7 @@ always @(posedge clk) begin
 end
 
 task automatic cuckoo_sweep(input esn_key_t sweep[$], output logic [RuleW+ActionW+1:0] results[$]);
+  /* verilator no_inline_task */
   drain();
   cuckoo_record.delete();
   cuckoo_recording = 1;
@@ -1680,6 +1721,7 @@ task automatic cuckoo_sweep(input esn_key_t sweep[$], output logic [RuleW+Action
 endtask
 
 task automatic test_cuckoo_reject();
+  /* verilator no_inline_task */
   cuckoo_set_t              set;
   cuckoo_set_t              other;
   int unsigned              movable[$];
@@ -1786,6 +1828,7 @@ endtask
 // A timed command, filed by whether any entry changed place.
 task automatic cuckoo_timed_cmd(input esn_cmd_t c, inout duration_t plain, inout duration_t moving,
                                 output esn_status_e code);
+  /* verilator no_inline_task */
   int unsigned moved;
   cuckoo_cmd(c, code, moved);
   if (code != StOk) return;
@@ -1807,6 +1850,7 @@ endtask
 // are timed.
 task automatic cuckoo_timed_inserts(input int unsigned first_rule, input logic [PrioW-1:0] first_prio,
                                     inout duration_t plain, inout duration_t moving);
+  /* verilator no_inline_task */
   cuckoo_set_t      set;
   cuckoo_prefix_t   p;
   esn_status_e      code;
@@ -1857,6 +1901,7 @@ endtask
 // fill both buckets, after which the four in one of them can be deleted.
 function automatic void cuckoo_pick_buckets(input int unsigned count, inout int unsigned taken[$],
                                             output int unsigned picks[$]);
+  /* verilator no_inline_task */
   int unsigned b;
   bit          seen;
   picks.delete();
@@ -1873,6 +1918,7 @@ endfunction
 
 function automatic cuckoo_prefix_t cuckoo_fresh_on(input cuckoo_set_t set, input int unsigned bucket0,
                                                    input int unsigned bucket1);
+  /* verilator no_inline_task */
   cuckoo_prefix_t p;
   p.engine = set.engine;
   p.ipv6 = set.ipv6;
@@ -1889,6 +1935,7 @@ endfunction
 // in that table's bucket afterwards.
 task automatic cuckoo_add_on(input cuckoo_set_t set, input int unsigned bucket0,
                              input int unsigned bucket1, input int want_table);
+  /* verilator no_inline_task */
   cuckoo_prefix_t p;
   cuckoo_place_t  places[$];
   esn_status_e    code;
@@ -1908,6 +1955,7 @@ endtask
 // pair empty.
 task automatic cuckoo_fill_one(input cuckoo_set_t set, input int unsigned bucket0,
                                input int unsigned bucket1, input int unsigned keep_table);
+  /* verilator no_inline_task */
   int unsigned found[$];
   /* verilator unroll_disable */
   for (int i = 0; i < 2 * SlotsPerBucket; i++) cuckoo_add_on(set, bucket0, bucket1, -1);
@@ -1934,6 +1982,7 @@ endtask
 // been hit meanwhile.
 task automatic cuckoo_chain_phase(input int unsigned engine, input bit ipv6,
                                   input int unsigned length, input int unsigned moves);
+  /* verilator no_inline_task */
   cuckoo_set_t    set;
   int unsigned    taken0[$];
   int unsigned    taken1[$];
@@ -2029,6 +2078,7 @@ task automatic cuckoo_chain_phase(input int unsigned engine, input bit ipv6,
 endtask
 
 task automatic test_cuckoo_chain();
+  /* verilator no_inline_task */
   int unsigned moves;
   cuckoo_setup();
   sink.ready_percent = 100;
@@ -2054,6 +2104,7 @@ endtask
 // breadth-first search reads the four y and twelve z first, so it stops at
 // 16 reads with no path and the prefix goes to the stash.
 task automatic test_cuckoo_bound();
+  /* verilator no_inline_task */
   cuckoo_set_t    set;
   int unsigned    taken0[$];
   int unsigned    taken1[$];

@@ -27,6 +27,7 @@ bit         flt_stash_watched;  // every key reads the watched stash entry
 bit         flt_stash_bad;
 
 function automatic logic [8:0] flt_mac_row(input esn_key_t k, input int unsigned stride);
+  /* verilator no_inline_task */
   esn_spec_t  s;
   logic [8:0] value;
   logic [8:0] mask;
@@ -39,6 +40,7 @@ endfunction
 
 function automatic esn_key_t flt_with_mac_row(input esn_key_t k, input int unsigned stride,
                                               input int unsigned row);
+  /* verilator no_inline_task */
   logic [MacW-1:0] all;
   int unsigned     top;
   int unsigned     width;
@@ -52,6 +54,7 @@ endfunction
 
 // Label of the longest DIP prefix the key hits, 0 for none.
 function automatic int unsigned flt_dip_label(input esn_key_t k);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] address;
   int unsigned      best_length;
   int unsigned      label;
@@ -70,6 +73,7 @@ endfunction
 
 function automatic bit flt_reads_row(input esn_key_t k, input int unsigned table_id,
                                      input int unsigned row);
+  /* verilator no_inline_task */
   if (table_id >= 8 && table_id <= 18) return int'(flt_mac_row(k, table_id - 8)) == row;
   if (table_id == 2) return flt_dip_label(k) == row;
   return rep_reads_row(k, table_id, row);
@@ -78,6 +82,7 @@ endfunction
 // A key reads the bucket its address selects under the group's family and
 // length, whatever its own family; an IPv4 key carries zeros above bit 31.
 function automatic bit flt_reads_bucket(input esn_key_t k);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] address;
   if (flt_bucket_engine < 0) return 0;
   address = (flt_bucket_engine == 0) ? k.sip : k.dip;
@@ -88,6 +93,7 @@ endfunction
 
 // The key reads a watched entry that the model holds bad.
 function automatic bit flt_reads_bad(input esn_key_t k, output bit reads);
+  /* verilator no_inline_task */
   bit bad;
   reads = 0;
   bad = 0;
@@ -114,6 +120,7 @@ endfunction
 // when one is good.
 task automatic flt_check(input longint unsigned from, input longint unsigned upto,
                          input string what, input bit need_some = 1);
+  /* verilator no_inline_task */
   int unsigned flagged;
   int unsigned clean_readers;
   bit          reads;
@@ -146,6 +153,7 @@ task automatic flt_check(input longint unsigned from, input longint unsigned upt
 endtask
 
 task automatic flt_run(input int unsigned cycles, input string what);
+  /* verilator no_inline_task */
   longint unsigned from;
   from = cycle;
   run_cycles(cycles);
@@ -154,6 +162,7 @@ endtask
 
 // SETUP AND FLIPS
 task automatic flt_setup();
+  /* verilator no_inline_task */
   rep_setup();
   flt_rows.delete();
   flt_labels.delete();
@@ -167,6 +176,7 @@ endtask
 // One data bit of a stride or range row, in the model and in the table.
 task automatic flt_flip(input int unsigned table_id, input int unsigned row,
                         input int unsigned bit_index);
+  /* verilator no_inline_task */
   model.note_flip(table_id, row, bit_index);
   if (table_id <= 7) fault.inject_flip(table_id, row, bit_index);
   else if (table_id <= 18) fault.inject_mac(table_id, row, bit_index);
@@ -176,11 +186,13 @@ endtask
 
 task automatic flt_flip_parity(input int unsigned table_id, input int unsigned row,
                                input int unsigned part);
+  /* verilator no_inline_task */
   model.note_flip(table_id, row, -1, part);
   fault.inject_parity(table_id, row, part);
 endtask
 
 task automatic flt_keys(input int unsigned count, input int unsigned other_percent);
+  /* verilator no_inline_task */
   key_list.delete();
   for (int i = 0; i < count; i++) key_list.push_back(rep_key_for(other_percent));
 endtask
@@ -190,6 +202,7 @@ endtask
 // key is flagged and the entry does not come back after its pop.
 task automatic flt_repair_phase(input int unsigned table_id, input int unsigned row,
                                 input int unsigned part, input string what);
+  /* verilator no_inline_task */
   esn_status_e code;
   logic [31:0] wanted[$];
   require(model.part_bad(table_id, row, part), $sformatf("%s: the part is not bad", what));
@@ -211,6 +224,7 @@ endtask
 // A committed column of a part, and a bit of it that lies in the part.
 function automatic int unsigned flt_committed_bit(input int unsigned table_id,
                                                    input int unsigned part);
+  /* verilator no_inline_task */
   int unsigned columns[$];
   int unsigned width;
   int unsigned bit_index;
@@ -227,6 +241,7 @@ endfunction
 // stride here. A bit of a MAC rule's column flips in the row of one of its
 // slices.
 function automatic esn_spec_t flt_mac_spec();
+  /* verilator no_inline_task */
   esn_spec_t s;
   s = rep_spec(70);
   if (chance(50)) begin
@@ -240,6 +255,7 @@ function automatic esn_spec_t flt_mac_spec();
 endfunction
 
 task automatic test_repair_mac();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   int unsigned columns[$];
@@ -292,6 +308,7 @@ endtask
 // every label row. The /24's label row gets a flip in a column of one part.
 // Its readers are the keys whose longest DIP prefix is the /24.
 task automatic flt_find_dip_labels();
+  /* verilator no_inline_task */
   logic [AddrW-1:0] stored;
   logic [AddrW-1:0] mask;
   string            seen[string];
@@ -325,6 +342,7 @@ task automatic flt_find_dip_labels();
 endtask
 
 task automatic test_repair_dip_label();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   esn_spec_t   s;
   int unsigned indices[$];
@@ -390,6 +408,7 @@ endtask
 // Rules with destination port ranges. A high table part and a low table
 // part each get a flip in a committed column, in rows that the ranges touch.
 function automatic esn_spec_t flt_dport_spec();
+  /* verilator no_inline_task */
   esn_spec_t   s;
   int unsigned low;
   int unsigned high;
@@ -402,6 +421,7 @@ function automatic esn_spec_t flt_dport_spec();
 endfunction
 
 task automatic test_repair_dport();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   int unsigned high_row;
@@ -450,6 +470,7 @@ endtask
 // writes zeros with parity 0. Small stride 0 and dport high are used, and
 // the rules fill only block 1, so part 1 of the small stride is empty.
 task automatic test_repair_parity();
+  /* verilator no_inline_task */
   int unsigned     indices[$];
   int unsigned     small_row;
   int unsigned     empty_row;
@@ -516,6 +537,7 @@ endtask
 // healed; the part logged fifth stays flagged while its entry stays in the
 // log, and a repair then writes it.
 task automatic test_heal_fifth();
+  /* verilator no_inline_task */
   int unsigned     indices[$];
   int unsigned     rows[$];
   int unsigned     columns[$];
@@ -625,6 +647,7 @@ endtask
 // rule goes and are then zeroed, and every map entry is free at the end.
 function automatic bit flt_count_right(input int unsigned table_id, input int unsigned entry,
                                        input int unsigned wanted);
+  /* verilator no_inline_task */
   logic [RefCountW:0] count;
   logic [RefCountW:0] copy;
   fault.ref_counts(table_id, entry, count, copy);
@@ -633,6 +656,7 @@ function automatic bit flt_count_right(input int unsigned table_id, input int un
 endfunction
 
 task automatic test_ref_count();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   esn_spec_t   s;
   int unsigned indices[$];
@@ -729,6 +753,7 @@ endtask
 // An IPv6 key with the source and destination bits 31:0 of an IPv4 key, so
 // it reads the same buckets of IPv4 groups.
 function automatic esn_key_t flt_other_family(input esn_key_t k);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] sip;
   logic [AddrW-1:0] dip;
   sip = random_addr();
@@ -746,6 +771,7 @@ endfunction
 // which is read back from the memory. Bucket readers of both families are
 // judged.
 task automatic test_zero_released();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   logic [31:0]      address;
@@ -816,6 +842,7 @@ endtask
 
 // Nine /24 source prefixes on one bucket pair put one into the stash.
 task automatic zero_stash_phase();
+  /* verilator no_inline_task */
   logic [31:0]      found[int][$];
   logic [31:0]      address;
   logic [31:0]      crowd[$];

@@ -23,14 +23,17 @@ duration_t   full_evicted;
 
 function automatic bit outranks(input logic [PrioW-1:0] prio_a, input int unsigned rule_a,
                                 input logic [PrioW-1:0] prio_b, input int unsigned rule_b);
+  /* verilator no_inline_task */
   return prio_a > prio_b || (prio_a == prio_b && rule_a < rule_b);
 endfunction
 
 function automatic bit is_mac_rule(input int unsigned rule);
+  /* verilator no_inline_task */
   return spec_uses_mac(model.rules[rule].spec);
 endfunction
 
 function automatic int column_of(input int unsigned rule);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (full_columns[c]) if (full_columns[c].valid && full_columns[c].rule == rule) return c;
   return -1;
@@ -40,6 +43,7 @@ endfunction
 // priority, rules matching a MAC address only in the MAC blocks, and the
 // columns of each block in rank order.
 function automatic void check_columns();
+  /* verilator no_inline_task */
   int where[NumRules];
   int previous;
   /* verilator unroll_disable */
@@ -87,6 +91,7 @@ endfunction
 
 // Reads every column. No command may be queued or running.
 task automatic read_columns();
+  /* verilator no_inline_task */
   logic [31:0] value;
   int unsigned delay_before;
   ref_column_t seen[NumCols];
@@ -130,6 +135,7 @@ esn_place_model place_model;
 duration_t      full_by_shifts[$];  // updates by the number of shifts they ran
 
 task automatic passes_cmd(input esn_cmd_t c, output esn_status_e code, output logic [31:0] passes);
+  /* verilator no_inline_task */
   esn_sts_t        sts;
   logic [31:0]     info;
   logic [31:0]     seq_word;
@@ -174,6 +180,7 @@ endtask
 // The predictor works on a copy of the mirror, with each rule's MAC flag
 // from the model.
 function automatic void place_from_mirror();
+  /* verilator no_inline_task */
   if (place_model == null) place_model = new();
   /* verilator unroll_disable */
   foreach (full_columns[c])
@@ -182,26 +189,31 @@ function automatic void place_from_mirror();
 endfunction
 
 function automatic void place_to_mirror();
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (full_columns[c])
     full_columns[c] = '{place_model.map[c].valid, place_model.map[c].rule, place_model.map[c].prio};
 endfunction
 
 function automatic bit command_mac(input esn_cmd_t c);
+  /* verilator no_inline_task */
   return (c.opcode == OpMove) ? is_mac_rule(c.rule) : spec_uses_mac(c.spec);
 endfunction
 
 function automatic ref_place_t place_predict(input esn_cmd_t c);
+  /* verilator no_inline_task */
   place_from_mirror();
   return place_model.predict(c.rule, c.prio, command_mac(c));
 endfunction
 
 function automatic string spot_text(input ref_spot_t s);
+  /* verilator no_inline_task */
   return $sformatf("block %0d column %0d cost %0d %s", s.block, s.column, s.cost,
                    s.side > 0 ? "upper side" : s.side < 0 ? "lower side" : "in the gap");
 endfunction
 
 function automatic string placement_text(input ref_place_t p);
+  /* verilator no_inline_task */
   if (p.code != StOk) return $sformatf("status %0d, passes 0", p.code);
   if (!p.evict) return $sformatf("%s, passes %0d", spot_text(p.spot), p.passes);
   return $sformatf("rule %0d evicted from column %0d to %s, then %s, passes %0d", p.evicted_rule,
@@ -213,6 +225,7 @@ endfunction
 // the predicted map. Without exact, fewer passes than predicted also pass.
 task automatic place_step(input esn_cmd_t c, output ref_place_t p, output esn_status_e code,
                           input bit exact = 1);
+  /* verilator no_inline_task */
   logic [31:0] passes;
   logic [31:0] wanted;
   logic [31:0] value;
@@ -246,6 +259,7 @@ endtask
 
 // Reads every column and compares the map with the mirror's prediction.
 task automatic compare_columns(input string what);
+  /* verilator no_inline_task */
   column_t wanted[NumCols];
   wanted = full_columns;
   read_columns();
@@ -260,6 +274,7 @@ task automatic compare_columns(input string what);
 endtask
 
 function automatic void add_by_shifts(input int unsigned shifts);
+  /* verilator no_inline_task */
   duration_t stats;
   while (full_by_shifts.size() <= shifts) full_by_shifts.push_back('{0, 0, 0});
   stats = full_by_shifts[shifts];
@@ -275,6 +290,7 @@ endfunction
 // Gives the free columns of that gap, none when the rule needs moves.
 function automatic void gap_for(input int unsigned rule, input logic [PrioW-1:0] prio,
                                 input bit mac, output int unsigned gap[$]);
+  /* verilator no_inline_task */
   int unsigned order[$];
   int          last_above;
   int          first_below;
@@ -301,6 +317,7 @@ function automatic void gap_for(input int unsigned rule, input logic [PrioW-1:0]
 endfunction
 
 function automatic bit column_allowed(input int unsigned c, input bit mac);
+  /* verilator no_inline_task */
   return !mac || c < NumMacCols;
 endfunction
 
@@ -310,6 +327,7 @@ endfunction
 function automatic bit in_place_prio(input int unsigned rule, input bit mac,
                                      input bit taken[NumCols], output logic [PrioW-1:0] prio,
                                      output int unsigned gap[$]);
+  /* verilator no_inline_task */
   int unsigned frees[$];
   int          above;
   int          below;
@@ -347,6 +365,7 @@ endfunction
 // one, for which the placement rule finds no free column in place.
 function automatic bit moving_prio(input int unsigned rule, input bit mac,
                                    output logic [PrioW-1:0] prio);
+  /* verilator no_inline_task */
   int unsigned frees[$];
   ref_place_t  p;
   int          a;
@@ -374,6 +393,7 @@ endfunction
 // in one of the gap's columns and its old column must be free.
 task automatic confirm_in_place(input int unsigned rule, input logic [PrioW-1:0] prio,
                                 input int unsigned gap[$], input int old_column);
+  /* verilator no_inline_task */
   logic [31:0] value;
   int          found;
   found = -1;
@@ -397,6 +417,7 @@ task automatic confirm_in_place(input int unsigned rule, input logic [PrioW-1:0]
 endtask
 
 function automatic void add_duration(inout duration_t stats);
+  /* verilator no_inline_task */
   stats.count++;
   stats.total += last_duration;
   if (last_duration > stats.worst) stats.worst = last_duration;
@@ -404,12 +425,14 @@ endfunction
 
 function automatic void print_target(input string name, input duration_t stats,
                                      input int unsigned limit);
+  /* verilator no_inline_task */
   $display("TARGET %s count=%0d worst=%0d mean=%0d limit=%0d", name, stats.count, stats.worst,
            (stats.count > 0) ? stats.total / stats.count : 0, limit);
 endfunction
 
 // RULE PICKS
 function automatic bit listed(input int unsigned rule, input int unsigned rules[$]);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (rules[i]) if (rules[i] == rule) return 1;
   return 0;
@@ -417,6 +440,7 @@ endfunction
 
 // A rule index of a command not yet resolved.
 function automatic bit rule_in_flight(input int unsigned rule);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (cmd_pending[i]) if (cmd_pending[i].rule == rule) return 1;
   /* verilator unroll_disable */
@@ -425,6 +449,7 @@ function automatic bit rule_in_flight(input int unsigned rule);
 endfunction
 
 function automatic int unsigned unused_rule();
+  /* verilator no_inline_task */
   int unsigned free_rules[$];
   /* verilator unroll_disable */
   foreach (model.rules[r]) if (!model.rules[r].valid) free_rules.push_back(r);
@@ -434,6 +459,7 @@ endfunction
 
 // A committed rule without MAC match, in a column at or above from.
 function automatic int unsigned plain_rule_from(input int unsigned from);
+  /* verilator no_inline_task */
   int unsigned found[$];
   /* verilator unroll_disable */
   for (int c = from; c < NumCols; c++)
@@ -444,6 +470,7 @@ function automatic int unsigned plain_rule_from(input int unsigned from);
 endfunction
 
 function automatic esn_spec_t mac_spec();
+  /* verilator no_inline_task */
   esn_spec_t s;
   s = plain_spec();
   s.dmac_value = random_mac();
@@ -456,6 +483,7 @@ endfunction
 // gives every rejected index a new spec, until the table holds count rules.
 task automatic load_openflow(input int unsigned count, input logic [PrioW-1:0] prio_low,
                              input logic [PrioW-1:0] prio_high);
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   int unsigned      indices[$];
@@ -487,6 +515,7 @@ function automatic void print_resources(output int unsigned sip_groups,
                                         output int unsigned dip_groups,
                                         output int unsigned sip_labels,
                                         output int unsigned dip_labels);
+  /* verilator no_inline_task */
   int unsigned eth_count, proto_count;
   esn_spec_t   none;
   none = any_spec();
@@ -499,6 +528,7 @@ endfunction
 
 // THROUGHPUT
 task automatic measure_idle_throughput(input int unsigned cycles);
+  /* verilator no_inline_task */
   int unsigned ready_count;
   sink.ready_percent = 100;
   keys.gap_percent = 0;
@@ -520,6 +550,7 @@ endtask
 // at a free column in place where it needs one. key_ready is sampled from
 // the first push until the last status is read.
 task automatic measure_busy_throughput(input int unsigned rounds);
+  /* verilator no_inline_task */
   bit               ready_log[$];
   bit               sampling;
   bit               taken[NumCols];
@@ -615,6 +646,7 @@ endtask
 // UPDATE TIMES
 // One command at a time at full key load with results unheld.
 task automatic timed_in_place(input int unsigned count);
+  /* verilator no_inline_task */
   bit               taken[NumCols];
   int unsigned      rule;
   logic [PrioW-1:0] prio;
@@ -649,6 +681,7 @@ task automatic timed_in_place(input int unsigned count);
 endtask
 
 task automatic timed_moves(input int unsigned count);
+  /* verilator no_inline_task */
   int unsigned      rule;
   logic [PrioW-1:0] prio;
   esn_cmd_t         c;
@@ -688,6 +721,7 @@ endtask
 // A MAC rule while every MAC-block column is taken and some hold rules
 // without MAC match, so one of those must be evicted first.
 task automatic timed_evictions(input int unsigned count);
+  /* verilator no_inline_task */
   int unsigned      rule;
   logic [PrioW-1:0] prio;
   int unsigned      gap[$];
@@ -724,6 +758,7 @@ endtask
 // Commands of every kind queued back to back. Priorities aim at free
 // columns of the last mirror, so most commands find their column close by.
 task automatic random_commands(input int unsigned count);
+  /* verilator no_inline_task */
   bit               taken[NumCols];
   int unsigned      rule;
   int unsigned      kind;
@@ -772,6 +807,7 @@ endtask
 // load with results unheld the busy throughput and the update times, and
 // last random commands under random result backpressure.
 task automatic test_full_openflow();
+  /* verilator no_inline_task */
   int unsigned      sip_groups, dip_groups, sip_labels, dip_labels;
   int unsigned      rule;
   int unsigned      frees;
@@ -862,6 +898,7 @@ endtask
 // STASH_FULL, the table filled with rules that reuse those prefixes, MAC
 // rules that must evict rules from full MAC blocks, and RULES_FULL.
 task automatic test_full_adversarial();
+  /* verilator no_inline_task */
   int unsigned      lengths[$];
   logic [31:0]      chains[2][$];
   esn_spec_t        specs[$];

@@ -4,6 +4,7 @@
 // persistent error shows up in every round that follows its report.
 task automatic log_rounds(input int unsigned rounds, input int unsigned gap,
                           output logic [31:0] distinct[$]);
+  /* verilator no_inline_task */
   logic [31:0] entries[$];
   logic [31:0] all[$];
   /* verilator unroll_disable */
@@ -23,6 +24,7 @@ endtask
 // beside it, both must still be logged, or the one not logged must be
 // counted in ERR_OVERFLOW.
 task automatic test_log_same_row();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   localparam int unsigned Rounds = 4;
   localparam int unsigned Gap = 700;  // more than one scrub pass of 512 idle slots
@@ -95,6 +97,7 @@ endtask
 // part 1 fault must still be logged, or the report not logged must be
 // counted in ERR_OVERFLOW.
 task automatic test_log_same_row_parts();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
 `ifdef ESN_BUILD_SMALL
   localparam int unsigned Rounds = 4;

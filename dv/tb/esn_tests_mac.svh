@@ -22,11 +22,13 @@ endfunction
 
 // Rule i of the fill has this priority, so the fill runs without shifts.
 function automatic logic [PrioW-1:0] fill_prio(int unsigned rule);
+  /* verilator no_inline_task */
   return 16'(5000 - 4 * rule);
 endfunction
 
 // The whole map is read after each step and must agree with the model's map.
 task automatic mac_step(input esn_cmd_t c, input esn_status_e want, inout duration_t stats);
+  /* verilator no_inline_task */
   esn_status_e code;
   run_cmd(c, code);
   if (code != want) fail($sformatf("status %0d, wanted %0d for %s", code, want, cmd_text(c)));
@@ -39,6 +41,7 @@ task automatic mac_step(input esn_cmd_t c, input esn_status_e want, inout durati
 endtask
 
 task automatic test_mac_evict();
+  /* verilator no_inline_task */
   int unsigned first_mac;  // first rule of the fill that lands in a MAC block
   int unsigned freed[$];
   esn_cmd_t    c;

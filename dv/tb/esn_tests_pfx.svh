@@ -4,6 +4,7 @@
 // prefix, or -1.
 `ifdef ESN_FAULT_INJECT
 task automatic pfx_source_label(input logic [31:0] address, output int label);
+  /* verilator no_inline_task */
   logic [AddrW-1:0] stored;
   stored = {96'b0, address};
   label = -1;
@@ -31,6 +32,7 @@ endtask
 // leaves no bad entry that only a reset clears, so the block must zero it,
 // and keys must come back without res_error.
 task automatic test_stash_free_flip();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   localparam int unsigned Rules = 4;
   localparam int unsigned Window = 2000;
@@ -102,6 +104,7 @@ endtask
 // that hold it, must restore the entry (interface document, Ways back to
 // good parity), after which the last rule can be deleted.
 task automatic test_release_window();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   esn_spec_t        specs[$];
   int unsigned      indices[$];
@@ -171,6 +174,7 @@ endtask
 // and parity), so the entry must stay and keep flagging its keys, and no
 // key of its prefix may lose its rule without res_error.
 task automatic test_cuckoo_move_flip();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   cuckoo_set_t      set;
   int unsigned      movable[$];
@@ -237,6 +241,7 @@ endtask
 // without a command that reads the entry. No key and no command runs here
 // after the flip, for six rounds of the 512 scrub rows.
 task automatic test_label_scrub();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   localparam int unsigned Rounds = 6;
   esn_spec_t        specs[$];

@@ -7,16 +7,19 @@
 // Rank r of the fill gets this priority, so a later rule can always be
 // put between two neighbours.
 function automatic logic [PrioW-1:0] place_prio(input int unsigned rank);
+  /* verilator no_inline_task */
   return PrioW'(60000 - (48000 / NumRules) * rank);
 endfunction
 
 function automatic int unsigned place_column(input int unsigned block, input int unsigned local_column);
+  /* verilator no_inline_task */
   return block * BlockCols + local_column;
 endfunction
 
 // A priority strictly between the rules of a column and the one below it.
 function automatic logic [PrioW-1:0] prio_between(input int unsigned upper_column,
                                                    input int unsigned lower_column);
+  /* verilator no_inline_task */
   int unsigned upper;
   int unsigned lower;
   require(full_columns[upper_column].valid && full_columns[lower_column].valid,
@@ -29,10 +32,12 @@ function automatic logic [PrioW-1:0] prio_between(input int unsigned upper_colum
 endfunction
 
 function automatic logic [PrioW-1:0] prio_below(input int unsigned column);
+  /* verilator no_inline_task */
   return prio_between(column, column + 1);
 endfunction
 
 function automatic esn_spec_t place_spec(input int unsigned rule, input bit mac);
+  /* verilator no_inline_task */
   return mac ? dmac_port_spec(rule) : port_spec(rule);
 endfunction
 
@@ -40,6 +45,7 @@ endfunction
 // what it is meant to.
 task automatic expect_spot(input esn_cmd_t c, input int block, input int side, input int cost,
                            input string what);
+  /* verilator no_inline_task */
   ref_place_t p;
   if (!full_columns_known) read_columns();
   p = place_predict(c);
@@ -50,6 +56,7 @@ task automatic expect_spot(input esn_cmd_t c, input int block, input int side, i
 endtask
 
 task automatic place_ok(input esn_cmd_t c, input string what, output ref_place_t p);
+  /* verilator no_inline_task */
   esn_status_e code;
   place_step(c, p, code);
   require(code == StOk, $sformatf("%s: status %0d", what, code));
@@ -58,12 +65,14 @@ endtask
 
 task automatic place_insert(input int unsigned rule, input logic [PrioW-1:0] prio, input bit mac,
                             input string what);
+  /* verilator no_inline_task */
   ref_place_t p;
   place_ok(make_cmd(OpInsert, rule, prio, action_of(rule), place_spec(rule, mac)), what, p);
 endtask
 
 // A delete posts 0 in STS_PASSES.
 task automatic place_delete(input int unsigned column);
+  /* verilator no_inline_task */
   esn_status_e code;
   logic [31:0] passes;
   require(full_columns[column].valid, $sformatf("column %0d holds no rule to delete", column));
@@ -75,6 +84,7 @@ task automatic place_delete(input int unsigned column);
 endtask
 
 task automatic place_setup();
+  /* verilator no_inline_task */
   start_up();
   set_default_action(32'hDEF2_0000 | seed[15:0]);
   keys.gap_percent = 20;
@@ -90,6 +100,7 @@ endtask
 // Inserts back to back and without keys. Each is predicted in turn, must
 // find a free column in place, and the map is compared once at the end.
 task automatic place_load(input esn_cmd_t cmds[$], input string what);
+  /* verilator no_inline_task */
   ref_place_t  p;
   int unsigned ok_before;
   stop_traffic();
@@ -113,6 +124,7 @@ endtask
 
 // Every column in rank order.
 task automatic place_fill();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   esn_cmd_t    cmds[$];
   random_indices(NumRules, indices);
@@ -127,6 +139,7 @@ endtask
 // Hand-worked cases of the Placement section on maps built here. Column
 // k of the fill holds rank k in fill order, so its rule index is its rank.
 function automatic void model_fill(input esn_place_model m);
+  /* verilator no_inline_task */
   int unsigned rank;
   m.clear();
   rank = 0;
@@ -140,6 +153,7 @@ endfunction
 
 function automatic logic [PrioW-1:0] model_between(input esn_place_model m, input int unsigned upper,
                                                    input int unsigned lower);
+  /* verilator no_inline_task */
   return PrioW'((int'(m.map[upper].prio) + int'(m.map[lower].prio)) / 2);
 endfunction
 
@@ -147,6 +161,7 @@ function automatic void model_case(input esn_place_model m, input int unsigned r
                                    input logic [PrioW-1:0] prio, input bit mac, input bit replaces,
                                    input esn_status_e code, input int column, input int cost,
                                    input int side, input int unsigned passes, input string what);
+  /* verilator no_inline_task */
   ref_place_t p;
   p = m.predict(rule, prio, mac);
   if (p.code != code || (code == StOk && (p.spot.column != column || int'(p.spot.cost) != cost ||
@@ -157,6 +172,7 @@ function automatic void model_case(input esn_place_model m, input int unsigned r
 endfunction
 
 task automatic test_place_model();
+  /* verilator no_inline_task */
   esn_place_model   m;
   int unsigned      nb;
   int unsigned      last;
@@ -285,6 +301,7 @@ endtask
 // the new rule's place and one far on the other side, so the near side is
 // shifted. The same on the mirrored side, a tie, a move and a modify.
 task automatic test_place_near_side();
+  /* verilator no_inline_task */
   int unsigned block;
   int unsigned rule;
   esn_cmd_t    c;
@@ -343,6 +360,7 @@ endtask
 // earlier block, and a MAC block with a free column in place wins over the
 // blocks without MAC strides.
 task automatic test_place_later_block();
+  /* verilator no_inline_task */
   int unsigned first;
   int unsigned rule;
   esn_cmd_t    c;
@@ -390,6 +408,7 @@ endtask
 // MAC block as the last block open to a rule without MAC match, and a MAC
 // rule that must evict.
 task automatic test_place_one_block();
+  /* verilator no_inline_task */
   int unsigned open_block;
   int unsigned rule;
   esn_cmd_t    c;
@@ -450,6 +469,7 @@ endtask
 // column. A MAC rule must evict one of them, and the candidate of least
 // cost is taken.
 task automatic test_place_evict_blocks();
+  /* verilator no_inline_task */
   bit          plain_rank[int];
   int unsigned wanted[$];
   int unsigned indices[$];
@@ -522,6 +542,7 @@ endtask
 // MAC rule that keeps its priority finds its old column in its gap, so the
 // column above costs 0 and the column below costs 1.
 task automatic test_place_evict_tie();
+  /* verilator no_inline_task */
   int unsigned rule;
   int unsigned moved;
   esn_cmd_t    c;
@@ -599,6 +620,7 @@ logic [RuleW+ActionW+1:0] place_capture[$];
 bit                        place_capture_on;
 
 task automatic place_watch();
+  /* verilator no_inline_task */
   forever begin
     @(posedge clk);
     if (rst_n && place_capture_on && res_valid && res_ready)
@@ -607,6 +629,7 @@ task automatic place_watch();
 endtask
 
 task automatic place_sweep(input esn_key_t sweep[$], output logic [RuleW+ActionW+1:0] seen[$]);
+  /* verilator no_inline_task */
   wait_commands();
   stop_traffic();
   while (flight.size() > 0) @(posedge clk);
@@ -623,6 +646,7 @@ task automatic place_sweep(input esn_key_t sweep[$], output logic [RuleW+ActionW
 endtask
 
 task automatic test_place_meta_bad();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   int unsigned      block;
   int unsigned      bad_column;

@@ -28,10 +28,12 @@ localparam int unsigned ExpectReaders = 1;  // readers flagged and only they
 localparam int unsigned ExpectClean = 2;  // nobody flagged
 
 function automatic logic [8:0] small0_slice(input esn_key_t k);
+  /* verilator no_inline_task */
   return {k.policy, k.key_type, k.in_port[15:12]};
 endfunction
 
 function automatic bit prot_reads(input esn_key_t k);
+  /* verilator no_inline_task */
   if (prot_every_key) return 1;
   if (prot_small_row >= 0 && int'(small0_slice(k)) == prot_small_row) return 1;
   if (prot_sport_row >= 0 && int'(k.sport[7:0]) == prot_sport_row) return 1;
@@ -39,6 +41,7 @@ function automatic bit prot_reads(input esn_key_t k);
 endfunction
 
 task automatic prot_watch();
+  /* verilator no_inline_task */
   prot_seen_t seen;
   forever begin
     @(posedge clk);
@@ -63,6 +66,7 @@ task automatic prot_watch();
 endtask
 
 task automatic prot_start();
+  /* verilator no_inline_task */
   prot_watch_on = 1;
   fork
     prot_watch();
@@ -70,6 +74,7 @@ task automatic prot_start();
 endtask
 
 task automatic prot_rows(input int small_row, input int sport_row, input bit every_key);
+  /* verilator no_inline_task */
   prot_small_row = small_row;
   prot_sport_row = sport_row;
   prot_every_key = every_key;
@@ -81,6 +86,7 @@ endtask
 task automatic prot_check(input longint unsigned from, input longint unsigned upto,
                           input int unsigned expect_kind, input string what,
                           input bit need_some = 1);
+  /* verilator no_inline_task */
   int unsigned flagged;
   int unsigned clean_readers;
   bit          reads;
@@ -114,6 +120,7 @@ endtask
 // Runs for some cycles and checks the keys accepted meanwhile.
 task automatic run_and_check(input int unsigned cycles, input int unsigned expect_kind,
                              input string what);
+  /* verilator no_inline_task */
   longint unsigned from;
   from = cycle;
   run_cycles(cycles);
@@ -123,6 +130,7 @@ endtask
 // ERROR LOG
 function automatic logic [31:0] err_word(input int unsigned table_id, input int unsigned row,
                                          input int unsigned part);
+  /* verilator no_inline_task */
   return {1'b1, 1'b0, 6'(table_id), 3'b0, 5'(part), 4'b0, 12'(row)};
 endfunction
 
@@ -130,6 +138,7 @@ endfunction
 // next report, so a persistent error comes back after each pop. An entry
 // met a third time is left in the log.
 task automatic read_log(output logic [31:0] entries[$]);
+  /* verilator no_inline_task */
   logic [31:0] value;
   int unsigned times;
   entries.delete();
@@ -147,6 +156,7 @@ task automatic read_log(output logic [31:0] entries[$]);
 endtask
 
 function automatic string log_text(input logic [31:0] entries[$]);
+  /* verilator no_inline_task */
   string text;
   text = "";
   /* verilator unroll_disable */
@@ -155,6 +165,7 @@ function automatic string log_text(input logic [31:0] entries[$]);
 endfunction
 
 function automatic void log_distinct(input logic [31:0] entries[$], output logic [31:0] distinct[$]);
+  /* verilator no_inline_task */
   bit seen;
   distinct.delete();
   /* verilator unroll_disable */
@@ -168,6 +179,7 @@ endfunction
 
 function automatic void compare_log(input logic [31:0] entries[$], input logic [31:0] wanted[$],
                                     input string what);
+  /* verilator no_inline_task */
   if (entries.size() != wanted.size())
     fail($sformatf("%s: %0d log entries (%s ), expected %0d (%s )", what, entries.size(),
                    log_text(entries), wanted.size(), log_text(wanted)));
@@ -180,6 +192,7 @@ endfunction
 
 // The log holds exactly these entries and none comes back after its pop.
 task automatic expect_log(input logic [31:0] wanted[$], input string what);
+  /* verilator no_inline_task */
   logic [31:0] entries[$];
   read_log(entries);
   compare_log(entries, wanted, what);
@@ -188,6 +201,7 @@ endtask
 // For errors that stay: the entries in order of first appearance, each of
 // which may come back after its pop.
 task automatic expect_log_persistent(input logic [31:0] wanted[$], input string what);
+  /* verilator no_inline_task */
   logic [31:0] entries[$];
   logic [31:0] distinct[$];
   read_log(entries);
@@ -198,6 +212,7 @@ endtask
 // The log holds some of these entries, each at most once.
 task automatic expect_log_within(input logic [31:0] allowed[$], input string what,
                                  output logic [31:0] entries[$]);
+  /* verilator no_inline_task */
   bit known;
   logic [31:0] distinct[$];
   read_log(entries);
@@ -215,12 +230,14 @@ task automatic expect_log_within(input logic [31:0] allowed[$], input string wha
 endtask
 
 task automatic expect_no_overflow(input string what);
+  /* verilator no_inline_task */
   logic [31:0] value;
   host.read(RegErrOverflow, value);
   require(value[15:0] == 0, $sformatf("%s: ERR_OVERFLOW %0d", what, value[15:0]));
 endtask
 
 task automatic expect_irq_logged();
+  /* verilator no_inline_task */
   logic [31:0] value;
   host.read(RegIrqStatus, value);
   require(value[1], "IRQ_STATUS bit 1 not set after a logged parity error");
@@ -230,6 +247,7 @@ endtask
 // IRQ_STATUS bit 1 alone is enabled, so irq rises when an entry is logged.
 // It is sampled a cycle late and lags the log by one more cycle at most.
 task automatic clear_logged_irq();
+  /* verilator no_inline_task */
   host.write(RegIrqStatus, 32'h2);
   run_cycles(2);
   require(!irq, "irq still high after IRQ_STATUS bit 1 was cleared");
@@ -237,6 +255,7 @@ endtask
 
 task automatic wait_logged(input int unsigned limit, input string what,
                            output longint unsigned logged_at);
+  /* verilator no_inline_task */
   longint unsigned start;
   start = cycle;
   while (!irq) begin
@@ -248,6 +267,7 @@ endtask
 
 // COLUMNS
 task automatic committed_columns(output int unsigned columns[$]);
+  /* verilator no_inline_task */
   logic [31:0] value;
   columns.delete();
   /* verilator unroll_disable */
@@ -259,6 +279,7 @@ task automatic committed_columns(output int unsigned columns[$]);
 endtask
 
 function automatic bit column_held(input int unsigned held[$], input int unsigned column);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (held[i]) if (held[i] == column) return 1;
   return 0;
@@ -270,6 +291,7 @@ endfunction
 // slot and must be flagged; a key accepted HealCycles after it must not.
 task automatic free_heal_phase(input int unsigned table_id, input int unsigned row,
                                input int unsigned bit_index, input string what);
+  /* verilator no_inline_task */
   longint unsigned flipped_at;
   longint unsigned logged_at;
   logic [31:0]     wanted[$];
@@ -303,6 +325,7 @@ endtask
 
 // RULES AND KEYS
 function automatic esn_spec_t plain_spec();
+  /* verilator no_inline_task */
   esn_spec_t s;
   s = gen.openflow_spec();
   s.dmac_mask = '0;
@@ -313,6 +336,7 @@ function automatic esn_spec_t plain_spec();
 endfunction
 
 task automatic load_plain_rules(input int unsigned count, output int unsigned indices[$]);
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
   random_indices(count, indices);
@@ -326,12 +350,14 @@ task automatic load_plain_rules(input int unsigned count, output int unsigned in
 endtask
 
 function automatic int unsigned unused_index();
+  /* verilator no_inline_task */
   int unsigned index;
   do index = pick(NumRules); while (model.rules[index].valid);
   return index;
 endfunction
 
 function automatic esn_key_t live_or_random_key();
+  /* verilator no_inline_task */
   int unsigned live[$];
   /* verilator unroll_disable */
   foreach (model.rules[i]) if (model.rules[i].valid) live.push_back(i);
@@ -340,6 +366,7 @@ function automatic esn_key_t live_or_random_key();
 endfunction
 
 function automatic esn_key_t with_small0(input esn_key_t k, input int unsigned row);
+  /* verilator no_inline_task */
   logic [8:0] slice;
   slice = 9'(row);
   k.policy = slice[8:5];
@@ -349,11 +376,13 @@ function automatic esn_key_t with_small0(input esn_key_t k, input int unsigned r
 endfunction
 
 function automatic esn_key_t with_sport_low(input esn_key_t k, input int unsigned row);
+  /* verilator no_inline_task */
   k.sport[7:0] = 8'(row);
   return k;
 endfunction
 
 task automatic prot_setup();
+  /* verilator no_inline_task */
   start_up();
   set_default_action({16'hDEF0, seed[15:0]});
   gen.new_palette(NumGroups);
@@ -369,6 +398,7 @@ endtask
 // flagged through the heal and an insert, and is healed only when the part
 // holds no rule and the entry is logged again after a pop.
 task automatic test_heal_free();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   int unsigned     indices[$];
   int unsigned     held[$];
@@ -488,6 +518,7 @@ endtask
 // of every rule with an exact match on that field: each takes a good entry
 // and the last release zeroes the bad one.
 task automatic vmap_phase(input int unsigned table_id);
+  /* verilator no_inline_task */
   int unsigned      indices[$];
   esn_spec_t        specs[$];
   logic [PrioW-1:0] prios[$];
@@ -597,6 +628,7 @@ task automatic vmap_phase(input int unsigned table_id);
 endtask
 
 task automatic test_vmap_parity();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   prot_start();
   vmap_phase(27);
@@ -611,6 +643,7 @@ endtask
 // Distinct /24 prefixes that hash to one bucket in each table, one more
 // than the two buckets hold.
 function automatic void crowded_prefixes(output logic [31:0] crowd[$]);
+  /* verilator no_inline_task */
   logic [31:0]      found[int][$];
   logic [31:0]      address;
   logic [AddrW-1:0] masked;
@@ -640,6 +673,7 @@ endfunction
 // buckets, so one of them must go to the stash. The source engine is
 // checked first, then after a reset the destination engine.
 task automatic stash_phase(input int unsigned engine);
+  /* verilator no_inline_task */
   logic [31:0]      crowd[$];
   int unsigned      indices[$];
   esn_spec_t        specs[$];
@@ -688,6 +722,7 @@ task automatic stash_phase(input int unsigned engine);
 endtask
 
 task automatic test_stash_parity();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   prot_start();
   stash_phase(0);
@@ -711,6 +746,7 @@ endtask
 // because a stalled key has made its report already. After the burst the
 // log holds what the rest of the burst reported, each entry once.
 task automatic test_log_stall();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   localparam int unsigned Rounds = 4;
   localparam int unsigned Gap = 1500;
@@ -853,6 +889,7 @@ endtask
 // COVER SCAN PARITY
 function automatic esn_pfx_pkg::esn_pfx_slot_t slot_of(input logic [esn_pfx_pkg::BucketRowW-1:0] row,
                                                       input int unsigned slot);
+  /* verilator no_inline_task */
   esn_pfx_pkg::esn_pfx_row_t slots;
   slots = row;
   return slots[slot];
@@ -862,6 +899,7 @@ endfunction
 // The source bucket slot that holds a prefix, where_table -1 when none does.
 task automatic find_source_slot(input logic [AddrW-1:0] stored, output int where_table,
                                 output int where_bucket, output int where_slot);
+  /* verilator no_inline_task */
   where_table = -1;
   fault.snap_buckets();
   for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
@@ -877,6 +915,7 @@ endtask
 `endif
 
 task automatic test_cover_parity();
+  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
   int unsigned      indices[$];
   esn_spec_t        specs[$];
@@ -970,6 +1009,7 @@ int unsigned        default_old_seen;
 int unsigned        default_new_seen;
 
 task automatic default_watch();
+  /* verilator no_inline_task */
   longint unsigned presented[$];
   longint unsigned accepted[$];
   longint unsigned ready_at;
@@ -1013,6 +1053,7 @@ task automatic default_watch();
 endtask
 
 task automatic test_default_action_traffic();
+  /* verilator no_inline_task */
   int unsigned        indices[$];
   logic [ActionW-1:0] value;
   logic [31:0]        read_back;

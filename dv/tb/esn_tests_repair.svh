@@ -41,6 +41,7 @@ int unsigned     rep_bucket_length;  // prefix length of the group of a watched 
 int unsigned     rep_bucket_table;
 
 function automatic bit rep_eth_held(input logic [EthTypeW-1:0] value);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid && model.rules[i].spec.ethertype_mask == 16'hFFFF &&
@@ -50,6 +51,7 @@ function automatic bit rep_eth_held(input logic [EthTypeW-1:0] value);
 endfunction
 
 function automatic bit rep_proto_held(input logic [ProtoW-1:0] value);
+  /* verilator no_inline_task */
   /* verilator unroll_disable */
   foreach (model.rules[i])
     if (model.rules[i].valid && model.rules[i].spec.proto_mask == 8'hFF &&
@@ -60,6 +62,7 @@ endfunction
 
 // The key's address hits a labelled prefix of its field.
 function automatic bit rep_labelled(input esn_key_t k, input int unsigned field);
+  /* verilator no_inline_task */
   esn_spec_t        s;
   logic [AddrW-1:0] address;
   logic [AddrW-1:0] value;
@@ -78,6 +81,7 @@ function automatic bit rep_labelled(input esn_key_t k, input int unsigned field)
 endfunction
 
 function automatic logic [8:0] rep_key_slice(input esn_key_t k, input int unsigned stride);
+  /* verilator no_inline_task */
   esn_spec_t  s;
   logic [8:0] value;
   logic [8:0] mask;
@@ -94,6 +98,7 @@ endfunction
 
 function automatic bit rep_reads_row(input esn_key_t k, input int unsigned table_id,
                                      input int unsigned row);
+  /* verilator no_inline_task */
   case (table_id)
     0: begin
       if (row != RepOtherRow) fail($sformatf("code row %0d cannot be predicted from a key", row));
@@ -137,6 +142,7 @@ function automatic bit rep_reads_row(input esn_key_t k, input int unsigned table
 endfunction
 
 task automatic rep_watch();
+  /* verilator no_inline_task */
   esn_key_t        k;
   longint unsigned accepted;
   bit              reads;
@@ -179,6 +185,7 @@ task automatic rep_watch();
 endtask
 
 task automatic rep_expect_from_now(input int unsigned expect_kind);
+  /* verilator no_inline_task */
   rep_expect = expect_kind;
   rep_since = cycle;
   rep_flagged = 0;
@@ -186,6 +193,7 @@ task automatic rep_expect_from_now(input int unsigned expect_kind);
 endtask
 
 task automatic rep_run(input int unsigned cycles, input string what);
+  /* verilator no_inline_task */
   bit any_bad;
   run_cycles(cycles);
   any_bad = 0;
@@ -201,6 +209,7 @@ endtask
 
 // SETUP
 task automatic rep_setup();
+  /* verilator no_inline_task */
   start_up();
   set_default_action({16'hDEF1, seed[15:0]});
   gen.new_palette(NumGroups);
@@ -220,6 +229,7 @@ endtask
 
 // Plain rules, most with EtherType and protocol wildcards.
 function automatic esn_spec_t rep_spec(input int unsigned wild_percent);
+  /* verilator no_inline_task */
   esn_spec_t s;
   s = plain_spec();
   if (chance(wild_percent)) begin
@@ -232,6 +242,7 @@ function automatic esn_spec_t rep_spec(input int unsigned wild_percent);
 endfunction
 
 task automatic rep_load(input esn_spec_t specs[$], output int unsigned indices[$]);
+  /* verilator no_inline_task */
   logic [PrioW-1:0] prios[$];
   random_indices(specs.size(), indices);
   /* verilator unroll_disable */
@@ -245,6 +256,7 @@ endtask
 
 task automatic rep_load_plain(input int unsigned count, input int unsigned wild_percent,
                               output int unsigned indices[$]);
+  /* verilator no_inline_task */
   esn_spec_t specs[$];
   for (int i = 0; i < count; i++) specs.push_back(rep_spec(wild_percent));
   rep_load(specs, indices);
@@ -253,6 +265,7 @@ endtask
 // A key that most often hits a rule, with an EtherType and protocol that
 // no rule names in other_percent of the keys.
 function automatic esn_key_t rep_key_for(input int unsigned other_percent);
+  /* verilator no_inline_task */
   esn_key_t k;
   k = live_or_random_key();
   if (chance(other_percent)) begin
@@ -265,6 +278,7 @@ endfunction
 // Thirty plain rules, and traffic of which half the keys match the rule of
 // highest priority.
 task automatic rep_start_on_top_rule(output int unsigned rule, output logic [PrioW-1:0] top);
+  /* verilator no_inline_task */
   int unsigned indices[$];
   esn_key_t    k;
 
@@ -295,6 +309,7 @@ endtask
 // the /16 always finds a group.
 task automatic rep_load_slash16(output logic [31:0] address, output esn_spec_t specs[$],
                                 output int unsigned indices[$]);
+  /* verilator no_inline_task */
   address = {8'($urandom_range(223, 1)), 8'($urandom), 16'd0};
   for (int i = 0; i < 2; i++) specs.push_back(ipv4_spec(address, 16, 0, 0));
   specs[1].dport_lo = 16'd1024;
@@ -311,11 +326,13 @@ endtask
 
 // COMMANDS
 function automatic logic [31:0] rep_target_word(input esn_target_t t);
+  /* verilator no_inline_task */
   return {2'b0, t.table_id, 3'b0, t.part, 4'b0, t.row};
 endfunction
 
 function automatic esn_target_t rep_target(input int unsigned table_id, input int unsigned part,
                                            input int unsigned row);
+  /* verilator no_inline_task */
   esn_target_t t;
   t.table_id = 6'(table_id);
   t.part = ErrPartW'(part);
@@ -325,6 +342,7 @@ endfunction
 
 function automatic esn_cmd_t rep_cmd(input logic [OpcodeW-1:0] opcode, input int unsigned rule,
                                      input esn_spec_t spec, input esn_target_t t);
+  /* verilator no_inline_task */
   esn_cmd_t c;
   c = make_cmd(opcode, rule, 0, 0, spec);
   if (rule < NumRules) begin
@@ -341,6 +359,7 @@ endfunction
 // set does not change, so the command still counts as a version for the key
 // windows.
 task automatic repair_cmd(input esn_cmd_t c, output esn_status_e code);
+  /* verilator no_inline_task */
   logic [31:0]     info;
   logic [31:0]     seq_word;
   logic [31:0]     column_word;
@@ -392,6 +411,7 @@ endtask
 
 // Runs a command through the ordinary path and requires a code.
 task automatic rep_plain_cmd(input esn_cmd_t c, input esn_status_e want, input string what);
+  /* verilator no_inline_task */
   esn_status_e code;
   run_cmd(c, code);
   require(code == want, $sformatf("%s returned %0d, expected %0d", what, code, want));
@@ -400,6 +420,7 @@ endtask
 // Reads the metadata of every column into the model, which checks it
 // against the rule set.
 task automatic sync_columns();
+  /* verilator no_inline_task */
   logic [31:0] value;
   string       why;
   ref_column_t seen[NumCols];
@@ -422,6 +443,7 @@ endtask
 
 function automatic void rep_committed(input int unsigned table_id, input int unsigned part,
                                       output int unsigned columns[$]);
+  /* verilator no_inline_task */
   int unsigned all[$];
   columns.delete();
   part_columns(table_id, part, all);
@@ -430,6 +452,7 @@ function automatic void rep_committed(input int unsigned table_id, input int uns
 endfunction
 
 function automatic void rep_all_committed(output int unsigned columns[$]);
+  /* verilator no_inline_task */
   columns.delete();
   /* verilator unroll_disable */
   for (int unsigned c = 0; c < NumCols; c++) if (model.column_committed(c)) columns.push_back(c);
@@ -439,6 +462,7 @@ endfunction
 // with one rule's spec replaced by another when stale_rule is set.
 task automatic repair_part(input esn_target_t t, output esn_status_e code,
                            input int stale_rule = -1, input esn_spec_t stale_spec = '0);
+  /* verilator no_inline_task */
   int        rule;
   esn_spec_t spec;
   repair_cmd(rep_cmd(OpRepairOpen, 0, any_spec(), t), code);
@@ -452,12 +476,14 @@ endtask
 // FLIPS
 task automatic rep_flip_row_bit(input int unsigned table_id, input int unsigned row,
                                 input int unsigned bit_index);
+  /* verilator no_inline_task */
   model.note_flip(table_id, row, bit_index);
   if (table_id >= 19) rep_flip_range(table_id, row, bit_index);
   else rep_flip_stride(table_id, row, bit_index);
 endtask
 
 task automatic rep_expect_head(input logic [31:0] wanted, input string what);
+  /* verilator no_inline_task */
   logic [31:0] value;
   host.read(RegErrInfo, value);
   require(value == wanted, $sformatf("%s: ERR_INFO 0x%08h, expected 0x%08h", what, value, wanted));
@@ -466,6 +492,7 @@ endtask
 // Waits for an entry that only the scrub can find, which needs idle slots.
 task automatic rep_wait_head(input logic [31:0] wanted, input int unsigned limit,
                              input string what);
+  /* verilator no_inline_task */
   logic [31:0]     value;
   longint unsigned start;
   start = cycle;
@@ -485,6 +512,7 @@ endtask
 // EtherTypes fit and a 32nd does not. A label or code still held would
 // show here.
 task automatic rep_exact_counts();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   esn_spec_t   s;
   logic [31:0] address;
@@ -520,6 +548,7 @@ endtask
 // HOT CODE ROW AND LABEL-0 ROW
 // Rules sit in block 1, so part 0 of every 1-bit table holds them all.
 task automatic test_repair_hot_rows();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   int unsigned columns[$];
   int unsigned code_column;
@@ -578,6 +607,7 @@ endtask
 // that its entry does not hold. The flip sits in another column, so the
 // rebuilt part differs from the stored one in more than one bit.
 function automatic esn_spec_t rep_range_spec();
+  /* verilator no_inline_task */
   esn_spec_t s;
   int unsigned low;
   int unsigned high;
@@ -590,6 +620,7 @@ function automatic esn_spec_t rep_range_spec();
 endfunction
 
 task automatic test_repair_stale_spec();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   int unsigned columns[$];
@@ -690,6 +721,7 @@ endtask
 // and bit 2 in part 3m+2. Both of its parts get a flip, and each repair
 // must ask for that column.
 task automatic test_repair_straddle();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   int unsigned columns[$];
@@ -758,6 +790,7 @@ endtask
 // Counter reads, a bad opcode and refused REPAIR_RULEs leave a repair
 // open; an insert closes it.
 task automatic test_repair_open_close();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   int unsigned columns[$];
   int unsigned outside[$];
@@ -846,6 +879,7 @@ endtask
 // part 0 holds the rules of block 1 and the free columns of block 0; low
 // sport part 1 is block 1, whose last columns are free.
 task automatic test_heal_free_column();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   int unsigned columns[$];
   int unsigned small_row;
@@ -916,6 +950,7 @@ endtask
 // the next insert's column pass. A repair with the right specs then counts
 // the bad bit as the part's parity bit and writes the part.
 task automatic test_heal_freed_column();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   int unsigned columns[$];
   int unsigned row;
@@ -979,6 +1014,7 @@ endtask
 // sport part 2, which now hold no rule, as zeros with fresh parity. No
 // report can follow, and the log is read.
 task automatic test_log_hot_cold();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   int unsigned columns[$];
   int unsigned hot_column;
@@ -1049,6 +1085,7 @@ endtask
 // fails with TABLE_ERROR, REBUILD_RULE with A's spec rebuilds it, and the
 // delete then releases A's references without taking B's prefix with it.
 task automatic test_rebuild_rule();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   int unsigned rule_a;
@@ -1123,6 +1160,7 @@ endtask
 // so with that entry bad it gets TABLE_ERROR like a delete, and reads again
 // once REBUILD_RULE has rebuilt the entry.
 task automatic test_counters_bad_entry();
+  /* verilator no_inline_task */
   int unsigned indices[$];
   int unsigned rule;
   esn_status_e code;
@@ -1149,6 +1187,7 @@ endtask
 // The label of a shared source prefix goes bad: a command that takes or
 // releases it fails with TABLE_ERROR until REBUILD_LABEL rebuilds it.
 task automatic test_rebuild_label();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   logic [31:0] address;
@@ -1230,6 +1269,7 @@ endtask
 // bad entry that rules reference is zeroed by the release of the last of
 // them, and an unreferenced one by its first report.
 task automatic test_way_back_vmap();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   esn_spec_t   s;
@@ -1306,6 +1346,7 @@ endtask
 // zeroed by the next idle slot after its report, so once the log is read
 // nothing reports again.
 task automatic test_way_back_action();
+  /* verilator no_inline_task */
   int unsigned rule;
   int          column;
   int          first_column;
@@ -1370,6 +1411,7 @@ endtask
 // both rules are deleted no label-table location points at the slot, so it
 // is zeroed, and no key is flagged again.
 task automatic test_way_back_bucket();
+  /* verilator no_inline_task */
   esn_spec_t        specs[$];
   int unsigned      indices[$];
   logic [31:0]      address;
@@ -1430,6 +1472,7 @@ endtask
 // so every key is flagged until the rule of that prefix is deleted, which
 // leaves no label-table location pointing at the entry.
 task automatic test_way_back_stash();
+  /* verilator no_inline_task */
   logic [31:0]      crowd[$];
   logic [AddrW-1:0] in_stash;
   esn_spec_t        specs[$];
@@ -1486,6 +1529,7 @@ endtask
 // to a column with fresh metadata, the old entry is zeroed after its report,
 // and nothing reports again.
 task automatic test_way_back_meta();
+  /* verilator no_inline_task */
   int unsigned      rule;
   int               column;
   int unsigned      bit_index;
@@ -1539,6 +1583,7 @@ endtask
 function automatic void rep_model_expect(input esn_ref_model m, input esn_cmd_t c,
                                          input esn_status_e want, input string what,
                                          input bit exact = 1);
+  /* verilator no_inline_task */
   ref_codes_t codes;
   codes = m.expected_codes(c);
   if (exact ? codes != (32'b1 << want) : !codes[want])
@@ -1547,6 +1592,7 @@ function automatic void rep_model_expect(input esn_ref_model m, input esn_cmd_t 
 endfunction
 
 task automatic test_repair_model();
+  /* verilator no_inline_task */
   esn_ref_model m;
   esn_spec_t    a;
   esn_spec_t    b;

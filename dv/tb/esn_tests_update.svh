@@ -6,6 +6,7 @@
 
 // The label that a bucket slot of the engine holds for a stored prefix, or -1.
 function automatic int upd_bucket_label(input int unsigned engine, input logic [AddrW-1:0] stored);
+  /* verilator no_inline_task */
   int label;
   label = -1;
   for (int t = 0; t < esn_pfx_pkg::NumTables; t++)
@@ -20,6 +21,7 @@ endfunction
 // Waits until the update engine's sequencer is in a state, or fails.
 task automatic upd_wait_state(input esn_update_pkg::seq_state_e state, input int unsigned limit,
                               input string what);
+  /* verilator no_inline_task */
   longint unsigned start;
   start = cycle;
   while (dut.u_update.state_q != state) begin
@@ -37,6 +39,7 @@ endtask
 // hold the label must give the entry good parity (interface document, Ways
 // back to good parity), and the prefix must then delete and insert again.
 task automatic test_release_label_flip();
+  /* verilator no_inline_task */
   esn_spec_t   specs[$];
   int unsigned indices[$];
   logic [31:0] address;

@@ -5,6 +5,11 @@ module tb_esn_acl;
   import esn_ref_pkg::*;
   import esn_rule_gen_pkg::*;
 
+  // Tasks and functions here and in the test files are called out of line
+  // in Verilator (no_inline_task), so that a test or helper is compiled once
+  // and not again at every call. They read and write the testbench state.
+  // verilator lint_off IMPURE
+
   localparam int unsigned LatencyLimit = 24;
   localparam int unsigned LatencyGuard = 40;  // res_ready high this long before a key is timed
   localparam int unsigned InitLimit = 300;
@@ -339,11 +344,13 @@ module tb_esn_acl;
   // coverage report takes simulator runs from these lines and checks them
   // against the data of every Verilator run.
   function automatic void note_cover(input string name);
+    /* verilator no_inline_task */
     if (cover_hits.exists(name)) cover_hits[name]++;
     else cover_hits[name] = 1;
   endfunction
 
   function automatic void cover_field(input int kind_form);
+    /* verilator no_inline_task */
     field_cover.sample(kind_form);
     if (kind_form inside {[0 : 4], [6 : 16], [18 : 37], [39 : 47]})
       note_cover($sformatf("cg_field.field_kind_form.combos[%0d]",
@@ -351,6 +358,7 @@ module tb_esn_acl;
   endfunction
 
   function automatic void cover_command(input int opcode, input int code, input bit stalled);
+    /* verilator no_inline_task */
     command_cover.sample(opcode, code, stalled);
     if (opcode inside {[1 : 9]}) note_cover($sformatf("cg_command.command_op.ops[%0d]", opcode - 1));
     else if (opcode inside {0, [10 : 15]}) note_cover("cg_command.command_op.bad_op");
@@ -366,6 +374,7 @@ module tb_esn_acl;
   endfunction
 
   function automatic void cover_placement(input int shifts, input bit evicted);
+    /* verilator no_inline_task */
     placement_cover.sample(shifts, evicted);
     case (shifts) inside
       [0 : 3]: note_cover($sformatf("cg_placement.shift_count.shifts[%0d]", shifts));
@@ -379,6 +388,7 @@ module tb_esn_acl;
   endfunction
 
   function automatic void cover_repair_table(input int table_id);
+    /* verilator no_inline_task */
     string kind;
     repair_cover.sample(table_id);
     case (table_id) inside
@@ -395,6 +405,7 @@ module tb_esn_acl;
   // A test calls this with the code of a command that it expects to end
   // with TABLE_ERROR because of bad column metadata.
   function automatic void cover_meta_table_error(input esn_status_e code);
+    /* verilator no_inline_task */
     table_error_cover.sample(code == StTableError);
     if (code == StTableError) note_cover("cg_table_error.table_error.metadata");
   endfunction
@@ -402,6 +413,7 @@ module tb_esn_acl;
   // A cuckoo test calls this with the moves of a displacement path that its
   // own copy of the bucket hashes found.
   function automatic void cover_cuckoo_path(input int moves);
+    /* verilator no_inline_task */
     cuckoo_cover.sample(moves);
     case (moves) inside
       1: note_cover("cg_cuckoo.cuckoo_path.one");
@@ -412,6 +424,7 @@ module tb_esn_acl;
   endfunction
 
   function automatic void print_cover();
+    /* verilator no_inline_task */
     /* verilator unroll_disable */
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     $display("COVER END %0d", cover_hits.num());
@@ -419,6 +432,7 @@ module tb_esn_acl;
 
   // FAILURE
   function automatic void fail(input string what);
+    /* verilator no_inline_task */
     $display("FAIL %s seed %0d cycle %0d", test_name, seed, cycle);
     $display("  %s", what);
     $display("  last commands:");
@@ -506,6 +520,8 @@ module tb_esn_acl;
   // RESULT CHECK
   // A result is checked once every command that might be visible to its key
   // has a status, and must equal the model at one version of its window.
+  // The functions that only the monitor calls stay inline, because the
+  // ordering of a clocked block does not look into calls out of line.
   function automatic void check_results();
     while (to_check.size() > 0) begin
       observed_t   obs;
@@ -613,6 +629,7 @@ module tb_esn_acl;
   // The count of pushed commands rises before staging starts, so a key
   // accepted while the command is written is given the wider window.
   task automatic push_cmd(input esn_cmd_t cmd);
+    /* verilator no_inline_task */
     cmd.seq = next_seq;
     cmd_pending.push_back(cmd);
     cmd_push_key.push_back(keys_accepted);
@@ -627,6 +644,7 @@ module tb_esn_acl;
 
   // Queues a command for the command server and returns once it is pushed.
   task automatic push_when_room(input esn_cmd_t cmd);
+    /* verilator no_inline_task */
     int unsigned ticket;
     cmd_requests.push_back(cmd);
     ticket = cmd_requests_taken + cmd_requests.size();
@@ -637,6 +655,7 @@ module tb_esn_acl;
   // room. Only this testbench pushes, so the queue cannot fill between the
   // read and the push.
   task automatic command_server();
+    /* verilator no_inline_task */
     logic [31:0] status;
     esn_cmd_t cmd;
     forever begin
@@ -657,6 +676,7 @@ module tb_esn_acl;
   endtask
 
   function automatic bit placement_op(input logic [OpcodeW-1:0] opcode);
+    /* verilator no_inline_task */
     return opcode inside {OpInsert, OpModify, OpMove};
   endfunction
 
@@ -666,6 +686,7 @@ module tb_esn_acl;
   // the STS_PASSES word of the status, or -1 when it was not read.
   function automatic void check_status(input esn_cmd_t cmd, input esn_sts_t sts, input int unsigned push_key,
                                        input longint passes = -1, input int push_result = -1);
+    /* verilator no_inline_task */
     ref_codes_t allowed;
     bit         checked;
     string      why;
@@ -698,6 +719,7 @@ module tb_esn_acl;
 
   task automatic resolve_status(input esn_sts_t sts, input int unsigned seen_keys,
                                 input longint passes = -1);
+    /* verilator no_inline_task */
     esn_cmd_t    cmd;
     int unsigned push_key;
     int unsigned push_result;
@@ -714,6 +736,7 @@ module tb_esn_acl;
   // Pops and resolves every status while poller_on is set. A status counts as
   // seen once its pop returns, which only widens the windows.
   task automatic status_poller();
+    /* verilator no_inline_task */
     esn_sts_t    sts;
     bit          valid;
     logic [31:0] info;
@@ -749,6 +772,7 @@ module tb_esn_acl;
   endtask
 
   function automatic bit keys_about();
+    /* verilator no_inline_task */
     return traffic_on || !traffic_idle || keys.pending() > 0 || flight.size() > 0 ||
         to_check.size() > 0;
   endfunction
@@ -761,6 +785,7 @@ module tb_esn_acl;
   // once after each status only. Reads back to back took a quarter of the
   // processor time of a full-size load with no traffic.
   task automatic dequeue_poller();
+    /* verilator no_inline_task */
     logic [31:0]     value;
     logic [1:0]      resp;
     longint unsigned ar_cycle;
@@ -802,6 +827,7 @@ module tb_esn_acl;
   endtask
 
   task automatic wait_commands(input int unsigned limit = 2000000);
+    /* verilator no_inline_task */
     longint unsigned start;
     start = cycle;
     while (cmd_pending.size() > 0 || cmd_requests.size() > 0 || cmd_requests_done < cmd_requests_taken) begin
@@ -813,6 +839,7 @@ module tb_esn_acl;
 
   // Pushes one command and waits for its status. Returns the code.
   task automatic run_cmd(input esn_cmd_t cmd, output esn_status_e code);
+    /* verilator no_inline_task */
     push_when_room(cmd);
     wait_commands();
     code = last_code;
@@ -834,10 +861,12 @@ module tb_esn_acl;
 
   task automatic insert_rule(input int unsigned rule, input logic [PrioW-1:0] prio,
                              input logic [ActionW-1:0] action, input esn_spec_t spec);
+    /* verilator no_inline_task */
     push_when_room(make_cmd(OpInsert, rule, prio, action, spec));
   endtask
 
   task automatic read_counters(input int unsigned rule, input bit clear);
+    /* verilator no_inline_task */
     esn_cmd_t c;
     c = make_cmd(OpCounters, rule, 0, 0, any_spec());
     c.clear = clear;
@@ -846,6 +875,7 @@ module tb_esn_acl;
   endtask
 
   function automatic logic [ActionW-1:0] action_of(int unsigned rule);
+    /* verilator no_inline_task */
     return {8'hAC, 8'(seed), 16'(rule)};
   endfunction
 
@@ -856,6 +886,7 @@ module tb_esn_acl;
   int          live_version;
 
   function automatic esn_key_t next_key();
+    /* verilator no_inline_task */
     esn_key_t k;
     case (key_mode)
       KeysHot: k = gen.key_for_spec(hot_spec);
@@ -880,6 +911,7 @@ module tb_esn_acl;
   endfunction
 
   task automatic traffic();
+    /* verilator no_inline_task */
     bit taken;
     esn_key_t k;
     forever begin
@@ -902,6 +934,7 @@ module tb_esn_acl;
   endtask
 
   task automatic start_traffic(input key_mode_e mode, input int unsigned count = 0);
+    /* verilator no_inline_task */
     key_mode = mode;
     key_budget = count;
     key_list_next = 0;
@@ -910,17 +943,20 @@ module tb_esn_acl;
   endtask
 
   task automatic stop_traffic();
+    /* verilator no_inline_task */
     traffic_on = 0;
     while (!traffic_idle || keys.pending() > 0) @(posedge clk);
   endtask
 
   task automatic wait_keys_sent();
+    /* verilator no_inline_task */
     while (traffic_on || !traffic_idle || keys.pending() > 0) @(posedge clk);
   endtask
 
   // Waits until every accepted key has a checked result and every command
   // has a status.
   task automatic drain();
+    /* verilator no_inline_task */
     longint unsigned start;
     stop_traffic();
     sink.stall_cycles = 0;
@@ -938,6 +974,7 @@ module tb_esn_acl;
 
   // RESET
   task automatic clear_tb_state();
+    /* verilator no_inline_task */
     flight.delete();
     to_check.delete();
     counter_reads.delete();
@@ -971,6 +1008,7 @@ module tb_esn_acl;
   // Holds reset for some cycles, then waits for key_ready. Returns the
   // cycles from the rise of rst_n to the first key_ready.
   task automatic apply_reset(input int unsigned low_cycles, output int unsigned ready_after);
+    /* verilator no_inline_task */
     longint unsigned rise;
     poller_on = 0;
     while (!poller_idle) @(posedge clk);
@@ -991,6 +1029,7 @@ module tb_esn_acl;
   // Without CMD_DEQUEUED (a read of it answers SLVERR) a window ends at the
   // pushed commands.
   task automatic start_up();
+    /* verilator no_inline_task */
     int unsigned ready_after;
     logic [31:0] value;
     logic [1:0]  resp;
@@ -1011,11 +1050,13 @@ module tb_esn_acl;
   endtask
 
   task automatic set_default_action(input logic [ActionW-1:0] action);
+    /* verilator no_inline_task */
     host.write(RegDefaultAction, action);
     model.default_action = action;
   endtask
 
   task automatic pass();
+    /* verilator no_inline_task */
     drain();
     $display("%s: %0d keys, %0d hits and %0d misses in the model, %0d commands", test_name,
              keys_accepted, model_hits, model_misses, model.version);
@@ -1041,6 +1082,7 @@ module tb_esn_acl;
   // free column in place and no neighbour has to move.
   task automatic load_rules(input int unsigned indices[$], input esn_spec_t specs[$],
                             input logic [PrioW-1:0] prios[$]);
+    /* verilator no_inline_task */
     longint unsigned order[$];
     int unsigned n;
     /* verilator unroll_disable */
@@ -1055,14 +1097,17 @@ module tb_esn_acl;
 
   // TEST GROUPS
   // A file list may build the testbench for a subset of the test groups.
-  // Every task that a test calls is inlined by Verilator into the process
-  // that calls it. Each test therefore runs in a forked process of its own
-  // there, so that its code is a C++ function of its own, and not one
-  // function of every test that the compiler has to take whole. Other
-  // simulators call the test directly, because there a fork gives the test
-  // a random stream of its own and so other stimulus. Loops over columns,
-  // rules and blocks carry unroll_disable, because an unrolled body is copied
-  // again into every inlined call.
+  // Tests and their helpers carry no_inline_task. A task without it is
+  // copied into every caller, and with every helper copied each test was
+  // tens of thousands of lines of C++. The dispatch tasks stay inline and
+  // fork each test in Verilator, so that a test without the metacomment is
+  // still a function of its own. Other simulators call the test directly,
+  // because there a fork gives the test a random stream of its own and so
+  // other stimulus. A blocking write to design flops must stay inline up to
+  // its process, because a called task may not make it (BLKANDNBLK), and the
+  // fault injector makes such flips in blocks of its own. Loops over
+  // columns, rules and blocks carry unroll_disable, because an unrolled body
+  // is copied again into every inlined call.
 `ifndef ESN_TESTS_GROUP
 `define ESN_TESTS_LOOKUP
 `define ESN_TESTS_PROTECTION
