@@ -271,7 +271,6 @@ endtask
 `ifdef ESN_FAULT_INJECT
 `ifndef ESN_BUILD_SMALL
 task automatic hidden_flip_action(input int unsigned column, input int unsigned bit_index);
-  /* verilator no_inline_task */
   int unsigned row;
   row = column % BankRows;
   @(negedge clk);
@@ -291,7 +290,6 @@ endtask
 `endif
 
 task automatic test_hidden_action();
-  /* verilator no_inline_task */
 `ifdef ESN_FAULT_INJECT
 `ifndef ESN_BUILD_SMALL
   esn_spec_t        spec_mac;

@@ -1,6 +1,7 @@
 // SHORT FULL-SIZE TEST
 
 function automatic void blocks_in_use(output int unsigned blocks, output int unsigned mac_blocks);
+  /* verilator no_inline_task */
   bit used;
   blocks = 0;
   mac_blocks = 0;
@@ -16,6 +17,7 @@ endfunction
 
 // A committed rule that is not in avoid, with or without MAC match.
 function automatic int unsigned live_rule(input bit mac, input int unsigned avoid[$]);
+  /* verilator no_inline_task */
   int unsigned found[$];
   /* verilator unroll_disable */
   foreach (model.rules[r])
@@ -25,6 +27,7 @@ function automatic int unsigned live_rule(input bit mac, input int unsigned avoi
 endfunction
 
 function automatic esn_spec_t openflow_mac_spec();
+  /* verilator no_inline_task */
   esn_spec_t s;
   s = gen.openflow_spec();
   if (!spec_uses_mac(s)) begin
@@ -35,6 +38,7 @@ function automatic esn_spec_t openflow_mac_spec();
 endfunction
 
 task automatic test_full_short();
+  /* verilator no_inline_task */
   int unsigned      indices[$];
   int unsigned      touched[$];
   int unsigned      blocks;

@@ -1127,6 +1127,8 @@ module tb_esn_acl;
   `include "esn_tests_faults.svh"
   `include "esn_tests_place.svh"
   `include "esn_tests_update.svh"
+  `include "esn_tests_hidden.svh"
+  `include "esn_tests_short.svh"
 
   task automatic run_lookup_test(input string name, output bit found);
     found = 1;
@@ -1266,9 +1268,11 @@ module tb_esn_acl;
 `ifdef ESN_TESTS_FAULTS
     if (!found) run_fault_test(test_name, found);
     if (!found) run_update_test(test_name, found);
+    if (!found) run_hidden_test(test_name, found);
 `endif
 `ifdef ESN_TESTS_FULL
     if (!found) run_full_test(test_name, found);
+    if (!found) run_short_test(test_name, found);
 `endif
     if (!found) $fatal(1, "unknown test %s", test_name);
   end
