@@ -268,6 +268,15 @@ modified into the table's pass buffer on the advance that moves the slot out
 of stage 6, and the next pass slot writes the buffer. Update slots are never
 adjacent, so the buffer is always loaded before the write.
 
+esn_bvmem and esn_range instance the same control block, esn_stride_control.
+It decodes the stage-5 slot (key, idle, init, pass, repair and heal) and the
+pass schedule of one-bank and two-bank tables, enables the row check after
+the last init slot, and decodes the pass target in stage 6. It also holds the
+part accumulator and its repair registers, the stage-6 key flag and the
+report pick. Each unit keeps its own key rows, repair target decode and
+target bits, so a change to the slot encoding or to the init sequence is made
+in one place.
+
 The modification keeps every column whose valid bit is set, writes the target
 column and clears every other column, so free columns are zeroed by every
 pass. The parity of a part is flipped for each data bit that changed, so an
@@ -316,11 +325,12 @@ valid mask plus the pass target, because the pass has zeroed every other
 column; a column freed later stays in the set until the next pass. Columns
 outside the set and outside the valid mask are known zeros.
 
-Each of esn_bvmem and esn_range has one 128-bit part accumulator, cleared by
-``update_repair_clear``. A UopRepAcc slot reads the target row of the target
-table only, and on the advance that moves it out of stage 6 writes the code
-bits of column ``update_pass.column`` into the accumulator, computed by the
-same descriptor logic as a pass step. Bits of a range column that fall outside
+Each of esn_bvmem and esn_range has one 128-bit part accumulator, held in
+its esn_stride_control and cleared by ``update_repair_clear``. A UopRepAcc
+slot reads the target row of the target table only, and on the advance
+that moves it out of stage 6 writes the code bits of column
+``update_pass.column`` into the accumulator, computed by the same descriptor
+logic as a pass step. Bits of a range column that fall outside
 the target part are dropped.
 
 UopRepWrite with ``arg`` bit 0 clear reads the target row. On the advance out
@@ -351,6 +361,15 @@ status queue has room and no heal has the turn. A heal starts in an idle
 cycle in which no command is taken. The ready stays low in the cycle after a
 status push, because that push may have filled the status queue, so one
 idle cycle separates two commands.
+
+esn_host registers a status on its way into the status queue and pushes it
+in the next cycle, so that the engine's status logic and the queue's write
+enables, which reach every entry bit, are not timed in one cycle. A status
+is therefore visible at STS_INFO, and sets IRQ_STATUS bit 0, in the second
+cycle after the sequencer's status state. ``host_update_sts_ready`` counts
+the registered status as taken, so the room check and the spacing of
+commands are the same as with a direct push, and the next command can be
+dequeued in the cycle in which the status becomes visible.
 
 The owed columns of an open repair are the valid columns of the part at
 REPAIR_OPEN, kept as a 128-bit window at the part's first column with a
@@ -400,6 +419,27 @@ hash:
    * - 0
      - ``21084210842108421084210842108421``
      - ``b0cd4432169853d7a16a23887144c48e``
+
+Each engine works from its own copy of its manager's group table, registered
+one cycle behind the manager's, and decodes the prefix masks on the way into
+the copy. This keeps the manager's register, the wires from it and the mask
+decode out of the hash, compare and longest-hit paths. The manager changes
+its table in two places only: a group opens in the first cycle of an acquire,
+and a group closes two cycles after the last write of a release has left
+stage 4. We have checked that the lag changes no result:
+
+* The manager's own op slots never sit in stages 1 to 3 in the cycle after a
+  change, because an acquire requests its probe only after the open and a
+  release sends no op after its last write. Probes, scans and reads
+  therefore hash and compare with the manager's table, and the table holds
+  from a probe until the manager has read its hits and found the ancestor.
+  The cuckoo path search reads buckets by address and uses no group
+  configuration.
+* Keys see a change one cycle later than the manager. Every bucket and stash
+  write of the manager leaves stage 2 at least two cycles before or after a
+  change, so a key still sees each change between the same writes as before.
+  A group opens and closes with no labelled entry of good parity, so a key
+  that straddles a change can only differ in which bad slot flags it.
 
 The manager keeps, per label, a reference count and the entry's location in
 a 512-entry label table:
@@ -533,9 +573,19 @@ the wait for the write to leave stage 4. Each of these, the probe and the
 release offers its next row with a load of its own, and the register takes
 their OR under a single enable. The clears of an owner check are applied when
 the check ends, whichever sequence started it. The moves and the placement
-run as sub-sequences of esn_pfxmgr, which waits in one state for each and
-keeps the location, label and stash registers they read. A move sequence
-that ends without a step to the parent has refused its path.
+run as sub-sequences of esn_pfxmgr, which waits in one state for each. A
+move sequence that ends without a step to the parent has refused its path.
+
+The steps that take a prefix are decided in esn_pfxmgr_acquire: the probe
+decision, the end of the path search, the label taken for a new prefix and
+the hand-over from the moves to the placement. It holds the group table
+(esn_pfxmgr_group), the label free list (esn_pfxmgr_free), the probe decode
+(esn_pfxmgr_probe), the stash occupancy flags and the location registers
+that the moves, the placement, the label table and the engine operands read.
+A heal, a rebuild and a release load these registers through it as well.
+The state register stays in esn_pfxmgr, with one state per step, and takes
+its next state from esn_pfxmgr_acquire. The label, status and fresh
+registers also stay there and are loaded from it.
 
 Release and re-placement
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -587,6 +637,11 @@ included) in exactly one bit. Otherwise
 the status is MISMATCH and nothing is written, so a stale count or a wrong
 prefix is never sealed under good parity. A good entry is left alone with
 MISMATCH.
+
+The count step of an acquire that finds its prefix, the label-table write
+after a placement and the rebuild run in esn_pfxmgr_count, while the manager
+waits in one state. The label-table scrub reads and the manager's report
+register sit in esn_pfxmgr_report (see Protection).
 
 Cover vectors
 ~~~~~~~~~~~~~
@@ -743,14 +798,18 @@ single port in the cycle after it starts, so the read never meets an op's
 own. Only labels in use are read, because the entry of a label that has never
 been taken is unknown after reset. The parity is registered with the row in
 the cycle after the data arrives, and the manager's report register takes it
-as table 31 or 32 unless it still holds a report waiting for an advance. An
-op's own report overwrites a waiting scrub report, and the next pass reads
-the row again. The label tables are therefore scrubbed only between the ops
-of their manager.
+as table 31 or 32. The register holds one report until an advance. A scrub
+report that finds another report waiting is dropped, and an op's own report
+replaces a waiting one. Each such drop is counted in the overflow count unless
+the two reports are equal, and the next pass reads the row again. A scrub read
+starts only while the manager is idle, so its report comes before any report
+of the next op and the two never arrive in one cycle. The label tables are
+therefore scrubbed only between the ops of their manager.
 
 esn_bvmem and esn_range also report one cycle later. Each stride and range
 table registers its own error, part and row on that advance, and the unit
-picks one table among those registers. This keeps the macro read and the row
+picks one table among those registers in esn_stride_control, through the
+shared round-robin pick esn_report_pick. This keeps the macro read and the row
 parity off the report port. The report is valid for that one cycle only,
 whether or not the pipeline advances again, so a stall neither repeats nor
 loses it.
@@ -758,13 +817,30 @@ loses it.
 When a slot finds more than one error, the pick is round-robin. A stride
 reports the first bad part after the part it reported last, and esn_bvmem
 and esn_range the first reporting table after the table they reported last,
-wrapping to the lowest. A part or table that stays bad therefore cannot keep
-another error of the same row out of the log. A lone error is reported as
-before. The stride's part register doubles as its pointer, because it loads
-only with a report, and the unit keeps the tables above its last report as
-a registered mask. Both masks are ready early in the cycle, so each pick
-gains one AND and a second priority encoder, whose results are merged by one
-more level. After reset both picks start at the lowest part and table.
+wrapping to the lowest. esn_resolve picks among its blocks, esn_action among
+the pieces of the row that an idle slot reads, and the value map among its
+entries, with the protocol entries following the EtherType entries in one
+order. A part, table, block, piece or entry that stays bad therefore cannot
+keep another error of the same slot out of the log. A lone error is
+reported as it is. The stride's part register doubles as its pointer,
+because it loads only with a report, and the unit keeps the tables above
+its last report as a registered mask. Both masks are ready early in the
+cycle, so each pick gains one AND and a second priority encoder, whose
+results are merged by one more level. After reset every pick starts at the
+lowest part, table, block, piece or entry.
+
+esn_resolve, esn_action and the value map use the shared pick module
+(esn_report_pick). It keeps the sources above its last grant as a registered
+mask in the same way and moves the mask in every cycle with a request. A key
+in esn_action reads one piece, and its report names that piece and moves the
+pointer like any other. esn_resolve and esn_action request only in the first
+cycle that a slot spends in its check stage and hold the picked column or
+piece until the slot leaves. The pointer therefore moves once per slot and
+the advance enable does not reach the pick. This is safe because their check
+bits do not change while the slot is held. The value map's entries can
+change while a slot is held, so its requests carry the advance, and its pick
+lies between the entry registers and the report register. Reports from
+placement do not move the pointer of esn_resolve.
 
 esn_scrub registers each report, then compares it with every holding
 register, the candidate register, every valid log entry and the reports of
@@ -774,9 +850,10 @@ unit's holding register, and the waiting registers are served round-robin
 into the candidate register, one per cycle, so a unit that reports every
 cycle cannot hold back another. A fresh report that finds its unit's register
 still holding a different entry loses arbitration. The candidate is pushed
-into the log unless the log is full. Lost arbitrations and full-log drops are
-registered and then added to the saturating overflow count; the host's clear
-only selects between the registered drops and the sum.
+into the log unless the log is full. Lost arbitrations, full-log drops and the
+drops flagged by the two prefix managers are registered and then added to the
+saturating overflow count; the host's clear only selects between the
+registered drops and the sum.
 
 The log is a ring of 16 entries, each with a valid bit, so that all of them
 can be compared at once. When an entry is pushed, ``scrub_host_logged`` and
@@ -848,7 +925,7 @@ and no stage is added. A key checks the entry of each block's first hit. An
 idle slot reads column ``arg`` mod 64 of every block instead of
 a first hit, so the scrub covers all metadata in 64 idle slots without a
 second read port. A bad entry flags a key like a bad stride row and is
-reported as table 33, the lowest block first, through its own error source.
+reported as table 33 through its own error source, the blocks taking turns.
 
 The entry named by the last report is zeroed on the next advance if its column
 is not in the valid mask. Keys read metadata two stages after the valid mask,
@@ -856,7 +933,10 @@ and a column leaves the mask only on an advance, so no key that still selects
 the column reads it after the heal. The heal is held from a UopMeta slot in
 stage 8 until a UopValid slot has passed stage 8, because the written column
 is not yet valid and zeroing it would commit the rule with priority 0 and rule
-index 0 under good parity. Placement and shifts read the metadata through
+index 0 under good parity. The reported column is also registered as one-hot
+block and column selects, and each entry is zeroed on its own valid bit and
+these selects, so no column decode or valid mask select lies in front of the
+entry write enables. Placement and shifts read the metadata through
 ``resolve_update_block_info`` with a bad bit per column (see Update order).
 
 esn_update sends the block it will read in the next cycle, and esn_resolve

@@ -14,10 +14,11 @@ The same testbench compiles against both builds:
   list names it through two file lists, ``tb_operation.f`` (the lookup,
   protection, placement and cuckoo tests) and ``tb_faults.f`` (the repair
   and fault tests), each of which defines its test groups and reads
-  ``tb.f``. Verilator inlines every task that a test calls into the test's
-  own process, and the time it takes to convert the testbench grows faster
-  than the test code. A model of all the groups took it about 16 minutes of
-  processor time, so the two halves are built side by side.
+  ``tb.f``. Tests and the tasks they call are kept out of line in
+  Verilator (the ``no_inline_task`` metacomment), so each is compiled once
+  and not again at every call. Either model then converts in about a minute
+  of processor time, and most of its C++ is the design and its bound
+  checkers.
 * ``dv/tb/tb_full.f``, the full build (1,024 rules, 16 groups, 4 MAC blocks),
   runs the full-size tests. The requirements state their rule sets and
   targets at 1,024 rules, so every target figure is taken from this build.
@@ -53,7 +54,8 @@ Testbench
        command staging and push, status pop
    * - ``dv/tb/esn_fault_inject.sv``
      - bit flips in stride rows, low range rows, value-map entries, stash
-       entries and bucket slots, and reads of the entries in use, included
+       entries, bucket slots and the rule field of column metadata, and
+       reads of the entries in use, included
        while the file list defines ``ESN_FAULT_INJECT``. The macro paths are
        generated from ``NumCols``, so they fit either build. The flips of MAC
        stride bits, part parity bits and reference counts, and the reads of
@@ -81,9 +83,14 @@ Testbench
    * - ``dv/tb/esn_tests_full.svh``
      - the full-size tests, the column mirror, the STS_PASSES check and the
        target measurements
+   * - ``dv/tb/esn_tests_short.svh``
+     - full_short, the short full-size test that runs in every landing
    * - ``dv/tb/esn_tests_place.svh``
      - the placement tests: least-shift placement, evictions and bad
        metadata in placement
+   * - ``dv/tb/esn_tests_hidden.svh``
+     - two faults of one unit left bad, both of which must reach the error
+       log (Reports that hide)
 
 Every run takes ``+test=NAME`` and ``+seed=N``. Optional plusargs scale a
 test (``+keys``, ``+rules``, ``+commands``, ``+reads``, ``+stall``,
@@ -529,12 +536,73 @@ Tests
      - full build: see Full-size tests
    * - full_adversarial
      - full build: see Full-size tests
+   * - full_short
+     - full build: see Full-size tests
    * - place_evict_blocks
      - full build: one low rule in the first column of each block without
        MAC strides, then the MAC blocks filled with MAC rules and one rule
        without MAC match in each; a MAC rule evicts the candidate of least
        cost (costs 3, 1, 20 and 3), and another the earlier of two equal
        candidates
+
+Reports that hide
+-----------------
+
+A unit that finds several errors in one slot reports one per slot, and the
+interface document makes it take the next one each time, so no fault that
+stays bad can keep another of the same unit out of the log. These tests
+leave two faults of one unit bad and read the log only once both must be
+there. The log must then hold exactly the two entries, each once. Both
+faults stay, so an entry that is popped comes back behind the other, and no
+other entry may show. IRQ_STATUS bit 1 must be set, and bit 3 exactly when
+ERR_OVERFLOW is nonzero. A watch of the result port requires ``res_error``
+for exactly the keys that read a bad entry, and the scoreboard checks every
+other result against the model.
+
+* hidden_vmap: an EtherType entry and a protocol entry that rules refer to,
+  each with a flipped value bit. Keys come in every cycle, so no idle slot
+  reads the maps, and every key reads both entries and must be flagged.
+* hidden_meta: rule A is inserted and then rule B above it, so placement
+  puts them in column 0 of blocks 1 and 2. A rule-index bit of both
+  metadata entries is flipped. Keys of B read both entries and other keys
+  of A read one.
+* full_hidden_action: a MAC rule in column 0 and a rule without MAC match
+  in column 256, which is the same row of the next action-store piece, with
+  an action bit of both flipped. Keys that read neither entry run first, so
+  the scrub alone must find both, and keys of both rules follow. Only the
+  full build has more than one piece per row, so the reduced build skips
+  this test.
+* hidden_pfxmgr: two rules with a source /24 each have the label-table
+  entries of their labels flipped, with keys in every cycle, so the manager
+  never scrubs. Results are held until ``key_ready`` has stayed low for 64
+  cycles, and deletes of both rules are pushed. Both must end with
+  TABLE_ERROR while no key is taken and no result leaves. After the release
+  exactly one of the two entries must be logged, and ERR_OVERFLOW must have
+  counted the other. Once the keys stop, the scrub must log both, and the
+  count stays at one.
+
+The specification does not fix ERR_OVERFLOW in the first three tests,
+because a second report of a unit can meet its first one still waiting and
+lose arbitration. We require that the count stops changing once both entries
+are logged.
+
+Each test failed on the design from before the round-robin pick and the
+counted drop in the prefix manager, with seed 1 in the simulator, and the
+three reduced-build tests in Verilator as well:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seen
+   * - hidden_vmap
+     - only the EtherType entry logged, again after each pop
+   * - hidden_meta
+     - only the entry of block 1 logged
+   * - full_hidden_action
+     - only the entry of column 0 logged by the scrub
+   * - hidden_pfxmgr
+     - only the second delete's label logged, with ERR_OVERFLOW 0
 
 Placement tests
 ---------------
@@ -559,10 +627,10 @@ Both tests run on ``tb_full.f`` and are in the test list as full_openflow_s1,
 full_openflow_s2 and full_adversarial. The mac_evict test runs there as well,
 as full_mac_evict, where it fills all 1,024 columns and evicts rules from full
 MAC blocks, and so do the placement tests full_place_model and
-full_place_evict_blocks (Placement tests). These run in the simulator only:
-their 1 to 2.5 million cycles are far too many for the Verilator model of the
-full build, so the full build adds nothing to line and branch coverage. Their
-cover points are counted from the cover lines they print.
+full_place_evict_blocks (Placement tests). These run in the simulator only,
+because their 1 to 2.5 million cycles are far too many for the Verilator model
+of the full build. Their cover points are counted from the cover lines they
+print. The short test full_short below runs in both.
 
 full_openflow loads a 1,024-rule OpenFlow 1.0 shaped set on the test's seed:
 wildcard-heavy MAC, port, VLAN and DSCP fields, three EtherType and three
@@ -616,6 +684,32 @@ full_adversarial builds a set that the hashes and limits find hard:
 * 4,000 keys along the chains, on the crowded prefixes and on live rules
   with 75 % ``res_ready``.
 
+full_short keeps the full build in every landing, in the simulator and in
+Verilator, and so gives line and branch coverage of the full build. It
+loads 24 rules of the OpenFlow shape above, from a pool of 24 prefixes per
+field, at random indices and priorities. At least three of them match a MAC
+address. The inserts go in random order with no keys, so each rule takes the
+first block whose columns leave it a free column in place, and the rules
+spread over several blocks with few shifts. Then:
+
+* every column is read into the mirror and checked as in full_openflow.
+  At least four blocks and one MAC block must hold rules;
+* at full key load an insert, a modify, a move, a counter read and a
+  delete run back to back, and every 8-cycle window must accept at least
+  7 keys. The fixed latency is measured here;
+* with 80 % ``res_ready`` and keys on live rules and random keys, the rule
+  with the most hits is read without and then with clear, a MAC rule is
+  inserted, the same index is inserted again and must get EXISTS, and a
+  modify, a move of a MAC rule and a delete follow. Each of these commands
+  except the refused one must end OK;
+* the mirror is read and checked again once all results are in.
+
+Every key is checked by the scoreboard, with the windows of the commands
+it overlaps, and every placement's STS_PASSES by the model.
+With the priority compare of the resolve unit inverted in a copy of the
+design, full_short failed with seed 1 at its third key, whose result named
+a rule of lower priority than the model's.
+
 Run size
 ~~~~~~~~
 
@@ -642,6 +736,10 @@ full-size run; every key is checked against the 1,024-rule model.
      - about 1.2 million
      - about 40,000
      - about 1,035
+   * - full_short (seed 1 and 2)
+     - about 95,000
+     - 25,000 to 28,000
+     - 36
 
 Most keys are those offered in every cycle while timed commands run, and
 the updates that need moves take most of those cycles. The
@@ -653,7 +751,7 @@ Targets
 
 full_openflow prints each figure in one line that starts with ``TARGET``,
 followed by ``name=value`` pairs. A published figure is taken from
-full_openflow_s1 under ``make test``.
+full_openflow_s1 under ``make test-full``.
 
 .. list-table::
    :header-rows: 1
