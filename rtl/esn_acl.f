@@ -44,3 +44,4 @@ rtl/esn_pfxmgr_place.sv
 rtl/esn_pfxmgr_take.sv
 rtl/esn_pfxmgr_count.sv
 rtl/esn_pfxmgr_report.sv
+rtl/esn_pfxmgr_acquire.sv

@@ -88,64 +88,37 @@ module esn_pfxmgr
 
   // TAKE OUTPUTS
   logic take_own, take_reloc, take_fill, take_next, move_done, place_done, path_done, path_found;
-  logic move_refused;
+  logic take_table;
   logic [LabelW-1:0] take_moved;
+  logic [BucketW-1:0] take_bucket;
+  logic [SlotW-1:0] take_slot;
+  esn_slot_req_t take_req;
+  esn_pfx_stash_t take_stash_data;
   esn_pfx_row_t row_q;
 
-  // GROUP TABLE
+  // GROUP, LABELS AND ENTRY LOCATION
   logic [GroupW-1:0] group_sel_q;
   esn_pfx_group_t [NumGroups-1:0] group_cfg;
   logic [GroupW-1:0] group_found, group_free;
   logic group_found_any, group_free_any;
-  logic group_open;
-  logic [LabelW-1:0] ancestor_label, decide_label;
-  logic decide_hit;  // probe hit of the selected group
-
-  esn_pfxmgr_group u_group (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pfxmgr_group_ipv6     (ipv6_q),
-      .pfxmgr_group_length   (length_q),
-      .pfxmgr_group_open     (group_open),
-      .pfxmgr_group_sel      (group_sel_q),
-      .pfxmgr_group_add      (place_done),
-      .pfxmgr_group_remove   (release_give),
-      .pfx_group_hit         (pfx_pfxmgr_rsp.probe_hit),
-      .pfx_group_label       (pfx_pfxmgr_rsp.probe_label),
-      .group_pfxmgr_cfg      (group_cfg),
-      .group_pfxmgr_found    (group_found),
-      .group_pfxmgr_found_any(group_found_any),
-      .group_pfxmgr_free     (group_free),
-      .group_pfxmgr_free_any (group_free_any),
-      .group_pfxmgr_ancestor (ancestor_label),
-      .group_pfxmgr_hit      (decide_hit),
-      .group_pfxmgr_hit_label(decide_label)
-  );
-
-  // LABEL FREE LIST
   logic [NumLabels-1:0] label_free;
-  logic [LabelW-1:0] label_first;
   logic label_any;
-  logic label_take;
-  logic label_return_q;  // label of a refused path
-
-  esn_pfxmgr_free u_free (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pfxmgr_free_take      (label_take),
-      .pfxmgr_free_give      (release_give || label_return_q),
-      .pfxmgr_free_give_label(label_q),
-      .free_pfxmgr_first     (label_first),
-      .free_pfxmgr_any       (label_any),
-      .free_pfxmgr_vector    (label_free)
-  );
-
-  // STASH OCCUPANCY
+  logic [1:0][SlotsPerBucket-1:0] probe_free;
+  logic probe_table, heal_any, heal_busy_q;
+  logic table_q, room_q, hit_q, stash_sel_q;
+  logic [BucketW-1:0] bucket_q;
+  logic [SlotW-1:0] slot_q;
+  logic [StashW-1:0] entry_q;
+  logic [LabelW-1:0] ancestor_q;
   logic [StashDepth-1:0] stash_used_q;
 
-  // FREE STASH HEAL
-  logic heal_any, heal_busy_q;
-  logic [StashW-1:0] heal_entry;
+  // ACQUIRE STEPS
+  logic path_start, path_load, move_start, place_start;
+  logic acquire_label_load, acquire_found, acquire_fresh_load, acquire_fresh;
+  logic acquire_to_search, acquire_to_search_wait, acquire_to_move, acquire_to_place;
+  logic acquire_to_count, acquire_to_done;
+  logic [LabelW-1:0] acquire_label;
+  esn_status_e acquire_status;
 
   // LABEL TABLE
   logic label_ram_ce, label_ram_we, label_own, label_move, label_done;
@@ -162,19 +135,14 @@ module esn_pfxmgr
   logic label_scrub, label_scrub_bad;
   logic [LabelW-1:0] label_scrub_row, label_scrub_bad_row;
 
-  // WORKING REGISTERS
-  logic table_q;
-  logic [BucketW-1:0] bucket_q;
-  logic [SlotW-1:0] slot_q;
-  logic room_q, hit_q, stash_sel_q, fresh_q;
-  logic [StashW-1:0] entry_q;
-  logic [LabelW-1:0] ancestor_q;
+  // RESULT REGISTERS
+  logic fresh_q;
   esn_status_e status_q;
   logic [LabelW-1:0] sts_label_q;
 
   // RESPONSE DECODE
   logic row_write_s5, write_s4;
-  logic rsp_probe, rsp_read;
+  logic rsp_probe;
 
   assign row_write_s5 = intake_adv && (intake_slot[StageStrideRead].kind == SlotUpdate)
       && (intake_slot[StageStrideRead].uop == UopRowWrite)
@@ -183,39 +151,6 @@ module esn_pfxmgr
       && (intake_slot[StageLongest].uop == UopPfxWrite)
       && (intake_slot[StageLongest].engine == EngineBit);
   assign rsp_probe = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe);
-  assign rsp_read = pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxRead);
-
-  logic [1:0][SlotsPerBucket-1:0] probe_free;
-  logic [BucketW-1:0] probe_bucket;  // table 1 bucket of the probe
-  logic probe_room, probe_table;
-  logic [SlotW-1:0] probe_slot;
-  logic locate_found, locate_stash, locate_table;
-  logic [SlotW-1:0] locate_slot;
-  logic [StashW-1:0] locate_entry, stash_free;
-
-  esn_pfxmgr_probe u_probe (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .pfx_pfxmgr_rsp         (pfx_pfxmgr_rsp),
-      .pfxmgr_probe_prefix    (prefix_q),
-      .pfxmgr_probe_label     (label_q),
-      .pfxmgr_probe_group     (group_sel_q),
-      .pfxmgr_probe_stash_used(stash_used_q),
-      .pfxmgr_probe_hold      ((state_q == MgProbeWait) && rsp_probe && (op_q != PmRebuild)),
-      .probe_pfxmgr_free      (probe_free),
-      .probe_pfxmgr_bucket    (probe_bucket),
-      .probe_pfxmgr_room      (probe_room),
-      .probe_pfxmgr_table     (probe_table),
-      .probe_pfxmgr_slot      (probe_slot),
-      .probe_pfxmgr_found     (locate_found),
-      .probe_pfxmgr_in_stash  (locate_stash),
-      .probe_pfxmgr_at_table  (locate_table),
-      .probe_pfxmgr_at_slot   (locate_slot),
-      .probe_pfxmgr_at_entry  (locate_entry),
-      .probe_pfxmgr_stash_free(stash_free),
-      .probe_pfxmgr_heal      (heal_any),
-      .probe_pfxmgr_heal_entry(heal_entry)
-  );
 
   // COVER SCAN
   logic cover_done, cover_error;
@@ -267,7 +202,7 @@ module esn_pfxmgr
   esn_pfxmgr_count u_count (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .pfxmgr_count_add     ((state_q == MgDecide) && decide_hit && (op_q == PmAcquire)),
+      .pfxmgr_count_add     ((state_q == MgDecide) && acquire_to_count),
       .pfxmgr_count_place   ((state_q == MgPlace) && place_done),
       .pfxmgr_count_rebuild ((state_q == MgProbeWait) && rsp_probe && (op_q == PmRebuild)),
       .pfxmgr_count_value   (cmd_count_q),
@@ -327,43 +262,79 @@ module esn_pfxmgr
       .release_pfxmgr_give       (release_give)
   );
 
-  // GROUP OPEN
-  assign group_open = (state_q == MgStart) && (op_q == PmAcquire) && (length_q != '0)
-      && !group_found_any && group_free_any && label_any;
-
-  // LABEL TAKE
-  logic search_ends;
-
-  assign search_ends = (state_q == MgSearchReq) && path_done;
-  assign label_take = (op_q == PmAcquire) && (((state_q == MgDecide) && !decide_hit && label_any
-      && probe_room) || (search_ends && (path_found || !(&stash_used_q))));
+  // ACQUIRE, GROUPS, LABELS AND ENTRY LOCATION
+  // The state register here steps through the acquire as esn_pfxmgr_acquire
+  // decides. That module also keeps the location registers of every command.
+  esn_pfxmgr_acquire u_acquire (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .pfxmgr_acquire_take           (op_q == PmAcquire),
+      .pfxmgr_acquire_rebuild        (op_q == PmRebuild),
+      .pfxmgr_acquire_ipv6           (ipv6_q),
+      .pfxmgr_acquire_length         (length_q),
+      .pfxmgr_acquire_prefix         (prefix_q),
+      .pfxmgr_acquire_label          (label_q),
+      .pfxmgr_acquire_group          (group_sel_q),
+      .pfxmgr_acquire_command        ((state_q == MgIdle) && update_pfxmgr_cmd.start),
+      .pfxmgr_acquire_start          (state_q == MgStart),
+      .pfxmgr_acquire_probe_wait     (state_q == MgProbeWait),
+      .pfxmgr_acquire_decide         (state_q == MgDecide),
+      .pfxmgr_acquire_search         (state_q == MgSearchReq),
+      .pfxmgr_acquire_search_wait    (state_q == MgSearchWait),
+      .pfxmgr_acquire_move           (state_q == MgMove),
+      .pfxmgr_acquire_place          (state_q == MgPlace),
+      .pfx_pfxmgr_rsp                (pfx_pfxmgr_rsp),
+      .update_pfxmgr_grant           (update_pfxmgr_grant),
+      .take_pfxmgr_search_done       (path_done),
+      .take_pfxmgr_found             (path_found),
+      .take_pfxmgr_table             (take_table),
+      .take_pfxmgr_bucket            (take_bucket),
+      .take_pfxmgr_slot              (take_slot),
+      .take_pfxmgr_next              (take_next),
+      .take_pfxmgr_move_done         (move_done),
+      .take_pfxmgr_fill              (take_fill),
+      .take_pfxmgr_place_done        (place_done),
+      .release_pfxmgr_give           (release_give),
+      .release_pfxmgr_stash_free     ((state_q == MgRelease) && release_stash_free),
+      .release_pfxmgr_entry          (release_entry),
+      .acquire_pfxmgr_group_cfg      (group_cfg),
+      .acquire_pfxmgr_group_found    (group_found),
+      .acquire_pfxmgr_group_found_any(group_found_any),
+      .acquire_pfxmgr_group_free     (group_free),
+      .acquire_pfxmgr_group_free_any (group_free_any),
+      .acquire_pfxmgr_label_free     (label_free),
+      .acquire_pfxmgr_label_any      (label_any),
+      .acquire_pfxmgr_probe_free     (probe_free),
+      .acquire_pfxmgr_probe_table    (probe_table),
+      .acquire_pfxmgr_heal           (heal_any),
+      .acquire_pfxmgr_table          (table_q),
+      .acquire_pfxmgr_bucket         (bucket_q),
+      .acquire_pfxmgr_slot           (slot_q),
+      .acquire_pfxmgr_room           (room_q),
+      .acquire_pfxmgr_hit            (hit_q),
+      .acquire_pfxmgr_stash          (stash_sel_q),
+      .acquire_pfxmgr_entry          (entry_q),
+      .acquire_pfxmgr_ancestor       (ancestor_q),
+      .acquire_pfxmgr_stash_used     (stash_used_q),
+      .acquire_pfxmgr_path_start     (path_start),
+      .acquire_pfxmgr_path_load      (path_load),
+      .acquire_pfxmgr_move_start     (move_start),
+      .acquire_pfxmgr_place_start    (place_start),
+      .acquire_pfxmgr_label_load     (acquire_label_load),
+      .acquire_pfxmgr_label          (acquire_label),
+      .acquire_pfxmgr_found          (acquire_found),
+      .acquire_pfxmgr_fresh_load     (acquire_fresh_load),
+      .acquire_pfxmgr_fresh          (acquire_fresh),
+      .acquire_pfxmgr_status         (acquire_status),
+      .acquire_pfxmgr_to_search      (acquire_to_search),
+      .acquire_pfxmgr_to_search_wait (acquire_to_search_wait),
+      .acquire_pfxmgr_to_move        (acquire_to_move),
+      .acquire_pfxmgr_to_place       (acquire_to_place),
+      .acquire_pfxmgr_to_count       (acquire_to_count),
+      .acquire_pfxmgr_to_done        (acquire_to_done)
+  );
 
   // PATH SEARCH, MOVES AND PLACEMENT
-  logic path_start, path_load, move_start, place_start;
-  logic take_table;
-  logic [BucketW-1:0] take_bucket;
-  logic [SlotW-1:0] take_slot;
-  esn_slot_req_t take_req;
-  esn_pfx_stash_t take_stash_data;
-
-  assign path_start  = (state_q == MgDecide) && !decide_hit && label_any && !probe_room;
-  assign path_load   = (state_q == MgSearchWait) && rsp_read;
-  assign move_start  = label_take && search_ends && path_found;
-  assign place_start = (label_take && !move_start) || (move_done && take_next);
-
-  // A move sequence that ends without a step to the parent has refused its
-  // path. The label taken for it goes back a cycle later, from a register,
-  // to keep the search tree's cursor off the free list's enables.
-  assign move_refused = move_done && !take_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      label_return_q <= 1'b0;
-    end else begin
-      label_return_q <= move_refused;
-    end
-  end
-
   esn_pfxmgr_take u_take (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -411,20 +382,11 @@ module esn_pfxmgr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= MgIdle;
-      stash_used_q <= '0;
       status_q <= StOk;
       sts_label_q <= '0;
       fresh_q <= 1'b0;
       label_q <= '0;
       group_sel_q <= '0;
-      table_q <= 1'b0;
-      bucket_q <= '0;
-      slot_q <= '0;
-      room_q <= 1'b0;
-      hit_q <= 1'b0;
-      stash_sel_q <= 1'b0;
-      entry_q <= '0;
-      ancestor_q <= '0;
       release_busy_q <= 1'b0;
       heal_busy_q <= 1'b0;
     end else begin
@@ -433,8 +395,6 @@ module esn_pfxmgr
           if (update_pfxmgr_cmd.start) begin
             state_q <= MgStart;
             if (heal_any) begin
-              stash_sel_q <= 1'b1;
-              entry_q <= heal_entry;
               heal_busy_q <= 1'b1;
               state_q <= MgHealReq;
             end
@@ -459,7 +419,6 @@ module esn_pfxmgr
           status_q <= StOk;
           sts_label_q <= '0;
           fresh_q <= 1'b0;
-          stash_sel_q <= 1'b0;
           state_q <= MgDone;
           unique case (op_q)
             PmCheck, PmAcquire: begin
@@ -514,115 +473,34 @@ module esn_pfxmgr
 
         MgProbeWait: begin
           if (rsp_probe) begin
-            if (op_q == PmRebuild) begin
-              hit_q <= locate_found;
-              stash_sel_q <= locate_stash;
-              table_q <= locate_table;
-              bucket_q <= pfx_pfxmgr_rsp.bucket[locate_table];
-              slot_q <= locate_slot;
-              entry_q <= locate_entry;
-              state_q <= MgCount;
-            end else begin
-              bucket_q <= pfx_pfxmgr_rsp.bucket[0];
-              state_q <= MgDecide;
-            end
+            state_q <= (op_q == PmRebuild) ? MgCount : MgDecide;
           end
         end
 
-        MgDecide: begin
-          hit_q <= decide_hit;
-          label_q <= decide_label;
-          ancestor_q <= ancestor_label;
-          table_q <= probe_table;
-          slot_q <= probe_slot;
-          room_q <= probe_room;
-          if (probe_table) begin
-            bucket_q <= probe_bucket;
+        // ACQUIRE
+        MgDecide, MgSearchReq, MgSearchWait, MgMove, MgPlace: begin
+          if (acquire_label_load) begin
+            label_q <= acquire_label;
           end
-          state_q <= MgDone;
-          if (decide_hit) begin
-            sts_label_q <= decide_label;
-            if (op_q == PmAcquire) begin
-              state_q <= MgCount;
-            end
-          end else if (!label_any) begin
-            status_q <= StLabelsFull;
-          end else if (!probe_room) begin
-            state_q <= MgSearchReq;
-          end else begin
-            fresh_q <= 1'b1;
-            if (op_q == PmAcquire) begin
-              label_q <= label_first;
-              state_q <= MgPlace;
-            end
+          if (acquire_found) begin
+            sts_label_q <= acquire_label;
           end
-        end
-
-        // PATH SEARCH
-        // The search only reads, so the acquire step finds the same path as
-        // the check step did. The row of every node read is kept, and the
-        // last one is the free end of the path.
-        MgSearchReq: begin
-          if (path_done) begin
-            state_q <= MgDone;
-            if (path_found) begin
-              fresh_q <= 1'b1;
-              if (op_q == PmAcquire) begin
-                label_q  <= label_first;
-                table_q  <= take_table;
-                bucket_q <= take_bucket;
-                slot_q   <= take_slot;
-                room_q   <= 1'b1;
-                state_q  <= MgMove;
-              end
-            end else if (&stash_used_q) begin
-              status_q <= StStashFull;
-            end else begin
-              fresh_q <= 1'b1;
-              if (op_q == PmAcquire) begin
-                label_q <= label_first;
-                state_q <= MgPlace;
-              end
-            end
-          end else if (update_pfxmgr_grant) begin
-            state_q <= MgSearchWait;
+          if (acquire_fresh_load) begin
+            fresh_q <= acquire_fresh;
           end
-        end
-
-        MgSearchWait: begin
-          if (rsp_read) begin
-            state_q <= MgSearchReq;
-          end
-        end
-
-        // MOVES AND PLACEMENT
-        // The move sequence leaves the cursor's parent as the next
-        // destination, and at the home bucket hands over to the placement.
-        MgMove: begin
-          if (take_next) begin
-            table_q  <= take_table;
-            bucket_q <= take_bucket;
-            slot_q   <= take_slot;
-          end
-          if (move_refused) begin
-            status_q <= StTableError;
-            fresh_q <= 1'b0;
-            state_q <= MgDone;
-          end else if (move_done) begin
-            state_q <= MgPlace;
-          end
-        end
-
-        MgPlace: begin
-          if (take_fill) begin
-            stash_sel_q <= !room_q;
-            entry_q <= stash_free;
-          end
-          if (place_done) begin
-            if (stash_sel_q) begin
-              stash_used_q[entry_q] <= 1'b1;
-            end
+          if (acquire_to_done) begin
+            status_q <= acquire_status;
+            state_q  <= MgDone;
+          end else if (acquire_to_count) begin
             state_q <= MgCount;
+          end else if (acquire_to_place) begin
+            state_q <= MgPlace;
+          end else if (acquire_to_move) begin
+            state_q <= MgMove;
+          end else if (acquire_to_search_wait) begin
+            state_q <= MgSearchWait;
+          end else if (acquire_to_search) begin
+            state_q <= MgSearchReq;
           end
         end
 
@@ -643,9 +521,6 @@ module esn_pfxmgr
         MgRelease: begin
           if (release_group_load) begin
             group_sel_q <= label_ram_rdata.group;
-          end
-          if (release_stash_free) begin
-            stash_used_q[release_entry] <= 1'b0;
           end
           if (release_done) begin
             status_q <= release_status;

@@ -38,6 +38,7 @@ module esn_pfxmgr_checker
     input logic                           move_next,
     input logic                           move_done,
     input logic                           place_fill,
+    input logic          [           5:0] acquire_steps,
     input logic                           place_done,
     input logic                           own_start,
     input logic                           own_end,
@@ -309,6 +310,12 @@ module esn_pfxmgr_checker
   assert property (@(posedge clk) disable iff (!rst_n) probe_read |-> $stable(group_cfg))
   else $fatal(1, "group table changed between a probe and the use of its hits");
 
+  // ACQUIRE STEPS
+  // The manager's next state takes at most one step that the acquire names.
+  a_one_acquire_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(acquire_steps))
+  else $fatal(1, "two acquire steps at once");
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -346,6 +353,8 @@ bind esn_pfxmgr esn_pfxmgr_checker #(
     .move_next          (take_next),
     .move_done          (move_done),
     .place_fill         (take_fill),
+    .acquire_steps      ({acquire_to_search, acquire_to_search_wait, acquire_to_move,
+                          acquire_to_place, acquire_to_count, acquire_to_done}),
     .place_done         (place_done),
     .own_start          (label_own),
     .own_end            (label_done),

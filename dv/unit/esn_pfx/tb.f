@@ -20,6 +20,7 @@ rtl/esn_pfxmgr_place.sv
 rtl/esn_pfxmgr_take.sv
 rtl/esn_pfxmgr_count.sv
 rtl/esn_pfxmgr_report.sv
+rtl/esn_pfxmgr_acquire.sv
 rtl/esn_pfxmgr.sv
 dv/checkers/esn_pfx_checker.sv
 dv/checkers/esn_pfxmgr_checker.sv
