@@ -73,7 +73,7 @@ module esn_host
   localparam logic [WordW-1:0] WordColumnInfo = WordW'('h134 >> 2);
 
   localparam logic [AxiDataW-1:0] IdValue = 32'h4553_4E41;
-  localparam logic [AxiDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [AxiDataW-1:0] VersionValue = 32'h0001_0001;
   localparam logic [AxiDataW-1:0] CapsValue = {
     8'(NumMacCols / BlockCols), 8'(NumGroups), 16'(NumRules)
   };

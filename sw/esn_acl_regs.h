@@ -57,7 +57,7 @@
 
 /* FIXED VALUES */
 #define ESN_ID_VALUE            0x45534E41u
-#define ESN_VERSION_VALUE       0x00010000u
+#define ESN_VERSION_VALUE       0x00010001u
 
 /* FIELDS */
 #define ESN_FIELD(value, shift, mask) (((uint32_t)(value) & (mask)) << (shift))

@@ -394,7 +394,7 @@ task automatic test_smoke();
   host.read(RegId, value);
   require(value == 32'h4553_4E41, $sformatf("ID reads 0x%08h", value));
   host.read(RegVersion, value);
-  require(value == 32'h0001_0000, $sformatf("VERSION reads 0x%08h", value));
+  require(value == 32'h0001_0001, $sformatf("VERSION reads 0x%08h", value));
   host.read(RegCaps, value);
   require(value[15:0] == NumRules && value[23:16] == NumGroups &&
           value[31:24] == NumMacCols / 64, $sformatf("CAPS reads 0x%08h", value));

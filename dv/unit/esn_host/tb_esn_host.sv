@@ -301,7 +301,7 @@ module tb_esn_host;
     access = AccRo;
     case (addr)
       RegId: reset_value = 32'h4553_4E41;
-      RegVersion: reset_value = 32'h0001_0000;
+      RegVersion: reset_value = 32'h0001_0001;
       RegCaps: reset_value = {8'(NumMacBlocks), 8'(NumGroups), 16'(NumRules)};
       RegStatus: ;
       RegIrqStatus: begin
