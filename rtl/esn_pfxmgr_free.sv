@@ -21,13 +21,27 @@ module esn_pfxmgr_free
   logic any_q;
   logic [LabelW-1:0] first;
 
+  // LOWEST FREE LABEL
+  // Written as a binary tree, nine select levels deep, because synthesis
+  // maps a priority loop over the labels as one long chain.
+  logic [NumLabels-1:0] node_any[LabelW+1];
+  logic [LabelW-1:0] node_first[LabelW+1][NumLabels];
+
   always_comb begin
-    first = '0;
-    for (int label = NumLabels - 1; label > 0; label--) begin
-      if (free_q[label]) begin
-        first = LabelW'(label);
+    node_any = '{default: '0};
+    node_first = '{default: '{default: '0}};
+    node_any[0] = {free_q[NumLabels-1:1], 1'b0};
+    for (int level = 0; level < LabelW; level++) begin
+      for (int node = 0; node < (NumLabels >> (level + 1)); node++) begin
+        node_any[level+1][node] = node_any[level][2*node] || node_any[level][2*node+1];
+        if (node_any[level][2*node]) begin
+          node_first[level+1][node] = node_first[level][2*node];
+        end else begin
+          node_first[level+1][node] = node_first[level][2*node+1] | (LabelW'(1) << level);
+        end
       end
     end
+    first = node_any[LabelW][0] ? node_first[LabelW][0] : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -36,11 +36,20 @@ module esn_report_pick #(
   assign report_grant = (|after_request) ? after_grant : first_grant;
 
   // POINTER
-  assign after_next[0] = 1'b0;
+  // The sources above the grant are those with a request below them, taken
+  // straight from the requests so the pointer does not wait for the grant.
+  logic [NumSources-1:0] below_request;
+  logic [NumSources-1:0] below_after;
+
+  assign below_request[0] = 1'b0;
+  assign below_after[0]   = 1'b0;
 
   for (genvar index = 1; index < NumSources; index++) begin : gen_after
-    assign after_next[index] = |report_grant[index-1:0];
+    assign below_request[index] = |report_request[index-1:0];
+    assign below_after[index]   = |after_request[index-1:0];
   end
+
+  assign after_next = (|after_request) ? below_after : below_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -158,6 +158,9 @@ module esn_resolve
   esn_meta_entry_t                 meta_write;
   logic                            heal_now;
   logic            [ColIndexW-1:0] heal_column_q;
+  logic            [NumBlocks-1:0] heal_block_q;  // heal_column_q, one-hot
+  logic            [BlockCols-1:0] heal_index_q;
+  logic                            heal_enable;
   logic            [BlockColW-1:0] init_index;
 
   assign init_index = intake_slot[StageMetaSelect].arg[BlockColW-1:0];
@@ -168,13 +171,19 @@ module esn_resolve
     meta_write.parity = ^{update_resolve_meta.prio, update_resolve_meta.rule};
   end
 
+  // A heal zeroes an entry on its own valid bit and the one-hot column
+  // registers, not on heal_now, to keep the valid mask mux and the column
+  // decode off the entry write enables. The metadata write term of heal_now
+  // is not needed here because the write wins on its column.
   always_ff @(posedge clk) begin
-    for (int column = 0; column < NumCols; column++) begin
-      if (meta_s8 && (update_resolve_meta.column == ColW'(column))) begin
-        meta_q[column] <= meta_write;
-      end else if ((init_s8 && (init_index == BlockColW'(column)))
-          || (heal_now && (heal_column_q == ColIndexW'(column)))) begin
-        meta_q[column] <= '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      for (int index = 0; index < BlockCols; index++) begin
+        if (meta_s8 && (update_resolve_meta.column == ColW'(block * BlockCols + index))) begin
+          meta_q[block*BlockCols+index] <= meta_write;
+        end else if ((init_s8 && (init_index == BlockColW'(index))) || (heal_enable
+            && heal_block_q[block] && heal_index_q[index] && !valid_q[block*BlockCols+index])) begin
+          meta_q[block*BlockCols+index] <= '0;
+        end
       end
     end
   end
@@ -412,15 +421,24 @@ module esn_resolve
   assign heal_ready = heal_valid_q && !valid_q[heal_column_q] && !meta_open_q
       && !(meta_slot_s8 && (update_resolve_meta.column == ColW'(heal_column_q)));
   assign heal_now = intake_adv && heal_ready;
+  assign heal_enable = intake_adv && heal_valid_q && !meta_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       heal_valid_q  <= 1'b0;
       heal_column_q <= '0;
+      heal_block_q  <= NumBlocks'(1);
+      heal_index_q  <= BlockCols'(1);
       meta_open_q   <= 1'b0;
     end else if (intake_adv) begin
       heal_valid_q  <= meta_report_s9;
       heal_column_q <= meta_bad_column_s9;
+      for (int block = 0; block < NumBlocks; block++) begin
+        heal_block_q[block] <= ((meta_bad_column_s9 >> BlockColW) == ColIndexW'(block));
+      end
+      for (int index = 0; index < BlockCols; index++) begin
+        heal_index_q[index] <= (meta_bad_column_s9[BlockColW-1:0] == BlockColW'(index));
+      end
       if (commit_s8) begin
         meta_open_q <= 1'b0;
       end else if (meta_s8) begin
@@ -510,13 +528,13 @@ module esn_resolve
       clear_hit = commit_slot_s6 && update_resolve_commit.clear_en
           && (update_resolve_commit.clear_column == ColW'(index));
       load_hit = meta_slot_s8 && (update_resolve_meta.column == ColW'(index));
-      zero_hit = !load_hit && ((init_slot_s8 && (init_index == BlockColW'(column)))
-          || (heal_ready && (heal_column_q == index)));
+      zero_hit = !load_hit && ((init_s8 && (init_index == BlockColW'(column)))
+          || (heal_now && (heal_column_q == index)));
 
       block_entry[column] = meta_q[index];
       block_valid[column] = intake_adv ? (set_hit || (valid_q[index] && !clear_hit))
           : valid_q[index];
-      block_zero[column] = intake_adv && zero_hit;
+      block_zero[column] = zero_hit;
       block_load[column] = intake_adv && load_hit;
     end
   end
