@@ -8,19 +8,23 @@ is empty).
 Error reports
 -------------
 
-* The bit-vector memory and the range unit pick their report round robin
-  over tables and parts, so a fault that stays bad no longer hides another
-  at the same row (``log_same_row``, ``log_same_row_parts``). The other
-  units still report at most one error per slot, their lowest, so a fault
-  that stays bad hides the metadata of another block at the same index
-  (esn_resolve), another action-store piece of the same row (full build)
-  or a protocol-map entry behind a bad EtherType-map entry (esn_vmap). The
-  hidden report is neither logged nor counted in ERR_OVERFLOW until the
-  lower fault is repaired. No test covers these three cases, and their unit
-  testbenches predict the lowest-first pick.
-* The prefix manager holds one report. A second report before the pipeline
-  advances (two refused deletes while ``res_ready`` is held low) replaces
-  the first without counting it in ERR_OVERFLOW. No test covers this.
+* Every unit now picks its report round robin (interface document,
+  Interrupt and error log), so a fault that stays bad no longer hides
+  another of the same unit. ``hidden_vmap``, ``hidden_meta`` and
+  ``full_hidden_action`` show a second fault reaching the log beside one that
+  stays bad, and ``hidden_pfxmgr`` shows two label-table reports of a held
+  pipeline ending as one log entry and one ERR_OVERFLOW count. Each failed on
+  the design before the change. The action-store case needs several pieces
+  per row, which only the full build has, so it runs in the full build only
+  (in the simulator, per landing) and its unit case only in ``action_full``.
+* Placement reads of the column metadata report a bad entry but do not move
+  the round-robin pointer of esn_resolve, which only key and idle slots move.
+  The interface document does not say which reports move it.
+* A prefix manager does not see the log, so a report that it drops is
+  counted in ERR_OVERFLOW even when it equals a log entry (interface
+  document, Interrupt and error log).
+* A value-map entry whose value and one count copy are both bad is reported
+  as part 0 only, and its count is corrected without a report of its own.
 
 Timing
 ------
@@ -236,19 +240,15 @@ Behaviour to note
 Verification
 ------------
 
-* The tests under Prefix engine faults have run in the simulator, and the
-  unit tests also in Verilator. The four top-level tests have only been
-  linted by Verilator, because no Verilator model of the top-level file
-  lists was built for them. The three unit tests add their inlined commands
-  to the unit test's Verilator model, which makes its C++ larger and its
-  build longer.
-* The full-size tests run in the simulator only, because the Verilator model
-  of the full build ran ``full_adversarial`` for over 17 minutes of processor
-  time without finishing. They run 1 to 2.5 million cycles each, most of it
-  loading 1,024 rules, and ``full_openflow`` takes over half an hour of
-  processor time. Their time-out is 4,800 s of processor time, apart from
-  the shorter ``full_place_model``, which keeps the 1,200 s of ``make
-  test``.
+* The full-size tests that load 1,024 rules run in the simulator only, and
+  only in ``make test-full``, outside the per-landing CI. They run 1 to 2.5
+  million cycles each, most of it loading 1,024 rules, and ``full_openflow``
+  takes over half an hour of processor time. The Verilator model of the full
+  build ran ``full_adversarial`` for over 17 minutes of processor time
+  without finishing. Their time-out is 4,800 s of processor time, apart from
+  the shorter ``full_place_model``, which keeps the runner's default.
+  ``full_short`` and ``full_hidden_action`` keep the full build in every
+  landing.
 * Of the reduced-build top-level tests only ``mac_evict`` and
   ``place_model`` are in the test list at full size. The others were run once
   by hand on the full build in the simulator and passed, apart from the
@@ -259,19 +259,21 @@ Verification
   the memories by the reduced build's paths and do not run in the full build.
 * LABELS_FULL is reached at the top level only in the full build, by
   ``full_adversarial``, because the 256 rules of the reduced build cannot
-  hold 512 prefixes in one field. It is counted from the cover lines that
-  this simulator run prints. RULES_FULL is also reached in the reduced build
-  by ``place_one_block``, and GROUPS_FULL by ``rejects`` and
-  ``rebuild_rule``.
-* Line and branch coverage leaves out the tests on the full-size file list,
-  because they run in the simulator only. The figure comes from the unit
-  tests and the reduced build, which reach the same source lines.
-* No cover point is waived. The shift-count bins (0 to 3, then power-of-two
-  ranges up to 63), the eviction point, the metadata TABLE_ERROR point, the
-  MAC stride repair points and the cuckoo path points of one, two and three
-  moves have each been hit in a
-  simulator run, but no cover report, which needs the Verilator runs as well,
-  has read them yet.
+  hold 512 prefixes in one field. ``full_adversarial`` runs in ``make
+  test-full`` only, so the landing cover report waives this status point
+  (``dv/cover_waivers``), and the report of ``make test-full``, which takes
+  no waiver, needs it. RULES_FULL is also reached in the reduced build by
+  ``place_one_block``, and GROUPS_FULL by ``rejects`` and ``rebuild_rule``.
+* Line and branch coverage of a landing comes from the reduced-build
+  top-level runs and ``full_short`` in Verilator. The unit tests run in
+  Verilator only in ``make test-full``, so unit-test-only lines count only
+  there. The full-size tests that load 1,024 rules run in the simulator only
+  and add no line or branch data.
+* One cover point is waived in the landing report, LABELS_FULL (above). The
+  shift-count bins (0 to 3, then power-of-two ranges up to 63), the
+  eviction point, the metadata TABLE_ERROR point, the MAC stride repair
+  points and the cuckoo path points of one, two and three moves are hit by
+  reduced-build tests.
 * The simulator's cover counts come from the testbench's own copy of each
   bin's range, not from the simulator's cover groups. Verilator runs check
   that copy against their own data, so a bin that only full-size runs reach
@@ -346,18 +348,15 @@ Verification
   compile while the load average is above ``JOBS``. Several builds overlap at
   the start of the test run, and on a machine already loaded by other work
   the builds then compile one file at a time.
-* Verilator inlines every task that a test calls into the test's own
-  process, so each of the two top-level models is about 1.3 million lines
-  of C++. Files that hold test code only are compiled at -O0 and the rest at
-  -O1, so the test code runs unoptimised. In ``insert_time`` and
-  ``place_one_block`` it took about one per cent of the processor time,
-  against over 85 per cent for the evaluation of the design and its bound
-  checkers.
-* The time Verilator takes to convert a top-level model grows faster than
-  its test code. All the reduced-build tests in one model took 988 s of
-  processor time to convert, against 631 s for the two models together,
-  and the larger (``tb_operation.f``, 408 s) is converted on one core before
-  its compile can start.
+* Tests and the tasks they call are kept out of line in Verilator, so the
+  reduced model converts in about a minute of processor time (495 s before)
+  into about 930,000 lines of C++, most of it the design and its bound
+  checkers, and compiles in about 750 to 850 s of processor time at -O1. The
+  full-size model converts in about 200 s and took 2,202 s to build in all.
+  Tasks that write design registers with blocking assignments stay inline or
+  go through the fault injector's event blocks, because Verilator refuses
+  such writes from a task out of line. ``full_hidden_action`` flips an
+  action-store macro bit from an inline task for that reason.
 * Line and branch coverage is off in the testbenches, checkers and macro
   models (``dv/coverage.vlt``), which the coverage report does not read.
 * ``make ci`` misses the aim of about half an hour. ``.ci/run`` from a
@@ -456,32 +455,17 @@ Verification
 Style
 -----
 
-* Three RTL comments no longer match the logic they describe, and the RTL is
-  frozen, so they were left. The comment on the node compare of esn_resolve
-  says that an input wins when it beats every later input and no earlier
-  input beats it; the logic does the reverse (it must beat every earlier
-  input, and no later input may beat it), which is what gives ties to the
-  lower input as the comment concludes. The comment on the staging array of
-  esn_host names CMD_OP to SPEC_DIP_MASK_3, but CMD_TARGET is in the array
-  too. The comment on the lookup inputs of esn_action says that only the
-  column in stage 11 and the rule in stage 12 are used, but the hit bits of
-  both stages and the error bit of stage 12 are used as well.
-
-* ``esn_pfxmgr`` holds 609 lines of logic (non-blank lines that are not
-  comments), just above the guide of about 600 per module. The release
-  sequence, the bucket scan, the moves of a cuckoo path and the placement
-  write-back are modules of their own, and the row register moved with the
-  path search, moves and placement to ``esn_pfxmgr_take``. What remains is
-  the command dispatch, the probe decision, the label-table count and
-  rebuild steps, and the instances of nine units, whose port connections
-  take 143 lines. The label-table count and rebuild steps are the next
-  candidate, at a cost of about 20 lines of ports.
-* ``esn_update`` holds 621 lines of logic, counted the same way, also above
-  the guide. It has not been split.
-* esn_bvmem and esn_range repeat about 60 lines of control logic: the
-  decode of the stage-5 slot (key, idle, init, pass, repair and heal
-  slots), the check enable after the last init slot, the pass target
-  decode, the reset and clear of the repair registers, the stage-6 key
-  flag and the round-robin report pick. A change to the update slot encoding or to the init sequence has to
-  be made in both units. The RTL was frozen for layout when this was found,
-  so no shared module was made.
+* Module sizes by non-blank lines that are not comments: esn_pfxmgr 542
+  (the acquire steps, group table, free list and probe decode are now
+  ``esn_pfxmgr_acquire``, 306), esn_update 555 (the sequencer registers and
+  the value-map checks moved to ``esn_update_seq`` and ``esn_update_regs``).
+  The interface of ``esn_pfxmgr_acquire`` is wide (about 66 ports), because
+  the manager keeps its state register and every state, which the checker
+  and the testbenches name.
+* The manager splits were checked by tests and, for the acquire split, by
+  comparing a trace of every output and state change of the manager over
+  the prefix unit tests and eight top-level tests before and after. The
+  equivalence flow gave no answer on the whole manager in 30 minutes. The
+  update engine split and the shared stride control of esn_bvmem and
+  esn_range were proved equal to their earlier RTL by the equivalence flow
+  at reduced size (esn_bvmem in one direction only).

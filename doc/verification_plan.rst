@@ -10,15 +10,13 @@ branch coverage.
 The same testbench compiles against both builds:
 
 * ``dv/tb/tb.f``, the reduced build (256 rules, 4 prefix groups per engine,
-  1 MAC block), runs most tests, because a test there is short. The test
-  list names it through two file lists, ``tb_operation.f`` (the lookup,
-  protection, placement and cuckoo tests) and ``tb_faults.f`` (the repair
-  and fault tests), each of which defines its test groups and reads
-  ``tb.f``. Tests and the tasks they call are kept out of line in
-  Verilator (the ``no_inline_task`` metacomment), so each is compiled once
-  and not again at every call. Either model then converts in about a minute
-  of processor time, and most of its C++ is the design and its bound
-  checkers.
+  1 MAC block), runs most tests, because a test there is short. Every
+  reduced-build test names this one file list, so Verilator builds one model
+  of the reduced design for all of them. Tests and the tasks they call are
+  kept out of line in Verilator (the ``no_inline_task`` metacomment), so each
+  is compiled once and not again at every call. The model then converts in
+  about a minute of processor time, and most of its C++ is the design and
+  its bound checkers.
 * ``dv/tb/tb_full.f``, the full build (1,024 rules, 16 groups, 4 MAC blocks),
   runs the full-size tests. The requirements state their rule sets and
   targets at 1,024 rules, so every target figure is taken from this build.
@@ -709,6 +707,62 @@ it overlaps, and every placement's STS_PASSES by the model.
 With the priority compare of the resolve unit inverted in a copy of the
 design, full_short failed with seed 1 at its third key, whose result named
 a rule of lower priority than the model's.
+
+Tiers
+~~~~~
+
+The test list names, for every test, where it runs for each landing
+(``landing=``, read by ``make test`` and ``make ci``) and where ``make
+test-full`` runs it (``runs=``). A field that is left out means both
+simulators, and ``landing=`` cannot name a simulator that ``runs=`` leaves
+out. The runner reports every other run as not run in that tier, never as
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - landing
+     - ``make test-full``
+   * - unit tests
+     - simulator
+     - simulator and Verilator
+   * - update_place_full
+     - simulator
+     - simulator
+   * - smoke, random_s1, updates_s1, reset_traffic, parity_flip,
+       repair_model, cuckoo_chain, place_model
+     - simulator and Verilator
+     - simulator and Verilator
+   * - the other reduced-build top-level tests
+     - Verilator
+     - simulator and Verilator
+   * - full_short
+     - simulator and Verilator
+     - simulator and Verilator
+   * - full_hidden_action
+     - simulator
+     - simulator
+   * - full_openflow_s1, full_openflow_s2, full_adversarial,
+       full_mac_evict, full_place_model, full_place_evict_blocks
+     - not run
+     - simulator
+
+Every reduced-build top-level test lands in Verilator, because the coverage
+report reads the landing runs for line, branch and cover-group data. The
+simulator starts every register at x and fails on a result bit that is not 0
+or 1, so it lands a fixed set that reaches each area of the design once, and
+the unit tests. The unit tests' Verilator models cost as much to build as the
+top-level one, and the top-level runs reach the same source lines, so they
+run in Verilator in ``make test-full`` only. The tests that load 1,024 rules
+run 1 to 2.5 million cycles each and take most of the processor time of a
+full run, so only ``make test-full`` runs them, with full_short standing in
+for them in every landing. LABELS_FULL needs 512 labels in one engine, which
+only full_adversarial reaches, so the landing cover report waives that status
+point and the report of ``make test-full`` takes no waiver. ``make
+test-full`` writes its own results and coverage report and is run before a
+release and after a change to placement, the update engine, the prefix
+engines or a target figure.
 
 Run size
 ~~~~~~~~
