@@ -409,7 +409,24 @@ CR. Each was shown with a concrete case before it was fixed.
      - medium
      - Both units and every stride pick their report round robin, starting
        after the table or part reported last (architecture document,
-       Protection). The other units keep the lowest-first pick (known
-       issues, Error reports).
+       Protection).
      - top-level ``log_same_row`` and ``log_same_row_parts``; bit-vector
        unit test
+   * - CR15
+     - esn_resolve, esn_action and esn_vmap reported only the lowest of their
+       errors in a slot, so a fault that stayed bad hid the metadata of
+       another block at the same index, another action piece of the same
+       row, or a protocol-map entry behind a bad EtherType-map entry.
+     - medium
+     - All three pick their report round robin through the shared pick
+       module (architecture document, Protection).
+     - top-level ``hidden_meta``, ``hidden_vmap`` and
+       ``full_hidden_action``; resolve, vmap and ``action_full`` unit tests;
+       report pick checker
+   * - CR16
+     - A prefix manager holds one label-table report until the pipeline
+       advances. A second report while results were held replaced the first
+       without a count in ERR_OVERFLOW.
+     - low
+     - The drop is counted (interface document, Interrupt and error log).
+     - top-level ``hidden_pfxmgr``; prefix unit test ``pfx_report_drop``
