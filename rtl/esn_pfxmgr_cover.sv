@@ -78,41 +78,35 @@ module esn_pfxmgr_cover
   assign cover_pfxmgr_req = slot_req(state_q == CvReq, UopPfxScan, SlotArgW'(bucket_q));
 
   // SCAN BUFFER
+  // The buffer shifts down by one step of lanes as the walk goes on, so the
+  // lanes read fixed flops and the step counter selects nothing.
   logic [ScanEntries-1:0][LabelW-1:0] scan_label_q;
   logic [ScanEntries-1:0] scan_cover_q;
+  logic walk_active_q;
 
   always_ff @(posedge clk) begin
     if (load) begin
       scan_label_q <= {pfx_pfxmgr_rsp.stash_label, pfx_pfxmgr_rsp.entry_label};
       scan_cover_q <= {pfx_pfxmgr_rsp.stash_cover, pfx_pfxmgr_rsp.entry_cover};
+    end else if (walk_active_q) begin
+      scan_label_q <= scan_label_q >> (WalkWidth * LabelW);
+      scan_cover_q <= scan_cover_q >> WalkWidth;
     end
   end
 
   // WALK
   // Label 0 is never set here because only a /0 prefix covers it.
-  logic walk_active_q;
   logic [WalkW-1:0] walk_q;
   logic [NumLabels-1:0] cover_q;
 
   assign walk_last = walk_active_q && (walk_q == WalkW'(WalkSteps - 1));
 
-  // LANE SELECT
-  // The step counter has spare codes past the last step, which select step 0.
+  // LANES
   logic [WalkWidth-1:0][LabelW-1:0] lane_label;
   logic [WalkWidth-1:0] lane_cover;
 
-  always_comb begin
-    lane_label = '0;
-    lane_cover = '0;
-    for (int step = 0; step < WalkSteps; step++) begin
-      if (walk_q == WalkW'(step)) begin
-        for (int lane = 0; lane < WalkWidth; lane++) begin
-          lane_label[lane] = scan_label_q[step*WalkWidth+lane];
-          lane_cover[lane] = scan_cover_q[step*WalkWidth+lane];
-        end
-      end
-    end
-  end
+  assign lane_label = scan_label_q[WalkWidth-1:0];
+  assign lane_cover = scan_cover_q[WalkWidth-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
