@@ -31,27 +31,28 @@ Timing
 
 * The full-size design has no layout, only the ``make synth`` figures below.
   ``make pnr`` lays out the reduced build one unit at a time, because the
-  reduced build is 413,092 cells, far past the 40,000 that one layout takes
+  reduced build is 412,172 cells, far past the 40,000 that one layout takes
   in reasonable time. Each unit is timed with port budgets of 40 percent of
   the cycle on each side. At the top level a port path runs between registers
   of neighbouring units, so the unit figures bound the block's timing but are
   not a figure of the whole block.
-* esn_bvmem (110,463 cells synthesized at reduced size) is not laid out. One
+* esn_bvmem (105,600 cells synthesized at reduced size) is not laid out. One
   two-bank stride (``esn_bvmem_stride`` with its default parameters) stands
   for it in ``make pnr-esn_bvmem_stride``. The logic outside the strides (the
   AND of 19 strides into ``bvmem_resolve_match_s6``, the OR of their errors
-  into ``bvmem_resolve_error_s6``, the repair target select and the report
-  priority) is timed only by the layout estimate of the synthesis step of
-  ``make pnr-esn_bvmem PNR_UNITS=esn_bvmem``, which ``make pnr`` does not
-  run, because esn_bvmem is not in its default unit list. On the current
-  RTL, with the round-robin report pick, that estimate meets the clock by
-  43.2 ps on the key error flag (``bvmem_resolve_error_s6``), by 46.5 ps on
-  a pass operand into a stride's chunk register and by 78.6 ps into the
-  repair difference register. The netlist figures of the same run have
-  4,716 endpoints under 150 ps, the worst at -152.4 ps from ``intake_slot``
-  to the parity registers of a stride, on a port with a budget of 40
-  percent of the cycle. Before the round-robin pick the estimate met by
-  32.1 ps (repair difference) and the netlist figures were at -99.4 ps.
+  into ``bvmem_resolve_error_s6``, the stride control with the repair target
+  select and the report pick) is timed only by the synthesis step of ``make
+  pnr-esn_bvmem PNR_UNITS=esn_bvmem``, which ``make pnr`` does not run,
+  because esn_bvmem is not in its default unit list. With the shared stride
+  control, that run's layout estimate meets the clock by 2.9 ps on the key
+  error flag (``bvmem_resolve_error_s6``), whose logic did not change (43.2
+  ps before), by 36.1 ps into a stride's chunk register and by 55.2 ps into
+  the repair difference register. With another synthesis seed the key error
+  flag missed by 15.9 ps. The netlist figures of the first run have 2,553
+  endpoints under 150 ps, the worst at -53.1 ps, on port paths with a
+  budget of 40 percent of the cycle. In the full-size ``make synth`` the
+  latest esn_bvmem path of the layout estimate is the repair difference
+  register, met by 19.3 ps.
 * These esn_bvmem estimates move by tens of picoseconds from one synthesis to
   the next. A trial that formed the repair part's parity per bank moved the
   key error flag from 79.5 ps to 24.0 ps and the repair difference path from
@@ -60,12 +61,32 @@ Timing
   place of its parity, and folding the parity of the data difference into
   the exactly-one check of the next cycle. esn_range shares the stride and
   its part outputs, so we left it.
-* ``make synth`` at full size misses 2,083 ps in the report of the netlist
-  as written (buffer trees, wires estimated from cell area, no placement),
-  by 147.4 ps, with a total negative slack of 2,505 ps and 258 endpoints
-  under the 150 ps that layout is expected to take. Its layout estimate
-  meets by 28.1 ps (a bit-vector stride row to the repair difference
-  register). The negative endpoints are:
+* ``make synth`` at full size on the current RTL meets 2,083 ps in the
+  layout estimate by 19.3 ps (a bit-vector stride row to the repair
+  difference register) and misses it in the report of the netlist as written
+  (buffer trees, wires estimated from cell area, no placement) by 265.4 ps,
+  with a total negative slack of 988.7 ps, all of it in esn_vmap, and 175
+  endpoints under the 150 ps that layout is expected to take (258 in release
+  1.0). The negative endpoints are the value map's query answer, from the
+  update engine's command register (a flop that drives 33 loads through one
+  inverter in that netlist) to ``vmap_update_eth_sts``, -265.4 ps, and the
+  value map's report register from a protocol-map entry, -118.0 ps.
+* Release 1.0 missed the netlist report by 147.4 ps (prefix engine group
+  table) and 30.9 ps (status path into the host). Both paths were fixed in
+  the RTL (a registered copy of the group table and its masks in each
+  engine, a status input register in the host), and neither is now the
+  worst path of its unit (esn_pfx worst 80.6 ps, esn_host 26.9 ps, both on
+  other paths).
+  Three full-size runs followed, each after an RTL change: -8.5 ps
+  (metadata heal of esn_resolve and the label free list), -3.5 ps after
+  fixing those two (three endpoints of the prefix manager's cover walk,
+  esn_vmap at +22.9 ps), and -265.4 ps after fixing the cover walk, on
+  esn_vmap paths whose RTL did not change between the last two runs. The
+  same RTL gives the same figures in a second run, so the change comes from
+  the effect of the rest of the design on synthesis. This was the second
+  round on this target in this release, so the miss is listed with its best
+  figure, -3.5 ps. Duplicating the value map's query operand in the update
+  engine, so that no flop drives the 31 compares alone, is the next step.
 
   * in the destination prefix engine, from the prefix manager's group
     configuration register to the engine's response and group-label
@@ -97,11 +118,12 @@ Timing
   DEFAULT_ACTION and eight keys that miss. The testbench of the verification
   plan reads inner signals that a netlist does not keep, so its tests cannot
   run on the netlist. The routed netlists of the units are not simulated.
-* ``make pnr`` was run as one call from a clean clone on a machine shared
-  with other work (``PNR_JOBS=3 PNR_CORES=2``, 2,857 s). On an earlier
-  commit, such a one-call run gave exactly the figures that separate
-  ``make pnr-UNIT`` runs of the same RTL had given, so the load of the
-  machine changed only the run time.
+* In this release ``make pnr`` ran in three calls on the units whose RTL
+  changed (README, Layout), from exported trees of three commits, on a
+  machine shared with other work. An intermediate layout of esn_pfxmgr,
+  before its cover walk change, missed BC hold by 3.4 ps. esn_intake and
+  esn_bvmem_stride keep their release 1.0 layout, because their RTL did not
+  change.
 
 Protection
 ----------

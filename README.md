@@ -4,8 +4,11 @@ Esens-ACL is a 1,024-rule, 12-field IPv4/IPv6 ACL classifier in
 SystemVerilog, built from single-port SRAM macros for the ASAP7 PDK at
 480 MHz. It takes one key per clock and returns the highest-priority matching
 rule at a fixed latency, while rules are inserted, modified, moved and deleted
-through AXI4-Lite commands. This is release 1.0, and the VERSION register
-reads 0x0001_0000.
+through AXI4-Lite commands. This is release 1.1, and the VERSION register
+reads 0x0001_0001. Release 1.1 keeps the ports, latency and table bits of
+release 1.0. It counts the error reports that a prefix manager drops, picks
+the reports of every unit round robin, holds a status for one cycle at the
+host's input, and closes the full-size timing paths of release 1.0.
 
 ```
              key stream                                    result stream
@@ -73,32 +76,36 @@ done or not yet right is listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
+The full-size figures are from `make test-full` and `make synth`, which run
+outside the per-landing CI (see Building and testing).
+
 | figure | target | measured | build | make target |
 |---|---|---|---|---|
-| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | full | `make test`, full_openflow_s1 |
-| cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full | `make test`, full_openflow_s1 |
-| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | full and reduced | `make test`, every top-level test |
-| table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,397.3 (8,320.0 macro, 77.3 flop) | full | `make synth` |
-| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 5,967, mean 5,318 to 5,803 (8 updates per seed) | full | `make test`, full_openflow_s1 and full_openflow_s2 |
-| the same, prefix moves included | at most 8,192 cycles | worst 5,259, mean about 4,860 | reduced | `make test`, top_insert_time |
-| insert or modify that needs shifts or an eviction, full key load | (none) | 10,040 to 10,143 cycles for one shift, 30,948 and 35,077 for an eviction | full | `make test`, full_openflow_s1 and full_openflow_s2 |
-| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 28.1 ps; the netlist report misses by 147.4 ps, 258 endpoints under 150 ps (see known issues, Timing) | full | `make synth` |
+| keys per cycle, no commands | 1 | 1 (2,000 keys in 2,000 cycles) | full | `make test-full`, full_openflow_s1 |
+| cycles taking keys while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full and reduced | `make test-full`, full_openflow_s1; `make test`, full_short and top_throughput |
+| latency, key to result, results unheld | fixed, at most 24 cycles | 15 cycles in every test | full and reduced | `make test` and `make test-full`, every top-level test |
+| table bits per rule at 1,024 rules (macros and flop-built tables) | at most 8,500 | 8,401.7 (8,320.0 macro, 81.7 flop) | full | `make synth` |
+| insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 6,100, mean 5,175 and 5,385 (8 updates per seed) | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
+| the same, prefix moves included | at most 8,192 cycles | worst 4,860, mean 4,850 (2 updates; 21 without moves, worst 5,441) | reduced | `make test`, top_insert_time |
+| insert or modify that needs shifts or an eviction, full key load | (none) | 9,296 to 10,172 cycles for one shift, 20,969 and 26,851 for an eviction | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
+| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 19.3 ps; the netlist report misses by 265.4 ps in esn_vmap, 175 endpoints under 150 ps. Best this release: -3.5 ps, on the commit before the last change (see known issues, Timing) | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
 
 ## Building and testing
 
-The test command, which CI runs, is `make ci`. It runs the following without
-stopping at the first failure, and its test report comes last:
+The test command, which CI runs for every landing, is `make ci`. It runs the
+following without stopping at the first failure, and its test report comes
+last:
 
-- every unit and top-level test in the simulator and in Verilator, on the
-  reduced build and, for the 1,024-rule tests, on the full build in the
-  simulator only (`runs=simulator` in `dv/tests.list`). Each Verilator model
-  is built once with line, branch and user coverage. Each test runs once, and the
-  same run serves `test` and `coverage`. The reduced-build top-level
-  testbench is built as two models, `dv/tb/tb_operation.f` (lookup,
-  protection, placement and cuckoo tests) and `dv/tb/tb_faults.f` (repair
-  and fault tests);
+- the landing tests (`make test`). Every reduced-build top-level test runs
+  in Verilator, built as one model from `dv/tb/tb.f` with line, branch and
+  user coverage. The simulator runs the unit tests, a fixed set of eight
+  top-level tests (lookup, updates, reset under traffic, protection, repair,
+  cuckoo moves and placement) and `full_hidden_action`. The short full-size
+  test `full_short` runs in both. The `landing=` field of `dv/tests.list`
+  says where each test lands, and each run serves both `test` and
+  `coverage`;
 - lint with Verilator and slang, at both sizes (`make lint`);
 - elaboration by synthesis, with checks for latches, loops and undriven or
   multiply driven nets (`make elab`);
@@ -107,31 +114,32 @@ stopping at the first failure, and its test report comes last:
   (`make formal`);
 - 34 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst), `make mutants`);
-- the coverage report: at least 90% line and branch coverage in Verilator,
-  and every testbench cover point hit unless `dv/cover_waivers` lists it with
-  a reason (`make coverage`);
-- the test report, with the processor time of every build and run. A test
-  listed in `dv/known_failing.list` is run and reported but does not fail it.
+- the coverage report of the landing runs: at least 90% line and branch
+  coverage in Verilator, and every testbench cover point hit unless
+  `dv/cover_waivers` lists it with a reason (`make coverage`);
+- the test report, with the wall and processor time of every build and
+  run. A test listed in `dv/known_failing.list` is run and reported but does
+  not fail it, and a run that the landing leaves out is reported as not run.
 
-`JOBS` sets the parallel jobs (the number of cores by default).
+`make test-full` runs every test in every simulator that its `runs=` field
+allows, in its own folder, with its own test and coverage reports, whose
+cover report takes no waiver. It adds the reduced-build top-level tests in
+the simulator, the unit tests in Verilator, and the full-size tests that
+load 1,024 rules (`full_openflow_s1`, `full_openflow_s2`,
+`full_adversarial`, `full_mac_evict`, `full_place_model` and
+`full_place_evict_blocks`). These run 1 to 2.5 million cycles each, most of
+it loading the rules, and take 260 to 1,270 s of processor time each in the
+simulator, so together they do not fit a landing on two cores. `full_short`
+and `full_hidden_action` keep the full build in every landing. The
+full-size target figures are taken from `make test-full`, which, like
+`make pnr`, runs before a release and after a change to placement, the
+update engine, the prefix engines or a target figure.
 
-Two runs of `.ci/run` from clean clones with an empty HOME passed. Both
-shared the 8-core development machine with each other and with layout and
-test jobs for part of the time, so their figures are upper bounds.
+`JOBS` sets the parallel jobs (the number of cores by default). The runner
+starts the Verilator model builds first, then the runs with the longest
+time-out.
 
-| run | cores | commit | wall time | test run, processor time | runs | result |
-|---|---|---|---|---|---|---|
-| `JOBS=2`, held to two cores | 2 | before the fixes of the last code reading | 10,227 s | 16,426 s | 179 | pass |
-| `JOBS=8` | 8, two of them shared with the run above | with those fixes | 3,486 s | 18,024 s | 209 | pass |
-
-In the `JOBS=8` run the test run took 3,294 s. Its critical path was the
-Verilator model of `dv/tb/tb_operation.f`, built in 2,216 s, whose
-single-threaded conversion must end before its compile starts; the longest
-simulator run was `full_openflow_s2` (1,268 s). Mutants, proofs, lint and
-elaboration ran beside it. The coverage report of that run gave 98.2% line
-and 99.3% branch coverage and hit all 119 testbench cover points. The aim of
-about half an hour on 8 cores is not met, and on two cores CI takes close to
-three hours (known issues, Verification).
+@@CI@@
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
@@ -145,7 +153,7 @@ listed in [tools/README.rst](tools/README.rst).
 
 ## Layout
 
-`make pnr` runs outside CI. The reduced build synthesizes to 413,092 cells
+`make pnr` runs outside CI. The reduced build synthesizes to 412,172 cells
 (`make pnr-gls`), far past the 40,000 that one layout takes in reasonable
 time, so each of its units is synthesized, placed and routed on its own, from
 one config and one SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow
@@ -157,29 +165,33 @@ synthesized netlist of the whole reduced build passes a short top-level test
 of its own in the simulator from unknown state (`make pnr-gls`). esn_bvmem is
 past the size of one layout, so one of its two-bank strides stands for it. The
 destination prefix engine differs from the source engine only in a parameter,
-and the reset synchronizer (two registers) is not laid out. `syn/pnr_report.py` prints the table. It comes from runs on clean clones,
-on six cores shared with other work. `make pnr` ran as one call over every
-unit, three units at a time of two cores each (`PNR_JOBS=3 PNR_CORES=2`),
-in 2,857 s, and every unit and `make pnr-gls` passed. After the fixes of the
-last code reading, the units whose logic changed were laid out again from
-the current RTL, by `make pnr PNR_UNITS="esn_range esn_pfxmgr esn_host
-esn_bvmem_stride" PNR_JOBS=2 PNR_CORES=2` (588 s, `make pnr-gls` included,
-all passed) and `make pnr-esn_update PNR_CORES=2` (252 s, passed). Since the
-first run the other units have changed in comments only.
+and the reset synchronizer (two registers) is not laid out.
+`syn/pnr_report.py` prints the table.
+
+Every unit whose RTL changed in this release was laid out again from the
+RTL it has now, three units at a time of two cores each (`make pnr
+PNR_UNITS=... PNR_JOBS=3 PNR_CORES=2`, from exported trees of the commits,
+with `make pnr-gls` after each call, which passed each time): esn_pfx,
+esn_scrub and esn_update (24 minutes with five other units, whose RTL then
+changed again), esn_resolve, esn_vmap, esn_range and esn_action (41 minutes),
+and esn_pfxmgr and esn_host (14 minutes). esn_intake and esn_bvmem_stride
+did not change, and their rows are from the layout of release 1.0.
 
 | unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
 | esn_intake | 10,285 | 0 | 59.7 | 20.2 | 188.5 | 17.8 | all nets, 0, equal | pass |
 | esn_action | 3,756 | 3 | 16.0 | 28.3 | 149.2 | 15.4 | all nets, 0, equal | pass |
-| esn_scrub | 14,559 | 0 | 25.8 | 36.2 | 170.9 | 21.6 | all nets, 0, equal | pass |
-| esn_host | 20,246 | 0 | 447.3 | 26.7 | 765.4 | 19.5 | all nets, 0, equal | pass |
-| esn_pfxmgr | 47,537 | 4 | 37.7 | 29.0 | 169.1 | 11.1 | all nets, 0, equal | pass |
-| esn_vmap | 18,436 | 0 | 292.3 | 43.6 | 697.8 | 20.4 | all nets, 0, equal | pass |
-| esn_update | 44,785 | 1 | 35.8 | 26.3 | 652.2 | 18.7 | all nets, 0, equal | pass |
-| esn_range | 67,714 | 10 | 123.7 | 39.0 | 530.7 | 16.6 | all nets, 0, equal | pass |
-| esn_pfx | 65,472 | 96 | 167.0 | 30.9 | 603.5 | 24.9 | all nets, 0, equal | pass |
-| esn_resolve | 61,992 | 0 | 198.3 | 46.7 | 720.5 | 21.6 | all nets, 0, equal | pass |
+| esn_scrub | 14,503 | 0 | 27.3 | 35.0 | 169.4 | 24.1 | all nets, 0, equal | pass |
+| esn_host | 19,624 | 0 | 400.6 | 34.7 | 755.7 | 17.0 | all nets, 0, equal | pass |
+| esn_pfxmgr | 46,472 | 4 | 41.5 | 20.1 | 170.7 | 10.1 | all nets, 0, equal | pass |
+| esn_vmap | 18,305 | 0 | 289.6 | 41.7 | 714.5 | 15.3 | all nets, 0, equal | pass |
+| esn_update | 45,987 | 1 | 61.2 | 27.4 | 681.4 | 18.9 | all nets, 0, equal | pass |
+| esn_range | 65,882 | 10 | 92.3 | 21.4 | 543.2 | 13.1 | all nets, 0, equal | pass |
+| esn_pfx | 67,642 | 96 | 338.2 | 21.7 | 659.5 | 24.5 | all nets, 0, equal | pass |
+| esn_resolve | 59,649 | 0 | 224.9 | 43.1 | 692.7 | 16.9 | all nets, 0, equal | pass |
 | esn_bvmem_stride, for esn_bvmem | 13,523 | 2 | 209.4 | 38.7 | 648.9 | 20.1 | all nets, 0, equal | pass |
 
-What is not yet laid out or not yet met is listed in
+One intermediate layout of esn_pfxmgr, before its last change (the cover
+walk), missed BC hold by 3.4 ps. The layout of the current RTL meets it by
+10.1 ps. What is not yet laid out or not yet met is listed in
 [doc/known_issues.rst](doc/known_issues.rst), Timing.
