@@ -217,6 +217,11 @@ Behaviour to note
 * The command engine takes a command at the earliest in the second idle
   cycle after the previous status, because its ready is registered and waits
   a cycle after each status push.
+* The host holds each status for one cycle in an input register before the
+  status queue, so a status shows in STS_INFO and sets IRQ_STATUS bit 0 one
+  cycle later than in release 1.0, in the cycle in which the next command
+  can be dequeued at the earliest. The counts and STS_PASSES it carries are
+  those of release 1.0.
 * A persistent error is logged again after each pop of its entry, and sets
   IRQ_STATUS bit 1 each time, until it is repaired.
 * A report that loses arbitration (its unit still has a different report
@@ -381,18 +386,18 @@ Verification
   action-store macro bit from an inline task for that reason.
 * Line and branch coverage is off in the testbenches, checkers and macro
   models (``dv/coverage.vlt``), which the coverage report does not read.
-* ``make ci`` misses the aim of about half an hour. ``.ci/run`` from a
-  clean clone took 3,486 s with ``JOBS=8`` on 8 cores, two of which a
-  second CI run held throughout, and 10,227 s with ``JOBS=2`` held to two
-  cores (README, Building and testing). The CI run of an earlier commit took
-  2,786 s on 8 cores. The test run needs 16,000 to 18,000 s of processor time. Its
-  critical path on 8 cores is the Verilator model of ``tb_operation.f``
-  (2,216 s to build on the loaded machine, of which the conversion runs on
-  one core), and on 2 cores the total processor time. The full-size tests
-  take 260 to 1,270 s each in the simulator, most of it in loading 1,024
-  rules. The next steps would be a third top-level Verilator model, so that
-  no conversion exceeds about ten minutes, and fewer checker evaluations in
-  the load phase of the full-size tests.
+* ``make ci`` misses the 60 minutes on two cores. ``.ci/run`` from a clean
+  clone, held to two cores, took 5,304 s (release 1.0: 10,227 s), with 9,211
+  s of processor time in the test run (README, Building and testing). Of
+  that, the full-size Verilator model of ``full_short`` took 2,259 s to
+  build and its run 342 s, the reduced-build model 841 s, and the 79
+  Verilator runs most of the rest. The full-size model is also the critical
+  path, because its build ends late and ``full_short`` runs after it. The
+  next steps are a full-size model without coverage and at a lower
+  optimisation level, a shorter ``full_short`` in Verilator, and fewer
+  checker evaluations in the reduced-build runs. This was the third round
+  on the CI time, so the miss is listed with its figure.
+  The ``JOBS=8`` figure is in the README.
 * Simulator runs now take one build thread (see the tools folder). On
   100,000 cycles of ``full_openflow`` that alone took the processor time from
   172 s to 75 s. The testbench and checkers were then cut in the load phase,

@@ -139,7 +139,28 @@ update engine, the prefix engines or a target figure.
 starts the Verilator model builds first, then the runs with the longest
 time-out.
 
-@@CI@@
+Two runs of `.ci/run` from clean clones with an empty HOME were timed. The
+first was held to two cores (`taskset`, with every other process of the
+machine kept off them, apart from its first minute), at a commit whose
+tests are those of this release and whose RTL lacks only the acquire split
+of the prefix manager, the last timing fixes (resolve heal selects, label
+free list, report pick pointer, cover walk) and the VERSION value.
+
+| run | cores | wall time | test run, wall and processor time | runs | result |
+|---|---|---|---|---|---|
+| `JOBS=2`, held to two cores | 2 | 5,304 s | 5,279 s, 9,211 s | 118 | tests, mutants, proofs, lint and elaboration passed; the coverage report failed on three cover points, waived since (below) |
+| `JOBS=8` | 8, shared with a test run | @@CI8@@ | @@CI8T@@ | @@CI8R@@ | @@CI8S@@ |
+
+In the `JOBS=2` run the two Verilator models took most of the time: the
+full-size model of `full_short` 2,259 s of processor time to build and
+342 s to run, the reduced-build model 841 s. Mutants took 323 s. The
+coverage report gave 96.7% line and 97.5% branch coverage, from the
+top-level runs alone, and hit 112 of 116 cover points. It failed on the
+wrap points of the report pick that only the full-size model names
+(`dv/cover_waivers` now lists them with their reasons) and on no other
+check. The 60-minute target on two cores is not met (known issues,
+Verification), though CI now fits the 120 minutes of a landing there, where
+release 1.0 took 10,227 s.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
