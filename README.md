@@ -137,8 +137,9 @@ update engine, the prefix engines or a target figure.
 
 `make test-full` ran once, with `JOBS=4` on the 8-core machine shared with
 layout and synthesis runs, at the commit before the last RTL change (the
-cover walk of the prefix manager, which changes no cycle of its behaviour
-and whose tests were run again on it). It took 4,575 s, with 17,934 s of
+cover walk of the prefix manager, which changes no cycle of its behaviour,
+and after which the prefix unit tests and five top-level tests were run
+again in the simulator). It took 4,575 s, with 17,934 s of
 processor time, and 222 runs passed with none failed. Its coverage report
 gave 98.3% line and 99.3% branch coverage and hit 125 of 128 cover points.
 It failed on the three wrap points of the report pick named above, which
