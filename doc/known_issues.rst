@@ -496,3 +496,8 @@ Style
   update engine split and the shared stride control of esn_bvmem and
   esn_range were proved equal to their earlier RTL by the equivalence flow
   at reduced size (esn_bvmem in one direction only).
+* The report pick properties of the action and resolve proofs repeat each
+  other (about 30 lines), because each harness names its unit's pick. esn_bvmem
+  and esn_range repeat the declarations and port connections of their stride
+  control instance. The testbenches keep their older repeats (unit benches'
+  port declarations and driver tasks).
