@@ -5,10 +5,10 @@ SystemVerilog, built from single-port SRAM macros for the ASAP7 PDK at
 480 MHz. It takes one key per clock and returns the highest-priority matching
 rule at a fixed latency, while rules are inserted, modified, moved and deleted
 through AXI4-Lite commands. This is release 1.1, and the VERSION register
-reads 0x0001_0001. Release 1.1 keeps the ports, latency and table bits of
-release 1.0. It counts the error reports that a prefix manager drops, picks
-the reports of every unit round robin, holds a status for one cycle at the
-host's input, and closes the full-size timing paths of release 1.0.
+reads 0x0001_0001. Release 1.1 keeps the ports and latency of release 1.0.
+It counts the error reports that a prefix manager drops, picks the reports
+of every unit round robin, holds a status for one cycle at the host's input,
+and fixes the two full-size timing paths that release 1.0 missed.
 
 ```
              key stream                                    result stream
