@@ -151,7 +151,7 @@ starts the Verilator model builds first, then the runs with the longest
 time-out.
 
 Two runs of `.ci/run` from clean clones with an empty HOME were timed. The
-first was held to two cores (`taskset`, with every other process of the
+second was of the final RTL and tests. The first was held to two cores (`taskset`, with every other process of the
 machine kept off them, apart from its first minute), at a commit whose
 tests are those of this release and whose RTL lacks only the acquire split
 of the prefix manager, the last timing fixes (resolve heal selects, label
@@ -160,7 +160,7 @@ free list, report pick pointer, cover walk) and the VERSION value.
 | run | cores | wall time | test run, wall and processor time | runs | result |
 |---|---|---|---|---|---|
 | `JOBS=2`, held to two cores | 2 | 5,304 s | 5,279 s, 9,211 s | 118 | tests, mutants, proofs, lint and elaboration passed; the coverage report failed on three cover points, waived since (below) |
-| `JOBS=8` | 8, shared with a test run | @@CI8@@ | @@CI8T@@ | @@CI8R@@ | @@CI8S@@ |
+| `JOBS=8`, whose RTL, tests and scripts are those of this README | 8, shared with a `make test-full` run for its first 14 minutes | 1,823 s | 1,808 s, 9,463 s | 118 | pass: tests, mutants, proofs, lint, elaboration and coverage (96.7% line, 97.4% branch, 112 of 116 cover points hit, 4 waived) |
 
 In the `JOBS=2` run the two Verilator models took most of the time: the
 full-size model of `full_short` 2,259 s of processor time to build and
@@ -171,7 +171,9 @@ wrap points of the report pick that only the full-size model names
 (`dv/cover_waivers` now lists them with their reasons) and on no other
 check. The 60-minute target on two cores is not met (known issues,
 Verification), though CI now fits the 120 minutes of a landing there, where
-release 1.0 took 10,227 s.
+release 1.0 took 10,227 s. On 8 cores the aim of about half an hour is met.
+There the full-size Verilator model (1,041 s to build) and the
+slowest Verilator run (`top_place_one_block`, about 400 s) end last.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`) and writes a timing
