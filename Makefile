@@ -11,9 +11,11 @@ TOP = esn_acl
 include tools/tools.mk
 
 # SOURCES
-BUILDS = full small
+BUILDS = full small dual dual_small
 FILELIST_full = rtl/esn_acl.f
 FILELIST_small = rtl/esn_acl_small.f
+FILELIST_dual = rtl/esn_acl_dual.f
+FILELIST_dual_small = rtl/esn_acl_dual_small.f
 MACRO_LIST = rtl/mem/sim/models.f
 MACRO_MODELS = $(shell grep -v -E '^\s*(//|\#|$$)' $(MACRO_LIST))
 MACRO_NAMES = $(if $(MACRO_MODELS),$(shell sed -n 's/^\s*module\s\+\(fakeram[A-Za-z0-9_]*\).*/\1/p' $(MACRO_MODELS)))
@@ -113,15 +115,33 @@ $(BUILDS:%=elab-%): elab-%:
 	$(ELAB_CHECK) --top $(TOP) $(ELAB_MACROS) -f $(FILELIST_$*)
 
 # SYNTH
+# The single-lane build is held to the area limit. The dual-lane build holds a
+# copy of every table that keys read from a macro, and its figure is reported
+# beside the single-lane one with no limit of its own.
+SYNTH_BUILDS = full dual
+SYNTH_DIR_full = $(BUILD)/synth
+SYNTH_DIR_dual = $(BUILD)/synth-dual
+AREA_LIMIT_full = --limit $(AREA_LIMIT)
+AREA_LIMIT_dual =
+
+.PHONY: $(SYNTH_BUILDS:%=synth-%)
+
 synth:
+	@status=0; \
+	for build in $(SYNTH_BUILDS); do $(MAKE) --no-print-directory synth-$$build || status=1; done; \
+	for build in $(SYNTH_BUILDS); do \
+	  echo "synth: $$build build"; grep -E '^(table_bits_per_rule|limit_per_rule)' $(BUILD)/synth$$(test $$build = full || echo -$$build)/area.txt || status=1; \
+	done; exit $$status
+
+$(SYNTH_BUILDS:%=synth-%): synth-%:
 	@test -n "$(wildcard $(LIB_DIR)/fakeram*.lib)" || { echo "synth: no macro libraries in $(LIB_DIR)"; exit 1; }
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_WORST=$(TIMING_WORST) SYNTH_SLACK_LIMIT=$(TIMING_SLACK_LIMIT) \
-	  $(SYNTH) $(BUILD)/synth $(TOP) $(FILELIST_full) syn/esn_acl.sdc
-	$(PYTHON) syn/table_bits.py $(BUILD)/synth/$(TOP).v --top $(TOP) $(SYNTH_LIBS:%=--lib %) \
+	  $(SYNTH) $(SYNTH_DIR_$*) $(TOP) $(FILELIST_$*) syn/esn_acl.sdc
+	$(PYTHON) syn/table_bits.py $(SYNTH_DIR_$*)/$(TOP).v --top $(TOP) $(SYNTH_LIBS:%=--lib %) \
 	  --groups $(AREA_GROUPS) --flop-array '$(FLOP_ARRAY)' --exclude $(AREA_EXCLUDE) \
-	  --rules $(NUM_RULES) --limit $(AREA_LIMIT) -o $(BUILD)/synth/area.txt
-	@cat $(BUILD)/synth/timing.txt
+	  --rules $(NUM_RULES) $(AREA_LIMIT_$*) -o $(SYNTH_DIR_$*)/area.txt
+	@cat $(SYNTH_DIR_$*)/timing.txt
 
 # MUTANTS
 mutants:
@@ -187,7 +207,10 @@ coverage-report:
 # row parity and the registered report.
 PNR_UNITS ?= esn_intake esn_vmap esn_range esn_scrub esn_resolve esn_action esn_host \
              esn_pfxmgr esn_update esn_pfx esn_bvmem_stride
-PNR_DIR = $(abspath $(BUILD)/pnr)
+# PNR_BUILD=dual_small lays out the units of the reduced dual-lane build.
+PNR_BUILD ?= small
+PNR_FILELIST = $(FILELIST_$(PNR_BUILD))
+PNR_DIR = $(abspath $(BUILD)/pnr$(if $(filter small,$(PNR_BUILD)),,-$(PNR_BUILD)))
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_SDC = syn/pnr/esn_acl.sdc
 PNR_JOBS ?= 1
@@ -208,12 +231,12 @@ pnr:
 	  -o $(PNR_DIR)/layout.txt || status=1; \
 	exit $$status
 
-PNR_SOURCES = $(FILELIST_small) $(FILELIST_full) $(shell grep -v -E '^\s*(//|\#|[-+]|$$)' $(FILELIST_full))
+PNR_SOURCES = $(PNR_FILELIST) $(FILELIST_full) $(shell grep -v -E '^\s*(//|\#|[-+]|$$)' $(FILELIST_full))
 
 $(PNR_DIR)/%/synth/timing.txt: $(PNR_SOURCES) $(PNR_SDC)
 	@mkdir -p $(PNR_DIR)/$*
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
-	  $(SYNTH) $(PNR_DIR)/$*/synth $* $(FILELIST_small) $(PNR_SDC) > $(PNR_DIR)/$*/synth.log 2>&1
+	  $(SYNTH) $(PNR_DIR)/$*/synth $* $(PNR_FILELIST) $(PNR_SDC) > $(PNR_DIR)/$*/synth.log 2>&1
 
 # The flow's own makefile runs one step at a time: some of its files are
 # written as side effects of other steps, which a parallel make misses.
@@ -223,7 +246,7 @@ $(PNR_UNITS:%=pnr-%): pnr-%: $(PNR_DIR)/%/synth/timing.txt
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  $(PNR_TOOL_HOOKS) finish > $(PNR_DIR)/$*/flow.log 2>&1
 	EQUIV_LIBS="$(PNR_STD_LIBS)" EQUIV_BLACKBOXES="$(MACRO_NAMES)" \
-	  $(EQUIV) $(PNR_DIR)/$*/equiv $* $(FILELIST_small) $(PNR_DIR)/$*/$(PNR_RESULTS)/6_final.v
+	  $(EQUIV) $(PNR_DIR)/$*/equiv $* $(PNR_FILELIST) $(PNR_DIR)/$*/$(PNR_RESULTS)/6_final.v
 
 # The testbench of the verification plan reads inner signals that a netlist
 # does not keep, so the netlist runs its own top-level test.

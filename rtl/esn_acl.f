@@ -5,12 +5,15 @@ rtl/mem/esn_reset_sync.sv
 rtl/mem/esn_ram_sp.sv
 rtl/esn_intake.sv
 rtl/esn_vmap.sv
+rtl/esn_pfx_copies.sv
 rtl/esn_pfx.sv
 rtl/esn_pfxmgr.sv
 rtl/esn_stride_control.sv
 rtl/esn_bvmem.sv
 rtl/esn_range.sv
+rtl/esn_resolve_lane.sv
 rtl/esn_resolve.sv
+rtl/esn_action_count.sv
 rtl/esn_action.sv
 rtl/esn_update.sv
 rtl/esn_scrub.sv
@@ -19,6 +22,7 @@ rtl/esn_acl.sv
 rtl/mem/esn_ram_flops.sv
 rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_tile.sv
+rtl/esn_bvmem_pick.sv
 rtl/esn_bvmem_stride.sv
 rtl/esn_update_check.sv
 rtl/esn_update_rtab.sv
@@ -27,6 +31,7 @@ rtl/esn_fifo.sv
 rtl/esn_report_pick.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
+rtl/esn_update_heal.sv
 rtl/esn_update_repair.sv
 rtl/esn_update_rebuild.sv
 rtl/esn_update_seq.sv

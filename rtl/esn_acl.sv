@@ -8,16 +8,22 @@ module esn_acl
   // KEY STREAM
   input  logic                  key_valid,
   output logic                  key_ready,
-  input  logic [TagW-1:0]       key_tag,
-  input  esn_key_t              key,
+`ifdef ESN_BUILD_DUAL
+  input  logic [NumLanes-1:0]   key_lane_valid,
+`endif
+  input  logic [NumLanes-1:0][TagW-1:0] key_tag,
+  input  esn_key_t [NumLanes-1:0] key,
   // RESULT STREAM
   output logic                  res_valid,
   input  logic                  res_ready,
-  output logic [TagW-1:0]       res_tag,
-  output logic                  res_hit,
-  output logic [RuleW-1:0]      res_rule,
-  output logic [ActionW-1:0]    res_action,
-  output logic                  res_error,
+`ifdef ESN_BUILD_DUAL
+  output logic [NumLanes-1:0]   res_lane_valid,
+`endif
+  output logic [NumLanes-1:0][TagW-1:0] res_tag,
+  output logic [NumLanes-1:0]   res_hit,
+  output logic [NumLanes-1:0][RuleW-1:0] res_rule,
+  output logic [NumLanes-1:0][ActionW-1:0] res_action,
+  output logic [NumLanes-1:0]   res_error,
   // AXI4-LITE SLAVE
   input  logic                  s_axi_awvalid,
   output logic                  s_axi_awready,
@@ -51,28 +57,43 @@ module esn_acl
     .rst_sync_n(rst_sync_n)
   );
 
+  // LANES
+  // The single-lane build has no lane valid ports, and its one lane is valid
+  // in every beat.
+  logic [NumLanes-1:0]           key_lanes;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumLanes-1:0]           res_lanes;  // no port in the single-lane build
+  // verilator lint_on UNUSEDSIGNAL
+
+`ifdef ESN_BUILD_DUAL
+  assign key_lanes = key_lane_valid;
+  assign res_lane_valid = res_lanes;
+`else
+  assign key_lanes = 1'b1;
+`endif
+
   // PIPELINE
   logic                          intake_adv;
   esn_slot_t [NumStages-1:0]     intake_slot;
-  esn_key_t                      intake_key_s0;
+  esn_key_t [NumLanes-1:0]       intake_key_s0;
   logic                          intake_init_done;
   esn_slot_req_t                 update_intake_req;
   logic                          intake_update_grant;
 
   // LOOKUP PATH
-  logic [EthCodeW-1:0]           vmap_bvmem_eth_code_s2;
-  logic [ProtoCodeW-1:0]         vmap_bvmem_proto_code_s2;
-  logic                          vmap_resolve_error_s2;
-  logic [NumEngines-1:0][LabelW-1:0] pfx_bvmem_label_s5;
-  logic [NumEngines-1:0]         pfx_resolve_error_s4;
-  logic [NumCols-1:0]            bvmem_resolve_match_s6;
-  logic                          bvmem_resolve_error_s6;
-  logic [NumCols-1:0]            range_resolve_match_s6;
-  logic                          range_resolve_error_s6;
-  esn_lookup_t                   resolve_lookup_s11;
-  esn_lookup_t                   resolve_lookup_s12;
-  logic [ActionW-1:0]            action_intake_action_s12;
-  logic                          action_intake_error_s12;
+  logic [NumLanes-1:0][EthCodeW-1:0] vmap_bvmem_eth_code_s2;
+  logic [NumLanes-1:0][ProtoCodeW-1:0] vmap_bvmem_proto_code_s2;
+  logic [NumLanes-1:0]           vmap_resolve_error_s2;
+  logic [NumEngines-1:0][NumLanes-1:0][LabelW-1:0] pfx_bvmem_label_s5;
+  logic [NumEngines-1:0][NumLanes-1:0] pfx_resolve_error_s4;
+  logic [NumLanes-1:0][NumCols-1:0] bvmem_resolve_match_s6;
+  logic [NumLanes-1:0]           bvmem_resolve_error_s6;
+  logic [NumLanes-1:0][NumCols-1:0] range_resolve_match_s6;
+  logic [NumLanes-1:0]           range_resolve_error_s6;
+  esn_lookup_t [NumLanes-1:0]    resolve_lookup_s11;
+  esn_lookup_t [NumLanes-1:0]    resolve_lookup_s12;
+  logic [NumLanes-1:0][ActionW-1:0] action_intake_action_s12;
+  logic [NumLanes-1:0]           action_intake_error_s12;
 
   // UPDATE SIDE
   esn_cmd_t                      host_update_cmd;
@@ -124,16 +145,28 @@ module esn_acl
   logic                          bvmem_update_repair_ok;
   logic                          range_update_repair_ok;
 
+  // COPY HEAL
+  esn_err_rpt_t                  scrub_update_heal_req;
+  esn_err_rpt_t                  scrub_update_popped;
+  esn_err_rpt_t                  update_scrub_healed;
+  logic                          scrub_host_log_healed;
+  esn_heal_sts_t                 bvmem_update_heal_sts;
+  esn_heal_sts_t                 range_update_heal_sts;
+  esn_heal_sts_t [NumEngines-1:0] pfx_update_heal_sts;
+  esn_heal_sts_t                 action_update_heal_sts;
+
   // INTAKE
   esn_intake u_intake (
     .clk                     (clk),
     .rst_n                   (rst_sync_n),
     .key_valid               (key_valid),
     .key_ready               (key_ready),
+    .key_lanes               (key_lanes),
     .key_tag                 (key_tag),
     .key                     (key),
     .res_valid               (res_valid),
     .res_ready               (res_ready),
+    .res_lanes               (res_lanes),
     .res_tag                 (res_tag),
     .res_hit                 (res_hit),
     .res_rule                (res_rule),
@@ -182,6 +215,8 @@ module esn_acl
       .pfx_bvmem_label_s5  (pfx_bvmem_label_s5[engine]),
       .pfx_resolve_error_s4(pfx_resolve_error_s4[engine]),
       .pfx_scrub_err       (units_scrub_err[ErrSrcSipPfx+engine]),
+      .update_repair_target(update_repair_target),
+      .pfx_update_heal_sts (pfx_update_heal_sts[engine]),
       .pfxmgr_pfx_req      (pfxmgr_pfx_req[engine]),
       .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp[engine])
     );
@@ -224,6 +259,7 @@ module esn_acl
     .update_repair_target    (update_repair_target),
     .update_repair_clear     (update_repair_clear),
     .bvmem_update_repair_ok  (bvmem_update_repair_ok),
+    .bvmem_update_heal_sts   (bvmem_update_heal_sts),
     .bvmem_resolve_match_s6  (bvmem_resolve_match_s6),
     .bvmem_resolve_error_s6  (bvmem_resolve_error_s6),
     .bvmem_scrub_err         (units_scrub_err[ErrSrcBvmem])
@@ -242,6 +278,7 @@ module esn_acl
     .update_repair_target  (update_repair_target),
     .update_repair_clear   (update_repair_clear),
     .range_update_repair_ok(range_update_repair_ok),
+    .range_update_heal_sts (range_update_heal_sts),
     .range_resolve_match_s6(range_resolve_match_s6),
     .range_resolve_error_s6(range_resolve_error_s6),
     .range_scrub_err       (units_scrub_err[ErrSrcRange])
@@ -287,6 +324,8 @@ module esn_acl
     .action_scrub_err        (units_scrub_err[ErrSrcAction]),
     .resolve_action_valid    (resolve_valid),
     .update_action_wr        (update_action_wr),
+    .update_repair_target    (update_repair_target),
+    .action_update_heal_sts  (action_update_heal_sts),
     .action_update_act_rsp   (action_update_act_rsp),
     .action_update_count_rsp (action_update_count_rsp)
   );
@@ -328,6 +367,13 @@ module esn_acl
     .action_update_count_rsp  (action_update_count_rsp),
     .update_scrub_err         (units_scrub_err[ErrSrcUpdate]),
     .scrub_update_logged      (scrub_update_logged),
+    .scrub_update_heal_req    (scrub_update_heal_req),
+    .scrub_update_popped      (scrub_update_popped),
+    .update_scrub_healed      (update_scrub_healed),
+    .bvmem_update_heal_sts    (bvmem_update_heal_sts),
+    .range_update_heal_sts    (range_update_heal_sts),
+    .pfx_update_heal_sts      (pfx_update_heal_sts),
+    .action_update_heal_sts   (action_update_heal_sts),
     .update_repair_target     (update_repair_target),
     .update_written           (update_written),
     .update_repair_clear      (update_repair_clear),
@@ -349,7 +395,11 @@ module esn_acl
     .scrub_host_overflow      (scrub_host_overflow),
     .host_scrub_overflow_clear(host_scrub_overflow_clear),
     .scrub_host_logged        (scrub_host_logged),
-    .scrub_update_logged      (scrub_update_logged)
+    .scrub_host_log_healed    (scrub_host_log_healed),
+    .scrub_update_logged      (scrub_update_logged),
+    .scrub_update_heal_req    (scrub_update_heal_req),
+    .scrub_update_popped      (scrub_update_popped),
+    .update_scrub_healed      (update_scrub_healed)
   );
 
   // HOST
@@ -390,6 +440,7 @@ module esn_acl
     .scrub_host_overflow      (scrub_host_overflow),
     .host_scrub_overflow_clear(host_scrub_overflow_clear),
     .scrub_host_logged        (scrub_host_logged),
+    .scrub_host_log_healed    (scrub_host_log_healed),
     .host_resolve_column      (host_resolve_column),
     .resolve_host_column_info (resolve_host_column_info)
   );

@@ -14,6 +14,18 @@ package esn_pkg;
   localparam int unsigned NumGroups = 16;
 `endif
 
+  // LANES
+  // The dual-lane build takes a beat of two keys per advance. Every table
+  // that keys read from a macro then has one copy per lane, and lane k reads
+  // copy k.
+`ifdef ESN_BUILD_DUAL
+  localparam int unsigned NumLanes = 2;
+`else
+  localparam int unsigned NumLanes = 1;
+`endif
+  localparam int unsigned NumCopies = NumLanes;
+  localparam int unsigned CopyW = 1;  // copy field of a report, 0 in the single-lane build
+
   // COLUMNS AND RULES
   localparam int unsigned BlockCols = 64;
   localparam int unsigned BlockColW = 6;
@@ -259,10 +271,18 @@ package esn_pkg;
 
   typedef struct packed {
     logic                valid;
+    logic [CopyW-1:0]    copy;  // copy whose read found the error
     logic [5:0]          table_id;
     logic [ErrPartW-1:0] part;
     logic [ErrRowW-1:0]  row;
   } esn_err_rpt_t;
+
+  // outcome of a heal, from the unit that owns the healed table
+  typedef struct packed {
+    logic valid;  // one cycle, when the heal write slot leaves the write stage
+    logic healed;  // a part that read bad in one copy was written from a good copy
+    logic unhealed;  // the part reads bad in every copy after the heal
+  } esn_heal_sts_t;
 
   // SLOTS
   typedef enum logic [1:0] {
@@ -297,7 +317,8 @@ package esn_pkg;
     esn_uop_e            uop;
     logic                engine;  // prefix engine of a prefix or label-row op
     logic [SlotArgW-1:0] arg;
-    logic [TagW-1:0]     tag;
+    logic [NumLanes-1:0] lanes;  // key lanes of a key slot, lane 0 in every one
+    logic [NumLanes-1:0][TagW-1:0] tag;
   } esn_slot_t;
 
   typedef struct packed {

@@ -84,7 +84,7 @@ parser.add_argument("--groups", required=True, help="register groups that hold t
 parser.add_argument("--flop-array", required=True, help="register name pattern of flop-built RAMs")
 parser.add_argument("--exclude", action="append", default=[], help="instance path prefix left out")
 parser.add_argument("--rules", type=int, required=True)
-parser.add_argument("--limit", type=float, required=True, help="table bits per rule allowed")
+parser.add_argument("--limit", type=float, help="table bits per rule allowed; without it the figure is only reported")
 parser.add_argument("-o", "--output", required=True)
 args = parser.parse_args()
 
@@ -182,7 +182,9 @@ rows += [
     f"macro_bits_per_rule {macro_bits / args.rules:.1f}",
     f"flop_table_bits_per_rule {flop_bits / args.rules:.1f}",
     f"table_bits_per_rule {per_rule:.1f}",
-    f"limit_per_rule {args.limit:g} {'met' if per_rule <= args.limit else 'MISSED'}",
+    f"limit_per_rule {args.limit:g} {'met' if per_rule <= args.limit else 'MISSED'}"
+    if args.limit is not None
+    else "limit_per_rule none",
 ]
 
 with open(args.output, "w") as report:

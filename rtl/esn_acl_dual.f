@@ -1,0 +1,2 @@
++define+ESN_BUILD_DUAL
+-f rtl/esn_acl.f
