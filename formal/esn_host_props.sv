@@ -23,6 +23,7 @@ module esn_host_props
     input esn_err_rpt_t                  scrub_host_log_head,
     input logic       [LogOverflowW-1:0] scrub_host_overflow,
     input logic                          scrub_host_logged,
+    input logic                          scrub_host_log_healed,
     input esn_col_info_t                 resolve_host_column_info,
     input logic                          track_pick  // free choice of the status to follow
 );

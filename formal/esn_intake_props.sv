@@ -47,10 +47,12 @@ module esn_intake_props
       .rst_n                   (rst_n),
       .key_valid               (key_valid),
       .key_ready               (key_ready),
+      .key_lanes               (1'b1),
       .key_tag                 (key_tag),
       .key                     (key),
       .res_valid               (res_valid),
       .res_ready               (res_ready),
+      .res_lanes               (),
       .res_tag                 (res_tag),
       .res_hit                 (res_hit),
       .res_rule                (res_rule),
@@ -248,11 +250,11 @@ module esn_intake_props
     held_count = '0;
     tracked_found = 1'b0;
     if (u_intake.head_valid_q) begin
-      tracked_found |= (held_count == ahead_q) && (u_intake.head_q.tag == tracked_tag_q);
+      tracked_found |= (held_count == ahead_q) && (u_intake.head_q.lane[0].tag == tracked_tag_q);
       held_count += 1'b1;
     end
     if (u_intake.spare_valid_q) begin
-      tracked_found |= (held_count == ahead_q) && (u_intake.spare_q.tag == tracked_tag_q);
+      tracked_found |= (held_count == ahead_q) && (u_intake.spare_q.lane[0].tag == tracked_tag_q);
       held_count += 1'b1;
     end
     for (int stage = NumStages - 1; stage >= 0; stage--) begin

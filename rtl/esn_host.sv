@@ -40,6 +40,7 @@ module esn_host
     input  logic          [LogOverflowW-1:0] scrub_host_overflow,
     output logic                             host_scrub_overflow_clear,
     input  logic                             scrub_host_logged,
+    input  logic                             scrub_host_log_healed,
     output logic          [        ColW-1:0] host_resolve_column,
     input  esn_col_info_t                    resolve_host_column_info
 );
@@ -50,6 +51,7 @@ module esn_host
   localparam logic [WordW-1:0] WordId = WordW'('h000 >> 2);
   localparam logic [WordW-1:0] WordVersion = WordW'('h004 >> 2);
   localparam logic [WordW-1:0] WordCaps = WordW'('h008 >> 2);
+  localparam logic [WordW-1:0] WordBuild = WordW'('h00C >> 2);
   localparam logic [WordW-1:0] WordStatus = WordW'('h010 >> 2);
   localparam logic [WordW-1:0] WordIrqStatus = WordW'('h014 >> 2);
   localparam logic [WordW-1:0] WordIrqEnable = WordW'('h018 >> 2);
@@ -73,10 +75,11 @@ module esn_host
   localparam logic [WordW-1:0] WordColumnInfo = WordW'('h134 >> 2);
 
   localparam logic [AxiDataW-1:0] IdValue = 32'h4553_4E41;
-  localparam logic [AxiDataW-1:0] VersionValue = 32'h0001_0001;
+  localparam logic [AxiDataW-1:0] VersionValue = 32'h0001_0002;
   localparam logic [AxiDataW-1:0] CapsValue = {
     8'(NumMacCols / BlockCols), 8'(NumGroups), 16'(NumRules)
   };
+  localparam logic [AxiDataW-1:0] BuildValue = AxiDataW'(NumLanes);
 
   // STAGING WORDS
   // CMD_OP to CMD_TARGET sit in one array indexed from CMD_OP. The CMD_PUSH
@@ -217,7 +220,7 @@ module esn_host
 
   always_comb begin
     case (aw_word_q)
-      WordId, WordVersion, WordCaps, WordStatus, WordIrqStatus, WordIrqEnable,
+      WordId, WordVersion, WordCaps, WordBuild, WordStatus, WordIrqStatus, WordIrqEnable,
       WordDefaultAction, WordCmdDequeued, WordStsInfo, WordStsSeq, WordStsPacketsLo, WordStsPacketsHi,
       WordStsBytesLo, WordStsBytesHi, WordStsPop, WordStsColumn, WordErrInfo, WordErrPop,
       WordErrOverflow, WordStsPasses, WordColumnSelect, WordColumnInfo:
@@ -519,6 +522,7 @@ module esn_host
       WordId: read_data = IdValue;
       WordVersion: read_data = VersionValue;
       WordCaps: read_data = CapsValue;
+      WordBuild: read_data = BuildValue;
       WordStatus: read_data = status_word;
       WordIrqStatus: read_data = AxiDataW'(irq_status_q);
       WordIrqEnable: read_data = AxiDataW'(irq_enable_q);
@@ -545,7 +549,9 @@ module esn_host
       WordErrInfo: begin
         if (scrub_host_log_head.valid) begin
           read_data[31] = 1'b1;
+          read_data[30] = scrub_host_log_healed;
           read_data[29:24] = scrub_host_log_head.table_id;
+          read_data[21] = scrub_host_log_head.copy;
           read_data[20:16] = scrub_host_log_head.part;
           read_data[11:0] = scrub_host_log_head.row;
         end

@@ -2,39 +2,45 @@
 module esn_intake
   import esn_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     // KEY STREAM
-    input  logic                            key_valid,
-    output logic                            key_ready,
-    input  logic          [       TagW-1:0] key_tag,
-    input  esn_key_t                        key,
+    input  logic                                         key_valid,
+    output logic                                         key_ready,
+    // Lane 0 is valid in every beat, so its bit is only checked by an
+    // assertion.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [   NumLanes-1:0]              key_lanes,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [   NumLanes-1:0][   TagW-1:0] key_tag,
+    input  esn_key_t      [   NumLanes-1:0]              key,
     // RESULT STREAM
-    output logic                            res_valid,
-    input  logic                            res_ready,
-    output logic          [       TagW-1:0] res_tag,
-    output logic                            res_hit,
-    output logic          [      RuleW-1:0] res_rule,
-    output logic          [    ActionW-1:0] res_action,
-    output logic                            res_error,
+    output logic                                         res_valid,
+    input  logic                                         res_ready,
+    output logic          [   NumLanes-1:0]              res_lanes,
+    output logic          [   NumLanes-1:0][   TagW-1:0] res_tag,
+    output logic          [   NumLanes-1:0]              res_hit,
+    output logic          [   NumLanes-1:0][  RuleW-1:0] res_rule,
+    output logic          [   NumLanes-1:0][ActionW-1:0] res_action,
+    output logic          [   NumLanes-1:0]              res_error,
     // PIPELINE
-    output logic                            intake_adv,
-    output esn_slot_t     [  NumStages-1:0] intake_slot,
-    output esn_key_t                        intake_key_s0,
-    output logic                            intake_init_done,
+    output logic                                         intake_adv,
+    output esn_slot_t     [  NumStages-1:0]              intake_slot,
+    output esn_key_t      [   NumLanes-1:0]              intake_key_s0,
+    output logic                                         intake_init_done,
     // UPDATE SLOTS
-    input  esn_slot_req_t                   update_intake_req,
-    output logic                            intake_update_grant,
+    input  esn_slot_req_t                                update_intake_req,
+    output logic                                         intake_update_grant,
     // SCRUB
-    input  logic          [StrideAddrW-1:0] scrub_intake_row,
+    input  logic          [StrideAddrW-1:0]              scrub_intake_row,
     // RESULT ASSEMBLY
     // The column of the lookup is for the counters only.
     // verilator lint_off UNUSEDSIGNAL
-    input  esn_lookup_t                     resolve_lookup_s12,
+    input  esn_lookup_t   [   NumLanes-1:0]              resolve_lookup_s12,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [    ActionW-1:0] action_intake_action_s12,
-    input  logic                            action_intake_error_s12,
-    input  logic          [    ActionW-1:0] host_default_action
+    input  logic          [   NumLanes-1:0][ActionW-1:0] action_intake_action_s12,
+    input  logic          [   NumLanes-1:0]              action_intake_error_s12,
+    input  logic          [    ActionW-1:0]              host_default_action
 );
 
   // SIZES
@@ -52,12 +58,17 @@ module esn_intake
     logic               error;
   } esn_result_t;
 
+  typedef struct packed {
+    logic [NumLanes-1:0] lanes;
+    esn_result_t [NumLanes-1:0] lane;
+  } esn_beat_t;
+
   // STATE
   logic adv_q;
   logic key_ready_q;
-  logic key_full_q;  // key register holds a key
-  esn_key_t key_hold_q;
-  logic [TagW-1:0] key_tag_q;
+  logic key_full_q;  // key register holds a beat
+  esn_key_t [NumLanes-1:0] key_hold_q;
+  logic [NumLanes-1:0][TagW-1:0] key_tag_q;
   logic init_active_q;
   logic [InitRowW-1:0] init_row_q;
   logic init_done_q;
@@ -65,11 +76,11 @@ module esn_intake
   logic [QuietW-1:0] quiet_q;
   logic plan_q;  // keys are held off for an update slot
   esn_slot_t [NumStages-1:0] slot_q;
-  esn_key_t key_s0_q;
+  esn_key_t [NumLanes-1:0] key_s0_q;
   logic head_valid_q;
-  esn_result_t head_q;
+  esn_beat_t head_q;
   logic spare_valid_q;
-  esn_result_t spare_q;
+  esn_beat_t spare_q;
 
   // KEY HANDSHAKE
   logic key_take;
@@ -80,10 +91,42 @@ module esn_intake
   assign key_issue = adv_q && key_full_q;
   assign key_full_next = key_take || (key_full_q && !key_issue);
 
-  always_ff @(posedge clk) begin
-    if (key_take) begin
-      key_hold_q <= key;
-      key_tag_q  <= key_tag;
+  // LANES OF THE BEAT
+  // Lane 0 is in every beat, so only the lanes above it are held. A lane
+  // register loads only with a key in its lane.
+  logic [NumLanes-1:0] key_lane_present;
+  logic [NumLanes-1:0] key_lane_take;
+  logic [NumLanes-1:0] key_lanes_held;  // lanes of the beat in the key register
+
+  always_comb begin
+    key_lane_present    = key_lanes;
+    key_lane_present[0] = 1'b1;
+  end
+
+  assign key_lane_take = key_lane_present & {NumLanes{key_take}};
+
+  if (NumLanes > 1) begin : g_lane_mask
+    logic [NumLanes-1:1] key_upper_lanes_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        key_upper_lanes_q <= '0;
+      end else if (key_take) begin
+        key_upper_lanes_q <= key_lanes[NumLanes-1:1];
+      end
+    end
+
+    assign key_lanes_held = {key_upper_lanes_q, 1'b1};
+  end else begin : g_one_lane
+    assign key_lanes_held = 1'b1;
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_key_lane
+    always_ff @(posedge clk) begin
+      if (key_lane_take[lane]) begin
+        key_hold_q[lane] <= key[lane];
+        key_tag_q[lane]  <= key_tag[lane];
+      end
     end
   end
 
@@ -119,9 +162,10 @@ module esn_intake
       slot_issue.engine = update_intake_req.engine;
       slot_issue.arg    = update_intake_req.arg;
     end else if (key_full_q) begin
-      slot_issue.kind = SlotKey;
-      slot_issue.arg  = '0;
-      slot_issue.tag  = key_tag_q;
+      slot_issue.kind  = SlotKey;
+      slot_issue.arg   = '0;
+      slot_issue.lanes = key_lanes_held;
+      slot_issue.tag   = key_tag_q;
     end
   end
 
@@ -211,34 +255,47 @@ module esn_intake
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (key_issue) begin
-      key_s0_q <= key_hold_q;
+  logic [NumLanes-1:0] key_lane_issue;
+
+  assign key_lane_issue = key_lanes_held & {NumLanes{key_issue}};
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_key_s0
+    always_ff @(posedge clk) begin
+      if (key_lane_issue[lane]) begin
+        key_s0_q[lane] <= key_hold_q[lane];
+      end
     end
   end
 
   // RESULT ASSEMBLY
-  esn_result_t result_s12;
+  // Lane 0 is in every key slot. The fields of an empty lane are zeroed here,
+  // so the port shows 0 for them.
+  esn_beat_t result_s12;
   logic result_push;
 
   always_comb begin
-    result_s12        = '0;
-    result_s12.tag    = slot_q[NumStages-1].tag;
-    result_s12.action = host_default_action;
-    if (resolve_lookup_s12.error || action_intake_error_s12) begin
-      result_s12.error = 1'b1;
-    end else if (resolve_lookup_s12.hit) begin
-      result_s12.hit    = 1'b1;
-      result_s12.rule   = resolve_lookup_s12.rule;
-      result_s12.action = action_intake_action_s12;
+    result_s12       = '0;
+    result_s12.lanes = slot_q[NumStages-1].lanes;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if ((lane == 0) || slot_q[NumStages-1].lanes[lane]) begin
+        result_s12.lane[lane].tag    = slot_q[NumStages-1].tag[lane];
+        result_s12.lane[lane].action = host_default_action;
+        if (resolve_lookup_s12[lane].error || action_intake_error_s12[lane]) begin
+          result_s12.lane[lane].error = 1'b1;
+        end else if (resolve_lookup_s12[lane].hit) begin
+          result_s12.lane[lane].hit    = 1'b1;
+          result_s12.lane[lane].rule   = resolve_lookup_s12[lane].rule;
+          result_s12.lane[lane].action = action_intake_action_s12[lane];
+        end
+      end
     end
   end
 
   assign result_push = adv_q && (slot_q[NumStages-1].kind == SlotKey);
 
   // OUTPUT BUFFER
-  // Two entries: the head that drives the result port and a spare for the one
-  // result that can still arrive after the advance enable has fallen.
+  // Two beats: the head that drives the result port and a spare for the one
+  // beat that can still arrive after the advance enable has fallen.
   logic result_pop;
   logic head_valid_next;
   logic spare_valid_next;
@@ -303,15 +360,19 @@ module esn_intake
   // OUTPUTS
   assign key_ready           = key_ready_q;
   assign res_valid           = head_valid_q;
-  assign res_tag             = head_q.tag;
-  assign res_hit             = head_q.hit;
-  assign res_rule            = head_q.rule;
-  assign res_action          = head_q.action;
-  assign res_error           = head_q.error;
+  assign res_lanes           = head_q.lanes;
   assign intake_adv          = adv_q;
   assign intake_slot         = slot_q;
   assign intake_key_s0       = key_s0_q;
   assign intake_init_done    = init_done_q;
   assign intake_update_grant = update_issue;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_res_lane
+    assign res_tag[lane]    = head_q.lane[lane].tag;
+    assign res_hit[lane]    = head_q.lane[lane].hit;
+    assign res_rule[lane]   = head_q.lane[lane].rule;
+    assign res_action[lane] = head_q.lane[lane].action;
+    assign res_error[lane]  = head_q.lane[lane].error;
+  end
 
 endmodule

@@ -9,6 +9,7 @@
 #define ESN_ID                  0x000u
 #define ESN_VERSION             0x004u
 #define ESN_CAPS                0x008u
+#define ESN_BUILD               0x00Cu
 #define ESN_STATUS              0x010u
 #define ESN_IRQ_STATUS          0x014u
 #define ESN_IRQ_ENABLE          0x018u
@@ -57,7 +58,7 @@
 
 /* FIXED VALUES */
 #define ESN_ID_VALUE            0x45534E41u
-#define ESN_VERSION_VALUE       0x00010001u
+#define ESN_VERSION_VALUE       0x00010002u
 
 /* FIELDS */
 #define ESN_FIELD(value, shift, mask) (((uint32_t)(value) & (mask)) << (shift))
@@ -69,6 +70,9 @@
 #define ESN_CAPS_GROUPS_MASK          0xFFu
 #define ESN_CAPS_MAC_BLOCKS_SHIFT     24
 #define ESN_CAPS_MAC_BLOCKS_MASK      0xFFu
+
+#define ESN_BUILD_LANES_SHIFT         0
+#define ESN_BUILD_LANES_MASK          0xFu
 
 #define ESN_STATUS_INIT_DONE          (1u << 0)
 #define ESN_STATUS_BUSY               (1u << 1)
@@ -137,8 +141,11 @@
 #define ESN_STS_BYTES_HI_MASK         0xFFFFu
 
 #define ESN_ERR_INFO_VALID            (1u << 31)
+#define ESN_ERR_INFO_HEALED           (1u << 30)
 #define ESN_ERR_INFO_TABLE_SHIFT      24
 #define ESN_ERR_INFO_TABLE_MASK       0x3Fu
+#define ESN_ERR_INFO_COPY_SHIFT       21
+#define ESN_ERR_INFO_COPY_MASK        0x1u
 #define ESN_ERR_INFO_PART_SHIFT       16
 #define ESN_ERR_INFO_PART_MASK        0x1Fu
 #define ESN_ERR_INFO_ROW_SHIFT        0

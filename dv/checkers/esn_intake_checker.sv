@@ -2,28 +2,33 @@
 module esn_intake_checker
   import esn_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          key_valid,
-    input logic                          key_ready,
-    input logic                          res_valid,
-    input logic                          res_ready,
-    input logic          [     TagW-1:0] res_tag,
-    input logic                          res_hit,
-    input logic          [    RuleW-1:0] res_rule,
-    input logic          [  ActionW-1:0] res_action,
-    input logic                          res_error,
-    input logic                          intake_adv,
-    input esn_slot_t     [NumStages-1:0] intake_slot,
-    input logic                          intake_init_done,
-    input esn_slot_req_t                 update_intake_req,
-    input logic                          intake_update_grant,
-    input logic                          key_full_q,
-    input logic                          key_issue,
-    input logic                          result_push,
-    input logic                          result_pop,
-    input logic                          head_valid_q,
-    input logic                          spare_valid_q
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       key_valid,
+    input logic                                       key_ready,
+    input logic          [ NumLanes-1:0]              key_lanes,
+    input logic                                       res_valid,
+    input logic                                       res_ready,
+    input logic          [ NumLanes-1:0]              res_lanes,
+    input logic          [ NumLanes-1:0][   TagW-1:0] res_tag,
+    input logic          [ NumLanes-1:0]              res_hit,
+    input logic          [ NumLanes-1:0][  RuleW-1:0] res_rule,
+    input logic          [ NumLanes-1:0][ActionW-1:0] res_action,
+    input logic          [ NumLanes-1:0]              res_error,
+    input logic                                       intake_adv,
+    input esn_slot_t     [NumStages-1:0]              intake_slot,
+    input logic                                       intake_init_done,
+    input esn_slot_req_t                              update_intake_req,
+    input logic                                       intake_update_grant,
+    input logic                                       key_full_q,
+    input logic                                       key_issue,
+    input logic          [ NumLanes-1:0]              key_lanes_held,
+    input esn_key_t      [ NumLanes-1:0]              key_hold_q,
+    input esn_key_t      [ NumLanes-1:0]              key_s0_q,
+    input logic                                       result_push,
+    input logic                                       result_pop,
+    input logic                                       head_valid_q,
+    input logic                                       spare_valid_q
 );
 
   // SLOT HISTORY
@@ -37,12 +42,27 @@ module esn_intake_checker
     end
   end
 
+  // KEY STREAM
+  // A beat with lane 1 alone breaks the key protocol.
+  a_key_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) key_valid && key_ready |-> key_lanes[0]);
+
   // RESULT STREAM
   a_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_valid && !res_ready |=> res_valid && $stable(
-      {res_tag, res_hit, res_rule, res_action, res_error}
+      {res_lanes, res_tag, res_hit, res_rule, res_action, res_error}
   ));
+
+  a_result_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_lanes[0]);
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_empty_lane
+    a_empty_lane_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_lanes[lane] |-> res_tag[lane] == '0 && !res_hit[lane]
+          && res_rule[lane] == '0 && res_action[lane] == '0 && !res_error[lane]);
+  end
 
   // UPDATE GRANTS
   a_grant_on_advance :
@@ -72,6 +92,21 @@ module esn_intake_checker
   a_key_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
     key_valid && key_ready |-> !key_full_q || key_issue);
+
+  // The key registers of an empty lane keep their value.
+  for (genvar lane = 1; lane < NumLanes; lane++) begin : g_lane_hold
+    a_empty_lane_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      key_valid && key_ready && !key_lanes[lane] |=> $stable(
+        key_hold_q[lane]
+    ));
+
+    a_empty_lane_s0_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      key_issue && !key_lanes_held[lane] |=> $stable(
+        key_s0_q[lane]
+    ));
+  end
 
   // OUTPUT BUFFER
   a_buffer_no_overflow :

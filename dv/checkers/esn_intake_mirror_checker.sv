@@ -2,17 +2,19 @@
 module esn_intake_mirror_checker
   import esn_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     key_valid,
-    input logic                     key_ready,
-    input logic          [TagW-1:0] key_tag,
-    input logic                     res_valid,
-    input logic                     res_ready,
-    input logic          [TagW-1:0] res_tag,
-    input logic                     intake_adv,
-    input logic                     intake_init_done,
-    input logic                     intake_update_grant
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          key_valid,
+    input logic                          key_ready,
+    input logic [NumLanes-1:0]           key_lanes,
+    input logic [NumLanes-1:0][TagW-1:0] key_tag,
+    input logic                          res_valid,
+    input logic                          res_ready,
+    input logic [NumLanes-1:0]           res_lanes,
+    input logic [NumLanes-1:0][TagW-1:0] res_tag,
+    input logic                          intake_adv,
+    input logic                          intake_init_done,
+    input logic                          intake_update_grant
 );
 
   localparam int unsigned QuietW = 3;
@@ -88,7 +90,8 @@ module esn_intake_mirror_checker
   // TRACKED KEY
   logic track_pick;
   logic tracking_q;
-  logic [TagW-1:0] tracked_tag_q;
+  logic [NumLanes-1:0] tracked_lanes_q;
+  logic [NumLanes-1:0][TagW-1:0] tracked_tag_q;
   logic [FlightW-1:0] ahead_q;
   logic [AgeW-1:0] age_q;
   logic steady_q;
@@ -100,17 +103,21 @@ module esn_intake_mirror_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracking_q    <= 1'b0;
-      tracked_tag_q <= '0;
-      ahead_q       <= '0;
-      age_q         <= '0;
-      steady_q      <= 1'b0;
+      tracking_q      <= 1'b0;
+      tracked_lanes_q <= '0;
+      tracked_tag_q   <= '0;
+      ahead_q         <= '0;
+      age_q           <= '0;
+      steady_q        <= 1'b0;
     end else if (track_start) begin
-      tracking_q    <= 1'b1;
-      tracked_tag_q <= key_tag;
-      ahead_q       <= flight_q - FlightW'(res_take);
-      age_q         <= AgeW'(1);
-      steady_q      <= res_ready && (ready_run_q >= ReadyRun);
+      tracking_q      <= 1'b1;
+      tracked_lanes_q <= key_lanes;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        tracked_tag_q[lane] <= key_lanes[lane] ? key_tag[lane] : '0;
+      end
+      ahead_q  <= flight_q - FlightW'(res_take);
+      age_q    <= AgeW'(1);
+      steady_q <= res_ready && (ready_run_q >= ReadyRun);
     end else begin
       if (tracking_q && res_take) begin
         tracking_q <= (ahead_q != '0);
@@ -143,9 +150,10 @@ module esn_intake_mirror_checker
       ready_window_q  <= '0;
       steady_window_q <= '0;
     end else begin
-      ready_window_q  <= {ready_window_q[WindowLen-2:0], key_ready};
-      steady_window_q <= {steady_window_q[WindowLen-2:0],
-                          intake_init_done && res_ready && (ready_run_q >= ReadyRun)};
+      ready_window_q <= {ready_window_q[WindowLen-2:0], key_ready};
+      steady_window_q <= {
+        steady_window_q[WindowLen-2:0], intake_init_done && res_ready && (ready_run_q >= ReadyRun)
+      };
     end
   end
 
@@ -174,9 +182,14 @@ module esn_intake_mirror_checker
   a_tracked_inside :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tracking_q |-> ahead_q < flight_q);
 
+  // An empty lane's tag reads 0.
   a_tracked_order :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     tracking_q && ahead_q == '0 && res_valid |-> res_tag == tracked_tag_q);
+
+  a_tracked_lanes :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    tracking_q && ahead_q == '0 && res_valid |-> res_lanes == tracked_lanes_q);
 
   // FIXED LATENCY
   a_latency_not_early :
@@ -192,8 +205,9 @@ module esn_intake_mirror_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wait_q <= WaitLimit);
 
   a_ready_seven_of_eight :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    steady_window_q == '1 |-> $countones(ready_window_q) >= WindowLen - 1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) steady_window_q == '1 |-> $countones(
+      ready_window_q
+  ) >= WindowLen - 1);
 
   // REACHABILITY
   c_update_while_key_waits :
@@ -212,8 +226,9 @@ module esn_intake_mirror_checker
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) wait_q == WaitLimit);
 
   c_window_with_gap :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    steady_window_q == '1 && $countones(ready_window_q) == WindowLen - 1);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) steady_window_q == '1 && $countones(
+      ready_window_q
+  ) == WindowLen - 1);
 
 endmodule
 

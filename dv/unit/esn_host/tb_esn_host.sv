@@ -5,11 +5,17 @@ module tb_esn_host;
   localparam int unsigned WatchdogCycles = 800000;
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
+`ifdef ESN_BUILD_DUAL
+  localparam logic [31:0] BuildLanes = 32'd2;
+`else
+  localparam logic [31:0] BuildLanes = 32'd1;
+`endif
 
   // REGISTER OFFSETS
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegVersion = 12'h004;
   localparam logic [11:0] RegCaps = 12'h008;
+  localparam logic [11:0] RegBuild = 12'h00C;
   localparam logic [11:0] RegStatus = 12'h010;
   localparam logic [11:0] RegIrqStatus = 12'h014;
   localparam logic [11:0] RegIrqEnable = 12'h018;
@@ -81,6 +87,7 @@ module tb_esn_host;
   logic          [ LogOverflowW-1:0] scrub_host_overflow;
   logic                              host_scrub_overflow_clear;
   logic                              scrub_host_logged;
+  logic                              scrub_host_log_healed;
   logic          [         ColW-1:0] host_resolve_column;
   esn_col_info_t                     resolve_host_column_info;
   logic                              intake_adv;
@@ -125,10 +132,13 @@ module tb_esn_host;
       .scrub_host_overflow      (scrub_host_overflow),
       .host_scrub_overflow_clear(host_scrub_overflow_clear),
       .scrub_host_logged        (scrub_host_logged),
+      .scrub_host_log_healed    (scrub_host_log_healed),
       .host_resolve_column      (host_resolve_column),
       .resolve_host_column_info (resolve_host_column_info)
   );
 
+  // The healed flag of the host port is driven by the test, so the scrubber's
+  // own flag is left open and no heal is ever reported to it.
   esn_scrub u_scrub (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -141,7 +151,12 @@ module tb_esn_host;
       .host_scrub_log_pop       (host_scrub_log_pop),
       .scrub_host_overflow      (scrub_host_overflow),
       .host_scrub_overflow_clear(host_scrub_overflow_clear),
-      .scrub_host_logged        (scrub_host_logged)
+      .scrub_host_logged        (scrub_host_logged),
+      .scrub_host_log_healed    (),
+      .scrub_update_logged      (),
+      .scrub_update_heal_req    (),
+      .scrub_update_popped      (),
+      .update_scrub_healed      ('0)
   );
 
   // CLOCK AND WATCHDOG
@@ -301,8 +316,9 @@ module tb_esn_host;
     access = AccRo;
     case (addr)
       RegId: reset_value = 32'h4553_4E41;
-      RegVersion: reset_value = 32'h0001_0001;
+      RegVersion: reset_value = 32'h0001_0002;
       RegCaps: reset_value = {8'(NumMacBlocks), 8'(NumGroups), 16'(NumRules)};
+      RegBuild: reset_value = BuildLanes;
       RegStatus: ;
       RegIrqStatus: begin
         access   = AccRw1c;
@@ -385,7 +401,7 @@ module tb_esn_host;
   // A read of CMD_DEQUEUED must return the number of commands taken on the
   // edges before the edge that accepts the read. Reads complete in order.
   int unsigned dequeued_total;
-  int          read_expect[$];  // -1 for reads of other registers
+  int          read_expect    [$];  // -1 for reads of other registers
   int unsigned dequeued_reads;
 
   always @(posedge clk or negedge rst_n) begin
@@ -400,15 +416,14 @@ module tb_esn_host;
         expected = read_expect.pop_front();
         if (expected >= 0) begin
           if (s_axi_rdata !== 32'(expected % 65536)) begin
-            fail($sformatf("CMD_DEQUEUED reads %0d, expected %0d", s_axi_rdata,
-                           expected % 65536));
+            fail($sformatf("CMD_DEQUEUED reads %0d, expected %0d", s_axi_rdata, expected % 65536));
           end
           dequeued_reads++;
         end
       end
       if (s_axi_arvalid && s_axi_arready) begin
-        read_expect.push_back((s_axi_araddr[11:2] == RegCmdDequeued[11:2]) ? int'(dequeued_total) :
-                              -1);
+        read_expect.push_back(
+            (s_axi_araddr[11:2] == RegCmdDequeued[11:2]) ? int'(dequeued_total) : -1);
       end
       if (host_update_cmd_valid && update_host_cmd_ready) begin
         dequeued_total++;
@@ -504,14 +519,16 @@ module tb_esn_host;
                                                input int unsigned row);
     esn_err_rpt_t report;
     report.valid = 1'b1;
+    report.copy = '0;
     report.table_id = 6'(table_id);
     report.part = ErrPartW'(part);
     report.row = ErrRowW'(row);
     return report;
   endfunction
 
-  function automatic logic [31:0] err_info_word(input esn_err_rpt_t report);
-    return {1'b1, 1'b0, report.table_id, 3'b0, report.part, 4'b0, report.row};
+  function automatic logic [31:0] err_info_word(input esn_err_rpt_t report,
+                                                input logic healed = 1'b0);
+    return {1'b1, healed, report.table_id, 2'b0, report.copy, report.part, 4'b0, report.row};
   endfunction
 
   task automatic report_one(input int unsigned source, input esn_err_rpt_t report);
@@ -528,7 +545,7 @@ module tb_esn_host;
   task automatic overflow_clear_race();
     logic [31:0] count;
     logic [31:0] status;
-    logic [ 1:0] write_resp;
+    logic [1:0] write_resp;
     int unsigned next_row;
     int unsigned raced;
 
@@ -567,14 +584,20 @@ module tb_esn_host;
       repeat (10) @(posedge clk);
       read_reg(RegErrOverflow, count);
       read_reg(RegIrqStatus, status);
-      $display("tb_esn_host: clear write %0d cycles after the report, ERR_OVERFLOW %0d, IRQ_STATUS %h",
-               lead, count, status);
+      $display(
+          "tb_esn_host: clear write %0d cycles after the report, ERR_OVERFLOW %0d, IRQ_STATUS %h",
+          lead, count, status);
       if (count != 0) begin
         raced++;
         if (!status[3]) begin
-          fail($sformatf({"ERR_OVERFLOW reads %0d after its clear, but IRQ_STATUS bit 3 is ",
-                          "clear and irq is low (clear write %0d cycles after the report)"},
-                         count, lead));
+          fail($sformatf(
+               {
+                 "ERR_OVERFLOW reads %0d after its clear, but IRQ_STATUS bit 3 is ",
+                 "clear and irq is low (clear write %0d cycles after the report)"
+               },
+               count,
+               lead
+               ));
         end
       end
       write_reg(RegIrqStatus, 32'hF);
@@ -608,6 +631,7 @@ module tb_esn_host;
     update_host_sts_valid = 1'b0;
     update_host_busy = 1'b0;
     units_scrub_err = '0;
+    scrub_host_log_healed = 1'b0;
 
     // RESET
     rst_n = 1'b0;
@@ -1019,7 +1043,7 @@ module tb_esn_host;
       // exactly once, in the order of the new-entry notices, and nothing is
       // dropped because the log never fills.
       begin
-        esn_err_rpt_t expected[$];
+        esn_err_rpt_t expected [$];
         esn_err_rpt_t read_back[$];
         int unsigned  cold_sent[7];
         update_logged_seen.delete();
@@ -1051,8 +1075,8 @@ module tb_esn_host;
         end
         expect_reg(RegErrInfo, 32'h0, "log drained after hot and cold rows");
         if (read_back.size() != expected.size()) begin
-          fail($sformatf("%0d entries logged for %0d distinct reports", read_back.size(),
-                         expected.size()));
+          fail($sformatf(
+               "%0d entries logged for %0d distinct reports", read_back.size(), expected.size()));
         end
         foreach (expected[index]) begin
           int found;
@@ -1065,13 +1089,18 @@ module tb_esn_host;
           end
         end
         if (update_logged_seen.size() != read_back.size()) begin
-          fail($sformatf("%0d new-entry notices for %0d entries", update_logged_seen.size(),
-                         read_back.size()));
+          fail($sformatf(
+               "%0d new-entry notices for %0d entries", update_logged_seen.size(), read_back.size()
+               ));
         end
         foreach (read_back[index]) begin
           if (update_logged_seen[index] !== read_back[index]) begin
-            fail($sformatf("new-entry notice %0d is %h, log entry %h", index,
-                           update_logged_seen[index], read_back[index]));
+            fail($sformatf(
+                 "new-entry notice %0d is %h, log entry %h",
+                 index,
+                 update_logged_seen[index],
+                 read_back[index]
+                 ));
           end
         end
         write_reg(RegIrqStatus, 32'hF);
@@ -1125,6 +1154,37 @@ module tb_esn_host;
     end
     $display("tb_esn_host: error log done");
 
+    // BUILD AND COPY FIELDS
+    // The healed flag comes from the scrubber beside the head entry, so it is
+    // driven here directly. It shows only while the log holds an entry.
+    expect_reg(RegBuild, BuildLanes, "lane count");
+    scrub_host_log_healed = 1'b1;
+    expect_reg(RegErrInfo, 32'h0, "healed flag with the log empty");
+    for (int trial = 0; trial < 4; trial++) begin
+      esn_err_rpt_t report;
+      logic healed;
+      report = make_report(TblSmall0 + trial, trial, 1100 + trial);
+      report.copy = CopyW'(trial % 2);
+      healed = (trial >= 2);
+      scrub_host_log_healed = healed;
+      report_one(trial, report);
+      read_reg(RegErrInfo, data);
+      if (data !== err_info_word(
+              report, healed
+          ) || data[21] !== report.copy[0] || data[30] !== healed) begin
+        fail($sformatf("ERR_INFO %h, expected copy %0d and healed %0d", data, report.copy, healed));
+      end
+      // CMD_TARGET takes the ERR_INFO word and drops the healed and copy bits
+      write_reg(RegCmdTarget, data);
+      expect_reg(RegCmdTarget, data & 32'h3F1F_0FFF, "CMD_TARGET from ERR_INFO");
+      write_reg(RegErrPop, 32'h1);
+    end
+    scrub_host_log_healed = 1'b0;
+    expect_reg(RegErrInfo, 32'h0, "log emptied after the copy fields");
+    write_reg(RegCmdTarget, 32'h0);
+    write_reg(RegIrqStatus, 32'hF);
+    $display("tb_esn_host: build and copy fields done");
+
     // COLUMN SELECT AND INFO
     for (int trial = 0; trial < 10; trial++) begin
       logic [ColW-1:0] column;
@@ -1143,8 +1203,8 @@ module tb_esn_host;
       logic [ColW-1:0] new_column;
       logic [31:0] seen_select;
       logic [31:0] seen_info;
-      logic [ 1:0] write_resp;
-      logic [ 1:0] read_resp;
+      logic [1:0] write_resp;
+      logic [1:0] read_resp;
       old_column = ColW'($urandom);
       new_column = ~old_column;
       write_reg(RegColumnSelect, 32'(old_column));
@@ -1160,13 +1220,21 @@ module tb_esn_host;
         axi_read(RegColumnInfo, ar_delay, 0, seen_info, read_resp);
       join
       if (seen_select[ColW-1:0] !== old_column && seen_select[ColW-1:0] !== new_column) begin
-        fail($sformatf("COLUMN_SELECT read %h during a write of %h over %h", seen_select,
-                       new_column, old_column));
+        fail($sformatf(
+             "COLUMN_SELECT read %h during a write of %h over %h",
+             seen_select,
+             new_column,
+             old_column
+             ));
       end
       if (seen_info !== {seen_select[0], 5'b0, seen_select[4:0], seen_select[9:5],
                          seen_select[5:0], seen_select[9:0]}) begin
-        fail($sformatf("COLUMN_INFO read %h with the read %0d cycles after the write, column %h",
-                       seen_info, ar_delay, seen_select[ColW-1:0]));
+        fail($sformatf(
+             "COLUMN_INFO read %h with the read %0d cycles after the write, column %h",
+             seen_info,
+             ar_delay,
+             seen_select[ColW-1:0]
+             ));
       end
     end
 

@@ -8,31 +8,37 @@ module tb_esn_intake;
   localparam int unsigned UpdateGap = 7;
   localparam int unsigned ReadyAfterReset = 298;  // 300 at the top, less its reset synchronizer
   localparam int unsigned PhaseCycles = 4000;
+`ifdef ESN_BUILD_DUAL
+  localparam int unsigned WatchdogCycles = 60000;
+`else
   localparam int unsigned WatchdogCycles = 40000;
+`endif
 
   logic clk;
   logic rst_n;
   logic key_valid;
   logic key_ready;
-  logic [TagW-1:0] key_tag;
-  esn_key_t key;
+  logic [NumLanes-1:0] key_lanes;
+  logic [NumLanes-1:0][TagW-1:0] key_tag;
+  esn_key_t [NumLanes-1:0] key;
   logic res_valid;
   logic res_ready;
-  logic [TagW-1:0] res_tag;
-  logic res_hit;
-  logic [RuleW-1:0] res_rule;
-  logic [ActionW-1:0] res_action;
-  logic res_error;
+  logic [NumLanes-1:0] res_lanes;
+  logic [NumLanes-1:0][TagW-1:0] res_tag;
+  logic [NumLanes-1:0] res_hit;
+  logic [NumLanes-1:0][RuleW-1:0] res_rule;
+  logic [NumLanes-1:0][ActionW-1:0] res_action;
+  logic [NumLanes-1:0] res_error;
   logic intake_adv;
   esn_slot_t [NumStages-1:0] intake_slot;
-  esn_key_t intake_key_s0;
+  esn_key_t [NumLanes-1:0] intake_key_s0;
   logic intake_init_done;
   esn_slot_req_t update_intake_req;
   logic intake_update_grant;
   logic [StrideAddrW-1:0] scrub_intake_row;
-  esn_lookup_t resolve_lookup_s12;
-  logic [ActionW-1:0] action_intake_action_s12;
-  logic action_intake_error_s12;
+  esn_lookup_t [NumLanes-1:0] resolve_lookup_s12;
+  logic [NumLanes-1:0][ActionW-1:0] action_intake_action_s12;
+  logic [NumLanes-1:0] action_intake_error_s12;
   logic [ActionW-1:0] host_default_action;
 
   esn_intake u_dut (
@@ -40,10 +46,12 @@ module tb_esn_intake;
       .rst_n                   (rst_n),
       .key_valid               (key_valid),
       .key_ready               (key_ready),
+      .key_lanes               (key_lanes),
       .key_tag                 (key_tag),
       .key                     (key),
       .res_valid               (res_valid),
       .res_ready               (res_ready),
+      .res_lanes               (res_lanes),
       .res_tag                 (res_tag),
       .res_hit                 (res_hit),
       .res_rule                (res_rule),
@@ -63,7 +71,8 @@ module tb_esn_intake;
   );
 
   // LOOKUP MODEL
-  // Stage 12 answers are a function of the tag of the slot there.
+  // Stage 12 answers are a function of the tag of the slot there and of the
+  // lane. An empty lane gets the answer of whatever tag its slot holds.
   typedef struct packed {
     logic               hit;
     logic [RuleW-1:0]   rule;
@@ -84,22 +93,29 @@ module tb_esn_intake;
     return result;
   endfunction
 
+  function automatic lookup_answer_t lane_answer(input logic [TagW-1:0] tag, input int lane);
+    return answer(tag ^ 8'(lane * 8'h5b));
+  endfunction
+
   always_comb begin
     lookup_answer_t stage_answer;
-    stage_answer = answer(intake_slot[NumStages-1].tag);
     resolve_lookup_s12 = '0;
-    resolve_lookup_s12.hit = stage_answer.hit;
-    resolve_lookup_s12.rule = stage_answer.rule;
-    resolve_lookup_s12.column = ColW'(intake_slot[NumStages-1].tag);
-    resolve_lookup_s12.error = stage_answer.resolve_error;
-    action_intake_action_s12 = stage_answer.action;
-    action_intake_error_s12 = stage_answer.action_error;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      stage_answer = lane_answer(intake_slot[NumStages-1].tag[lane], lane);
+      resolve_lookup_s12[lane].hit = stage_answer.hit;
+      resolve_lookup_s12[lane].rule = stage_answer.rule;
+      resolve_lookup_s12[lane].column = ColW'(intake_slot[NumStages-1].tag[lane]);
+      resolve_lookup_s12[lane].error = stage_answer.resolve_error;
+      action_intake_action_s12[lane] = stage_answer.action;
+      action_intake_error_s12[lane] = stage_answer.action_error;
+    end
   end
 
   // SCOREBOARD
   typedef struct {
-    logic [TagW-1:0] tag;
-    esn_key_t key;
+    logic [NumLanes-1:0] lanes;
+    logic [NumLanes-1:0][TagW-1:0] tag;
+    esn_key_t [NumLanes-1:0] key;
     longint unsigned cycle;
   } accepted_t;
 
@@ -117,12 +133,16 @@ module tb_esn_intake;
   longint unsigned fixed_latency_checks;
   longint unsigned grants;
   longint unsigned spacing_checks;
+  longint unsigned lane_beats[NumLanes];  // result beats checked with the lane full
+  longint unsigned empty_lane_beats;  // result beats with a lane empty
+  longint unsigned held_key_checks;  // empty lanes whose stage-0 key held
 
   // stimulus knobs
   int unsigned key_percent;
   int unsigned ready_percent;
   int unsigned update_percent;
   bit update_back_to_back;
+  int unsigned lane_percent;  // chance of a key in each lane above 0
 
   function automatic esn_key_t random_key();
     esn_key_t value;
@@ -146,7 +166,8 @@ module tb_esn_intake;
   end
 
   // KEY SOURCE
-  // A key stays offered until it is taken.
+  // A beat stays offered until it is taken. Empty lanes carry random keys and
+  // tags, which the intake must not load.
   logic key_ready_taken;
   always @(posedge clk) key_ready_taken <= key_valid && key_ready;
 
@@ -154,9 +175,15 @@ module tb_esn_intake;
     if (!rst_n) begin
       key_valid <= 1'b0;
     end else if (!key_valid || key_ready_taken) begin
-      key_valid <= ($urandom_range(0, 99) < key_percent);
-      key_tag   <= 8'($urandom());
-      key       <= random_key();
+      key_valid    <= ($urandom_range(0, 99) < key_percent);
+      key_tag[0]   <= 8'($urandom());
+      key[0]       <= random_key();
+      key_lanes[0] <= 1'b1;
+      for (int lane = 1; lane < NumLanes; lane++) begin
+        key_lanes[lane] <= ($urandom_range(0, 99) < lane_percent);
+        key_tag[lane]   <= 8'($urandom());
+        key[lane]       <= random_key();
+      end
     end
   end
 
@@ -203,6 +230,8 @@ module tb_esn_intake;
   logic [1:0] key_waiting_history;
   logic init_last_leaving;
   logic intake_init_done_seen;
+  logic [NumLanes-1:0] lane_key_seen;
+  esn_key_t [NumLanes-1:0] lane_key_last;  // last stage-0 key of each lane
 
   always @(posedge clk) intake_init_done_seen <= rst_n && intake_init_done;
 
@@ -217,6 +246,7 @@ module tb_esn_intake;
       advances_since_update <= UpdateGap;
       key_waiting_history <= '0;
       init_last_leaving <= 1'b0;
+      lane_key_seen <= '0;
     end else begin
       key_waiting_history <= {key_waiting_history[0], key_valid && !key_ready};
 
@@ -268,8 +298,25 @@ module tb_esn_intake;
           accepted_t head;
           if (issue_queue.size() == 0) $fatal(1, "key slot without a taken key");
           head = issue_queue.pop_front();
-          if (intake_slot[0].tag != head.tag || intake_key_s0 != head.key) begin
-            $fatal(1, "key slot carries tag %0h, expected %0h", intake_slot[0].tag, head.tag);
+          if (intake_slot[0].lanes != head.lanes) begin
+            $fatal(1, "key slot carries lanes %b, expected %b", intake_slot[0].lanes, head.lanes);
+          end
+          for (int lane = 0; lane < NumLanes; lane++) begin
+            if (head.lanes[lane]) begin
+              if (intake_slot[0].tag[lane] != head.tag[lane]
+                  || intake_key_s0[lane] != head.key[lane]) begin
+                $fatal(1, "key slot carries tag %0h in lane %0d, expected %0h",
+                       intake_slot[0].tag[lane], lane, head.tag[lane]);
+              end
+              lane_key_seen[lane] <= 1'b1;
+              lane_key_last[lane] <= head.key[lane];
+            end else if (lane_key_seen[lane]) begin
+              // the stage-0 register of an empty lane is not loaded
+              if (intake_key_s0[lane] != lane_key_last[lane]) begin
+                $fatal(1, "stage-0 key of empty lane %0d changed", lane);
+              end
+              held_key_checks++;
+            end
           end
         end else if (intake_slot[0].kind == SlotIdle) begin
           if (intake_slot[0].arg != SlotArgW'(prev_scrub_row))
@@ -280,6 +327,9 @@ module tb_esn_intake;
       end
       if (intake_slot[0].kind == SlotUpdate && prev_adv && !prev_grant) begin
         $fatal(1, "update slot without a grant");
+      end
+      if (intake_slot[0].kind != SlotKey && intake_slot[0].lanes != '0) begin
+        $fatal(1, "slot of kind %0d carries lanes %b", intake_slot[0].kind, intake_slot[0].lanes);
       end
 
       // init done rises right after the last init slot leaves stage 12
@@ -310,8 +360,7 @@ module tb_esn_intake;
       last_stall_cycle <= cycle;
       ready_history <= '1;
       // registers start random, so the check waits for the first edge in reset
-      if (reset_seen && (key_ready || res_valid))
-        $fatal(1, "key_ready or res_valid high in reset");
+      if (reset_seen && (key_ready || res_valid)) $fatal(1, "key_ready or res_valid high in reset");
       reset_seen <= 1'b1;
     end else begin
       if (!res_ready) last_stall_cycle <= cycle;
@@ -334,6 +383,7 @@ module tb_esn_intake;
       end
       if (key_valid && key_ready) begin
         accepted_t taken;
+        taken.lanes = key_lanes;
         taken.tag   = key_tag;
         taken.key   = key;
         taken.cycle = cycle;
@@ -346,21 +396,37 @@ module tb_esn_intake;
         lookup_answer_t model;
         if (result_queue.size() == 0) $fatal(1, "result without a key");
         expected = result_queue.pop_front();
-        model = answer(expected.tag);
-        if (res_tag != expected.tag)
-          $fatal(1, "result tag %0h, expected %0h", res_tag, expected.tag);
-        if (model.resolve_error || model.action_error) begin
-          if (!res_error || res_hit || res_rule != '0 || res_action != host_default_action) begin
-            $fatal(1, "error result wrong for tag %0h", res_tag);
+        if (res_lanes != expected.lanes)
+          $fatal(1, "result lanes %b, expected %b", res_lanes, expected.lanes);
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if (!expected.lanes[lane]) begin
+            if (res_tag[lane] != '0 || res_hit[lane] || res_rule[lane] != '0
+                || res_action[lane] != '0 || res_error[lane]) begin
+              $fatal(1, "empty lane %0d of a result is not 0", lane);
+            end
+            empty_lane_beats++;
+            continue;
           end
-        end else if (model.hit) begin
-          if (res_error || !res_hit || res_rule != model.rule || res_action != model.action) begin
-            $fatal(1, "hit result wrong for tag %0h", res_tag);
+          model = lane_answer(expected.tag[lane], lane);
+          if (res_tag[lane] != expected.tag[lane])
+            $fatal(1, "result tag %0h, expected %0h", res_tag[lane], expected.tag[lane]);
+          if (model.resolve_error || model.action_error) begin
+            if (!res_error[lane] || res_hit[lane] || res_rule[lane] != '0
+                || res_action[lane] != host_default_action) begin
+              $fatal(1, "error result wrong for tag %0h", res_tag[lane]);
+            end
+          end else if (model.hit) begin
+            if (res_error[lane] || !res_hit[lane] || res_rule[lane] != model.rule
+                || res_action[lane] != model.action) begin
+              $fatal(1, "hit result wrong for tag %0h", res_tag[lane]);
+            end
+          end else begin
+            if (res_error[lane] || res_hit[lane] || res_rule[lane] != '0
+                || res_action[lane] != host_default_action) begin
+              $fatal(1, "miss result wrong for tag %0h", res_tag[lane]);
+            end
           end
-        end else begin
-          if (res_error || res_hit || res_rule != '0 || res_action != host_default_action) begin
-            $fatal(1, "miss result wrong for tag %0h", res_tag);
-          end
+          lane_beats[lane]++;
         end
         if (cycle - expected.cycle > LatencyLimit && last_stall_cycle < expected.cycle) begin
           $fatal(1, "latency %0d over the limit", cycle - expected.cycle);
@@ -431,6 +497,10 @@ module tb_esn_intake;
     fixed_latency_checks = 0;
     grants = 0;
     spacing_checks = 0;
+    empty_lane_beats = 0;
+    held_key_checks = 0;
+    for (int lane = 0; lane < NumLanes; lane++) lane_beats[lane] = 0;
+    lane_percent = 50;
     key_percent = 100;
     ready_percent = 100;
     update_percent = 0;
@@ -452,6 +522,20 @@ module tb_esn_intake;
     apply_reset();
     run_phase("after reset", 95, 80, 30, 0, PhaseCycles);
 
+`ifdef ESN_BUILD_DUAL
+    // DUAL-LANE PHASES
+    lane_percent = 100;
+    run_phase("both lanes", 100, 100, 0, 0, PhaseCycles);
+    lane_percent = 0;
+    run_phase("lane 0 only", 100, 100, 20, 0, PhaseCycles / 2);
+    lane_percent = 50;
+    run_phase("both lanes, backpressure", 90, 60, 30, 0, PhaseCycles);
+    lane_percent = 20;
+    run_phase("both lanes, long stalls", 100, 5, 100, 1, PhaseCycles);
+    lane_percent = 80;
+    run_phase("both lanes, recovery", 100, 100, 20, 0, PhaseCycles / 2);
+`endif
+
     // drain
     key_percent   = 0;
     ready_percent = 100;
@@ -465,8 +549,17 @@ module tb_esn_intake;
       $fatal(1, "%0d results and %0d dropped for %0d keys", results_seen, keys_dropped, keys_taken);
     end
     if (fixed_latency_checks < 1000 || spacing_checks < 100) $fatal(1, "too few checks");
+    if (NumLanes > 1 && (lane_beats[NumLanes-1] < 1000 || empty_lane_beats < 1000
+                         || held_key_checks < 1000)) begin
+      $fatal(1, "too few lane checks: %0d full, %0d empty, %0d held", lane_beats[NumLanes-1],
+             empty_lane_beats, held_key_checks);
+    end
     $display("keys %0d, results %0d, dropped at reset %0d, fixed-latency checks %0d, grants %0d",
              keys_taken, results_seen, keys_dropped, fixed_latency_checks, grants);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      $display("lane %0d: %0d results checked", lane, lane_beats[lane]);
+    end
+    $display("empty lanes checked %0d, held stage-0 keys %0d", empty_lane_beats, held_key_checks);
     $display("latency %0d cycles", KeyLatency);
     $display("TEST PASSED");
     $finish;
