@@ -178,12 +178,12 @@ module esn_resolve_props
           index = BlockColW'(column);
         end
       end
-      first_s8_ok &= (u_resolve.first_s8_q[block].hit == hit)
-          && (!hit || u_resolve.first_s8_q[block].index == index)
-          && (u_resolve.check_s8_q[block] == hit);
+      first_s8_ok &= (u_resolve.g_lane[0].u_lane.first_s8_q[block].hit == hit)
+          && (!hit || u_resolve.g_lane[0].u_lane.first_s8_q[block].index == index)
+          && (u_resolve.g_lane[0].u_lane.check_s8_q[block] == hit);
       first_clean &= first_q[block].hit || (first_q[block] == '0);
-      cand_s9_ok &= (u_resolve.cand_s9_q[block] == first_q[block])
-          && (u_resolve.check_s9_q[block] == first_q[block].hit);
+      cand_s9_ok &= (u_resolve.g_lane[0].u_lane.cand_s9_q[block] == first_q[block])
+          && (u_resolve.g_lane[0].u_lane.check_s9_q[block] == first_q[block].hit);
     end
   end
 
@@ -193,7 +193,7 @@ module esn_resolve_props
   i_kind : assert property (@(posedge clk)
       !rst_n || !tracking_q || intake_slot[stage_q].kind == SlotKey);
   i_hits_s7 : assert property (@(posedge clk)
-      !rst_n || !tracking_q || stage_q != StageW'(StageFirstHit) || u_resolve.hit_s7_q == hits_q);
+      !rst_n || !tracking_q || stage_q != StageW'(StageFirstHit) || u_resolve.g_lane[0].u_lane.hit_s7_q == hits_q);
   i_first_s8 : assert property (@(posedge clk)
       !rst_n || !tracking_q || stage_q != StageW'(StageMetaSelect) || first_s8_ok);
   i_first_clean : assert property (@(posedge clk)
@@ -201,7 +201,7 @@ module esn_resolve_props
   i_cand_s9 : assert property (@(posedge clk)
       !rst_n || !tracking_q || stage_q != StageW'(StageTreeLow) || cand_s9_ok);
   i_cand_s10 : assert property (@(posedge clk)
-      !rst_n || !tracking_q || stage_q != StageW'(StageTreeHigh) || u_resolve.cand_s10_q[0] == tree);
+      !rst_n || !tracking_q || stage_q != StageW'(StageTreeHigh) || u_resolve.g_lane[0].u_lane.cand_s10_q[0] == tree);
 
   // REPORT PICK
   // Each grant is one requesting block, the first after the block granted

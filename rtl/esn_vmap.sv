@@ -2,22 +2,22 @@
 module esn_vmap
   import esn_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 intake_adv,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                intake_adv,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the stage 1 slot kind and two key fields are used.
-    input  esn_slot_t           [ NumStages-1:0] intake_slot,
-    input  esn_key_t                             intake_key_s0,
+    // Only the stage 1 slot kind and lanes and two key fields are used.
+    input  esn_slot_t           [NumStages-1:0]                 intake_slot,
+    input  esn_key_t            [ NumLanes-1:0]                 intake_key_s0,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                [  EthCodeW-1:0] vmap_bvmem_eth_code_s2,
-    output logic                [ProtoCodeW-1:0] vmap_bvmem_proto_code_s2,
-    output logic                                 vmap_resolve_error_s2,
-    output esn_err_rpt_t                         vmap_scrub_err,
-    input  esn_vmap_eth_ctl_t                    update_vmap_eth_ctl,
-    output esn_vmap_eth_sts_t                    vmap_update_eth_sts,
-    input  esn_vmap_proto_ctl_t                  update_vmap_proto_ctl,
-    output esn_vmap_proto_sts_t                  vmap_update_proto_sts
+    output logic                [ NumLanes-1:0][  EthCodeW-1:0] vmap_bvmem_eth_code_s2,
+    output logic                [ NumLanes-1:0][ProtoCodeW-1:0] vmap_bvmem_proto_code_s2,
+    output logic                [ NumLanes-1:0]                 vmap_resolve_error_s2,
+    output esn_err_rpt_t                                        vmap_scrub_err,
+    input  esn_vmap_eth_ctl_t                                   update_vmap_eth_ctl,
+    output esn_vmap_eth_sts_t                                   vmap_update_eth_sts,
+    input  esn_vmap_proto_ctl_t                                 update_vmap_proto_ctl,
+    output esn_vmap_proto_sts_t                                 vmap_update_proto_sts
 );
 
   // ENTRIES
@@ -146,9 +146,10 @@ module esn_vmap
   // An entry with bad parity is neither hit nor free, so a take never seals
   // a damaged value under fresh parity and never reuses an entry that rules
   // may still reference. An entry whose count is lost is not free either.
-  // A hit compares the valid bit, value and parity bit with those a take
-  // would write, which is the same as a good valid entry of that value, and
-  // keeps the parity tree on the requested value instead of every entry.
+  // A hit is a good valid entry of the value. The entry's own parity check
+  // stands in for a compare with the parity a take would write, so the
+  // update engine's value reaches the answer through the compares alone and
+  // its parity tree only feeds the write register.
   logic                       eth_query_parity;
   logic                       proto_query_parity;
   logic [  NumEthEntries-1:0] eth_query_hit;
@@ -161,14 +162,13 @@ module esn_vmap
 
   always_comb begin
     for (int i = 0; i < NumEthEntries; i++) begin
-      eth_query_hit[i] = ({eth_entry_q[i].valid, eth_entry_q[i].value, eth_entry_q[i].parity} ==
-                          {1'b1, update_vmap_eth_ctl.value, eth_query_parity});
+      eth_query_hit[i] = eth_entry_q[i].valid && !eth_entry_bad[i]
+          && (eth_entry_q[i].value == update_vmap_eth_ctl.value);
       eth_free[i] = !eth_entry_bad[i] && !eth_count_lost[i] && !eth_entry_q[i].valid;
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_query_hit[i] = ({proto_entry_q[i].valid, proto_entry_q[i].value,
-                             proto_entry_q[i].parity} ==
-                            {1'b1, update_vmap_proto_ctl.value, proto_query_parity});
+      proto_query_hit[i] = proto_entry_q[i].valid && !proto_entry_bad[i]
+          && (proto_entry_q[i].value == update_vmap_proto_ctl.value);
       proto_free[i] = !proto_entry_bad[i] && !proto_count_lost[i] && !proto_entry_q[i].valid;
     end
   end
@@ -176,36 +176,46 @@ module esn_vmap
   esn_vmap_eth_sts_t   eth_query_sts;
   esn_vmap_proto_sts_t proto_query_sts;
 
+  // The code of the lowest free entry depends on the entries alone, and the
+  // one-hot hit vector is encoded by an AND-OR, so the value reaches the code
+  // through one select at the end instead of through the free priority chain.
+  logic [  EthCodeW-1:0] eth_hit_code;
+  logic [  EthCodeW-1:0] eth_free_code;
+  logic [ProtoCodeW-1:0] proto_hit_code;
+  logic [ProtoCodeW-1:0] proto_free_code;
+
   always_comb begin
-    eth_query_sts = '0;
-    eth_query_sts.hit = |eth_query_hit;
-    eth_query_sts.room = |eth_free;
+    eth_hit_code  = '0;
+    eth_free_code = '0;
     for (int i = NumEthEntries - 1; i >= 0; i--) begin
-      if (eth_free[i] && !eth_query_sts.hit) begin
-        eth_query_sts.code = EthCodeW'(i);
+      if (eth_free[i]) begin
+        eth_free_code = EthCodeW'(i);
       end
     end
     for (int i = 0; i < NumEthEntries; i++) begin
-      if (eth_query_hit[i]) begin
-        eth_query_sts.code = EthCodeW'(i);
-      end
+      eth_hit_code = eth_hit_code | (EthCodeW'(i) & {EthCodeW{eth_query_hit[i]}});
     end
+    eth_query_sts = '0;
+    eth_query_sts.hit = |eth_query_hit;
+    eth_query_sts.room = |eth_free;
+    eth_query_sts.code = eth_query_sts.hit ? eth_hit_code : eth_free_code;
   end
 
   always_comb begin
-    proto_query_sts = '0;
-    proto_query_sts.hit = |proto_query_hit;
-    proto_query_sts.room = |proto_free;
+    proto_hit_code  = '0;
+    proto_free_code = '0;
     for (int i = NumProtoEntries - 1; i >= 0; i--) begin
-      if (proto_free[i] && !proto_query_sts.hit) begin
-        proto_query_sts.code = ProtoCodeW'(i);
+      if (proto_free[i]) begin
+        proto_free_code = ProtoCodeW'(i);
       end
     end
     for (int i = 0; i < NumProtoEntries; i++) begin
-      if (proto_query_hit[i]) begin
-        proto_query_sts.code = ProtoCodeW'(i);
-      end
+      proto_hit_code = proto_hit_code | (ProtoCodeW'(i) & {ProtoCodeW{proto_query_hit[i]}});
     end
+    proto_query_sts = '0;
+    proto_query_sts.hit = |proto_query_hit;
+    proto_query_sts.room = |proto_free;
+    proto_query_sts.code = proto_query_sts.hit ? proto_hit_code : proto_free_code;
   end
 
   // ANSWER REGISTER
@@ -468,82 +478,101 @@ module esn_vmap
     end
   end
 
-  // STAGE 1 KEY FIELDS
-  logic [EthTypeW-1:0] key_ethertype_s1;
-  logic [  ProtoW-1:0] key_proto_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      key_ethertype_s1 <= '0;
-      key_proto_s1 <= '0;
-    end else if (intake_adv) begin
-      key_ethertype_s1 <= intake_key_s0.ethertype;
-      key_proto_s1 <= intake_key_s0.proto;
-    end
-  end
-
-  // STAGE 1 COMPARE
-  // Keys are flagged only for a bad valid bit or value, because a key never
+  // STAGE 1 SLOT
+  // Lane 0 holds a key in every key slot. A key slot's error flag is any bad
+  // valid bit or value, whichever entry the key meets, because a key never
   // reads the count. Reports cover counts too.
-  logic [  NumEthEntries-1:0] eth_key_hit_s1;
-  logic [  NumEthEntries-1:0] eth_bad_s1;
+  logic                       slot_key_s1;
+  logic                       slot_reports_s1;
+  logic [       NumLanes-1:0] lane_key_s1;
+  logic                       key_bad_s1;
   logic [  NumEthEntries-1:0] eth_error_s1;
-  logic [NumProtoEntries-1:0] proto_key_hit_s1;
-  logic [NumProtoEntries-1:0] proto_bad_s1;
   logic [NumProtoEntries-1:0] proto_error_s1;
-  logic [       EthCodeW-1:0] eth_code_s1;
-  logic [     ProtoCodeW-1:0] proto_code_s1;
-
-  always_comb begin
-    for (int i = 0; i < NumEthEntries; i++) begin
-      eth_key_hit_s1[i] = eth_entry_q[i].valid && (eth_entry_q[i].value == key_ethertype_s1);
-      eth_bad_s1[i] = eth_entry_bad[i];
-      eth_error_s1[i] = eth_entry_bad[i] || eth_count_bad[i] || eth_copy_bad[i];
-    end
-    for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_key_hit_s1[i] = proto_entry_q[i].valid && (proto_entry_q[i].value == key_proto_s1);
-      proto_bad_s1[i] = proto_entry_bad[i];
-      proto_error_s1[i] = proto_entry_bad[i] || proto_count_bad[i] || proto_copy_bad[i];
-    end
-  end
-
-  always_comb begin
-    eth_code_s1 = EthCodeOther;
-    for (int i = NumEthEntries - 1; i >= 0; i--) begin
-      if (eth_key_hit_s1[i]) begin
-        eth_code_s1 = EthCodeW'(i);
-      end
-    end
-    proto_code_s1 = ProtoCodeOther;
-    for (int i = NumProtoEntries - 1; i >= 0; i--) begin
-      if (proto_key_hit_s1[i]) begin
-        proto_code_s1 = ProtoCodeW'(i);
-      end
-    end
-  end
-
-  // STAGE 2 REGISTERS
-  logic slot_key_s1;
-  logic slot_reports_s1;
 
   assign slot_key_s1 = (intake_slot[StageHash].kind == SlotKey);
   assign slot_reports_s1 = slot_key_s1 || (intake_slot[StageHash].kind == SlotIdle);
+  assign key_bad_s1 = (|eth_entry_bad) || (|proto_entry_bad);
+  assign eth_error_s1 = eth_entry_bad | eth_count_bad | eth_copy_bad;
+  assign proto_error_s1 = proto_entry_bad | proto_count_bad | proto_copy_bad;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vmap_bvmem_eth_code_s2 <= EthCodeOther;
-      vmap_bvmem_proto_code_s2 <= ProtoCodeOther;
-      vmap_resolve_error_s2 <= 1'b0;
-    end else if (intake_adv) begin
-      vmap_bvmem_eth_code_s2 <= eth_code_s1;
-      vmap_bvmem_proto_code_s2 <= proto_code_s1;
-      vmap_resolve_error_s2 <= slot_key_s1 && ((|eth_bad_s1) || (|proto_bad_s1));
+  // LANE COMPARES
+  // Every lane has its own key registers and compares on the one copy of the
+  // entries, so a second lane adds one compare load per entry bit and
+  // nothing to the query or report paths.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    logic [       EthTypeW-1:0] key_ethertype_s1;
+    logic [         ProtoW-1:0] key_proto_s1;
+    logic [  NumEthEntries-1:0] eth_key_hit_s1;
+    logic [NumProtoEntries-1:0] proto_key_hit_s1;
+    logic [       EthCodeW-1:0] eth_code_s1;
+    logic [     ProtoCodeW-1:0] proto_code_s1;
+    logic [       EthCodeW-1:0] eth_code_s2;
+    logic [     ProtoCodeW-1:0] proto_code_s2;
+    logic                       error_s2;
+
+    if (lane == 0) begin : g_first
+      assign lane_key_s1[lane] = slot_key_s1;
+    end else begin : g_other
+      assign lane_key_s1[lane] = slot_key_s1 && intake_slot[StageHash].lanes[lane];
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        key_ethertype_s1 <= '0;
+        key_proto_s1 <= '0;
+      end else if (intake_adv) begin
+        key_ethertype_s1 <= intake_key_s0[lane].ethertype;
+        key_proto_s1 <= intake_key_s0[lane].proto;
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < NumEthEntries; i++) begin
+        eth_key_hit_s1[i] = eth_entry_q[i].valid && (eth_entry_q[i].value == key_ethertype_s1);
+      end
+      for (int i = 0; i < NumProtoEntries; i++) begin
+        proto_key_hit_s1[i] = proto_entry_q[i].valid && (proto_entry_q[i].value == key_proto_s1);
+      end
+    end
+
+    always_comb begin
+      eth_code_s1 = EthCodeOther;
+      for (int i = NumEthEntries - 1; i >= 0; i--) begin
+        if (eth_key_hit_s1[i]) begin
+          eth_code_s1 = EthCodeW'(i);
+        end
+      end
+      proto_code_s1 = ProtoCodeOther;
+      for (int i = NumProtoEntries - 1; i >= 0; i--) begin
+        if (proto_key_hit_s1[i]) begin
+          proto_code_s1 = ProtoCodeW'(i);
+        end
+      end
+    end
+
+    // stage 2 registers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eth_code_s2 <= EthCodeOther;
+        proto_code_s2 <= ProtoCodeOther;
+        error_s2 <= 1'b0;
+      end else if (intake_adv) begin
+        eth_code_s2 <= eth_code_s1;
+        proto_code_s2 <= proto_code_s1;
+        error_s2 <= lane_key_s1[lane] && key_bad_s1;
+      end
+    end
+
+    assign vmap_bvmem_eth_code_s2[lane]   = eth_code_s2;
+    assign vmap_bvmem_proto_code_s2[lane] = proto_code_s2;
+    assign vmap_resolve_error_s2[lane]    = error_s2;
   end
 
   // ERROR REPORT
   // Raised only in the advancing cycle, so a stalled slot reports once. Part
-  // 0 names the valid bit and value, part 1 a count copy.
+  // 0 names the valid bit and value, part 1 a count copy. The entries are
+  // one copy, so a slot reports at most one entry whatever its lanes, and
+  // the report names copy 0.
   logic                  eth_count_part;
   logic                  proto_count_part;
   logic [  EthCodeW-1:0] eth_bad_row;

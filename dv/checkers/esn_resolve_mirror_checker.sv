@@ -1,4 +1,4 @@
-// Simulation copy of the formal properties of esn_resolve.
+// Simulation copy of the formal properties of esn_resolve, for each lookup lane.
 module esn_resolve_mirror_checker
   import esn_pkg::*;
 #(
@@ -10,6 +10,7 @@ module esn_resolve_mirror_checker
     input esn_slot_t   [NumStages-1:0]         intake_slot,
     input logic        [  NumCols-1:0]         bvmem_resolve_match_s6,
     input logic        [  NumCols-1:0]         range_resolve_match_s6,
+    input logic                                lane_on_s6,
     input logic        [  NumCols-1:0]         resolve_valid,
     input logic        [  NumCols-1:0][EntryW-1:0] meta_q,
     input esn_lookup_t                         resolve_lookup_s11,
@@ -43,6 +44,7 @@ module esn_resolve_mirror_checker
 
   // TRACKED KEY
   // The key to follow is drawn at random here and left free in the proof.
+  // A lane other than lane 0 follows only keys that it holds.
   logic                         track_pick;
   logic                         take_key;
   logic                         tracking_q;
@@ -53,8 +55,8 @@ module esn_resolve_mirror_checker
 
   always_ff @(posedge clk) track_pick <= 1'($urandom);
 
-  assign take_key = intake_adv && (intake_slot[StageStrideCheck].kind == SlotKey) && track_pick
-      && !tracking_q;
+  assign take_key = intake_adv && (intake_slot[StageStrideCheck].kind == SlotKey) && lane_on_s6
+      && track_pick && !tracking_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,15 +156,16 @@ module esn_resolve_mirror_checker
 
 endmodule
 
-bind esn_resolve esn_resolve_mirror_checker u_resolve_mirror_checker (
+bind esn_resolve_lane esn_resolve_mirror_checker u_resolve_mirror_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .intake_adv            (intake_adv),
     .intake_slot           (intake_slot),
     .bvmem_resolve_match_s6(bvmem_resolve_match_s6),
     .range_resolve_match_s6(range_resolve_match_s6),
+    .lane_on_s6            (lane_on_s6),
     .resolve_valid         (resolve_valid),
-    .meta_q                (meta_q),
+    .meta_q                (resolve_meta),
     .resolve_lookup_s11    (resolve_lookup_s11),
     .resolve_lookup_s12    (resolve_lookup_s12)
 );

@@ -5,8 +5,8 @@ module esn_vmap_checker
     input logic                       clk,
     input logic                       rst_n,
     input logic                       intake_adv,
-    input logic                       slot_key_s1,
-    input logic                       error_s2,
+    input logic [       NumLanes-1:0] lane_key_s1,
+    input logic [       NumLanes-1:0] error_s2,
     input logic                       eth_take,
     input logic                       eth_drop,
     input logic                       proto_take,
@@ -52,10 +52,23 @@ module esn_vmap_checker
 
   assign fix_bad = (|(eth_fix & eth_entry_bad)) || (|(proto_fix & proto_entry_bad));
 
-  a_fix_read_flagged :
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    a_fix_read_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        intake_adv && lane_key_s1[lane] && fix_bad |=> error_s2[lane])
+    else $fatal(1, "key read a value-map entry waiting for its correction without an error");
+  end
+
+  // EMPTY LANE
+  // A lane without a key is never flagged.
+  logic [NumLanes-1:0] lane_key_q;
+
+  always_ff @(posedge clk) lane_key_q <= lane_key_s1;
+
+  a_empty_lane_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      intake_adv && slot_key_s1 && fix_bad |=> error_s2)
-  else $fatal(1, "key read a value-map entry waiting for its correction without an error");
+      intake_adv |=> (error_s2 & ~lane_key_q) == '0)
+  else $fatal(1, "value-map error flag on a lane without a key");
 
   a_fix_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -69,7 +82,7 @@ bind esn_vmap esn_vmap_checker u_vmap_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .intake_adv     (intake_adv),
-    .slot_key_s1    (slot_key_s1),
+    .lane_key_s1    (lane_key_s1),
     .error_s2       (vmap_resolve_error_s2),
     .eth_take       (update_vmap_eth_ctl.take),
     .eth_drop       (update_vmap_eth_ctl.drop),

@@ -12,12 +12,12 @@ module tb_esn_resolve;
   logic rst_n;
   logic intake_adv;
   esn_slot_t [NumStages-1:0] intake_slot;
-  logic [NumCols-1:0] bvmem_resolve_match_s6;
-  logic bvmem_resolve_error_s6;
-  logic [NumCols-1:0] range_resolve_match_s6;
-  logic range_resolve_error_s6;
-  logic vmap_resolve_error_s2;
-  logic [NumEngines-1:0] pfx_resolve_error_s4;
+  logic [NumLanes-1:0][NumCols-1:0] bvmem_resolve_match_s6;
+  logic [NumLanes-1:0] bvmem_resolve_error_s6;
+  logic [NumLanes-1:0][NumCols-1:0] range_resolve_match_s6;
+  logic [NumLanes-1:0] range_resolve_error_s6;
+  logic [NumLanes-1:0] vmap_resolve_error_s2;
+  logic [NumEngines-1:0][NumLanes-1:0] pfx_resolve_error_s4;
   esn_commit_t update_resolve_commit;
   esn_meta_t update_resolve_meta;
   logic [NumCols-1:0] resolve_valid;
@@ -28,8 +28,8 @@ module tb_esn_resolve;
   esn_meta_rpt_t update_resolve_meta_rpt;
   logic [ColW-1:0] host_resolve_column;
   esn_col_info_t resolve_host_column_info;
-  esn_lookup_t resolve_lookup_s11;
-  esn_lookup_t resolve_lookup_s12;
+  esn_lookup_t [NumLanes-1:0] resolve_lookup_s11;
+  esn_lookup_t [NumLanes-1:0] resolve_lookup_s12;
 
   assign update_resolve_meta_rpt = '0;
 
@@ -69,11 +69,12 @@ module tb_esn_resolve;
     logic               range_error;
   } key_stim_t;
 
-  key_stim_t key_stim[MaxIds];
+  key_stim_t key_stim[NumLanes][MaxIds];
   esn_commit_t commit_op[MaxIds];
   esn_meta_t meta_op[MaxIds];
-  esn_lookup_t expected[MaxIds];
-  logic [NumCols-1:0] hits_at_s6[MaxIds];
+  esn_lookup_t expected[NumLanes][MaxIds];
+  esn_lookup_t result_s12[NumLanes][MaxIds];  // as seen at the port
+  logic [NumCols-1:0] hits_at_s6[NumLanes][MaxIds];
 
   // REFERENCE STATE
   // The model keeps the metadata as stored, flipped bits included, and marks
@@ -84,16 +85,20 @@ module tb_esn_resolve;
   logic [NumCols-1:0] model_bad;
   logic [PrioW-1:0] true_prio[NumCols];  // as last written, for the best-rule search
   logic [RuleW-1:0] true_rule[NumCols];
-  logic meta_flagged[MaxIds];  // the key selected a bad entry; its rule is then undefined
+  logic meta_flagged[NumLanes][MaxIds];  // the key selected a bad entry; its rule is then undefined
   logic model_open;  // a metadata write has not been followed by a commit yet
   logic model_heal_valid;
   int unsigned model_heal_column;
 
-  // what the slot in stage 9 found bad when it left stage 8, per block
+  // what the slot in stage 9 found bad when it left stage 8, per block of
+  // each lane, the blocks of lane 1 after those of lane 0
+  localparam int unsigned NumSources = NumLanes * NumBlocks;
+
   typedef struct {
     logic        bad;
-    logic        block_bad[NumBlocks];
-    int unsigned column[NumBlocks];
+    logic        lane_bad[NumLanes];
+    logic        block_bad[NumSources];
+    int unsigned column[NumSources];
   } check_t;
 
   check_t model_check_s9;
@@ -142,13 +147,22 @@ module tb_esn_resolve;
     return slot.kind == SlotKey;
   endfunction
 
+  // lane 0 holds a key in every key slot
+  function automatic logic lane_holds(input esn_slot_t slot, input int unsigned lane);
+    return is_key(slot) && ((lane == 0) || slot.lanes[lane]);
+  endfunction
+
   always_comb begin
-    bvmem_resolve_match_s6 = key_stim[intake_slot[6].arg].bvmem;
-    range_resolve_match_s6 = key_stim[intake_slot[6].arg].range;
-    bvmem_resolve_error_s6 = key_stim[intake_slot[6].arg].bvmem_error;
-    range_resolve_error_s6 = key_stim[intake_slot[6].arg].range_error;
-    vmap_resolve_error_s2  = key_stim[intake_slot[2].arg].vmap_error;
-    pfx_resolve_error_s4   = key_stim[intake_slot[4].arg].pfx_error;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      bvmem_resolve_match_s6[lane] = key_stim[lane][intake_slot[6].arg].bvmem;
+      range_resolve_match_s6[lane] = key_stim[lane][intake_slot[6].arg].range;
+      bvmem_resolve_error_s6[lane] = key_stim[lane][intake_slot[6].arg].bvmem_error;
+      range_resolve_error_s6[lane] = key_stim[lane][intake_slot[6].arg].range_error;
+      vmap_resolve_error_s2[lane]  = key_stim[lane][intake_slot[2].arg].vmap_error;
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        pfx_resolve_error_s4[engine][lane] = key_stim[lane][intake_slot[4].arg].pfx_error[engine];
+      end
+    end
     update_resolve_commit  = commit_op[intake_slot[6].arg];
     update_resolve_meta    = meta_op[intake_slot[8].arg];
   end
@@ -182,37 +196,47 @@ module tb_esn_resolve;
   end
 
   // stage 8 check of one slot, against the model before this edge's writes
+  // Only lane 0 serves the scrub read of an idle slot, and an empty lane
+  // checks nothing.
   function automatic check_t stage8_check(input esn_slot_t slot);
     check_t found;
     found.bad = 1'b0;
-    for (int block = 0; block < NumBlocks; block++) begin
-      int column;
-      column = -1;
-      if (slot.kind == SlotIdle) begin
-        column = block * BlockCols + int'(slot.arg[BlockColW-1:0]);
-      end else if (is_key(slot)) begin
-        for (int index = BlockCols - 1; index >= 0; index--) begin
-          if (hits_at_s6[slot.arg][block*BlockCols+index]) column = block * BlockCols + index;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      found.lane_bad[lane] = 1'b0;
+      for (int block = 0; block < NumBlocks; block++) begin
+        int column;
+        int unsigned source;
+        source = lane * NumBlocks + block;
+        column = -1;
+        if (slot.kind == SlotIdle && lane == 0) begin
+          column = block * BlockCols + int'(slot.arg[BlockColW-1:0]);
+        end else if (lane_holds(slot, lane)) begin
+          for (int index = BlockCols - 1; index >= 0; index--) begin
+            if (hits_at_s6[lane][slot.arg][block*BlockCols+index]) begin
+              column = block * BlockCols + index;
+            end
+          end
         end
+        found.block_bad[source] = column >= 0 && model_bad[column];
+        found.column[source] = (column >= 0) ? column : 0;
+        found.lane_bad[lane] |= found.block_bad[source];
+        found.bad |= found.block_bad[source];
       end
-      found.block_bad[block] = column >= 0 && model_bad[column];
-      found.column[block] = (column >= 0) ? column : 0;
-      found.bad |= found.block_bad[block];
     end
     return found;
   endfunction
 
   // A report names the first bad block after the block reported last,
-  // wrapping to block 0. After reset the order starts at block 0.
+  // wrapping to block 0 of lane 0. After reset the order starts at block 0.
   int model_last_block;
 
   function automatic int unsigned report_pick(input check_t found);
-    for (int step = 1; step <= NumBlocks; step++) begin
-      int block;
-      block = (model_last_block + step) % NumBlocks;
-      if (found.block_bad[block]) begin
-        model_last_block = block;
-        return found.column[block];
+    for (int step = 1; step <= NumSources; step++) begin
+      int source;
+      source = (model_last_block + step) % NumSources;
+      if (found.block_bad[source]) begin
+        model_last_block = source;
+        return found.column[source];
       end
     end
     $fatal(1, "report pick without a bad block");
@@ -246,7 +270,7 @@ module tb_esn_resolve;
                resolve_scrub_err.valid, report_expected_q, report_column_q);
       end
       if (report_expected_q && (resolve_scrub_err.table_id !== 6'd33
-          || resolve_scrub_err.part !== '0
+          || resolve_scrub_err.part !== '0 || resolve_scrub_err.copy !== '0
           || resolve_scrub_err.row !== ErrRowW'(report_column_q))) begin
         $fatal(1, "metadata report table %0d part %0d row %0d, expected column %0d",
                resolve_scrub_err.table_id, resolve_scrub_err.part, resolve_scrub_err.row,
@@ -289,9 +313,16 @@ module tb_esn_resolve;
       // stage 8 parity check, then the key's flag
       model_check_s9 = stage8_check(slot8);
 
-      // reference at stage 6: match, valid mask, then the commit
+      // reference at stage 6: match, valid mask, then the commit, which
+      // every lane sees on the same advance
       if (is_key(slot6)) begin
-        hits_at_s6[slot6.arg] = key_stim[slot6.arg].bvmem & key_stim[slot6.arg].range & model_valid;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          hits_at_s6[lane][slot6.arg] = '0;
+          if (lane_holds(slot6, lane)) begin
+            hits_at_s6[lane][slot6.arg] = key_stim[lane][slot6.arg].bvmem
+                & key_stim[lane][slot6.arg].range & model_valid;
+          end
+        end
       end
       if (slot6.kind == SlotUpdate && slot6.uop == UopValid) begin
         if (commit_op[slot6.arg].clear_en) model_valid[commit_op[slot6.arg].clear_column] = 1'b0;
@@ -300,13 +331,15 @@ module tb_esn_resolve;
 
       // reference at stage 8: metadata as it is now, then the write
       if (is_key(slot8)) begin
-        key_stim_t stim;
-        stim = key_stim[slot8.arg];
-        expected[slot8.arg] = best_rule(hits_at_s6[slot8.arg]);
-        expected[slot8.arg].error = stim.vmap_error || (|stim.pfx_error) || stim.bvmem_error
-            || stim.range_error || model_check_s9.bad;
-        meta_flagged[slot8.arg] = model_check_s9.bad;
-        if (model_check_s9.bad) meta_key_errors++;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          key_stim_t stim;
+          stim = key_stim[lane][slot8.arg];
+          expected[lane][slot8.arg] = best_rule(hits_at_s6[lane][slot8.arg]);
+          expected[lane][slot8.arg].error = stim.vmap_error || (|stim.pfx_error)
+              || stim.bvmem_error || stim.range_error || model_check_s9.lane_bad[lane];
+          meta_flagged[lane][slot8.arg] = model_check_s9.lane_bad[lane];
+          if (model_check_s9.lane_bad[lane]) meta_key_errors++;
+        end
       end
       if (meta_write) begin
         model_prio[meta_column] = meta_op[slot8.arg].prio;
@@ -416,24 +449,27 @@ module tb_esn_resolve;
   always @(negedge clk) begin
     if (rst_n) begin
       if (resolve_valid !== model_valid) $fatal(1, "valid mask differs from the model");
-      if (is_key(intake_slot[11])) begin
-        if (meta_flagged[intake_slot[11].arg] ? resolve_lookup_s11.error !== 1'b1
-            : resolve_lookup_s11 !== expected[intake_slot[11].arg]) begin
-          $fatal(1, "key %0d stage 11: got hit %0b rule %0d column %0d error %0b, expected %p",
-                 intake_slot[11].arg, resolve_lookup_s11.hit, resolve_lookup_s11.rule,
-                 resolve_lookup_s11.column, resolve_lookup_s11.error,
-                 expected[intake_slot[11].arg]);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (is_key(intake_slot[11])) begin
+          if (meta_flagged[lane][intake_slot[11].arg] ? resolve_lookup_s11[lane].error !== 1'b1
+              : resolve_lookup_s11[lane] !== expected[lane][intake_slot[11].arg]) begin
+            $fatal(1, "key %0d lane %0d stage 11: got hit %0b rule %0d column %0d error %0b, expected %p",
+                   intake_slot[11].arg, lane, resolve_lookup_s11[lane].hit,
+                   resolve_lookup_s11[lane].rule, resolve_lookup_s11[lane].column,
+                   resolve_lookup_s11[lane].error, expected[lane][intake_slot[11].arg]);
+          end
         end
-      end
-      if (is_key(intake_slot[12])) begin
-        if (meta_flagged[intake_slot[12].arg] ? resolve_lookup_s12.error !== 1'b1
-            : resolve_lookup_s12 !== expected[intake_slot[12].arg]) begin
-          $fatal(1, "key %0d stage 12 result differs", intake_slot[12].arg);
-        end
-        if (intake_adv) begin
-          lookups_checked++;
-          if (resolve_lookup_s12.hit) hits_checked++;
-          if (resolve_lookup_s12.error) errors_checked++;
+        if (is_key(intake_slot[12])) begin
+          if (meta_flagged[lane][intake_slot[12].arg] ? resolve_lookup_s12[lane].error !== 1'b1
+              : resolve_lookup_s12[lane] !== expected[lane][intake_slot[12].arg]) begin
+            $fatal(1, "key %0d lane %0d stage 12 result differs", intake_slot[12].arg, lane);
+          end
+          result_s12[lane][intake_slot[12].arg] = resolve_lookup_s12[lane];
+          if (intake_adv) begin
+            lookups_checked++;
+            if (resolve_lookup_s12[lane].hit) hits_checked++;
+            if (resolve_lookup_s12[lane].error) errors_checked++;
+          end
         end
       end
       for (int column = 0; column < BlockCols; column++) begin
@@ -504,15 +540,30 @@ module tb_esn_resolve;
     slot.kind = SlotKey;
     slot.tag = TagW'(next_id);
     slot.arg = SlotArgW'(next_id);
-    key_stim[next_id].bvmem = random_vector(match_percent);
-    key_stim[next_id].range = random_vector(match_percent);
-    if ($urandom_range(0, 3) == 0) key_stim[next_id].bvmem = '1;
-    key_stim[next_id].vmap_error = $urandom_range(0, 99) < error_percent;
-    key_stim[next_id].pfx_error = {
-      $urandom_range(0, 99) < error_percent, $urandom_range(0, 99) < error_percent
-    };
-    key_stim[next_id].bvmem_error = $urandom_range(0, 99) < error_percent;
-    key_stim[next_id].range_error = $urandom_range(0, 99) < error_percent;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      key_stim[lane][next_id].bvmem = random_vector(match_percent);
+      key_stim[lane][next_id].range = random_vector(match_percent);
+      if ($urandom_range(0, 3) == 0) key_stim[lane][next_id].bvmem = '1;
+      key_stim[lane][next_id].vmap_error = $urandom_range(0, 99) < error_percent;
+      key_stim[lane][next_id].pfx_error = {
+        $urandom_range(0, 99) < error_percent, $urandom_range(0, 99) < error_percent
+      };
+      key_stim[lane][next_id].bvmem_error = $urandom_range(0, 99) < error_percent;
+      key_stim[lane][next_id].range_error = $urandom_range(0, 99) < error_percent;
+    end
+    slot.lanes = NumLanes'(1);
+`ifdef ESN_BUILD_DUAL
+    // Lane 1 holds a key in about half of the beats. An empty lane keeps its
+    // random match vectors, which the design must ignore, but no unit flags
+    // an error in it.
+    slot.lanes = {1'($urandom_range(0, 1)), 1'b1};
+    if (!slot.lanes[1]) begin
+      key_stim[1][next_id].vmap_error = 1'b0;
+      key_stim[1][next_id].pfx_error = '0;
+      key_stim[1][next_id].bvmem_error = 1'b0;
+      key_stim[1][next_id].range_error = 1'b0;
+    end
+`endif
     slot_list.push_back(slot);
     next_id = (next_id + 1) % MaxIds;
   endtask
@@ -524,9 +575,10 @@ module tb_esn_resolve;
     slot.kind = SlotKey;
     slot.tag = TagW'(next_id);
     slot.arg = SlotArgW'(next_id);
-    key_stim[next_id] = '0;
-    key_stim[next_id].bvmem[column] = 1'b1;
-    key_stim[next_id].range[column] = 1'b1;
+    for (int lane = 0; lane < NumLanes; lane++) key_stim[lane][next_id] = '0;
+    key_stim[0][next_id].bvmem[column] = 1'b1;
+    key_stim[0][next_id].range[column] = 1'b1;
+    slot.lanes = NumLanes'(1);
     slot_list.push_back(slot);
     next_id = (next_id + 1) % MaxIds;
   endtask
@@ -534,8 +586,8 @@ module tb_esn_resolve;
   // a key that matches exactly two columns
   task automatic add_key_on_both(input int unsigned first, input int unsigned second);
     add_key_on(first);
-    key_stim[(next_id + MaxIds - 1) % MaxIds].bvmem[second] = 1'b1;
-    key_stim[(next_id + MaxIds - 1) % MaxIds].range[second] = 1'b1;
+    key_stim[0][(next_id + MaxIds - 1) % MaxIds].bvmem[second] = 1'b1;
+    key_stim[0][(next_id + MaxIds - 1) % MaxIds].range[second] = 1'b1;
   endtask
 
   // metadata of a column, then a commit that sets only that column
@@ -702,6 +754,118 @@ module tb_esn_resolve;
     drain();
   endtask
 
+`ifdef ESN_BUILD_DUAL
+  // LANE CASES
+  // A beat whose lane 0 matches column first only and whose lane 1 matches
+  // column second only, or is empty for a negative column. The beat's id is
+  // returned for the checks after the drain.
+  task automatic add_beat(input int first, input int second, output int unsigned id);
+    esn_slot_t slot;
+    id = next_id;
+    slot = '0;
+    slot.kind = SlotKey;
+    slot.tag = TagW'(next_id);
+    slot.arg = SlotArgW'(next_id);
+    slot.lanes = {second >= 0, 1'b1};
+    for (int lane = 0; lane < NumLanes; lane++) key_stim[lane][next_id] = '0;
+    if (first >= 0) begin
+      key_stim[0][next_id].bvmem[first] = 1'b1;
+      key_stim[0][next_id].range[first] = 1'b1;
+    end
+    if (second >= 0) begin
+      key_stim[1][next_id].bvmem[second] = 1'b1;
+      key_stim[1][next_id].range[second] = 1'b1;
+    end
+    slot_list.push_back(slot);
+    next_id = (next_id + 1) % MaxIds;
+  endtask
+
+  task automatic expect_lane(input string what, input int unsigned id, input int unsigned lane,
+                             input logic hit, input int unsigned column, input logic error);
+    esn_lookup_t got;
+    got = result_s12[lane][id];
+    if (got.hit !== hit || got.error !== error || (hit && got.column !== ColW'(column))) begin
+      $fatal(1, "%s: lane %0d got hit %0b column %0d error %0b, expected hit %0b column %0d error %0b",
+             what, lane, got.hit, got.column, got.error, hit, column, error);
+    end
+  endtask
+
+  // A commit that clears a column and one that sets it again reach both
+  // lanes of the beats behind them on the same advance, and neither lane of
+  // the beats ahead of them.
+  task automatic commit_lane_case();
+    esn_slot_t slot;
+    int unsigned column;
+    int unsigned before_clear;
+    int unsigned after_clear;
+    int unsigned after_set;
+    column = pick_column(1'b1);
+    add_beat(column, column, before_clear);
+    slot = '0;
+    slot.kind = SlotUpdate;
+    slot.uop = UopValid;
+    slot.arg = SlotArgW'(next_id);
+    commit_op[next_id] = '0;
+    commit_op[next_id].clear_en = 1'b1;
+    commit_op[next_id].clear_column = ColW'(column);
+    slot_list.push_back(slot);
+    next_id = (next_id + 1) % MaxIds;
+    add_beat(column, column, after_clear);
+    add_set(column);
+    add_beat(column, column, after_set);
+    drain();
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      expect_lane("beat ahead of the clear", before_clear, lane, 1'b1, column, 1'b0);
+      expect_lane("beat behind the clear", after_clear, lane, 1'b0, 0, 1'b0);
+      expect_lane("beat behind the set", after_set, lane, 1'b1, column, 1'b0);
+    end
+  endtask
+
+  // A flipped metadata bit flags only the lane that selects the entry, and
+  // the report names the column as copy 0. Beats with both lanes on the
+  // entry report it once per slot.
+  task automatic meta_lane_case();
+    int unsigned column;
+    int unsigned other;
+    int unsigned reports_before;
+    int unsigned in_first;
+    int unsigned in_second;
+    int unsigned alone;
+    int unsigned in_both;
+    int unsigned slots_before;
+    column = pick_column(1'b1);
+    do other = pick_column(1'b1); while (other == column);
+    @(posedge clk);
+    #1;
+    flip_bit(column, $urandom_range(0, PrioW + RuleW));
+    reports_before = report_count[column];
+    slots_before = meta_reports;
+    for (int beat = 0; beat < 8; beat++) begin
+      add_beat(column, other, in_first);
+      add_beat(other, column, in_second);
+      add_beat(column, -1, alone);
+      add_beat(column, column, in_both);
+    end
+    drain();
+    expect_lane("entry in lane 0", in_first, 0, 1'b1, column, 1'b1);
+    expect_lane("entry in lane 0", in_first, 1, 1'b1, other, 1'b0);
+    expect_lane("entry in lane 1", in_second, 0, 1'b1, other, 1'b0);
+    expect_lane("entry in lane 1", in_second, 1, 1'b1, column, 1'b1);
+    expect_lane("lane 1 empty", alone, 0, 1'b1, column, 1'b1);
+    expect_lane("lane 1 empty", alone, 1, 1'b0, 0, 1'b0);
+    expect_lane("entry in both lanes", in_both, 0, 1'b1, column, 1'b1);
+    expect_lane("entry in both lanes", in_both, 1, 1'b1, column, 1'b1);
+    if (report_count[column] - reports_before < 32
+        || meta_reports - slots_before != report_count[column] - reports_before) begin
+      $fatal(1, "column %0d reported %0d times in 32 beats, %0d reports in all", column,
+             report_count[column] - reports_before, meta_reports - slots_before);
+    end
+    add_meta(column);
+    add_empty_commit();
+    drain();
+  endtask
+`endif
+
   int unsigned seed;
 
   initial begin
@@ -725,9 +889,10 @@ module tb_esn_resolve;
     model_heal_valid = 1'b0;
     model_heal_column = 0;
     model_check_s9.bad = 1'b0;
-    for (int block = 0; block < NumBlocks; block++) begin
-      model_check_s9.block_bad[block] = 1'b0;
-      model_check_s9.column[block] = 0;
+    for (int lane = 0; lane < NumLanes; lane++) model_check_s9.lane_bad[lane] = 1'b0;
+    for (int source = 0; source < NumSources; source++) begin
+      model_check_s9.block_bad[source] = 1'b0;
+      model_check_s9.column[source] = 0;
     end
     model_last_block = -1;
     for (int column = 0; column < NumCols; column++) begin
@@ -740,15 +905,17 @@ module tb_esn_resolve;
     next_id = 1;
 
     // id 0 is the idle slot: no match, no error, no operation
-    key_stim[0] = '0;
-    meta_flagged[0] = 1'b0;
     commit_op[0] = '0;
     meta_op[0] = '0;
     for (int id = 1; id < MaxIds; id++) begin
       commit_op[id] = esn_commit_t'({$urandom(), $urandom()});
       meta_op[id]   = esn_meta_t'({$urandom(), $urandom()});
-      key_stim[id]  = '0;
-      meta_flagged[id] = 1'b0;
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int id = 0; id < MaxIds; id++) begin
+        key_stim[lane][id] = '0;
+        meta_flagged[lane][id] = 1'b0;
+      end
     end
     // the pipeline leaves reset holding init slots, as the intake's does
     for (int stage = 0; stage < NumStages; stage++) begin
@@ -802,6 +969,12 @@ module tb_esn_resolve;
     free_column_case(PrioW + RuleW);
     two_block_case();
     two_block_case();
+`ifdef ESN_BUILD_DUAL
+    commit_lane_case();
+    commit_lane_case();
+    meta_lane_case();
+    meta_lane_case();
+`endif
 
     $display("lookups %0d, hits %0d, errors %0d, ties %0d, info checks %0d, valid columns %0d",
              lookups_checked, hits_checked, errors_checked, ties_seen, info_checks,

@@ -19,10 +19,10 @@ module tb_esn_vmap;
   // DUT
   logic                                 intake_adv;
   esn_slot_t           [ NumStages-1:0] intake_slot;
-  esn_key_t                             intake_key_s0;
-  logic                [  EthCodeW-1:0] eth_code_s2;
-  logic                [ProtoCodeW-1:0] proto_code_s2;
-  logic                                 error_s2;
+  esn_key_t            [  NumLanes-1:0]                 intake_key_s0;
+  logic                [  NumLanes-1:0][  EthCodeW-1:0] eth_code_s2;
+  logic                [  NumLanes-1:0][ProtoCodeW-1:0] proto_code_s2;
+  logic                [  NumLanes-1:0]                 error_s2;
   esn_err_rpt_t                         scrub_err;
   esn_vmap_eth_ctl_t                    eth_ctl;
   esn_vmap_eth_sts_t                    eth_sts;
@@ -61,11 +61,11 @@ module tb_esn_vmap;
   logic        [EthTypeW-1:0] eth_pool            [        EthPool];
   logic        [  ProtoW-1:0] proto_pool          [      ProtoPool];
 
-  logic        [EthTypeW-1:0] model_eth_s1;
-  logic        [  ProtoW-1:0] model_proto_s1;
-  int unsigned                model_eth_code_s2;
-  int unsigned                model_proto_code_s2;
-  logic                       model_error_s2;
+  logic        [EthTypeW-1:0] model_eth_s1        [       NumLanes];
+  logic        [  ProtoW-1:0] model_proto_s1      [       NumLanes];
+  int unsigned                model_eth_code_s2   [       NumLanes];
+  int unsigned                model_proto_code_s2 [       NumLanes];
+  logic                       model_error_s2      [       NumLanes];
 
   int unsigned                errors;
   int unsigned                checks;
@@ -254,10 +254,13 @@ module tb_esn_vmap;
     ops = update_last ? 0 : op_pct;
     intake_adv = ($urandom_range(99) >= stall_pct);
     intake_slot[0].kind = esn_slot_kind_e'($urandom_range(3));
-    intake_key_s0.ethertype = ($urandom_range(9) == 0) ? 16'($urandom()) :
+    intake_key_s0[0].ethertype = ($urandom_range(9) == 0) ? 16'($urandom()) :
         eth_pool[$urandom_range(EthPool-1)];
-    intake_key_s0.proto = ($urandom_range(9) == 0) ? 8'($urandom()) :
+    intake_key_s0[0].proto = ($urandom_range(9) == 0) ? 8'($urandom()) :
         proto_pool[$urandom_range(ProtoPool-1)];
+`ifdef ESN_BUILD_DUAL
+    drive_lanes();
+`endif
     eth_ctl = '0;
     proto_ctl = '0;
     eth_ctl.value = eth_pool[$urandom_range(EthPool-1)];
@@ -339,15 +342,24 @@ module tb_esn_vmap;
       end
     end
 
+    // every lane compares in every slot, and only a lane that holds a key
+    // is flagged
     if (intake_adv) begin
-      hit = eth_key_lookup(model_eth_s1);
-      model_eth_code_s2 = (hit < NumEthEntries) ? hit : int'(EthCodeOther);
-      hit = proto_key_lookup(model_proto_s1);
-      model_proto_code_s2 = (hit < NumProtoEntries) ? hit : int'(ProtoCodeOther);
-      model_error_s2 = (intake_slot[StageHash].kind == SlotKey) &&
-          (any_eth_bad() || any_proto_bad());
-      model_eth_s1 = intake_key_s0.ethertype;
-      model_proto_s1 = intake_key_s0.proto;
+`ifdef ESN_BUILD_DUAL
+      count_lane_reads();
+`endif
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        logic lane_key;
+        lane_key = (intake_slot[StageHash].kind == SlotKey)
+            && ((lane == 0) || intake_slot[StageHash].lanes[lane]);
+        hit = eth_key_lookup(model_eth_s1[lane]);
+        model_eth_code_s2[lane] = (hit < NumEthEntries) ? hit : int'(EthCodeOther);
+        hit = proto_key_lookup(model_proto_s1[lane]);
+        model_proto_code_s2[lane] = (hit < NumProtoEntries) ? hit : int'(ProtoCodeOther);
+        model_error_s2[lane] = lane_key && (any_eth_bad() || any_proto_bad());
+        model_eth_s1[lane] = intake_key_s0[lane].ethertype;
+        model_proto_s1[lane] = intake_key_s0[lane].proto;
+      end
     end
 
     // takes and drops of this cycle, chosen from the entries as they read now
@@ -487,6 +499,8 @@ module tb_esn_vmap;
     end
     if (scrub_err.valid != report_valid) begin
       fail($sformatf("scrub report valid %0b, expected %0b", scrub_err.valid, report_valid));
+    end else if (report_valid && (scrub_err.copy != '0)) begin
+      fail($sformatf("report names copy %0d of a one-copy table", scrub_err.copy));
     end else if (report_valid && ((scrub_err.table_id != (report_proto_table ? TblVmapProto :
         TblVmapEth)) || (scrub_err.row != ErrRowW'(report_row)) ||
         (scrub_err.part != report_part))) begin
@@ -504,17 +518,21 @@ module tb_esn_vmap;
 
   task automatic check_stage2();
     checks++;
-    if ((eth_code_s2 != EthCodeW'(model_eth_code_s2)) ||
-        (proto_code_s2 != ProtoCodeW'(model_proto_code_s2)) || (error_s2 != model_error_s2)) begin
-      fail($sformatf(
-           "stage 2: eth %0d proto %0d error %0b, expected %0d %0d %0b",
-           eth_code_s2,
-           proto_code_s2,
-           error_s2,
-           model_eth_code_s2,
-           model_proto_code_s2,
-           model_error_s2
-           ));
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if ((eth_code_s2[lane] != EthCodeW'(model_eth_code_s2[lane])) ||
+          (proto_code_s2[lane] != ProtoCodeW'(model_proto_code_s2[lane])) ||
+          (error_s2[lane] != model_error_s2[lane])) begin
+        fail($sformatf(
+             "stage 2 lane %0d: eth %0d proto %0d error %0b, expected %0d %0d %0b",
+             lane,
+             eth_code_s2[lane],
+             proto_code_s2[lane],
+             error_s2[lane],
+             model_eth_code_s2[lane],
+             model_proto_code_s2[lane],
+             model_error_s2[lane]
+             ));
+      end
     end
   endtask
 
@@ -962,6 +980,101 @@ module tb_esn_vmap;
     repeat (50) cycle(20, 40);
   endtask
 
+`ifdef ESN_BUILD_DUAL
+  // SECOND LANE
+  // Lane 1 draws its own key in every beat and holds it in about half of the
+  // key slots. While a lane case steers the keys, the steered lane reads the
+  // value of the damaged entry and the other lane any other value.
+  int                  steer_lane = -1;  // lane given the steered value, -1 for none
+  logic                steer_proto;
+  logic [EthTypeW-1:0] steer_value;
+  int unsigned         lane_beats;  // key slots with lane 1 holding a key
+  int unsigned         one_lane_reads;  // key slots in which only the steered lane reads
+  int unsigned         empty_lane_beats;  // key slots with lane 1 empty while steering
+
+  task automatic drive_lanes();
+    intake_slot[StageKey].lanes = '0;
+    if (intake_slot[StageKey].kind == SlotKey) begin
+      intake_slot[StageKey].lanes = {1'($urandom_range(1)), 1'b1};
+    end
+    intake_key_s0[1].ethertype = ($urandom_range(9) == 0) ? 16'($urandom()) :
+        eth_pool[$urandom_range(EthPool-1)];
+    intake_key_s0[1].proto = ($urandom_range(9) == 0) ? 8'($urandom()) :
+        proto_pool[$urandom_range(ProtoPool-1)];
+    if (steer_lane < 0) return;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (steer_proto && (lane == steer_lane)) begin
+        intake_key_s0[lane].proto = steer_value[ProtoW-1:0];
+      end else if (steer_proto && (intake_key_s0[lane].proto == steer_value[ProtoW-1:0])) begin
+        intake_key_s0[lane].proto = ~steer_value[ProtoW-1:0];
+      end else if (!steer_proto && (lane == steer_lane)) begin
+        intake_key_s0[lane].ethertype = steer_value;
+      end else if (!steer_proto && (intake_key_s0[lane].ethertype == steer_value)) begin
+        intake_key_s0[lane].ethertype = ~steer_value;
+      end
+    end
+  endtask
+
+  // Called on an advance, before the stage 1 keys move on.
+  task automatic count_lane_reads();
+    logic [NumLanes-1:0] reads;
+    if (intake_slot[StageHash].kind != SlotKey) return;
+    if (intake_slot[StageHash].lanes[1]) lane_beats++;
+    if (steer_lane < 0) return;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      reads[lane] = ((lane == 0) || intake_slot[StageHash].lanes[lane]) && (steer_proto ?
+          (model_proto_s1[lane] == steer_value[ProtoW-1:0]) : (model_eth_s1[lane] == steer_value));
+    end
+    if (reads == (NumLanes'(1) << steer_lane)) one_lane_reads++;
+    if (!intake_slot[StageHash].lanes[1]) empty_lane_beats++;
+  endtask
+
+  // ONE LANE READS A BAD ENTRY
+  // The parity bit of a referenced entry is flipped and key beats run with
+  // the entry's value in one lane only. Every lane that holds a key is
+  // flagged and still gets the entry's code, an empty lane is never
+  // flagged, and the entry is reported as copy 0, one report per slot.
+  task automatic lane_case(input logic proto_table, input int lane);
+    int unsigned entry;
+    int unsigned reports_before;
+    bit found;
+    pick_referenced(proto_table, entry, found);
+    if (!found) return;
+    @(posedge clk);
+    #1;
+    if (!proto_table) begin
+      dut.eth_entry_q[entry].parity = ~dut.eth_entry_q[entry].parity;
+      eth_bad[entry] = 1'b1;
+      steer_value = eth_value[entry];
+    end else begin
+      dut.proto_entry_q[entry].parity = ~dut.proto_entry_q[entry].parity;
+      proto_bad[entry] = 1'b1;
+      steer_value = EthTypeW'(proto_value[entry]);
+    end
+    steer_proto = proto_table;
+    steer_lane = lane;
+    one_lane_reads = 0;
+    empty_lane_beats = 0;
+    reports_before = reports;
+    repeat (400) cycle(30, 0);
+    steer_lane = -1;
+    $display("lane case: %s entry %0d in lane %0d, %0d beats read it in that lane alone, %0d with lane 1 empty",
+             proto_table ? "proto" : "eth", entry, lane, one_lane_reads, empty_lane_beats);
+    if (one_lane_reads < 10 || empty_lane_beats < 10) fail("lane case: too few steered beats");
+    if (reports == reports_before) fail("lane case: bad entry not reported");
+    @(posedge clk);
+    #1;
+    if (!proto_table) begin
+      dut.eth_entry_q[entry].parity = ~dut.eth_entry_q[entry].parity;
+      eth_bad[entry] = 1'b0;
+    end else begin
+      dut.proto_entry_q[entry].parity = ~dut.proto_entry_q[entry].parity;
+      proto_bad[entry] = 1'b0;
+    end
+    repeat (50) cycle(20, 40);
+  endtask
+`endif
+
   // WATCHDOG
   initial begin
     repeat (Watchdog) @(posedge clk);
@@ -1011,11 +1124,13 @@ module tb_esn_vmap;
     intake_key_s0 = '0;
     eth_ctl = '0;
     proto_ctl = '0;
-    model_eth_s1 = '0;
-    model_proto_s1 = '0;
-    model_eth_code_s2 = int'(EthCodeOther);
-    model_proto_code_s2 = int'(ProtoCodeOther);
-    model_error_s2 = 1'b0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      model_eth_s1[lane] = '0;
+      model_proto_s1[lane] = '0;
+      model_eth_code_s2[lane] = int'(EthCodeOther);
+      model_proto_code_s2[lane] = int'(ProtoCodeOther);
+      model_error_s2[lane] = 1'b0;
+    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1075,6 +1190,16 @@ module tb_esn_vmap;
     take_flip_case(1'b0);
     take_flip_case(1'b1);
     if (races != 2 * RaceCount + 2) fail("a correction case did not run");
+
+`ifdef ESN_BUILD_DUAL
+    // A bad entry read by one lane of a beat, in each lane and each map.
+    lane_case(1'b0, 0);
+    lane_case(1'b0, 1);
+    lane_case(1'b1, 0);
+    lane_case(1'b1, 1);
+    $display("key slots with lane 1 holding a key %0d", lane_beats);
+    if (lane_beats < Cycles / 16) fail("lane 1 held too few keys");
+`endif
 
     $display("checks %0d takes %0d drops %0d full %0d reports %0d zeroed %0d", checks, takes,
              drops, full_seen, reports, zeroed);
