@@ -57,12 +57,14 @@ module esn_pfxmgr_report
 
   assign command_report = '{
           valid: 1'b1,
+          copy: '0,
           table_id: LabelTable,
           part: '0,
           row: ErrRowW'(pfxmgr_report_label)
       };
   assign scrub_report = '{
           valid: 1'b1,
+          copy: '0,
           table_id: LabelTable,
           part: '0,
           row: ErrRowW'(label_pfxmgr_label)

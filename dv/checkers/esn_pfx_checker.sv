@@ -7,24 +7,28 @@ module esn_pfx_checker
 #(
     parameter int unsigned Engine = 0
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     intake_adv,
-    input esn_slot_t    [NumStages-1:0]             intake_slot,
-    input logic         [NumGroups-1:0]             group_hit_s3,
-    input logic         [NumGroups-1:0][LabelW-1:0] group_label_s3,
-    input logic         [NumGroups-1:0]             group_hit_s4,
-    input logic         [NumGroups-1:0][LabelW-1:0] group_label_s4,
-    input logic                                     pfx_resolve_error_s4,
-    input logic                                     key_s3,
-    input logic                                     idle_s3,
-    input logic                                     probe_s3,
-    input logic                                     read_s3,
-    input logic                                     scan_s3,
-    input esn_err_rpt_t                             pfx_scrub_err,
-    input esn_pfx_req_t                             pfxmgr_pfx_req,
-    input esn_pfx_group_t [NumGroups-1:0]           group_cfg_q,
-    input esn_pfx_rsp_t                             pfx_pfxmgr_rsp
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      intake_adv,
+    input esn_slot_t      [NumStages-1:0]                            intake_slot,
+    input logic           [ NumLanes-1:0][NumGroups-1:0]             group_hit_s3,
+    input logic           [ NumLanes-1:0][NumGroups-1:0][LabelW-1:0] group_label_s3,
+    input logic           [ NumLanes-1:0][NumGroups-1:0]             group_hit_s4,
+    input logic           [ NumLanes-1:0][NumGroups-1:0][LabelW-1:0] group_label_s4,
+    input logic           [ NumLanes-1:0]                            pfx_resolve_error_s4,
+    input logic           [ NumLanes-1:0]                            lane_key_s3,
+    input logic                                                      idle_s3,
+    input logic                                                      probe_s3,
+    input logic                                                      read_s3,
+    input logic                                                      scan_s3,
+    input esn_err_rpt_t                                              pfx_scrub_err,
+    input logic                                                      write_s2,
+    input logic                                                      heal_read_s2,
+    input logic                                                      heal_write_s2,
+    input esn_heal_sts_t                                             pfx_update_heal_sts,
+    input esn_pfx_req_t                                              pfxmgr_pfx_req,
+    input esn_pfx_group_t [NumGroups-1:0]                            group_cfg_q,
+    input esn_pfx_rsp_t                                              pfx_pfxmgr_rsp
 );
 
   function automatic logic slot_is(input esn_slot_t slot, input esn_uop_e uop);
@@ -50,8 +54,13 @@ module esn_pfx_checker
   always_comb begin
     op_reads_groups = 1'b0;
     for (int stage = StageHash; stage <= StageBucketCheck; stage++) begin
-      if (slot_is(intake_slot[stage], UopPfxProbe) || slot_is(intake_slot[stage], UopPfxScan)
-          || slot_is(intake_slot[stage], UopPfxRead)) begin
+      if (slot_is(
+              intake_slot[stage], UopPfxProbe
+          ) || slot_is(
+              intake_slot[stage], UopPfxScan
+          ) || slot_is(
+              intake_slot[stage], UopPfxRead
+          )) begin
         op_reads_groups = 1'b1;
       end
     end
@@ -63,11 +72,19 @@ module esn_pfx_checker
   else $fatal(1, "op slot in stages 1 to 3 while the group table copy lags the manager's");
 
   // STAGE 3 DECODE
-  // The engine keeps its own copy of the stage 3 slot kinds.
+  // The engine keeps its own copy of the stage 3 slot kinds. Lane 0 holds a
+  // key in every key slot.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_decode
+    a_stage3_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_key_s3[lane] == ((intake_slot[StageBucketCheck].kind == SlotKey)
+        && ((lane == 0) || intake_slot[StageBucketCheck].lanes[lane])))
+    else $fatal(1, "stage 3 key flag of lane %0d differs from the slot in stage 3", lane);
+  end
+
   a_stage3_decode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (key_s3 == (intake_slot[StageBucketCheck].kind == SlotKey))
-      && (idle_s3 == (intake_slot[StageBucketCheck].kind == SlotIdle))
+      (idle_s3 == (intake_slot[StageBucketCheck].kind == SlotIdle))
       && (probe_s3 == slot_is(
       intake_slot[StageBucketCheck], UopPfxProbe
   )) && (read_s3 == slot_is(
@@ -78,16 +95,25 @@ module esn_pfx_checker
   else $fatal(1, "stage 3 decode differs from the slot in stage 3");
 
   // HIT LABELS
-  for (genvar group = 0; group < NumGroups; group++) begin : g_group
-    a_hit_label_s3 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        group_hit_s3[group] |-> (group_label_s3[group] != '0))
-    else $fatal(1, "group %0d hits with label 0 in stage 3", group);
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    for (genvar group = 0; group < NumGroups; group++) begin : g_group
+      a_hit_label_s3 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          group_hit_s3[lane][group] |-> (group_label_s3[lane][group] != '0))
+      else $fatal(1, "lane %0d group %0d hits with label 0 in stage 3", lane, group);
 
-    a_hit_label_s4 :
+      a_hit_label_s4 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          group_hit_s4[lane][group] |-> (group_label_s4[lane][group] != '0))
+      else $fatal(1, "lane %0d group %0d hits with label 0 in stage 4", lane, group);
+    end
+
+    // a lane without a key flags nothing
+    a_error_on_key :
     assert property (@(posedge clk) disable iff (!rst_n)
-        group_hit_s4[group] |-> (group_label_s4[group] != '0))
-    else $fatal(1, "group %0d hits with label 0 in stage 4", group);
+        pfx_resolve_error_s4[lane] |-> (intake_slot[StageLongest].kind == SlotKey)
+        && ((lane == 0) || intake_slot[StageLongest].lanes[lane]))
+    else $fatal(1, "lookup error flag of lane %0d on a slot without its key", lane);
   end
 
   // RESPONSES
@@ -107,12 +133,12 @@ module esn_pfx_checker
   a_probe_hits_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       pfx_pfxmgr_rsp.valid && (pfx_pfxmgr_rsp.uop == UopPfxProbe) |=>
-      $stable(
-      pfx_pfxmgr_rsp.probe_hit
-  ) && $stable(
-      pfx_pfxmgr_rsp.probe_label
-  ))
-  else $fatal(1, "probe hits changed in the cycle after the probe response");
+      (pfx_pfxmgr_rsp.probe_hit == $past(
+      pfx_pfxmgr_rsp.group_hit
+  )) && (pfx_pfxmgr_rsp.probe_label == $past(
+      pfx_pfxmgr_rsp.group_label
+  )))
+  else $fatal(1, "probe hits in the cycle after the probe response differ from the response");
 
   // ERROR REPORTS
   a_report_on_advance :
@@ -121,10 +147,46 @@ module esn_pfx_checker
   ))
   else $fatal(1, "scrub report outside an advancing key or idle slot");
 
-  a_error_on_key :
+  // the stash has one copy
+  a_stash_report_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_resolve_error_s4 |-> (intake_slot[StageLongest].kind == SlotKey))
-  else $fatal(1, "lookup error flag on a slot that is not a key");
+      pfx_scrub_err.valid && (pfx_scrub_err.table_id inside {TblSipStash, TblDipStash})
+      |-> (pfx_scrub_err.copy == '0))
+  else $fatal(1, "stash report names copy %0d", pfx_scrub_err.copy);
+
+  // HEAL
+  // The heal write takes the row kept by the heal read, so no bucket write
+  // of the engine may come in between.
+  logic heal_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_open_q <= 1'b0;
+    end else if (intake_adv && heal_read_s2) begin
+      heal_open_q <= 1'b1;
+    end else if (intake_adv && heal_write_s2) begin
+      heal_open_q <= 1'b0;
+    end
+  end
+
+  a_heal_row_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      heal_open_q && intake_adv |-> !(write_s2 && !pfxmgr_pfx_req.stash))
+  else $fatal(1, "bucket write between a heal read and its write");
+
+  a_heal_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_adv && heal_write_s2 |-> heal_open_q)
+  else $fatal(1, "heal write without a heal read of the engine before it");
+
+  a_heal_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_update_heal_sts.valid == (intake_adv && heal_write_s2))
+  else $fatal(1, "heal status without the heal write leaving stage 2");
+
+  a_heal_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (NumCopies == 1) |-> (pfx_update_heal_sts == '0))
+  else $fatal(1, "heal status in the single-lane build");
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL
@@ -141,12 +203,16 @@ bind esn_pfx esn_pfx_checker #(
     .group_hit_s4        (group_hit_s4),
     .group_label_s4      (group_label_s4),
     .pfx_resolve_error_s4(pfx_resolve_error_s4),
-    .key_s3              (key_s3),
+    .lane_key_s3         (lane_key_s3),
     .idle_s3             (idle_s3),
     .probe_s3            (probe_s3),
     .read_s3             (read_s3),
     .scan_s3             (scan_s3),
     .pfx_scrub_err       (pfx_scrub_err),
+    .write_s2            (write_s2),
+    .heal_read_s2        (heal_read_s2),
+    .heal_write_s2       (heal_write_s2),
+    .pfx_update_heal_sts (pfx_update_heal_sts),
     .pfxmgr_pfx_req      (pfxmgr_pfx_req),
     .group_cfg_q         (group_cfg_q),
     .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)

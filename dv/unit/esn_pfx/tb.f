@@ -7,6 +7,8 @@ rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_tile.sv
 rtl/mem/esn_reset_sync.sv
 -f rtl/mem/sim/models.f
+rtl/esn_report_pick.sv
+rtl/esn_pfx_copies.sv
 rtl/esn_pfx.sv
 rtl/esn_pfxmgr_cover.sv
 rtl/esn_pfxmgr_free.sv

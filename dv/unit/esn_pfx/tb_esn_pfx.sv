@@ -20,9 +20,11 @@ module tb_esn_pfx;
   // DUT PORTS
   logic intake_adv;
   esn_slot_t [NumStages-1:0] intake_slot;
-  esn_key_t intake_key_s0;
-  logic [LabelW-1:0] pfx_bvmem_label_s5;
-  logic pfx_resolve_error_s4;
+  esn_key_t [NumLanes-1:0] intake_key_s0;
+  logic [NumLanes-1:0][LabelW-1:0] pfx_bvmem_label_s5;
+  logic [NumLanes-1:0] pfx_resolve_error_s4;
+  esn_target_t update_repair_target;
+  esn_heal_sts_t pfx_update_heal_sts;
   esn_err_rpt_t pfx_scrub_err, pfxmgr_scrub_err;
   logic pfxmgr_scrub_drop;
   esn_pfx_req_t pfxmgr_pfx_req;
@@ -44,6 +46,8 @@ module tb_esn_pfx;
       .pfx_bvmem_label_s5  (pfx_bvmem_label_s5),
       .pfx_resolve_error_s4(pfx_resolve_error_s4),
       .pfx_scrub_err       (pfx_scrub_err),
+      .update_repair_target(update_repair_target),
+      .pfx_update_heal_sts (pfx_update_heal_sts),
       .pfxmgr_pfx_req      (pfxmgr_pfx_req),
       .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)
   );
@@ -84,6 +88,9 @@ module tb_esn_pfx;
   int loc_entry[NumLabels];
   esn_pfx_row_t m_row[NumTables][NumBuckets];  // planned contents
   esn_pfx_row_t v_row[NumTables][NumBuckets];  // contents the RAM holds now
+  // Every copy of a row as the RAMs hold it. Writes go to every copy and
+  // v_row, a flip of one copy changes only that copy.
+  esn_pfx_row_t c_row[NumCopies][NumTables][NumBuckets];
   esn_pfx_stash_t m_stash[StashDepth];
   esn_pfx_stash_t v_stash[StashDepth];
   bit stash_taken[StashDepth];
@@ -202,35 +209,38 @@ module tb_esn_pfx;
 
   function automatic void count_bad();
     bad_entries = 0;
+    for (int copy = 0; copy < NumCopies; copy++)
     for (int table_index = 0; table_index < NumTables; table_index++)
     for (int bucket = 0; bucket < NumBuckets; bucket++)
     for (int slot = 0; slot < SlotsPerBucket; slot++)
-    if (bad_slot(v_row[table_index][bucket][slot])) bad_entries++;
+    if (bad_slot(c_row[copy][table_index][bucket][slot])) bad_entries++;
     for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) bad_entries++;
   endfunction
 
-  function automatic bit group_rows_bad(int group, bit ipv6, int length, bit [AddrW-1:0] addr);
+  // lane k reads copy k
+  function automatic bit group_rows_bad(int group, bit ipv6, int length, bit [AddrW-1:0] addr,
+                                        int lane);
     bit [AddrW-1:0] masked = addr & mask_of(ipv6, length);
     for (int table_sel = 0; table_sel < 2; table_sel++) begin
       int bucket = model_hash(masked, table_sel);
       for (int slot = 0; slot < SlotsPerBucket; slot++)
-      if (bad_slot(v_row[group*2+table_sel][bucket][slot])) return 1'b1;
+      if (bad_slot(c_row[lane][group*2+table_sel][bucket][slot])) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // 0 or 1, or 2 where a group that an acquire is opening decides it, because
   // keys may read that group under its old or its new length while it runs
-  function automatic int model_key_error(bit [AddrW-1:0] addr);
+  function automatic int model_key_error(bit [AddrW-1:0] addr, int lane = 0);
     bit error_after = 1'b0;
     bit error_before = 1'b0;
     if (bad_entries == 0) return 0;
     for (int entry = 0; entry < StashDepth; entry++) if (^v_stash[entry]) return 1;
     for (int group = 0; group < NumGroups; group++) begin
-      bit after = group_rows_bad(group, group_ipv6[group], group_length[group], addr);
+      bit after = group_rows_bad(group, group_ipv6[group], group_length[group], addr, lane);
       error_after |= after;
       error_before |= group_opening[group] ? group_rows_bad(
-          group, group_ipv6_before[group], group_length_before[group], addr
+          group, group_ipv6_before[group], group_length_before[group], addr, lane
       ) : after;
     end
     return (error_after == error_before) ? int'(error_after) : 2;
@@ -554,6 +564,7 @@ module tb_esn_pfx;
   bit keys_on = 1'b1;
   bit free_heal_ok = 1'b0;  // a free stash entry may be zeroed by the block
   bit flipped[bit [31:0]];  // reports allowed for these {table_id, row, part}
+  bit [NumCopies-1:0] flipped_copies[bit [31:0]];  // copies whose bucket reports are allowed
   int label_flip = 0;  // label whose label table row is corrupted
   bit label_bad[int];  // further labels whose reports are allowed
   int label_rows[$];  // label table reports in the order they left
@@ -563,6 +574,7 @@ module tb_esn_pfx;
   bit model_off = 1'b0;  // writes are logged, not checked, once the model cannot follow
   bit any_report = 1'b0;  // scrub reports of any entry are allowed
   int scrub_reports = 0;
+  int copy_reports = 0;  // bucket reports of copies other than 0
   int label_reports = 0;
   int keys_checked = 0;
   int keys_flagged = 0;
@@ -573,6 +585,20 @@ module tb_esn_pfx;
   bit tb_ipv6[NumStages];
   int tb_label[NumStages];
   int tb_error[NumStages];  // 2 when the key's error is not decided
+  // lane 1 of the dual-lane build
+  bit tb_lane[NumStages];
+  bit [AddrW-1:0] tb_addr_1[NumStages];
+  bit tb_ipv6_1[NumStages];
+  int tb_label_1[NumStages];
+  int tb_error_1[NumStages];
+  int lane_checked = 0;
+  int lane_flagged = 0;
+  int lane_percent = 75;
+  int lane_cross = 0;  // lane 1 keys over a row that is bad in copy 0 only
+
+  // heal slots sent by the bench, 0 read then 1 write
+  int heal_pending = -1;
+  esn_heal_sts_t heal_seen[$];
 
   // row copy order of the running command
   int copy_state = 0;  // 0 none, 1 read seen, 2 write seen, 3 entry written
@@ -580,7 +606,7 @@ module tb_esn_pfx;
 
   assign intake_adv = adv_q;
   assign update_pfxmgr_grant = intake_adv && init_done && pfxmgr_update_req.valid
-      && (intake_slot[0].kind != SlotUpdate) && grant_roll_q;
+      && (intake_slot[0].kind != SlotUpdate) && grant_roll_q && (heal_pending < 0);
 
   function automatic bit slot_is(esn_slot_t slot, esn_uop_e uop);
     return slot.kind == SlotUpdate && slot.uop == uop && slot.engine == 1'(Engine);
@@ -651,6 +677,8 @@ module tb_esn_pfx;
                  write.row[slot_index].prefix, write.row[slot_index].parity);
       end
       v_row[write.group*2+write.table_sel][write.bucket] = write.row;
+      for (int copy = 0; copy < NumCopies; copy++)
+      c_row[copy][write.group*2+write.table_sel][write.bucket] = write.row;
     end
     if (write.visible == 1) begin
       if (copy_state != 2) $fatal(1, "entry of label %0d written before its row copy (%0d)",
@@ -721,26 +749,26 @@ module tb_esn_pfx;
 
       // checks at stage 4 and 5
       if (intake_slot[StageLongest].kind == SlotKey) begin
-        if (tb_error[StageLongest] != 2 && pfx_resolve_error_s4 !== 1'(tb_error[StageLongest]))
+        if (tb_error[StageLongest] != 2 && pfx_resolve_error_s4[0] !== 1'(tb_error[StageLongest]))
           $fatal(
               1,
               "key %h error flag %0b, expected %0b",
               tb_addr[StageLongest],
-              pfx_resolve_error_s4,
+              pfx_resolve_error_s4[0],
               tb_error[StageLongest]
           );
-      end else if (pfx_resolve_error_s4 !== 1'b0) begin
+      end else if (pfx_resolve_error_s4[0] !== 1'b0) begin
         $fatal(1, "error flag on a slot that is not a key");
       end
       // A flagged key takes the default action, so its label is not checked.
       if (intake_slot[StageStrideRead].kind == SlotKey && tb_error[StageStrideRead] == 0) begin
-        if (pfx_bvmem_label_s5 !== LabelW'(tb_label[StageStrideRead]))
+        if (pfx_bvmem_label_s5[0] !== LabelW'(tb_label[StageStrideRead]))
           $fatal(
               1,
               "key %h ipv6 %0b label %0d, expected %0d",
               tb_addr[StageStrideRead],
               tb_ipv6[StageStrideRead],
-              pfx_bvmem_label_s5,
+              pfx_bvmem_label_s5[0],
               tb_label[StageStrideRead]
           );
         if (intake_adv) keys_checked++;
@@ -748,6 +776,28 @@ module tb_esn_pfx;
           && tb_error[StageStrideRead] == 1) begin
         keys_flagged++;
       end
+`ifdef ESN_BUILD_DUAL
+      // lane 1, which reads copy 1 and holds no key in some key slots
+      if (intake_slot[StageLongest].kind == SlotKey && tb_lane[StageLongest]) begin
+        if (tb_error_1[StageLongest] != 2
+            && pfx_resolve_error_s4[1] !== 1'(tb_error_1[StageLongest]))
+          $fatal(1, "lane 1 key %h error flag %0b, expected %0b", tb_addr_1[StageLongest],
+                 pfx_resolve_error_s4[1], tb_error_1[StageLongest]);
+      end else if (pfx_resolve_error_s4[1] !== 1'b0) begin
+        $fatal(1, "lane 1 error flag on a slot without a lane 1 key");
+      end
+      if (intake_slot[StageStrideRead].kind == SlotKey && tb_lane[StageStrideRead]
+          && tb_error_1[StageStrideRead] == 0) begin
+        if (pfx_bvmem_label_s5[1] !== LabelW'(tb_label_1[StageStrideRead]))
+          $fatal(1, "lane 1 key %h ipv6 %0b label %0d, expected %0d", tb_addr_1[StageStrideRead],
+                 tb_ipv6_1[StageStrideRead], pfx_bvmem_label_s5[1], tb_label_1[StageStrideRead]);
+        if (intake_adv) lane_checked++;
+      end else if (intake_slot[StageStrideRead].kind == SlotKey && tb_lane[StageStrideRead]
+          && intake_adv && tb_error_1[StageStrideRead] == 1) begin
+        lane_flagged++;
+      end
+`endif
+      if (pfx_update_heal_sts.valid) heal_seen.push_back(pfx_update_heal_sts);
 
       // scrub reports, registered, so they name the slot of the last advance
       if (pfx_scrub_err.valid) begin
@@ -755,6 +805,12 @@ module tb_esn_pfx;
           $fatal(1, "scrub report outside an advancing key or idle slot");
         if (!any_report && !flipped.exists(report_key(pfx_scrub_err)))
           $fatal(1, "scrub report %p names no corrupted entry", pfx_scrub_err);
+        if (!any_report && pfx_scrub_err.table_id == TblSipBucket
+            && !flipped_copies[report_key(pfx_scrub_err)][pfx_scrub_err.copy])
+          $fatal(1, "scrub report %p names a copy that reads good", pfx_scrub_err);
+        if (pfx_scrub_err.table_id == TblSipStash && pfx_scrub_err.copy != 0)
+          $fatal(1, "stash report %p names copy %0d", pfx_scrub_err, pfx_scrub_err.copy);
+        if (pfx_scrub_err.copy != 0) copy_reports++;
         if (pfx_scrub_err.table_id == TblSipBucket
             && report_slot_q.kind == SlotIdle
             && pfx_scrub_err.row[BucketW-1:0] != report_slot_q.arg[BucketW-1:0])
@@ -820,6 +876,25 @@ module tb_esn_pfx;
           );
           tb_error[StageBucketCheck] <= model_key_error(tb_addr[StageBucketRead]);
         end
+`ifdef ESN_BUILD_DUAL
+        for (int stage = NumStages - 1; stage > 0; stage--) begin
+          tb_lane[stage]    <= tb_lane[stage-1];
+          tb_addr_1[stage]  <= tb_addr_1[stage-1];
+          tb_ipv6_1[stage]  <= tb_ipv6_1[stage-1];
+          tb_label_1[stage] <= tb_label_1[stage-1];
+          tb_error_1[stage] <= tb_error_1[stage-1];
+        end
+        if (intake_slot[StageBucketRead].kind == SlotKey) begin
+          tb_label_1[StageBucketCheck] <= model_lookup(
+              tb_ipv6_1[StageBucketRead], tb_addr_1[StageBucketRead]
+          );
+          tb_error_1[StageBucketCheck] <= model_key_error(tb_addr_1[StageBucketRead], 1);
+          if (tb_lane[StageBucketRead] && model_key_error(tb_addr_1[StageBucketRead], 0) == 1
+              && model_key_error(tb_addr_1[StageBucketRead], 1) == 0)
+            lane_cross++;
+        end
+        tb_lane[0] <= 1'b0;
+`endif
 
         // new slot
         next_slot = '0;
@@ -829,6 +904,11 @@ module tb_esn_pfx;
           next_slot.kind = SlotInit;
           next_slot.arg  = SlotArgW'(init_count);
           init_count++;
+        end else if (heal_pending >= 0 && intake_slot[0].kind != SlotUpdate) begin
+          next_slot.kind = SlotUpdate;
+          next_slot.uop = UopHeal;
+          next_slot.arg = SlotArgW'(heal_pending);
+          heal_pending = (heal_pending == 0) ? 1 : -1;
         end else if (update_pfxmgr_grant) begin
           next_slot.kind = SlotUpdate;
           next_slot.uop = pfxmgr_update_req.uop;
@@ -836,12 +916,24 @@ module tb_esn_pfx;
           next_slot.arg = pfxmgr_update_req.arg;
         end else if (keys_on && $urandom_range(99, 0) < key_percent) begin
           next_slot.kind = SlotKey;
+          next_slot.lanes[0] = 1'b1;
           intake_key_s0 <= '0;
-          intake_key_s0.key_type <= key_ipv6;
-          intake_key_s0.sip <= key_addr;
-          intake_key_s0.dip <= ~key_addr;
+          intake_key_s0[0].key_type <= key_ipv6;
+          intake_key_s0[0].sip <= key_addr;
+          intake_key_s0[0].dip <= ~key_addr;
           tb_addr[0] <= key_addr;
           tb_ipv6[0] <= key_ipv6;
+`ifdef ESN_BUILD_DUAL
+          // lane 1 takes a key of its own, also where the slot leaves it empty
+          pick_key(key_ipv6, key_addr);
+          next_slot.lanes[1] = ($urandom_range(99, 0) < lane_percent);
+          intake_key_s0[1].key_type <= key_ipv6;
+          intake_key_s0[1].sip <= key_addr;
+          intake_key_s0[1].dip <= ~key_addr;
+          tb_lane[0] <= next_slot.lanes[1];
+          tb_addr_1[0] <= key_addr;
+          tb_ipv6_1[0] <= key_ipv6;
+`endif
         end else begin
           next_slot.kind = SlotIdle;
           next_slot.arg = SlotArgW'(scrub_row);
@@ -860,36 +952,93 @@ module tb_esn_pfx;
   end
 
   // BACKDOOR
-  // Bucket bits are flipped in the macro models; the model copy follows.
+  // Bucket bits are flipped in the macro models of the copies in bd_copies;
+  // the model copies follow. A row of every copy can be read back.
   int bd_table, bd_bucket, bd_bit;
-  event bd_flip;
+  bit [NumCopies-1:0] bd_copies;
+  logic [NumCopies-1:0][BucketRowW-1:0] bd_row;
+  event bd_flip, bd_read;
 
   for (genvar table_index = 0; table_index < NumTables; table_index++) begin : g_bd_table
-    for (genvar tile = 0; tile < NumTiles; tile++) begin : g_bd_tile
-      always @(bd_flip) begin
-        if (bd_table == table_index && bd_bit / TileW == tile) begin
-          u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row.g_tile[tile].g_macro.u_tile.g_32x46
-              .u_macro.mem[bd_bucket][bd_bit%TileW] ^= 1'b1;
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : g_bd_copy
+      for (genvar tile = 0; tile < NumTiles; tile++) begin : g_bd_tile
+`ifdef ESN_BUILD_DUAL
+        `define TB_BUCKET_TILE u_pfx.g_table[table_index].g_copy[copy].u_bucket_ram.g_row.u_row \
+            .g_tile[tile].g_macro.u_tile.g_32x46.u_macro
+`else
+        `define TB_BUCKET_TILE u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row \
+            .g_tile[tile].g_macro.u_tile.g_32x46.u_macro
+`endif
+        always @(bd_flip) begin
+          if (bd_table == table_index && bd_copies[copy] && bd_bit / TileW == tile) begin
+            `TB_BUCKET_TILE.mem[bd_bucket][bd_bit%TileW] ^= 1'b1;
+          end
         end
+        always @(bd_read) begin
+          if (bd_table == table_index) begin
+            bd_row[copy][tile*TileW+:TileW] = `TB_BUCKET_TILE.mem[bd_bucket];
+          end
+        end
+        `undef TB_BUCKET_TILE
       end
     end
   end
 
-  task automatic flip_bucket_bit(int table_index, int bucket, int row_bit);
+  function automatic bit [31:0] report_key_of(int table_index, int bucket, int row_bit);
     esn_err_rpt_t report;
-    bd_table  = table_index;
-    bd_bucket = bucket;
-    bd_bit    = row_bit;
-    ->bd_flip;
-    #0;
-    v_row[table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
-    m_row[table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
     report = '0;
     report.table_id = TblSipBucket;
     report.part = ErrPartW'(row_bit / SlotBits);
     report.row = ErrRowW'(table_index * NumBuckets + bucket);
-    flipped[report_key(report)] = 1'b1;
+    return report_key(report);
+  endfunction
+
+  // flips the bit in every copy
+  task automatic flip_bucket_bit(int table_index, int bucket, int row_bit);
+    bit [31:0] key = report_key_of(table_index, bucket, row_bit);
+    bd_table  = table_index;
+    bd_bucket = bucket;
+    bd_bit    = row_bit;
+    bd_copies = '1;
+    ->bd_flip;
+    #0;
+    v_row[table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
+    m_row[table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
+    for (int copy = 0; copy < NumCopies; copy++)
+    c_row[copy][table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
+    flipped[key] = 1'b1;
+    flipped_copies[key] = '1;
     count_bad();
+  endtask
+
+  // flips the bit in one copy only, which the manager does not see
+  task automatic flip_copy_bit(int copy, int table_index, int bucket, int row_bit);
+    bit [31:0] key = report_key_of(table_index, bucket, row_bit);
+    bd_table  = table_index;
+    bd_bucket = bucket;
+    bd_bit    = row_bit;
+    bd_copies = '0;
+    bd_copies[copy] = 1'b1;
+    ->bd_flip;
+    #0;
+    c_row[copy][table_index][bucket][row_bit/SlotBits] ^= esn_pfx_slot_t'(1) << (row_bit % SlotBits);
+    flipped[key] = 1'b1;
+    if (!flipped_copies.exists(key)) flipped_copies[key] = '0;
+    flipped_copies[key][copy] = 1'b1;
+    count_bad();
+  endtask
+
+  // every copy of a row in the RAMs against the model
+  task automatic compare_copies(int table_index, int bucket, input string what);
+    bd_table  = table_index;
+    bd_bucket = bucket;
+    ->bd_read;
+    #0;
+    for (int copy = 0; copy < NumCopies; copy++) begin
+      if (esn_pfx_row_t'(bd_row[copy]) !== c_row[copy][table_index][bucket])
+        $fatal(1, "%s: copy %0d of %0d/%0d holds %h, expected %h", what, copy, table_index, bucket,
+               bd_row[copy], c_row[copy][table_index][bucket]);
+    end
   endtask
 
   task automatic flip_stash_bit(int entry, int entry_bit);
@@ -1105,6 +1254,7 @@ module tb_esn_pfx;
     keys_on = 1'b0;
     idle_cycles(40);
     flipped.delete();
+    flipped_copies.delete();
     keys_on = 1'b1;
   endtask
 
@@ -1896,6 +2046,158 @@ module tb_esn_pfx;
     release_all(labels);
   endtask
 
+  // DUAL LANES
+  // Each lane reads its own copy of the buckets. A flip in one copy flags
+  // only the keys of that copy's lane, the manager reads the good copy, and
+  // a heal writes the good copy's slot to every copy.
+  function automatic void model_heal(int table_index, int bucket, int named, output bit healed,
+                                     output bit unhealed);
+    healed   = 1'b0;
+    unhealed = 1'b0;
+    for (int slot = 0; slot < SlotsPerBucket; slot++) begin
+      int good = -1;
+      bit any_bad = 1'b0;
+      for (int copy = 0; copy < NumCopies; copy++) begin
+        if (bad_slot(c_row[copy][table_index][bucket][slot])) any_bad = 1'b1;
+        else if (good < 0) good = copy;
+      end
+      if (good >= 0 && any_bad) healed = 1'b1;
+      if (good >= 0)
+        for (int copy = 0; copy < NumCopies; copy++)
+        c_row[copy][table_index][bucket][slot] = c_row[good][table_index][bucket][slot];
+      if (slot == named && good < 0) unhealed = 1'b1;
+    end
+    count_bad();
+  endfunction
+
+  // sends a heal read and write at the target, keys held off
+  task automatic heal_run(input esn_table_e table_id, input int table_index, input int bucket,
+                          input int slot, output bit seen, output esn_heal_sts_t sts);
+    int statuses = heal_seen.size();
+    keys_on = 1'b0;
+    idle_cycles(40);
+    update_repair_target = '0;
+    update_repair_target.table_id = table_id;
+    update_repair_target.part = ErrPartW'(slot);
+    update_repair_target.row = ErrRowW'(table_index * NumBuckets + bucket);
+    heal_pending = 0;
+    while (heal_pending >= 0) @(negedge clk);
+    idle_cycles(40);
+    seen = (heal_seen.size() != statuses);
+    sts = seen ? heal_seen[$] : '0;
+    if (heal_seen.size() > statuses + 1)
+      $fatal(1, "%0d heal statuses for one heal", heal_seen.size() - statuses);
+    keys_on = 1'b1;
+  endtask
+
+  task automatic heal_expect(input int table_index, input int bucket, input int slot,
+                             input string what);
+    bit seen, healed, unhealed;
+    esn_heal_sts_t sts;
+    model_heal(table_index, bucket, slot, healed, unhealed);
+    heal_run(TblSipBucket, table_index, bucket, slot, seen, sts);
+    $display("dual: heal %s of %0d/%0d slot %0d: %p", what, table_index, bucket, slot, sts);
+    if (!seen || sts.healed !== healed || sts.unhealed !== unhealed)
+      $fatal(1, "heal %s: status %p (seen %0b), expected healed %0b unhealed %0b", what, sts, seen,
+             healed, unhealed);
+    compare_copies(table_index, bucket, {"heal ", what});
+  endtask
+
+  task automatic keys_window(input int cycles, input string what, input int flag_lane);
+    int flagged_0 = keys_flagged;
+    int flagged_1 = lane_flagged;
+    int checked_1 = lane_checked;
+    int crossed = lane_cross;
+    keys_on = 1'b1;
+    idle_cycles(cycles);
+    keys_on = 1'b0;
+    idle_cycles(40);
+    $display("dual: %s: lane 0 flagged %0d, lane 1 flagged %0d, lane 1 checked %0d (%0d over copy 0's bad row)",
+             what, keys_flagged - flagged_0, lane_flagged - flagged_1, lane_checked - checked_1,
+             lane_cross - crossed);
+    if ((flag_lane == 0) != (keys_flagged != flagged_0))
+      $fatal(1, "%s: lane 0 flagged %0d keys", what, keys_flagged - flagged_0);
+    if ((flag_lane == 1) != (lane_flagged != flagged_1))
+      $fatal(1, "%s: lane 1 flagged %0d keys", what, lane_flagged - flagged_1);
+    if (lane_checked == checked_1) $fatal(1, "%s: no lane 1 key checked", what);
+    if (flag_lane == 0 && lane_cross == crossed)
+      $fatal(1, "%s: no lane 1 key read the row that is bad in copy 0", what);
+  endtask
+
+  task automatic test_dual();
+    int labels[$];
+    int crowd[$];
+    int label, table_index, bucket, slot, reports_before;
+    bit seen;
+    esn_heal_sts_t sts;
+
+    if (NumCopies != 2) $fatal(1, "the dual test needs the dual-lane build");
+    for (int index = 0; index < 12; index++) begin
+      acquire(1'b0, 24, AddrW'($urandom()), label);
+      labels.push_back(label);
+    end
+    // three prefixes of one bucket pair, the first and third in one row
+    for (int index = 0; index < 3; index++) begin
+      acquire(1'b0, 32, crowd_prefix(1, 1), label);
+      crowd.push_back(label);
+    end
+    if (loc_stash[crowd[0]] || loc_table[crowd[2]] != loc_table[crowd[0]]
+        || loc_bucket[crowd[2]] != loc_bucket[crowd[0]])
+      $fatal(1, "dual setup: labels %0d and %0d do not share a row", crowd[0], crowd[2]);
+    table_index = loc_group[crowd[0]] * 2 + loc_table[crowd[0]];
+    bucket = loc_bucket[crowd[0]];
+    slot = loc_slot[crowd[0]];
+
+    // two lanes, no error
+    keys_window(600, "clean", -1);
+
+    // a prefix bit of one slot in copy 0
+    reports_before = scrub_reports;
+    flip_copy_bit(0, table_index, bucket, slot * SlotBits + LabelW + 3);
+    keys_window(800, "copy 0 bad", 0);
+    if (scrub_reports == reports_before || copy_reports != 0)
+      $fatal(1, "copy 0 bad: %0d reports, %0d of copy 1", scrub_reports - reports_before,
+             copy_reports);
+
+    // The release of the row's other label reads the row from the good copy
+    // and writes it to both.
+    release_label(crowd[2]);
+    crowd.delete(2);
+    compare_copies(table_index, bucket, "release over a slot bad in copy 0");
+    clear_flipped();
+    keys_window(300, "after the release", -1);
+
+    // heal of a slot bad in copy 0, then of one bad in copy 1
+    flip_copy_bit(0, table_index, bucket, slot * SlotBits + 1);
+    keys_window(400, "copy 0 bad again", 0);
+    heal_expect(table_index, bucket, slot, "copy 0 bad");
+    clear_flipped();
+    keys_window(300, "after the heal", -1);
+    reports_before = copy_reports;
+    flip_copy_bit(1, table_index, bucket, slot * SlotBits + LabelW + 7);
+    keys_window(400, "copy 1 bad", 1);
+    if (copy_reports == reports_before) $fatal(1, "copy 1 bad: no report of copy 1");
+    heal_expect(table_index, bucket, slot, "copy 1 bad");
+    clear_flipped();
+    keys_window(300, "after the second heal", -1);
+
+    // a slot bad in both copies stays, and another engine's target is left
+    flip_bucket_bit(table_index, bucket, slot * SlotBits + 4);
+    heal_expect(table_index, bucket, slot, "both copies bad");
+    heal_run(TblDipBucket, table_index, bucket, slot, seen, sts);
+    if (seen) $fatal(1, "heal of the other engine's buckets gave status %p", sts);
+    compare_copies(table_index, bucket, "heal of the other engine");
+    flip_bucket_bit(table_index, bucket, slot * SlotBits + 4);
+    clear_flipped();
+    keys_window(300, "after both copies were restored", -1);
+
+    release_all(crowd);
+    release_all(labels);
+    if (model_label.size() != 0) $fatal(1, "dual test left labels");
+    $display("dual: lane 1 keys checked %0d, flagged %0d, copy 1 reports %0d", lane_checked,
+             lane_flagged, copy_reports);
+  endtask
+
   // MAIN SCENARIO
   task automatic test_main();
     int labels[$];
@@ -2092,6 +2394,10 @@ module tb_esn_pfx;
         v_row[table_index][bucket] = '0;
       end
     end
+    for (int copy = 0; copy < NumCopies; copy++)
+    for (int table_index = 0; table_index < NumTables; table_index++)
+    for (int bucket = 0; bucket < NumBuckets; bucket++) c_row[copy][table_index][bucket] = '0;
+    update_repair_target = '0;
     foreach (m_stash[entry]) begin
       m_stash[entry] = '0;
       v_stash[entry] = '0;
@@ -2115,6 +2421,7 @@ module tb_esn_pfx;
       "release_last": test_release_last();
       "move_bad2": test_move_bad2();
       "report_drop": test_report_drop();
+      "dual": test_dual();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
