@@ -6,11 +6,11 @@ module esn_bvmem
     input logic rst_n,
     input logic intake_adv,
     input esn_slot_t [NumStages-1:0] intake_slot,
-    input esn_key_t intake_key_s0,
-    input logic [EthCodeW-1:0] vmap_bvmem_eth_code_s2,
-    input logic [ProtoCodeW-1:0] vmap_bvmem_proto_code_s2,
-    input logic [LabelW-1:0] pfx_bvmem_sip_label_s5,
-    input logic [LabelW-1:0] pfx_bvmem_dip_label_s5,
+    input esn_key_t [NumLanes-1:0] intake_key_s0,
+    input logic [NumLanes-1:0][EthCodeW-1:0] vmap_bvmem_eth_code_s2,
+    input logic [NumLanes-1:0][ProtoCodeW-1:0] vmap_bvmem_proto_code_s2,
+    input logic [NumLanes-1:0][LabelW-1:0] pfx_bvmem_sip_label_s5,
+    input logic [NumLanes-1:0][LabelW-1:0] pfx_bvmem_dip_label_s5,
     // verilator lint_off UNUSEDSIGNAL
     input esn_pass_t update_pass,  // port bounds are for the range tables
     // verilator lint_on UNUSEDSIGNAL
@@ -21,8 +21,9 @@ module esn_bvmem
     input esn_target_t update_repair_target,
     input logic update_repair_clear,
     output logic bvmem_update_repair_ok,
-    output logic [NumCols-1:0] bvmem_resolve_match_s6,
-    output logic bvmem_resolve_error_s6,
+    output esn_heal_sts_t bvmem_update_heal_sts,
+    output logic [NumLanes-1:0][NumCols-1:0] bvmem_resolve_match_s6,
+    output logic [NumLanes-1:0] bvmem_resolve_error_s6,
     output esn_err_rpt_t bvmem_scrub_err
 );
 
@@ -44,15 +45,17 @@ module esn_bvmem
   endfunction
 
   // KEY FIELDS, STAGES 1 TO 5
-  logic [StageStrideRead:StageHash][SmallW-1:0] key_small_q;
-  logic [StageStrideRead:StageHash][MacW-1:0] key_mac_q;
-  logic [StageStrideRead:StageBucketCheck][EthCodeW-1:0] vmap_eth_code_q;
-  logic [StageStrideRead:StageBucketCheck][ProtoCodeW-1:0] vmap_proto_code_q;
+  logic [StageStrideRead:StageHash][NumLanes-1:0][SmallW-1:0] key_small_q;
+  logic [StageStrideRead:StageHash][NumLanes-1:0][MacW-1:0] key_mac_q;
+  logic [StageStrideRead:StageBucketCheck][NumLanes-1:0][EthCodeW-1:0] vmap_eth_code_q;
+  logic [StageStrideRead:StageBucketCheck][NumLanes-1:0][ProtoCodeW-1:0] vmap_proto_code_q;
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
-      key_small_q[StageHash] <= small_bits(intake_key_s0);
-      key_mac_q[StageHash]   <= mac_bits(intake_key_s0);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        key_small_q[StageHash][lane] <= small_bits(intake_key_s0[lane]);
+        key_mac_q[StageHash][lane]   <= mac_bits(intake_key_s0[lane]);
+      end
       for (int stage = StageHash + 1; stage <= StageStrideRead; stage++) begin
         key_small_q[stage] <= key_small_q[stage-1];
         key_mac_q[stage]   <= key_mac_q[stage-1];
@@ -68,9 +71,10 @@ module esn_bvmem
 
   // SLOT DECODE, REPAIR REGISTERS AND REPORT
   logic                                    key_s5;
+  logic [   NumLanes-1:0]                  key_lane_s5;
   logic                                    idle_s5;
   logic                                    init_s5;
-  logic                                    check_s5;
+  logic [  NumCopies-1:0]                  check_s5;
   logic [StrideAddrW-1:0]                  slot_row_s5;
   logic [StrideAddrW-1:0]                  init_row_s5;
   logic                                    narrow_read_s5;
@@ -91,12 +95,13 @@ module esn_bvmem
   logic [   PartBits-1:0]                  repair_mask;
   logic [   PartBits-1:0]                  repair_value;
   logic [   PartBits-1:0]                  repair_acc;
-  logic [  NumTables-1:0]                  error_s6;
-  logic [  NumTables-1:0]                  part_parity_s6;
-  logic [  NumTables-1:0][   PartBits-1:0] part_data_s6;
-  logic [  NumTables-1:0]                  report_s7;
-  logic [  NumTables-1:0][   ErrPartW-1:0] report_part_s7;
-  logic [  NumTables-1:0][StrideAddrW-1:0] report_row_s7;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  error_s6;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  part_parity_s6;
+  logic [  NumTables-1:0][  NumCopies-1:0][   PartBits-1:0] part_data_s6;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  heal_good_s5;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  report_s7;
+  logic [  NumTables-1:0][  NumCopies-1:0][   ErrPartW-1:0] report_part_s7;
+  logic [  NumTables-1:0][  NumCopies-1:0][StrideAddrW-1:0] report_row_s7;
 
   esn_stride_control #(
       .NumTables (NumTables),
@@ -115,10 +120,12 @@ module esn_bvmem
       .error_s6           (error_s6),
       .part_parity_s6     (part_parity_s6),
       .part_data_s6       (part_data_s6),
+      .heal_good_s5       (heal_good_s5),
       .report_s7          (report_s7),
       .report_part_s7     (report_part_s7),
       .report_row_s7      (report_row_s7),
       .key_s5             (key_s5),
+      .key_lane_s5        (key_lane_s5),
       .idle_s5            (idle_s5),
       .init_s5            (init_s5),
       .check_s5           (check_s5),
@@ -139,6 +146,7 @@ module esn_bvmem
       .pass_copy_s6       (pass_copy_s6),
       .repair_acc         (repair_acc),
       .repair_ok          (bvmem_update_repair_ok),
+      .heal_sts           (bvmem_update_heal_sts),
       .resolve_error_s6   (bvmem_resolve_error_s6),
       .scrub_err          (bvmem_scrub_err)
   );
@@ -173,35 +181,39 @@ module esn_bvmem
   end
 
   // TABLE ACCESS
-  logic [NumTables-1:0][StrideAddrW-1:0] key_row_s5;
-  logic [NumTables-1:0]                  read_en_s5;
-  logic [NumTables-1:0][StrideAddrW-1:0] read_row_s5;
-  logic [NumTables-1:0]                  read_load_s5;
-  logic [NumTables-1:0]                  read_verbatim_s5;
-  logic [NumTables-1:0]                  write_en_s5;
-  logic [NumTables-1:0][StrideAddrW-1:0] write_row_s5;
-  logic [NumTables-1:0]                  write_copy_s5;
-  logic [NumTables-1:0]                  read_part_s5;
-  logic [NumTables-1:0]                  read_rebuild_s5;
+  logic [NumTables-1:0][ NumLanes-1:0][StrideAddrW-1:0] key_row_s5;
+  logic [NumTables-1:0][NumCopies-1:0]                  read_en_s5;
+  logic [NumTables-1:0][NumCopies-1:0][StrideAddrW-1:0] read_row_s5;
+  logic [NumTables-1:0]                                 read_load_s5;
+  logic [NumTables-1:0]                                 read_verbatim_s5;
+  logic [NumTables-1:0]                                 write_en_s5;
+  logic [NumTables-1:0][StrideAddrW-1:0]                write_row_s5;
+  logic [NumTables-1:0]                                 write_copy_s5;
+  logic [NumTables-1:0]                                 read_part_s5;
+  logic [NumTables-1:0]                                 read_rebuild_s5;
 
-  assign key_row_s5[TableCode] = {
-    vmap_eth_code_q[StageStrideRead], vmap_proto_code_q[StageStrideRead]
-  };
-  assign key_row_s5[TableSip] = pfx_bvmem_sip_label_s5;
-  assign key_row_s5[TableDip] = pfx_bvmem_dip_label_s5;
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_row
+    assign key_row_s5[TableCode][lane] = {
+      vmap_eth_code_q[StageStrideRead][lane], vmap_proto_code_q[StageStrideRead][lane]
+    };
+    assign key_row_s5[TableSip][lane] = pfx_bvmem_sip_label_s5[lane];
+    assign key_row_s5[TableDip][lane] = pfx_bvmem_dip_label_s5[lane];
 
-  for (genvar stride = 0; stride < NumSmallStrides; stride++) begin : gen_small_row
-    localparam int unsigned Lsb = small_stride_lsb(stride);
-    localparam int unsigned Width = small_stride_width(stride);
+    for (genvar stride = 0; stride < NumSmallStrides; stride++) begin : gen_small_row
+      localparam int unsigned Lsb = small_stride_lsb(stride);
+      localparam int unsigned Width = small_stride_width(stride);
 
-    assign key_row_s5[TableSmall+stride] = StrideAddrW'(key_small_q[StageStrideRead][Lsb+:Width]);
-  end
+      assign key_row_s5[TableSmall+stride][lane] =
+          StrideAddrW'(key_small_q[StageStrideRead][lane][Lsb+:Width]);
+    end
 
-  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac_row
-    localparam int unsigned Lsb = mac_stride_lsb(stride);
-    localparam int unsigned Width = mac_stride_width(stride);
+    for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac_row
+      localparam int unsigned Lsb = mac_stride_lsb(stride);
+      localparam int unsigned Width = mac_stride_width(stride);
 
-    assign key_row_s5[TableMac+stride] = StrideAddrW'(key_mac_q[StageStrideRead][Lsb+:Width]);
+      assign key_row_s5[TableMac+stride][lane] =
+          StrideAddrW'(key_mac_q[StageStrideRead][lane][Lsb+:Width]);
+    end
   end
 
   for (genvar index = 0; index < NumTables; index++) begin : gen_access
@@ -229,8 +241,6 @@ module esn_bvmem
     assign part_read               = target && target_load_s5;
     assign part_write              = target && target_write_s5;
 
-    assign read_en_s5[index]       = key_s5 || idle_s5 || pass_read || copy_read ||
-        (target && target_read_s5);
     assign read_load_s5[index]     = pass_read || copy_read || part_read;
     assign read_verbatim_s5[index] = copy_read;
     assign read_part_s5[index]     = part_read;
@@ -238,14 +248,20 @@ module esn_bvmem
     assign write_en_s5[index]      = init_s5 || pass_write || copy_write || part_write;
     assign write_copy_s5[index]    = copy_write;
 
-    always_comb begin
-      read_row_s5[index] = slot_row_s5;
-      if (key_s5) begin
-        read_row_s5[index] = key_row_s5[index];
-      end else if (pass_read) begin
-        read_row_s5[index] = pass_read_row;
-      end else if (target && target_read_s5) begin
-        read_row_s5[index] = update_repair_target.row[StrideAddrW-1:0];
+    // Lane k's key reads copy k; every other slot reads one row in every copy.
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_copy
+      assign read_en_s5[index][copy] = key_lane_s5[copy] || idle_s5 || pass_read || copy_read ||
+          (target && target_read_s5);
+
+      always_comb begin
+        read_row_s5[index][copy] = slot_row_s5;
+        if (key_s5) begin
+          read_row_s5[index][copy] = key_row_s5[index][copy];
+        end else if (pass_read) begin
+          read_row_s5[index][copy] = pass_read_row;
+        end else if (target && target_read_s5) begin
+          read_row_s5[index][copy] = update_repair_target.row[StrideAddrW-1:0];
+        end
       end
     end
 
@@ -262,9 +278,9 @@ module esn_bvmem
   end
 
   // TABLES
-  logic [NumTables-1:0][StrideAddrW-1:0] row_s6;
-  logic [NumTables-1:0]                  value_s6;
-  logic [NumTables-1:0][    NumCols-1:0] rdata_s6;
+  logic [NumTables-1:0][StrideAddrW-1:0]                row_s6;
+  logic [NumTables-1:0]                                 value_s6;
+  logic [NumTables-1:0][  NumCopies-1:0][  NumCols-1:0] rdata_s6;
 
   assign value_s6[TableCode] =
       (update_pass.eth_any || (row_s6[TableCode][StrideAddrW-1-:EthCodeW] == update_pass.eth_code)) &&
@@ -307,6 +323,7 @@ module esn_bvmem
         .error_s6        (error_s6[index]),
         .part_data_s6    (part_data_s6[index]),
         .part_parity_s6  (part_parity_s6[index]),
+        .heal_good_s5    (heal_good_s5[index]),
         .report_s7       (report_s7[index]),
         .report_part_s7  (report_part_s7[index]),
         .report_row_s7   (report_row_s7[index])
@@ -326,6 +343,8 @@ module esn_bvmem
     localparam int unsigned Lsb = mac_stride_lsb(stride);
     localparam int unsigned Width = mac_stride_width(stride);
     localparam int unsigned Banks = table_bank_count(TableMac + stride);
+
+    logic [NumCopies-1:0][NumMacCols-1:0] mac_rdata_s6;
 
     assign value_s6[TableMac+stride] =
         ((row_s6[TableMac+stride][Width-1:0] ^ update_pass.mac_value[Lsb+:Width]) &
@@ -358,19 +377,24 @@ module esn_bvmem
         .pass_written_s6 (update_written[NumMacCols-1:0]),
         .repair_part     (update_repair_target.part),
         .repair_acc      (repair_acc),
-        .rdata_s6        (rdata_s6[TableMac+stride][NumMacCols-1:0]),
+        .rdata_s6        (mac_rdata_s6),
         .row_s6          (row_s6[TableMac+stride]),
         .error_s6        (error_s6[TableMac+stride]),
         .part_data_s6    (part_data_s6[TableMac+stride]),
         .part_parity_s6  (part_parity_s6[TableMac+stride]),
+        .heal_good_s5    (heal_good_s5[TableMac+stride]),
         .report_s7       (report_s7[TableMac+stride]),
         .report_part_s7  (report_part_s7[TableMac+stride]),
         .report_row_s7   (report_row_s7[TableMac+stride])
     );
 
     // blocks without MAC strides match any MAC
-    if (NumMacCols < NumCols) begin : gen_no_mac
-      assign rdata_s6[TableMac+stride][NumCols-1:NumMacCols] = '1;
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_copy
+      assign rdata_s6[TableMac+stride][copy][NumMacCols-1:0] = mac_rdata_s6[copy];
+
+      if (NumMacCols < NumCols) begin : gen_no_mac
+        assign rdata_s6[TableMac+stride][copy][NumCols-1:NumMacCols] = '1;
+      end
     end
   end
 
@@ -393,10 +417,13 @@ module esn_bvmem
   assign repair_value = {PartBits{target_value}};
 
   // MATCH
+  // Lane k ANDs copy k of every stride.
   always_comb begin
-    bvmem_resolve_match_s6 = '1;
-    for (int index = 0; index < NumTables; index++) begin
-      bvmem_resolve_match_s6 &= rdata_s6[index];
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      bvmem_resolve_match_s6[lane] = '1;
+      for (int index = 0; index < NumTables; index++) begin
+        bvmem_resolve_match_s6[lane] &= rdata_s6[index][lane];
+      end
     end
   end
 

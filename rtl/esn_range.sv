@@ -7,7 +7,7 @@ module esn_range
     input logic intake_adv,
     input esn_slot_t [NumStages-1:0] intake_slot,
     // verilator lint_off UNUSEDSIGNAL
-    input esn_key_t intake_key_s0,  // only the ports are used
+    input esn_key_t [NumLanes-1:0] intake_key_s0,  // only the ports are used
     input esn_pass_t update_pass,  // only mode, columns and bounds are used
     // verilator lint_on UNUSEDSIGNAL
     input logic [NumCols-1:0] resolve_valid,
@@ -15,8 +15,9 @@ module esn_range
     input esn_target_t update_repair_target,
     input logic update_repair_clear,
     output logic range_update_repair_ok,
-    output logic [NumCols-1:0] range_resolve_match_s6,
-    output logic range_resolve_error_s6,
+    output esn_heal_sts_t range_update_heal_sts,
+    output logic [NumLanes-1:0][NumCols-1:0] range_resolve_match_s6,
+    output logic [NumLanes-1:0] range_resolve_error_s6,
     output esn_err_rpt_t range_scrub_err
 );
 
@@ -25,11 +26,13 @@ module esn_range
   localparam int unsigned ByteW = 8;
 
   // KEY PORTS, STAGES 1 TO 5
-  logic [StageStrideRead:StageHash][NumPorts-1:0][L4PortW-1:0] key_port_q;
+  logic [StageStrideRead:StageHash][NumLanes-1:0][NumPorts-1:0][L4PortW-1:0] key_port_q;
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
-      key_port_q[StageHash] <= {intake_key_s0.dport, intake_key_s0.sport};
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        key_port_q[StageHash][lane] <= {intake_key_s0[lane].dport, intake_key_s0[lane].sport};
+      end
       for (int stage = StageHash + 1; stage <= StageStrideRead; stage++) begin
         key_port_q[stage] <= key_port_q[stage-1];
       end
@@ -40,9 +43,10 @@ module esn_range
   // Range tables have one bank, so a pass reads row s/2 at even steps and
   // writes it back at the odd step after.
   logic                                    key_s5;
+  logic [   NumLanes-1:0]                  key_lane_s5;
   logic                                    idle_s5;
   logic                                    init_s5;
-  logic                                    check_s5;
+  logic [  NumCopies-1:0]                  check_s5;
   logic [StrideAddrW-1:0]                  slot_row_s5;
   logic [StrideAddrW-1:0]                  init_row_s5;
   logic                                    pass_read_s5;
@@ -65,12 +69,13 @@ module esn_range
   logic [   PartBits-1:0]                  repair_mask;
   logic [   PartBits-1:0]                  repair_value;
   logic [   PartBits-1:0]                  repair_acc;
-  logic [  NumTables-1:0]                  error_s6;
-  logic [  NumTables-1:0]                  part_parity_s6;
-  logic [  NumTables-1:0][   PartBits-1:0] part_data_s6;
-  logic [  NumTables-1:0]                  report_s7;
-  logic [  NumTables-1:0][   ErrPartW-1:0] report_part_s7;
-  logic [  NumTables-1:0][StrideAddrW-1:0] report_row_s7;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  error_s6;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  part_parity_s6;
+  logic [  NumTables-1:0][  NumCopies-1:0][   PartBits-1:0] part_data_s6;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  heal_good_s5;
+  logic [  NumTables-1:0][  NumCopies-1:0]                  report_s7;
+  logic [  NumTables-1:0][  NumCopies-1:0][   ErrPartW-1:0] report_part_s7;
+  logic [  NumTables-1:0][  NumCopies-1:0][StrideAddrW-1:0] report_row_s7;
 
   esn_stride_control #(
       .NumTables (NumTables),
@@ -89,10 +94,12 @@ module esn_range
       .error_s6           (error_s6),
       .part_parity_s6     (part_parity_s6),
       .part_data_s6       (part_data_s6),
+      .heal_good_s5       (heal_good_s5),
       .report_s7          (report_s7),
       .report_part_s7     (report_part_s7),
       .report_row_s7      (report_row_s7),
       .key_s5             (key_s5),
+      .key_lane_s5        (key_lane_s5),
       .idle_s5            (idle_s5),
       .init_s5            (init_s5),
       .check_s5           (check_s5),
@@ -113,6 +120,7 @@ module esn_range
       .pass_copy_s6       (pass_copy_s6),
       .repair_acc         (repair_acc),
       .repair_ok          (range_update_repair_ok),
+      .heal_sts           (range_update_heal_sts),
       .resolve_error_s6   (range_resolve_error_s6),
       .scrub_err          (range_scrub_err)
   );
@@ -120,16 +128,19 @@ module esn_range
   // TABLE ACCESS
   // Repair and heal slots read or write the posted target row in the target
   // table only.
-  logic                   read_en_s5;
-  logic [StrideAddrW-1:0] read_row_s5;  // of every slot but a key
-  logic                   write_en_s5;
-  logic [StrideAddrW-1:0] write_row_s5;
-  logic [  NumTables-1:0] part_read_s5;
-  logic [  NumTables-1:0] part_write_s5;
-  logic [  NumTables-1:0] table_read_s5;
-  logic [  NumTables-1:0] table_write_s5;
+  logic [  NumCopies-1:0]                 read_en_s5;
+  logic [StrideAddrW-1:0]                 read_row_s5;  // of every slot but a key
+  logic                                   write_en_s5;
+  logic [StrideAddrW-1:0]                 write_row_s5;
+  logic [  NumTables-1:0]                 part_read_s5;
+  logic [  NumTables-1:0]                 part_write_s5;
+  logic [  NumTables-1:0][NumCopies-1:0] table_read_s5;
+  logic [  NumTables-1:0]                 table_write_s5;
 
-  assign read_en_s5   = key_s5 || idle_s5 || pass_read_s5;
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_read_en
+    assign read_en_s5[copy] = key_lane_s5[copy] || idle_s5 || pass_read_s5;
+  end
+
   assign read_row_s5  = ({StrideAddrW{pass_read_s5}} & pass_row_s5) |
       ({StrideAddrW{target_read_s5}} & update_repair_target.row[StrideAddrW-1:0]) |
       ({StrideAddrW{!(key_s5 || pass_read_s5 || target_read_s5)}} & slot_row_s5);
@@ -140,7 +151,7 @@ module esn_range
     assign target_s5[index] = update_repair_target.table_id == (TblSportHigh + 6'(index));
     assign part_read_s5[index] = target_s5[index] && target_load_s5;
     assign part_write_s5[index] = target_s5[index] && target_write_s5;
-    assign table_read_s5[index] = read_en_s5 || (target_s5[index] && target_read_s5);
+    assign table_read_s5[index] = read_en_s5 | {NumCopies{target_s5[index] && target_read_s5}};
     assign table_write_s5[index] = write_en_s5 || part_write_s5[index];
   end
 
@@ -148,9 +159,9 @@ module esn_range
   logic [ NumPorts-1:0][    L4PortW-1:0]                pass_lo;
   logic [ NumPorts-1:0][    L4PortW-1:0]                pass_hi;
   logic [NumTables-1:0][StrideAddrW-1:0]                row_s6;
-  logic [ NumPorts-1:0][    NumCols-1:0][HighCodeW-1:0] high_s6;
-  logic [ NumPorts-1:0][    NumCols-1:0][ LowCodeW-1:0] low_s6;
-  logic [ NumPorts-1:0][    NumCols-1:0]                port_match_s6;
+  logic [ NumPorts-1:0][  NumCopies-1:0][NumCols-1:0][HighCodeW-1:0] high_s6;
+  logic [ NumPorts-1:0][  NumCopies-1:0][NumCols-1:0][ LowCodeW-1:0] low_s6;
+  logic [ NumPorts-1:0][   NumLanes-1:0][NumCols-1:0]                port_match_s6;
   logic [ NumPorts-1:0][  HighCodeW-1:0]                high_value_s6;
   logic [ NumPorts-1:0][   LowCodeW-1:0]                low_value_s6;
   logic [NumTables-1:0][StrideAddrW-1:0]                table_row_s5;
@@ -170,8 +181,8 @@ module esn_range
     logic [      ByteW-1:0] low_row;
     logic [  HighCodeW-1:0] high_value;
     logic [   LowCodeW-1:0] low_value;
-    logic [StrideAddrW-1:0] high_read_row_s5;
-    logic [StrideAddrW-1:0] low_read_row_s5;
+    logic [  NumCopies-1:0][StrideAddrW-1:0] high_read_row_s5;
+    logic [  NumCopies-1:0][StrideAddrW-1:0] low_read_row_s5;
 
     assign lo_high  = pass_lo[port][L4PortW-1-:ByteW];
     assign lo_low   = pass_lo[port][ByteW-1:0];
@@ -181,11 +192,14 @@ module esn_range
     assign low_row  = row_s6[LowTable][ByteW-1:0];
 
     // The key, pass and target reads are distinct slots, so the row is an
-    // AND-OR of the candidates and no select waits for another.
-    assign high_read_row_s5 = read_row_s5 |
-        ({StrideAddrW{key_s5}} & StrideAddrW'(key_port_q[StageStrideRead][port][L4PortW-1-:ByteW]));
-    assign low_read_row_s5 = read_row_s5 |
-        ({StrideAddrW{key_s5}} & StrideAddrW'(key_port_q[StageStrideRead][port][ByteW-1:0]));
+    // AND-OR of the candidates and no select waits for another. Lane k's key
+    // reads copy k.
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_copy_row
+      assign high_read_row_s5[copy] = read_row_s5 | ({StrideAddrW{key_s5}} &
+          StrideAddrW'(key_port_q[StageStrideRead][copy][port][L4PortW-1-:ByteW]));
+      assign low_read_row_s5[copy] = read_row_s5 | ({StrideAddrW{key_s5}} &
+          StrideAddrW'(key_port_q[StageStrideRead][copy][port][ByteW-1:0]));
+    end
 
     assign table_row_s5[HighTable] = part_write_s5[HighTable] ?
         update_repair_target.row[StrideAddrW-1:0] : write_row_s5;
@@ -242,6 +256,7 @@ module esn_range
         .error_s6        (error_s6[HighTable]),
         .part_data_s6    (part_data_s6[HighTable]),
         .part_parity_s6  (part_parity_s6[HighTable]),
+        .heal_good_s5    (heal_good_s5[HighTable]),
         .report_s7       (report_s7[HighTable]),
         .report_part_s7  (report_part_s7[HighTable]),
         .report_row_s7   (report_row_s7[HighTable])
@@ -279,6 +294,7 @@ module esn_range
         .error_s6        (error_s6[LowTable]),
         .part_data_s6    (part_data_s6[LowTable]),
         .part_parity_s6  (part_parity_s6[LowTable]),
+        .heal_good_s5    (heal_good_s5[LowTable]),
         .report_s7       (report_s7[LowTable]),
         .report_part_s7  (report_part_s7[LowTable]),
         .report_row_s7   (report_row_s7[LowTable])
@@ -286,18 +302,20 @@ module esn_range
 
     // RANGE COMBINE
     // Low bit 1 is "at or below the upper low byte", bit 0 "at or above the
-    // lower low byte".
-    for (genvar column = 0; column < NumCols; column++) begin : gen_combine
-      logic [HighCodeW-1:0] high;
-      logic [ LowCodeW-1:0] low;
+    // lower low byte". Lane k combines copy k.
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
+      for (genvar column = 0; column < NumCols; column++) begin : gen_combine
+        logic [HighCodeW-1:0] high;
+        logic [ LowCodeW-1:0] low;
 
-      assign high = high_s6[port][column];
-      assign low = low_s6[port][column];
+        assign high = high_s6[port][lane][column];
+        assign low = low_s6[port][lane][column];
 
-      assign port_match_s6[port][column] = (high == HighInside) ||
-          ((high == HighAtUpper) && low[1]) ||
-          ((high == HighAtLower) && low[0]) ||
-          ((high == HighAtBoth) && low[1] && low[0]);
+        assign port_match_s6[port][lane][column] = (high == HighInside) ||
+            ((high == HighAtUpper) && low[1]) ||
+            ((high == HighAtLower) && low[0]) ||
+            ((high == HighAtBoth) && low[1] && low[0]);
+      end
     end
   end
 
@@ -344,6 +362,8 @@ module esn_range
   end
 
   // MATCH
-  assign range_resolve_match_s6 = port_match_s6[0] & port_match_s6[1];
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_match
+    assign range_resolve_match_s6[lane] = port_match_s6[0][lane] & port_match_s6[1][lane];
+  end
 
 endmodule

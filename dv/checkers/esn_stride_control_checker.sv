@@ -14,8 +14,9 @@ module esn_stride_control_checker
     input logic                 wide_write_s5,
     input logic                 target_read_s5,
     input logic                 target_write_s5,
-    input logic [NumTables-1:0] report_s7,
-    input logic [NumTables-1:0] report_grant_s7
+    input logic [NumTables*NumCopies-1:0] report_s7,
+    input logic [NumTables*NumCopies-1:0] report_grant_s7,
+    input esn_heal_sts_t heal_sts
 );
 
   // TARGET SELECT
@@ -38,6 +39,19 @@ module esn_stride_control_checker
       (|report_s7) |-> $onehot(report_grant_s7 & report_s7))
   else $fatal(1, "reports %b picked as %b", report_s7, report_grant_s7);
 
+  // HEAL STATUS
+  heal_status_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(heal_sts.healed && heal_sts.unhealed) &&
+      (heal_sts.valid || !(heal_sts.healed || heal_sts.unhealed)))
+  else $fatal(1, "heal status %b is healed and unhealed, or not valid", heal_sts);
+
+  if (NumCopies == 1) begin : gen_one_copy
+    heal_single_never_healed :
+    assert property (@(posedge clk) disable iff (!rst_n) !heal_sts.healed)
+    else $fatal(1, "single-copy heal reports a heal from another copy");
+  end
+
 endmodule
 
 bind esn_stride_control esn_stride_control_checker #(
@@ -53,6 +67,7 @@ bind esn_stride_control esn_stride_control_checker #(
     .wide_write_s5  (wide_write_s5),
     .target_read_s5 (target_read_s5),
     .target_write_s5(target_write_s5),
-    .report_s7      (report_s7),
-    .report_grant_s7(report_grant_s7)
+    .report_s7      (report_request_s7),
+    .report_grant_s7(report_grant_s7),
+    .heal_sts       (heal_sts)
 );

@@ -5,6 +5,7 @@ rtl/mem/esn_ram_tile.sv
 rtl/mem/esn_ram_row.sv
 rtl/mem/esn_ram_sp.sv
 -f rtl/mem/sim/models.f
+rtl/esn_bvmem_pick.sv
 rtl/esn_bvmem_stride.sv
 rtl/esn_report_pick.sv
 rtl/esn_stride_control.sv

@@ -55,26 +55,28 @@ module tb_esn_bvmem;
   // DUT PORTS
   logic                          intake_adv;
   esn_slot_t    [ NumStages-1:0] intake_slot;
-  esn_key_t                      intake_key_s0;
-  logic         [  EthCodeW-1:0] vmap_eth_code_s2;
-  logic         [ProtoCodeW-1:0] vmap_proto_code_s2;
-  logic         [    LabelW-1:0] pfx_sip_label_s5;
-  logic         [    LabelW-1:0] pfx_dip_label_s5;
+  esn_key_t     [  NumLanes-1:0] intake_key_s0;
+  logic         [  NumLanes-1:0][  EthCodeW-1:0] vmap_eth_code_s2;
+  logic         [  NumLanes-1:0][ProtoCodeW-1:0] vmap_proto_code_s2;
+  logic         [  NumLanes-1:0][    LabelW-1:0] pfx_sip_label_s5;
+  logic         [  NumLanes-1:0][    LabelW-1:0] pfx_dip_label_s5;
   esn_pass_t                     update_pass;
   logic         [ NumLabels-1:0] sip_cover;
   logic         [ NumLabels-1:0] dip_cover;
   logic         [   NumCols-1:0] valid_mask;
-  logic         [   NumCols-1:0] bvmem_match_s6;
-  logic                          bvmem_error_s6;
+  logic         [  NumLanes-1:0][NumCols-1:0] bvmem_match_s6;
+  logic         [  NumLanes-1:0] bvmem_error_s6;
   esn_err_rpt_t                  bvmem_report;
-  logic         [   NumCols-1:0] range_match_s6;
-  logic                          range_error_s6;
+  logic         [  NumLanes-1:0][NumCols-1:0] range_match_s6;
+  logic         [  NumLanes-1:0] range_error_s6;
   esn_err_rpt_t                  range_report;
   esn_target_t                   repair_target;
   logic         [   NumCols-1:0] written_mask;
   logic                          repair_clear;
   logic                          bvmem_repair_ok;
   logic                          range_repair_ok;
+  esn_heal_sts_t                 bvmem_heal_sts;
+  esn_heal_sts_t                 range_heal_sts;
 
   // KEYS AS THE TESTBENCH SEES THEM
   typedef struct packed {
@@ -88,12 +90,14 @@ module tb_esn_bvmem;
     logic [L4PortW-1:0]    dport;
   } tb_key_t;
 
-  tb_key_t key_pipe[NumStages];
+  tb_key_t key_pipe[NumLanes][NumStages];
 
-  assign vmap_eth_code_s2   = key_pipe[2].eth;
-  assign vmap_proto_code_s2 = key_pipe[2].proto;
-  assign pfx_sip_label_s5   = key_pipe[5].sip_label;
-  assign pfx_dip_label_s5   = key_pipe[5].dip_label;
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_key
+    assign vmap_eth_code_s2[lane]   = key_pipe[lane][2].eth;
+    assign vmap_proto_code_s2[lane] = key_pipe[lane][2].proto;
+    assign pfx_sip_label_s5[lane]   = key_pipe[lane][5].sip_label;
+    assign pfx_dip_label_s5[lane]   = key_pipe[lane][5].dip_label;
+  end
 
   function automatic esn_key_t to_key(input tb_key_t key);
     esn_key_t full;
@@ -129,6 +133,7 @@ module tb_esn_bvmem;
       .update_repair_target    (repair_target),
       .update_repair_clear     (repair_clear),
       .bvmem_update_repair_ok  (bvmem_repair_ok),
+      .bvmem_update_heal_sts   (bvmem_heal_sts),
       .bvmem_resolve_match_s6  (bvmem_match_s6),
       .bvmem_resolve_error_s6  (bvmem_error_s6),
       .bvmem_scrub_err         (bvmem_report)
@@ -146,6 +151,7 @@ module tb_esn_bvmem;
       .update_repair_target  (repair_target),
       .update_repair_clear   (repair_clear),
       .range_update_repair_ok(range_repair_ok),
+      .range_update_heal_sts (range_heal_sts),
       .range_resolve_match_s6(range_match_s6),
       .range_resolve_error_s6(range_error_s6),
       .range_scrub_err       (range_report)
@@ -201,9 +207,21 @@ module tb_esn_bvmem;
   endfunction
 
   // PARITY MODEL
-  // One bit per table, row and part: the part reads back with bad parity.
-  bit [MaxParts-1:0] bad_parts  [NumTables][NumRows];
+  // One bit per copy, table, row and part: the part reads back with bad parity.
+  bit [MaxParts-1:0] bad_parts  [NumCopies][NumTables][NumRows];
   bit [MaxParts-1:0] copy_parts;
+
+  // parts bad in every copy, which is what an update writes back as bad
+  function automatic bit [MaxParts-1:0] bad_everywhere(input int table_index, input int row);
+    bit [MaxParts-1:0] parts;
+    parts = '1;
+    for (int copy = 0; copy < NumCopies; copy++) parts &= bad_parts[copy][table_index][row];
+    return parts;
+  endfunction
+
+  task automatic set_bad(input int table_index, input int row, input bit [MaxParts-1:0] parts);
+    for (int copy = 0; copy < NumCopies; copy++) bad_parts[copy][table_index][row] = parts;
+  endtask
 
   function automatic int key_row(input int table_index, input tb_key_t key);
     case (table_index)
@@ -243,48 +261,73 @@ module tb_esn_bvmem;
     return 1'b0;
   endfunction
 
-  // round-robin pointers of the report picks, reset to start at the lowest
-  int last_part[NumTables] = '{default: 31};
-  int last_table[2] = '{default: 63};
+  // Round-robin pointers of the report picks, reset to start at the lowest.
+  // A unit picks among its tables and copies, source table * copies + copy.
+  int last_part[NumCopies][NumTables] = '{default: 31};
+  int last_table[2] = '{default: 1023};
 
   function automatic esn_err_rpt_t expected_report(input int first, input int last,
-                                                   input int rows[NumTables]);
+                                                   input int rows[NumCopies][NumTables],
+                                                   input bit [NumCopies-1:0] copies_read);
     esn_err_rpt_t report;
     int unit;
     int pick;
-    int pick_part[NumTables];
+    int source;
+    int pick_part[NumCopies*NumTables];
     unit = (first == 0) ? 0 : 1;
     report = '0;
     pick = -1;
     for (int index = first; index <= last; index++) begin
-      if (bad_parts[index][rows[index]] != '0) begin
-        int part_pick;
-        part_pick = -1;
-        for (int part = MaxParts - 1; part >= 0; part--) begin
-          if (bad_parts[index][rows[index]][part]) part_pick = part;
+      for (int copy = 0; copy < NumCopies; copy++) begin
+        if (copies_read[copy] && (bad_parts[copy][index][rows[copy][index]] != '0)) begin
+          int part_pick;
+          part_pick = -1;
+          for (int part = MaxParts - 1; part >= 0; part--) begin
+            if (bad_parts[copy][index][rows[copy][index]][part]) part_pick = part;
+          end
+          for (int part = MaxParts - 1; part >= 0; part--) begin
+            if (bad_parts[copy][index][rows[copy][index]][part] &&
+                (part > last_part[copy][index])) begin
+              part_pick = part;
+            end
+          end
+          last_part[copy][index] = part_pick;
+          source = (index - first) * NumCopies + copy;
+          pick_part[source] = part_pick;
+          if ((pick < 0) || ((pick <= last_table[unit]) && (source > last_table[unit]))) begin
+            pick = source;
+          end
         end
-        for (int part = MaxParts - 1; part >= 0; part--) begin
-          if (bad_parts[index][rows[index]][part] && (part > last_part[index])) part_pick = part;
-        end
-        last_part[index] = part_pick;
-        pick_part[index] = part_pick;
-        if ((pick < 0) || ((pick <= last_table[unit]) && (index > last_table[unit]))) pick = index;
       end
     end
     if (pick >= 0) begin
       report.valid = 1'b1;
-      report.table_id = 6'(pick);
-      report.row = ErrRowW'(rows[pick]);
+      report.copy = CopyW'(pick % NumCopies);
+      report.table_id = 6'(first + pick / NumCopies);
+      report.row = ErrRowW'(rows[pick%NumCopies][first+pick/NumCopies]);
       report.part = ErrPartW'(pick_part[pick]);
       last_table[unit] = pick;
     end
     return report;
   endfunction
 
+  // a lane's key reads a bad part in its own copy
+  function automatic bit lane_error(input int first, input int last, input int copy,
+                                    input int rows[NumCopies][NumTables]);
+    for (int index = first; index <= last; index++) begin
+      if (bad_parts[copy][index][rows[copy][index]] != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // SLOT SOURCE
   esn_slot_t update_queue[$];
   int idle_queue[$];
   tb_key_t key_queue[$];
+  tb_key_t lane_queue[$];  // keys of lane 1 in the dual-lane build
+  int lane_percent = 60;
+  int update_gap = 1;  // an update slot needs this many other slots after one
+  int update_skip = 3;  // one in this many chances to issue an update is passed over
   int init_issued;
   int scrub_row;
   bit last_update;
@@ -300,14 +343,16 @@ module tb_esn_bvmem;
   int copy_row;
 
   // STAGE 6 EXPECTATION
+  // per lane; an empty lane expects no error and no compare
   bit expect_key;
-  bit expect_bits_compare;
-  bit expect_ports_compare;
+  bit [NumLanes-1:0] expect_lane;
+  bit [NumLanes-1:0] expect_bits_compare;
+  bit [NumLanes-1:0] expect_ports_compare;
   logic [NumCols-1:0] expect_mask;
-  logic [NumCols-1:0] expect_bits;
-  logic [NumCols-1:0] expect_ports;
-  bit expect_bvmem_error;
-  bit expect_range_error;
+  logic [NumLanes-1:0][NumCols-1:0] expect_bits;
+  logic [NumLanes-1:0][NumCols-1:0] expect_ports;
+  bit [NumLanes-1:0] expect_bvmem_error;
+  bit [NumLanes-1:0] expect_range_error;
   esn_err_rpt_t expect_bvmem_report;
   esn_err_rpt_t expect_range_report;
 
@@ -326,7 +371,7 @@ module tb_esn_bvmem;
   int pending_table;
   int pending_row;
   int pending_part;
-  bit pending_bad;
+  bit [NumCopies-1:0] pending_bad;
 
   // CHECK COUNTS
   int keys_checked = 0;
@@ -443,35 +488,41 @@ module tb_esn_bvmem;
 
     if (slot.kind == SlotKey) begin
       if (!expect_key) $fatal(1, "testbench lost a key");
-      if ((bvmem_error_s6 !== expect_bvmem_error) || (range_error_s6 !== expect_range_error)) begin
-        $fatal(1, "key error %b %b, expected %b %b", bvmem_error_s6, range_error_s6,
-               expect_bvmem_error, expect_range_error);
-      end
-      if (expect_bvmem_error || expect_range_error) errors_checked++;
-      if (expect_bits_compare && ((bvmem_match_s6 & expect_mask) !== (expect_bits & expect_mask))) begin
-        for (int column = 0; column < NumCols; column++) begin
-          if (expect_mask[column] && (bvmem_match_s6[column] !== expect_bits[column])) begin
-            $fatal(1, "stride match of column %0d is %b, expected %b (cycle %0d)", column,
-                   bvmem_match_s6[column], expect_bits[column], cycle_count);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if ((bvmem_error_s6[lane] !== expect_bvmem_error[lane]) ||
+            (range_error_s6[lane] !== expect_range_error[lane])) begin
+          $fatal(1, "lane %0d key error %b %b, expected %b %b", lane, bvmem_error_s6[lane],
+                 range_error_s6[lane], expect_bvmem_error[lane], expect_range_error[lane]);
+        end
+        if (!expect_lane[lane]) continue;
+        if (expect_bvmem_error[lane] || expect_range_error[lane]) errors_checked++;
+        if (expect_bits_compare[lane] &&
+            ((bvmem_match_s6[lane] & expect_mask) !== (expect_bits[lane] & expect_mask))) begin
+          for (int column = 0; column < NumCols; column++) begin
+            if (expect_mask[column] && (bvmem_match_s6[lane][column] !== expect_bits[lane][column])) begin
+              $fatal(1, "lane %0d stride match of column %0d is %b, expected %b (cycle %0d)", lane,
+                     column, bvmem_match_s6[lane][column], expect_bits[lane][column], cycle_count);
+            end
           end
         end
-      end
-      if (expect_ports_compare && ((range_match_s6 & expect_mask) !== (expect_ports & expect_mask))) begin
-        for (int column = 0; column < NumCols; column++) begin
-          if (expect_mask[column] && (range_match_s6[column] !== expect_ports[column])) begin
-            $fatal(1, "range match of column %0d is %b, expected %b (cycle %0d)", column,
-                   range_match_s6[column], expect_ports[column], cycle_count);
+        if (expect_ports_compare[lane] &&
+            ((range_match_s6[lane] & expect_mask) !== (expect_ports[lane] & expect_mask))) begin
+          for (int column = 0; column < NumCols; column++) begin
+            if (expect_mask[column] && (range_match_s6[lane][column] !== expect_ports[lane][column])) begin
+              $fatal(1, "lane %0d range match of column %0d is %b, expected %b (cycle %0d)", lane,
+                     column, range_match_s6[lane][column], expect_ports[lane][column], cycle_count);
+            end
           end
         end
-      end
-      if (expect_bits_compare && expect_ports_compare) begin
-        keys_checked++;
-        if ((expect_bits & expect_ports & expect_mask) != '0) hits_checked++;
+        if (expect_bits_compare[lane] && expect_ports_compare[lane]) begin
+          keys_checked++;
+          if ((expect_bits[lane] & expect_ports[lane] & expect_mask) != '0) hits_checked++;
+        end
       end
       if (watch_column >= 0) begin
-        if (expect_bvmem_error || expect_range_error) watch_errors++;
-        if (expect_bits_compare && expect_ports_compare && expect_mask[watch_column] &&
-            expect_bits[watch_column] && expect_ports[watch_column]) begin
+        if (expect_bvmem_error[0] || expect_range_error[0]) watch_errors++;
+        if (expect_bits_compare[0] && expect_ports_compare[0] && expect_mask[watch_column] &&
+            expect_bits[0][watch_column] && expect_ports[0][watch_column]) begin
           watch_hits++;
         end
       end
@@ -483,58 +534,70 @@ module tb_esn_bvmem;
 
   // STAGE 5 MODEL
   // Expectations are taken when the slot reads; table writes of the slot
-  // update the parity model at the same advance.
+  // update the parity model at the same advance. An update reads every copy
+  // and writes a part back bad only where it reads bad in every copy.
   task automatic model_stage5();
     esn_slot_t slot;
     tb_key_t   key;
-    int        rows       [NumTables];
+    int        rows       [NumCopies][NumTables];
+    bit        [NumCopies-1:0] copies_read;
     int        step;
     int        row;
-    bit        source_bad;
+    bit        source_lost;
+    bit        [MaxParts-1:0] parts;
     slot = intake_slot[StageStrideRead];
-    key = key_pipe[StageStrideRead];
 
     expect_key = 1'b0;
-    expect_bits_compare = 1'b0;
-    expect_ports_compare = 1'b0;
-    expect_bvmem_error = 1'b0;
-    expect_range_error = 1'b0;
+    expect_lane = '0;
+    expect_bits_compare = '0;
+    expect_ports_compare = '0;
+    expect_bvmem_error = '0;
+    expect_range_error = '0;
     expect_bvmem_report = '0;
     expect_range_report = '0;
 
     if ((slot.kind == SlotKey) || (slot.kind == SlotIdle)) begin
-      for (int index = 0; index < NumTables; index++) begin
-        if (slot.kind == SlotKey) begin
-          rows[index] = key_row(index, key);
-        end else begin
-          rows[index] = table_wide(index) ? int'(slot.arg[8:0]) : int'(slot.arg[7:0]);
+      for (int copy = 0; copy < NumCopies; copy++) begin
+        copies_read[copy] = (slot.kind == SlotIdle) || (copy == 0) || slot.lanes[copy];
+        key = key_pipe[copy][StageStrideRead];
+        for (int index = 0; index < NumTables; index++) begin
+          if (slot.kind == SlotKey) begin
+            rows[copy][index] = key_row(index, key);
+          end else begin
+            rows[copy][index] = table_wide(index) ? int'(slot.arg[8:0]) : int'(slot.arg[7:0]);
+          end
         end
       end
-      expect_bvmem_report = expected_report(0, NumStrideTables - 1, rows);
-      expect_range_report = expected_report(NumStrideTables, NumTables - 1, rows);
+      expect_bvmem_report = expected_report(0, NumStrideTables - 1, rows, copies_read);
+      expect_range_report = expected_report(NumStrideTables, NumTables - 1, rows, copies_read);
     end
 
     if (slot.kind == SlotKey) begin
-      expect_key = 1'b1;
-      expect_bvmem_error = expect_bvmem_report.valid;
-      expect_range_error = expect_range_report.valid;
-      expect_bits_compare = !expect_bvmem_error;
-      expect_ports_compare = !expect_range_error;
+      expect_key  = 1'b1;
       expect_mask = pass_busy ? valid_mask : '1;
-      if (copy_busy && (((copy_engine == 0) && (int'(key.sip_label) == copy_row)) ||
-                        ((copy_engine == 1) && (int'(key.dip_label) == copy_row)))) begin
-        expect_bits_compare = 1'b0;
-      end
-      for (int column = 0; column < NumCols; column++) begin
-        expect_bits[column]  = rule_match_bits(content[column], key, column);
-        expect_ports[column] = rule_match_ports(content[column], key);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (!copies_read[lane]) continue;
+        key = key_pipe[lane][StageStrideRead];
+        expect_lane[lane] = 1'b1;
+        expect_bvmem_error[lane] = lane_error(0, NumStrideTables - 1, lane, rows);
+        expect_range_error[lane] = lane_error(NumStrideTables, NumTables - 1, lane, rows);
+        expect_bits_compare[lane] = !expect_bvmem_error[lane];
+        expect_ports_compare[lane] = !expect_range_error[lane];
+        if (copy_busy && (((copy_engine == 0) && (int'(key.sip_label) == copy_row)) ||
+                          ((copy_engine == 1) && (int'(key.dip_label) == copy_row)))) begin
+          expect_bits_compare[lane] = 1'b0;
+        end
+        for (int column = 0; column < NumCols; column++) begin
+          expect_bits[lane][column]  = rule_match_bits(content[column], key, column);
+          expect_ports[lane][column] = rule_match_ports(content[column], key);
+        end
       end
     end
 
     if (slot.kind == SlotInit) begin
       for (int index = 0; index < NumTables; index++) begin
-        bad_parts[index][slot.arg[7:0]] = '0;
-        bad_parts[index][256+slot.arg[7:0]] = '0;
+        set_bad(index, int'(slot.arg[7:0]), '0);
+        set_bad(index, 256 + int'(slot.arg[7:0]), '0);
       end
     end
 
@@ -548,63 +611,72 @@ module tb_esn_bvmem;
           row = step / 2;
         end
         if (row >= 0) begin
-          source_bad = 1'b0;
-          if (update_pass.mode == PassCopy) begin
+          source_lost = update_pass.mode == PassCopy;
+          for (int copy = 0; copy < NumCopies; copy++) begin
+            bit source_bad;
+            source_bad = 1'b0;
             for (int part = 0; part < table_parts(index); part++) begin
-              if (bad_parts[index][row][part] && part_holds(
+              if (bad_parts[copy][index][row][part] && part_holds(
                       index, part, int'(update_pass.source)
                   )) begin
                 source_bad = 1'b1;
               end
             end
+            source_lost &= source_bad;
           end
+          parts = bad_everywhere(index, row);
           for (int part = 0; part < table_parts(index); part++) begin
-            if (bad_parts[index][row][part] && !part_touched(
-                    index, part, int'(update_pass.column)
-                )) begin
-              bad_parts[index][row][part] = 1'b0;
+            if (parts[part] && !part_touched(index, part, int'(update_pass.column))) begin
+              parts[part] = 1'b0;
             end
           end
 
-          // a copy out of a bad part leaves every part of the target bad
-          if (source_bad) begin
+          // a copy out of a part bad in every copy leaves every part of the target bad
+          if (source_lost) begin
             for (int part = 0; part < table_parts(index); part++) begin
               if (part_holds(index, part, int'(update_pass.column))) begin
-                bad_parts[index][row][part] = 1'b1;
+                parts[part] = 1'b1;
               end
             end
           end
+          set_bad(index, row, parts);
         end
       end
     end
 
     if ((slot.kind == SlotUpdate) && ((slot.uop == UopRepWrite) || (slot.uop == UopHeal)) &&
         slot.arg[0] && pending_valid) begin
-      bad_parts[pending_table][pending_row][pending_part] = pending_bad;
+      set_bad(pending_table, pending_row, bad_everywhere(pending_table, pending_row));
+      for (int copy = 0; copy < NumCopies; copy++) begin
+        bad_parts[copy][pending_table][pending_row][pending_part] = pending_bad[copy];
+      end
       pending_valid = 1'b0;
     end
 
     if ((slot.kind == SlotUpdate) && (slot.uop == UopRowRead)) begin
-      copy_parts = bad_parts[1+int'(slot.engine)][slot.arg[8:0]];
+      copy_parts = bad_everywhere(1 + int'(slot.engine), int'(slot.arg[8:0]));
     end
     if ((slot.kind == SlotUpdate) && (slot.uop == UopRowWrite)) begin
-      bad_parts[1+int'(slot.engine)][slot.arg[8:0]] = copy_parts;
+      set_bad(1 + int'(slot.engine), int'(slot.arg[8:0]), copy_parts);
     end
   endtask
 
   // SLOT ISSUE
+  int since_update = 0;
+
   task automatic issue_slot();
     esn_slot_t slot;
-    tb_key_t   key;
+    tb_key_t   key        [NumLanes];
     slot = '0;
     slot.parity = !intake_slot[0].parity;
-    key = random_key();
+    for (int lane = 0; lane < NumLanes; lane++) key[lane] = random_key();
     if (init_issued < InitRows) begin
       slot.kind = SlotInit;
       slot.arg  = SlotArgW'(init_issued);
       init_issued++;
       last_update = 1'b0;
-    end else if ((update_queue.size() != 0) && !last_update && (rand_range(0, 3) != 0)) begin
+    end else if ((update_queue.size() != 0) && (since_update >= update_gap) &&
+                 (rand_range(0, update_skip) != 0)) begin
       slot = update_queue.pop_front();
       slot.parity = !intake_slot[0].parity;
       last_update = 1'b1;
@@ -613,21 +685,35 @@ module tb_esn_bvmem;
       if (idle_queue.size() != 0) begin
         slot.kind = SlotIdle;
         slot.arg  = SlotArgW'(idle_queue.pop_front());
-      end else if ((key_queue.size() != 0) || (rand_range(0, 99) < key_percent)) begin
+      end else if ((key_queue.size() != 0) || (lane_queue.size() != 0) ||
+                   (rand_range(0, 99) < key_percent)) begin
         slot.kind = SlotKey;
-        key = next_key();
+        key[0] = next_key();
+        if (NumLanes > 1) begin
+          slot.lanes[0] = 1'b1;
+          if (lane_queue.size() != 0) begin
+            slot.lanes[1] = 1'b1;
+            key[1] = lane_queue.pop_front();
+          end else if (rand_range(0, 99) < lane_percent) begin
+            slot.lanes[1] = 1'b1;
+            key[1] = next_key();
+          end
+        end
       end else begin
         slot.kind = SlotIdle;
         slot.arg  = SlotArgW'(scrub_row);
         scrub_row = (scrub_row + 1) % NumRows;
       end
     end
-    intake_slot   <= {intake_slot[NumStages-2:0], slot};
-    intake_key_s0 <= to_key(key);
-    for (int stage = NumStages - 1; stage > 0; stage--) begin
-      key_pipe[stage] <= key_pipe[stage-1];
+    since_update = last_update ? 0 : since_update + 1;
+    intake_slot <= {intake_slot[NumStages-2:0], slot};
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      intake_key_s0[lane] <= to_key(key[lane]);
+      for (int stage = NumStages - 1; stage > 0; stage--) begin
+        key_pipe[lane][stage] <= key_pipe[lane][stage-1];
+      end
+      key_pipe[lane][0] <= key[lane];
     end
-    key_pipe[0] <= key;
   endtask
 
   always @(posedge clk) begin
@@ -654,7 +740,9 @@ module tb_esn_bvmem;
   endtask
 
   task automatic wait_queues_empty();
-    while ((idle_queue.size() != 0) || (key_queue.size() != 0)) @(negedge clk);
+    while ((idle_queue.size() != 0) || (key_queue.size() != 0) || (lane_queue.size() != 0)) begin
+      @(negedge clk);
+    end
     run_cycles(40);
   endtask
 
@@ -884,7 +972,7 @@ module tb_esn_bvmem;
       end
       default: $fatal(1, "no data flip path for table %0d", table_index);
     endcase
-    bad_parts[table_index][row][bit_index/128] ^= 1'b1;
+    bad_parts[0][table_index][row][bit_index/128] ^= 1'b1;
   endtask
 
   task automatic flip_parity(input int table_index, input int row, input int part);
@@ -901,7 +989,7 @@ module tb_esn_bvmem;
       22: dut_range.gen_port[1].u_low.gen_bank[0].u_parity.g_flops.u_flops.mem_q[row][part] ^= 1'b1;
       default: $fatal(1, "no parity flip path for table %0d", table_index);
     endcase
-    bad_parts[table_index][row][part] ^= 1'b1;
+    bad_parts[0][table_index][row][part] ^= 1'b1;
   endtask
 
   // idle slots on chosen rows, compared by the stage 6 check
@@ -939,11 +1027,11 @@ module tb_esn_bvmem;
     for (int attempt = 0; attempt < 64; attempt++) begin
       if (code_row < 0) begin
         code_row = int'({EthCodeW'(rand32()), rule.proto_code});
-        if (bad_parts[0][code_row] != '0) code_row = -1;
+        if (bad_parts[0][0][code_row] != '0) code_row = -1;
       end
       if (high_row < 0) begin
         high_row = rand_range(0, 255);
-        if (bad_parts[19][high_row] != '0) high_row = -1;
+        if (bad_parts[0][19][high_row] != '0) high_row = -1;
       end
     end
     if ((code_row < 0) || (high_row < 0)) $fatal(1, "scenario: no clean row to flip");
@@ -969,9 +1057,9 @@ module tb_esn_bvmem;
       code_parts[part] = part_holds(0, part, move_target);
       high_parts[part] = part_holds(19, part, move_target);
     end
-    if ((bad_parts[0][code_row] != code_parts) || (bad_parts[19][high_row] != high_parts)) begin
-      $fatal(1, "scenario: flipped rows end with parts %b and %b", bad_parts[0][code_row],
-             bad_parts[19][high_row]);
+    if ((bad_parts[0][0][code_row] != code_parts) || (bad_parts[0][19][high_row] != high_parts)) begin
+      $fatal(1, "scenario: flipped rows end with parts %b and %b", bad_parts[0][0][code_row],
+             bad_parts[0][19][high_row]);
     end
 
     // keys on the flipped code row, the flipped high row and neither
@@ -1202,7 +1290,7 @@ module tb_esn_bvmem;
     pending_table = table_index;
     pending_row = row;
     pending_part = part;
-    pending_bad = 1'b0;
+    pending_bad = '0;
     run_update(UopRepWrite, 1'b1);
     if (pending_valid) $fatal(1, "testbench: the write slot was not seen");
     scrub_rows('{row});
@@ -1224,7 +1312,7 @@ module tb_esn_bvmem;
     pending_table = table_index;
     pending_row = row;
     pending_part = part;
-    pending_bad = 1'b0;
+    pending_bad = '0;
     run_update(UopHeal, 1'b1);
     scrub_rows('{row});
   endtask
@@ -1274,9 +1362,9 @@ module tb_esn_bvmem;
     flip_data(5, row, rand_range(NumCols / 2, NumCols - 1));
     scrub_rows('{row});
     repair_part(5, 0, row, free_low, 1'b1);
-    if (bad_parts[5][row] != 8'b10) $fatal(1, "scenario: small row parts %b", bad_parts[5][row]);
+    if (bad_parts[0][5][row] != 8'b10) $fatal(1, "scenario: small row parts %b", bad_parts[0][5][row]);
     heal_part(5, 1, row, 1'b1);
-    if (bad_parts[5][row] != '0) $fatal(1, "scenario: small row not healed");
+    if (bad_parts[0][5][row] != '0) $fatal(1, "scenario: small row not healed");
 
     // high sport part 1, bit 2 of straddling column 42; column 85 straddles
     // into part 2, and the row is picked so that its bits there differ from
@@ -1293,14 +1381,14 @@ module tb_esn_bvmem;
       candidate = rand_range(0, 255);
       code_42 = column_code(19, candidate, content[42]);
       code_85 = column_code(19, candidate, content[85]);
-      if ((bad_parts[19][candidate] == '0) && (code_42[2] != code_85[1])) row = candidate;
+      if ((bad_parts[0][19][candidate] == '0) && (code_42[2] != code_85[1])) row = candidate;
     end
     if (row < 0) $fatal(1, "scenario: no row tells columns 42 and 85 apart");
     @(negedge clk);
     flip_data(19, row, 128);
     scrub_rows('{row});
     repair_part(19, 1, row, straddle_other, 1'b1);
-    if (bad_parts[19][row] != '0) $fatal(1, "scenario: high range row parts %b", bad_parts[19][row]);
+    if (bad_parts[0][19][row] != '0) $fatal(1, "scenario: high range row parts %b", bad_parts[0][19][row]);
 
     // code table: a free bit of a part with rules heals, a rule bit does not
     row = 256 + rand_range(0, 255);
@@ -1312,7 +1400,7 @@ module tb_esn_bvmem;
     heal_part(0, 0, row, 1'b1);
     keys_on_code_row(row);
     heal_part(0, 0, other_row, 1'b0);
-    if (bad_parts[0][other_row] == '0) $fatal(1, "scenario: a rule bit was healed");
+    if (bad_parts[0][0][other_row] == '0) $fatal(1, "scenario: a rule bit was healed");
     repair_part(0, 0, other_row, free_low, 1'b1);
 
     // A column freed since the last pass keeps its bits: a flip there is not
@@ -1326,7 +1414,7 @@ module tb_esn_bvmem;
     valid_mask[freed] = 1'b0;
     flip_data(5, row, freed);
     heal_part(5, 0, row, 1'b0);
-    if (bad_parts[5][row] == '0) $fatal(1, "scenario: a freed column's bit was healed");
+    if (bad_parts[0][5][row] == '0) $fatal(1, "scenario: a freed column's bit was healed");
     repair_part(5, 0, row, keep, 1'b0);
     column = free_column(0, NumCols / 2 - 1);
     write_column(column, random_rule(column, 2));
@@ -1346,7 +1434,7 @@ module tb_esn_bvmem;
     valid_mask[freed] = 1'b0;
     flip_data(5, row, freed);
     heal_part(5, 1, row, 1'b0);
-    if (bad_parts[5][row][1] == 1'b0) $fatal(1, "scenario: a freed column's bit in part 1 was healed");
+    if (bad_parts[0][5][row][1] == 1'b0) $fatal(1, "scenario: a freed column's bit in part 1 was healed");
     repair_part(5, 1, row, keep_high, 1'b0);
 
     // part 1 is freed again, and the next pass zeroes it
@@ -1362,6 +1450,209 @@ module tb_esn_bvmem;
     heal_part(1, 1, row, 1'b1);
     $display("tb_esn_bvmem: part repairs and heals done");
   endtask
+
+`ifdef ESN_BUILD_DUAL
+  // DUAL-LANE CASES
+  // Flips in one copy only, on the reduced build's tiling. Copy 1 sits beside
+  // copy 0 in each bank.
+  task automatic flip_copy(input int copy, input int table_index, input int row,
+                           input int bit_index);
+    if (copy == 0) begin
+      flip_data(table_index, row, bit_index);
+      return;
+    end
+    case (table_index)
+      5:
+      dut_bvmem.gen_full[5].u_stride.gen_bank[0].gen_copy[1].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index] ^= 1'b1;
+      19: begin
+        if (bit_index < 256) begin
+          dut_range.gen_port[0].u_high.gen_bank[0].gen_copy[1].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index] ^= 1'b1;
+        end else if (bit_index < 512) begin
+          dut_range.gen_port[0].u_high.gen_bank[0].gen_copy[1].u_data.g_row.u_row.g_tile[1].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index-256] ^= 1'b1;
+        end else begin
+          dut_range.gen_port[0].u_high.gen_bank[0].gen_copy[1].u_data.g_row.u_row.g_tile[2].g_macro.u_tile.g_256x256.u_macro.mem[row][bit_index-512] ^= 1'b1;
+        end
+      end
+      default: $fatal(1, "no copy 1 flip path for table %0d", table_index);
+    endcase
+    bad_parts[1][table_index][row][bit_index/128] ^= 1'b1;
+  endtask
+
+  // heal statuses as the units give them
+  esn_heal_sts_t seen_heal_sts;
+  int            heal_sts_count = 0;
+  int            lane_errors   [NumLanes] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (rst_n && bvmem_heal_sts.valid) begin
+      seen_heal_sts = bvmem_heal_sts;
+      heal_sts_count++;
+    end
+    if (rst_n && range_heal_sts.valid) begin
+      seen_heal_sts = range_heal_sts;
+      heal_sts_count++;
+    end
+    if (rst_n && intake_adv && (intake_slot[StageStrideCheck].kind == SlotKey)) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (expect_bvmem_error[lane] || expect_range_error[lane]) lane_errors[lane]++;
+      end
+    end
+  end
+
+  function automatic bit row_clean(input int table_index, input int row);
+    for (int copy = 0; copy < NumCopies; copy++) begin
+      if (bad_parts[copy][table_index][row] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int clean_row(input int table_index);
+    int row;
+    for (int attempt = 0; attempt < 256; attempt++) begin
+      row = rand_range(0, 255);
+      if (row_clean(table_index, row)) return row;
+    end
+    $fatal(1, "scenario: no clean row in table %0d", table_index);
+    return 0;
+  endfunction
+
+  // keys on one row of small stride 2 in the given lane
+  task automatic keys_on_small_row(input int lane, input int row, input int count);
+    tb_key_t probe;
+    for (int index = 0; index < count; index++) begin
+      probe = next_key();
+      probe.small_fields[23:16] = 8'(row);
+      if (lane == 0) key_queue.push_back(probe);
+      else lane_queue.push_back(probe);
+    end
+  endtask
+
+  task automatic heal_copies(input int table_index, input int part, input int row,
+                             input bit [NumCopies-1:0] after_bad, input bit healed,
+                             input bit unhealed);
+    int count;
+    open_part(table_index, part, row);
+    run_update(UopHeal, 1'b0);
+    @(negedge clk);
+    pending_valid = 1'b1;
+    pending_table = table_index;
+    pending_row = row;
+    pending_part = part;
+    pending_bad = after_bad;
+    count = heal_sts_count;
+    run_update(UopHeal, 1'b1);
+    if ((heal_sts_count != count + 1) || (seen_heal_sts.healed !== healed) ||
+        (seen_heal_sts.unhealed !== unhealed)) begin
+      $fatal(1, "heal of table %0d part %0d row %0d: %0d statuses, last %p, expected healed %b unhealed %b",
+             table_index, part, row, heal_sts_count - count, seen_heal_sts, healed, unhealed);
+    end
+    scrub_rows('{row});
+  endtask
+
+  task automatic dual_scenarios();
+    int keep;
+    int other;
+    int spare;
+    int free_bit;
+    int row;
+    int lane_errors_before[NumLanes];
+
+    // two valid columns in part 0, and a column free of any rule bits
+    for (int index = NumCols / 2; index < NumCols; index++) valid_mask[index] = 1'b0;
+    keep = free_column(0, 41);
+    write_column(keep, random_rule(keep, 3));
+    valid_mask[keep] = 1'b1;
+    other = free_column(0, 41);
+    write_column(other, random_rule(other, 2));
+    valid_mask[other] = 1'b1;
+    spare = free_column(0, 127);
+    write_column(spare, random_rule(spare, 1));
+    valid_mask[spare] = 1'b1;
+    free_bit = free_column(0, 127);
+    if ((keep < 0) || (other < 0) || (spare < 0) || (free_bit < 0)) $fatal(1, "scenario: no columns");
+
+    // A pass reads a row bad in copy 0 only and writes copy 1's part to both.
+    // Pass slots come two advances apart with no keys.
+    row = clean_row(5);
+    @(negedge clk);
+    flip_copy(0, 5, row, keep);
+    flip_copy(0, 19, row, 3 * keep + 1);
+    scrub_rows('{row});
+    key_percent = 0;
+    update_skip = 100000;
+    adv_percent = 100;
+    valid_mask[spare] = 1'b0;
+    write_column(spare, random_rule(spare, 4));
+    valid_mask[spare] = 1'b1;
+    key_percent = 70;
+    update_skip = 3;
+    adv_percent = 85;
+    if (!row_clean(5, row) || !row_clean(19, row)) $fatal(1, "scenario: the pass kept a copy 0 flip");
+    scrub_rows('{row});
+    keys_on_small_row(0, row, 12);
+    keys_on_small_row(1, row, 12);
+    wait_queues_empty();
+    $display("tb_esn_bvmem: pass picked copy 1 for a part bad in copy 0");
+
+    // Lane k's keys are flagged for copy k's flip only.
+    row = clean_row(5);
+    @(negedge clk);
+    flip_copy(1, 5, row, keep);
+    lane_errors_before = lane_errors;
+    keys_on_small_row(0, row, 12);
+    keys_on_small_row(1, row, 12);
+    wait_queues_empty();
+    if ((lane_errors[1] - lane_errors_before[1] < 12) ||
+        (lane_errors[0] != lane_errors_before[0])) begin
+      $fatal(1, "scenario: lane errors %0d and %0d on a copy 1 flip", lane_errors[0] -
+             lane_errors_before[0], lane_errors[1] - lane_errors_before[1]);
+    end
+    scrub_rows('{row});
+
+    // Part repair of a part bad in copy 1 only: the stale rebuild is refused,
+    // the right one writes both copies.
+    repair_part(5, 0, row, other, 1'b1);
+    if (!row_clean(5, row)) $fatal(1, "scenario: the repair left a copy bad");
+    keys_on_small_row(1, row, 8);
+    wait_queues_empty();
+
+    // Heal of a part bad in copy 0 only, in a committed column.
+    row = clean_row(5);
+    @(negedge clk);
+    flip_copy(0, 5, row, keep);
+    scrub_rows('{row});
+    heal_copies(5, 0, row, '0, 1'b1, 1'b0);
+
+    // Copy 0 flips a committed column, copy 1 a free one of the same part.
+    // Copy 1's healed part reads good and is written to both.
+    row = clean_row(5);
+    @(negedge clk);
+    flip_copy(0, 5, row, keep);
+    flip_copy(1, 5, row, free_bit);
+    scrub_rows('{row});
+    heal_copies(5, 0, row, '0, 1'b1, 1'b0);
+    keys_on_small_row(0, row, 8);
+    keys_on_small_row(1, row, 8);
+    wait_queues_empty();
+
+    // Committed columns flipped in both copies: each keeps its own, unhealed.
+    row = clean_row(5);
+    @(negedge clk);
+    flip_copy(0, 5, row, keep);
+    flip_copy(1, 5, row, other);
+    scrub_rows('{row});
+    heal_copies(5, 0, row, '1, 1'b0, 1'b1);
+
+    // range table: a heal of a part bad in copy 1 only
+    row = clean_row(19);
+    @(negedge clk);
+    flip_copy(1, 19, row, 3 * keep + 2);
+    scrub_rows('{row});
+    heal_copies(19, (3 * keep + 2) / 128, row, '0, 1'b1, 1'b0);
+    $display("tb_esn_bvmem: dual-lane copy cases done, lane errors %0d %0d", lane_errors[0],
+             lane_errors[1]);
+  endtask
+`endif
 
   // TEST
   int      seed;
@@ -1406,12 +1697,14 @@ module tb_esn_bvmem;
     init_issued = 0;
     scrub_row = 0;
     last_update = 1'b0;
-    for (int stage = 0; stage < NumStages; stage++) key_pipe[stage] = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int stage = 0; stage < NumStages; stage++) key_pipe[lane][stage] = '0;
+    end
     expect_key = 1'b0;
-    expect_bits_compare = 1'b0;
-    expect_ports_compare = 1'b0;
-    expect_bvmem_error = 1'b0;
-    expect_range_error = 1'b0;
+    expect_bits_compare = '0;
+    expect_ports_compare = '0;
+    expect_bvmem_error = '0;
+    expect_range_error = '0;
     expect_bvmem_report = '0;
     expect_range_report = '0;
     for (int index = 0; index < NumCols; index++) begin
@@ -1460,6 +1753,19 @@ module tb_esn_bvmem;
              op_counts[0], op_counts[1], op_counts[2], op_counts[3]);
     if ((op_counts[2] == 0) || (op_counts[3] == 0)) $fatal(1, "no copy pass or no row copy ran");
 
+`ifdef ESN_BUILD_DUAL
+    dual_scenarios();
+    run_cycles(2000);
+    if ((keys_checked == 0) || (hits_checked == 0) || (errors_checked == 0) || (reports_checked == 0)) begin
+      $fatal(1, "too little was checked: %0d keys, %0d hits, %0d errors, %0d reports",
+             keys_checked, hits_checked, errors_checked, reports_checked);
+    end
+    $display("tb_esn_bvmem: %0d keys checked, %0d with hits, %0d key errors, %0d reports",
+             keys_checked, hits_checked, errors_checked, reports_checked);
+    $display("TEST PASSED");
+    $finish;
+`endif
+
     // PARITY
     // Free the upper half so its parts hold no valid column, and keep one
     // valid rule low enough to sit in part 0 of every table.
@@ -1505,18 +1811,18 @@ module tb_esn_bvmem;
 
     // row copy moves parity verbatim
     row_copy(0, label_source, label_copy);
-    if (bad_parts[1][label_copy] == '0) $fatal(1, "scenario: copied row is not marked bad");
+    if (bad_parts[0][1][label_copy] == '0) $fatal(1, "scenario: copied row is not marked bad");
     scrub_rows('{label_copy, label_source});
 
     // pass on a low free column, then the upper parts heal and the rest stay bad
     column = free_column(0, NumCols / 2 - 1);
     write_column(column, random_rule(column, rand_range(0, 6)));
     valid_mask[column] = 1'b1;
-    if (bad_parts[0][row_code_heal] != '0) $fatal(1, "scenario: code row did not heal");
-    if (bad_parts[19][row_range_heal] != '0) $fatal(1, "scenario: range row did not heal");
-    if (bad_parts[0][row_code_keep] == '0) $fatal(1, "scenario: code error was lost");
-    if (bad_parts[5][row_small_keep] == '0) $fatal(1, "scenario: small error was lost");
-    if (bad_parts[22][row_range_keep] == '0) $fatal(1, "scenario: range error was lost");
+    if (bad_parts[0][0][row_code_heal] != '0) $fatal(1, "scenario: code row did not heal");
+    if (bad_parts[0][19][row_range_heal] != '0) $fatal(1, "scenario: range row did not heal");
+    if (bad_parts[0][0][row_code_keep] == '0) $fatal(1, "scenario: code error was lost");
+    if (bad_parts[0][5][row_small_keep] == '0) $fatal(1, "scenario: small error was lost");
+    if (bad_parts[0][22][row_range_keep] == '0) $fatal(1, "scenario: range error was lost");
     scrub_rows('{row_code_heal, row_code_keep, row_small_keep, row_range_heal, row_range_keep,
                row_mac, label_source, label_copy});
 
