@@ -16,8 +16,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-small: read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_report_pick.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x64.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_action.sv esn_slot_line.sv esn_action_props.sv --top esn_action_props
-full: read_slang esn_pkg.sv esn_report_pick.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x64.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_action.sv esn_slot_line.sv esn_action_props.sv --top esn_action_props
+small: read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_report_pick.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x64.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_action_count.sv esn_action.sv esn_slot_line.sv esn_action_props.sv --top esn_action_props
+full: read_slang esn_pkg.sv esn_report_pick.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x64.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_action_count.sv esn_action.sv esn_slot_line.sv esn_action_props.sv --top esn_action_props
 prep -top esn_action_props
 
 [files]
@@ -41,6 +41,7 @@ rtl/mem/sim/fakeram_256x128.v
 rtl/mem/sim/fakeram7_256x256.v
 rtl/mem/sim/fakeram_512x8.v
 rtl/mem/sim/fakeram7_2048x39.v
+rtl/esn_action_count.sv
 rtl/esn_action.sv
 formal/esn_slot_line.sv
 formal/esn_action_props.sv

@@ -10,6 +10,7 @@ module esn_action_props
     input esn_lookup_t                 resolve_lookup_s11,
     input logic          [NumCols-1:0] resolve_action_valid,
     input esn_act_wr_t                 update_action_wr,
+    input esn_target_t                 update_repair_target,
     input logic          [  RuleW-1:0] watch_rule  // free choice of the rule to follow
 );
 
@@ -40,6 +41,7 @@ module esn_action_props
   esn_err_rpt_t                   action_scrub_err;
   esn_act_rsp_t                   action_update_act_rsp;
   esn_count_rsp_t                 action_update_count_rsp;
+  esn_heal_sts_t                  action_update_heal_sts;
 
   esn_slot_line u_line (
       .clk        (clk),
@@ -86,15 +88,15 @@ module esn_action_props
     count_t [NumBanks-1:0][NumQuarters-1:0] quarter_entry;
 
     for (genvar quarter = 0; quarter < NumQuarters; quarter++) begin : g_quarter
-      assign quarter_entry[0][quarter] = u_action.g_bank[0].u_ram.g_quarters.g_quarter[quarter].u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[MacroAddrW-1:0]][$bits(count_t)-1:0];
-      assign quarter_entry[1][quarter] = u_action.g_bank[1].u_ram.g_quarters.g_quarter[quarter].u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[MacroAddrW-1:0]][$bits(count_t)-1:0];
+      assign quarter_entry[0][quarter] = u_action.g_lane[0].u_count.g_bank[0].u_ram.g_quarters.g_quarter[quarter].u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[MacroAddrW-1:0]][$bits(count_t)-1:0];
+      assign quarter_entry[1][quarter] = u_action.g_lane[0].u_count.g_bank[1].u_ram.g_quarters.g_quarter[quarter].u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[MacroAddrW-1:0]][$bits(count_t)-1:0];
     end
 
     assign entry[0] = quarter_entry[0][watch_rule[CountAddrW-1-:QuarterW]];
     assign entry[1] = quarter_entry[1][watch_rule[CountAddrW-1-:QuarterW]];
   end else begin : g_row_entry
-    assign entry[0] = u_action.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
-    assign entry[1] = u_action.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
+    assign entry[0] = u_action.g_lane[0].u_count.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
+    assign entry[1] = u_action.g_lane[0].u_count.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[watch_rule[CountAddrW-1:0]][$bits(count_t)-1:0];
   end
 
   // ENVIRONMENT
@@ -269,18 +271,18 @@ module esn_action_props
   count_t data_value;
   count_t sum_value;
 
-  assign read_value = u_action.read_value;
-  assign data_value = u_action.data_value_q;
-  assign sum_value = u_action.sum_value_q;
+  assign read_value = u_action.g_lane[0].u_count.read_value;
+  assign data_value = u_action.g_lane[0].u_count.data_value_q;
+  assign sum_value = u_action.g_lane[0].u_count.sum_value_q;
 
   logic read_watch;
   logic data_watch;
   logic sum_watch;
 
-  assign read_watch = u_action.read_valid_q && u_action.read_rule_q == watch_rule;
-  assign data_watch = u_action.data_valid_q && u_action.data_rule_q == watch_rule;
-  assign sum_watch = u_action.sum_valid_q
-      && u_action.sum_rule_q == watch_rule[CountAddrW-1:0];
+  assign read_watch = u_action.g_lane[0].u_count.read_valid_q && u_action.g_lane[0].u_count.read_rule_q == watch_rule;
+  assign data_watch = u_action.g_lane[0].u_count.data_valid_q && u_action.g_lane[0].u_count.data_rule_q == watch_rule;
+  assign sum_watch = u_action.g_lane[0].u_count.sum_valid_q
+      && u_action.g_lane[0].u_count.sum_rule_q == watch_rule[CountAddrW-1:0];
 
   count_t [NumBanks-1:0] entry_expected;
   count_t [NumBanks-1:0] newest_result;
@@ -319,7 +321,7 @@ module esn_action_props
   always_comb begin
     lengths_ok = 1'b1;
     for (int stage = 1; stage < NumStages; stage++) begin
-      lengths_ok &= length_q[stage] == u_action.pkt_len_q[stage];
+      lengths_ok &= length_q[stage] == u_action.g_lane[0].u_count.pkt_len_q[stage];
     end
   end
 
@@ -337,20 +339,20 @@ module esn_action_props
       || read_op_q.prior == sum_op_q.result);
   i_read_op : assert property (@(posedge clk)
       !rst_n || (read_op_q.valid == read_watch && (!read_watch
-      || (read_op_q.bank == u_action.read_bank_q && read_op_q.count == u_action.read_count_q
-      && read_op_q.clear == (u_action.read_count_q && u_action.read_clear_q)
-      && read_op_q.length == u_action.read_len_q && read_value == read_op_q.prior))));
+      || (read_op_q.bank == u_action.g_lane[0].u_count.read_bank_q && read_op_q.count == u_action.g_lane[0].u_count.read_count_q
+      && read_op_q.clear == (u_action.g_lane[0].u_count.read_count_q && u_action.g_lane[0].u_count.read_clear_q)
+      && read_op_q.length == u_action.g_lane[0].u_count.read_len_q && read_value == read_op_q.prior))));
   i_data_op : assert property (@(posedge clk)
       !rst_n || (data_op_q.valid == data_watch && (!data_watch
-      || (data_op_q.bank == u_action.data_bank_q && data_op_q.count == u_action.data_count_q
-      && data_op_q.clear == (u_action.data_count_q && u_action.data_clear_q)
-      && data_op_q.length == u_action.data_len_q && data_value == data_op_q.prior))));
+      || (data_op_q.bank == u_action.g_lane[0].u_count.data_bank_q && data_op_q.count == u_action.g_lane[0].u_count.data_count_q
+      && data_op_q.clear == (u_action.g_lane[0].u_count.data_count_q && u_action.g_lane[0].u_count.data_clear_q)
+      && data_op_q.length == u_action.g_lane[0].u_count.data_len_q && data_value == data_op_q.prior))));
   i_sum_op : assert property (@(posedge clk)
       !rst_n || (sum_op_q.valid == sum_watch && (!sum_watch
-      || (sum_op_q.bank == u_action.sum_bank_q && sum_value == sum_op_q.result))));
+      || (sum_op_q.bank == u_action.g_lane[0].u_count.sum_bank_q && sum_value == sum_op_q.result))));
   i_count_flags : assert property (@(posedge clk)
-      !rst_n || ((read_count_q == (u_action.read_valid_q && u_action.read_count_q))
-      && (data_count_q == (u_action.data_valid_q && u_action.data_count_q))));
+      !rst_n || ((read_count_q == (u_action.g_lane[0].u_count.read_valid_q && u_action.g_lane[0].u_count.read_count_q))
+      && (data_count_q == (u_action.g_lane[0].u_count.data_valid_q && u_action.g_lane[0].u_count.data_count_q))));
 
   // The read stage increments are taken with the read value.
   localparam int unsigned HighW = ByteCountW - PktLenW;
@@ -358,27 +360,27 @@ module esn_action_props
   localparam int unsigned PacketLowW = PktCountW / 2;
 
   i_increments : assert property (@(posedge clk)
-      !rst_n || !u_action.data_valid_q
-      || (u_action.data_packets_low_plus_q == {1'b0, data_value.packets[PacketLowW-1:0]} + 1'b1
-      && u_action.data_packets_high_plus_q == data_value.packets[PktCountW-1:PacketLowW] + 1'b1
-      && u_action.data_high_low_plus_q == {1'b0, data_value.bytes[PktLenW+:HighLowW]} + 1'b1
-      && u_action.data_high_high_plus_q
+      !rst_n || !u_action.g_lane[0].u_count.data_valid_q
+      || (u_action.g_lane[0].u_count.data_packets_low_plus_q == {1'b0, data_value.packets[PacketLowW-1:0]} + 1'b1
+      && u_action.g_lane[0].u_count.data_packets_high_plus_q == data_value.packets[PktCountW-1:PacketLowW] + 1'b1
+      && u_action.g_lane[0].u_count.data_high_low_plus_q == {1'b0, data_value.bytes[PktLenW+:HighLowW]} + 1'b1
+      && u_action.g_lane[0].u_count.data_high_high_plus_q
       == data_value.bytes[ByteCountW-1:PktLenW+HighLowW] + 1'b1));
 
   // Operations alternate in bank with the slots behind them.
   i_banks : assert property (@(posedge clk)
-      !rst_n || ((!u_action.read_valid_q || (slot_issued[StageResult]
-      && u_action.read_bank_q != slot_s12.parity))
-      && (!u_action.data_valid_q || (slot_issued[StageResult]
-      && u_action.data_bank_q == slot_s12.parity))
-      && (!u_action.sum_valid_q || (slot_issued[StageResult]
-      && u_action.sum_bank_q != slot_s12.parity))));
+      !rst_n || ((!u_action.g_lane[0].u_count.read_valid_q || (slot_issued[StageResult]
+      && u_action.g_lane[0].u_count.read_bank_q != slot_s12.parity))
+      && (!u_action.g_lane[0].u_count.data_valid_q || (slot_issued[StageResult]
+      && u_action.g_lane[0].u_count.data_bank_q == slot_s12.parity))
+      && (!u_action.g_lane[0].u_count.sum_valid_q || (slot_issued[StageResult]
+      && u_action.g_lane[0].u_count.sum_bank_q != slot_s12.parity))));
   i_forward : assert property (@(posedge clk)
-      !rst_n || !u_action.read_valid_q || u_action.forward_q == (u_action.sum_valid_q
-      && u_action.sum_bank_q == u_action.read_bank_q
-      && u_action.sum_rule_q == u_action.read_rule_q[CountAddrW-1:0]));
+      !rst_n || !u_action.g_lane[0].u_count.read_valid_q || u_action.g_lane[0].u_count.forward_q == (u_action.g_lane[0].u_count.sum_valid_q
+      && u_action.g_lane[0].u_count.sum_bank_q == u_action.g_lane[0].u_count.read_bank_q
+      && u_action.g_lane[0].u_count.sum_rule_q == u_action.g_lane[0].u_count.read_rule_q[CountAddrW-1:0]));
   i_read_rules : assert property (@(posedge clk)
-      !rst_n || ((!u_action.read_valid_q || int'(u_action.read_rule_q) < int'(NumRules))
-      && (!u_action.data_valid_q || int'(u_action.data_rule_q) < int'(NumRules))));
+      !rst_n || ((!u_action.g_lane[0].u_count.read_valid_q || int'(u_action.g_lane[0].u_count.read_rule_q) < int'(NumRules))
+      && (!u_action.g_lane[0].u_count.data_valid_q || int'(u_action.g_lane[0].u_count.data_rule_q) < int'(NumRules))));
 
 endmodule

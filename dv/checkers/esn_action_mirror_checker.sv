@@ -6,9 +6,9 @@ module esn_action_mirror_checker
     input logic                           rst_n,
     input logic                           intake_adv,
     input esn_slot_t      [NumStages-1:0] intake_slot,
-    input esn_key_t                       intake_key_s0,
-    input esn_lookup_t                    resolve_lookup_s12,
-    input logic                           action_intake_error_s12,
+    input esn_key_t       [ NumLanes-1:0] intake_key_s0,
+    input esn_lookup_t    [ NumLanes-1:0] resolve_lookup_s12,
+    input logic           [ NumLanes-1:0] action_intake_error_s12,
     input esn_count_rsp_t                 action_update_count_rsp
 );
 
@@ -27,20 +27,27 @@ module esn_action_mirror_checker
   } read_t;
 
   // PACKET LENGTHS
-  logic [PktLenW-1:0] length_q[NumStages];
+  logic [PktLenW-1:0] length_q[NumLanes][NumStages];
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
-      length_q[1] <= intake_key_s0.pkt_len;
-      for (int stage = 2; stage < NumStages; stage++) length_q[stage] <= length_q[stage-1];
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        length_q[lane][1] <= intake_key_s0[lane].pkt_len;
+        for (int stage = 2; stage < NumStages; stage++) begin
+          length_q[lane][stage] <= length_q[lane][stage-1];
+        end
+      end
     end
   end
 
   // GHOST COUNTS
-  // One count per rule and bank. The banks are not cleared by reset, so a
-  // count is known from its first read with clear, which every insert makes.
+  // One count per rule and slot parity, holding the hits of every lane,
+  // because a count slot answers the sum of the lanes. The banks are not
+  // cleared by reset, so a count is known from its first read with clear,
+  // which every insert makes.
   esn_slot_t slot_s12;
-  logic hit_s12;
+  logic [NumLanes-1:0] hit_s12;
+  logic [NumLanes-1:0][RuleW-1:0] hit_rule_s12;
   logic count_s12;
   logic bank_s12;
   logic [RuleW-1:0] rule_s12;
@@ -51,10 +58,33 @@ module esn_action_mirror_checker
 
   assign slot_s12 = intake_slot[StageResult];
   assign bank_s12 = slot_s12.parity;
-  assign hit_s12 = intake_adv && slot_s12.kind == SlotKey && resolve_lookup_s12.hit
-      && !resolve_lookup_s12.error && !action_intake_error_s12;
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    assign hit_s12[lane] = intake_adv && slot_s12.kind == SlotKey
+        && ((NumLanes == 1) || slot_s12.lanes[lane]) && resolve_lookup_s12[lane].hit
+        && !resolve_lookup_s12[lane].error && !action_intake_error_s12[lane];
+    assign hit_rule_s12[lane] = resolve_lookup_s12[lane].rule;
+  end
+
   assign count_s12 = intake_adv && slot_s12.kind == SlotUpdate && slot_s12.uop == UopCount;
-  assign rule_s12 = count_s12 ? slot_s12.arg[RuleW-1:0] : resolve_lookup_s12.rule;
+  assign rule_s12 = count_s12 ? slot_s12.arg[RuleW-1:0] : hit_rule_s12[0];
+
+  // When both lanes of a beat hit one rule, lane 0 adds both hits.
+  logic   [NumLanes-1:0] add_s12;
+  count_t [NumLanes-1:0] add_value_s12;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      add_s12[lane] = hit_s12[lane] && int'(hit_rule_s12[lane]) < int'(NumRules);
+      add_value_s12[lane].packets = PktCountW'(1);
+      add_value_s12[lane].bytes = ByteCountW'(length_q[lane][StageResult]);
+    end
+    if (NumLanes > 1 && add_s12[0] && add_s12[NumLanes-1]
+        && hit_rule_s12[0] == hit_rule_s12[NumLanes-1]) begin
+      add_value_s12[0].packets += add_value_s12[NumLanes-1].packets;
+      add_value_s12[0].bytes += add_value_s12[NumLanes-1].bytes;
+      add_s12[NumLanes-1] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,10 +96,13 @@ module esn_action_mirror_checker
         data_q <= read_q;
         read_q <= '0;
       end
-      if (hit_s12 && int'(rule_s12) < int'(NumRules)) begin
-        ghost_q[bank_s12][rule_s12].packets <= ghost_q[bank_s12][rule_s12].packets + 1'b1;
-        ghost_q[bank_s12][rule_s12].bytes <= ghost_q[bank_s12][rule_s12].bytes
-            + ByteCountW'(length_q[StageResult]);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (add_s12[lane]) begin
+          ghost_q[bank_s12][hit_rule_s12[lane]].packets <=
+              ghost_q[bank_s12][hit_rule_s12[lane]].packets + add_value_s12[lane].packets;
+          ghost_q[bank_s12][hit_rule_s12[lane]].bytes <=
+              ghost_q[bank_s12][hit_rule_s12[lane]].bytes + add_value_s12[lane].bytes;
+        end
       end
       if (count_s12) begin
         read_q.valid <= 1'b1;
@@ -106,8 +139,8 @@ module esn_action_mirror_checker
 
   a_hit_rule_range :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    slot_s12.kind == SlotKey && resolve_lookup_s12.hit && !resolve_lookup_s12.error |->
-        int'(resolve_lookup_s12.rule) < int'(NumRules));
+    slot_s12.kind == SlotKey && resolve_lookup_s12[0].hit && !resolve_lookup_s12[0].error |->
+        int'(resolve_lookup_s12[0].rule) < int'(NumRules));
 
   // REACHABILITY
   c_read_after_hits :

@@ -23,6 +23,15 @@ module tb_esn_action;
     logic                healed;  // a heal wrote heal_piece in stage 11
     logic                frees;  // a commit that clears the valid bit of column
     logic [1:0]          heal_piece;
+    // second lane of a key slot, and the copy heal
+    logic                lane_b;  // lane 1 holds a key
+    logic                hit_b;
+    logic [RuleW-1:0]    rule_b;
+    logic [ColW-1:0]     column_b;
+    logic [PktLenW-1:0]  pkt_len_b;
+    logic [ActionW-1:0]  expect_action_b;  // copy 1 entry when read in stage 11
+    logic                expect_bad_b;
+    logic                heal_other;  // the heal names another table
   } item_t;
 
   typedef struct packed {
@@ -38,11 +47,13 @@ module tb_esn_action;
   logic                           rst_n;
   logic                           intake_adv;
   esn_slot_t      [NumStages-1:0] intake_slot;
-  esn_key_t                       intake_key_s0;
-  esn_lookup_t                    resolve_lookup_s11;
-  esn_lookup_t                    resolve_lookup_s12;
-  logic           [  ActionW-1:0] action_intake_action_s12;
-  logic                           action_intake_error_s12;
+  esn_key_t       [ NumLanes-1:0] intake_key_s0;
+  esn_lookup_t    [ NumLanes-1:0] resolve_lookup_s11;
+  esn_lookup_t    [ NumLanes-1:0] resolve_lookup_s12;
+  logic           [ NumLanes-1:0][ActionW-1:0] action_intake_action_s12;
+  logic           [ NumLanes-1:0] action_intake_error_s12;
+  esn_target_t                    update_repair_target;
+  esn_heal_sts_t                  action_update_heal_sts;
   esn_err_rpt_t                   action_scrub_err;
   logic           [  NumCols-1:0] valid_mask;
   esn_act_wr_t                    update_action_wr;
@@ -62,6 +73,8 @@ module tb_esn_action;
       .action_scrub_err        (action_scrub_err),
       .resolve_action_valid    (valid_mask),
       .update_action_wr        (update_action_wr),
+      .update_repair_target    (update_repair_target),
+      .action_update_heal_sts  (action_update_heal_sts),
       .action_update_act_rsp   (action_update_act_rsp),
       .action_update_count_rsp (action_update_count_rsp)
   );
@@ -84,6 +97,15 @@ module tb_esn_action;
   // REFERENCE STATE
   logic [ActionW-1:0] action_model[NumCols];
   bit stored_bad[NumCols];  // entry stored with bad parity
+  logic [ActionW-1:0] action_model_b[NumCols];  // copy 1, dual-lane build
+  bit stored_bad_b[NumCols];
+  bit copy_heal_open_model;  // a copy heal has read and not yet written
+  logic [ActionW-1:0] heal_snap_action[2];
+  bit heal_snap_bad[2];
+  int unsigned heals_healed;
+  int unsigned heals_unhealed;
+  bit act_late_valid;  // dual-lane build: an action read answers one advance late
+  item_t act_late_item;
   bit copy_bad_model;  // the last action read found its entry bad
   bit write_open_model;  // an action write waits for its commit
   bit heal_armed_model;
@@ -91,7 +113,7 @@ module tb_esn_action;
   bit arm_request;
   int unsigned arm_column;
   int unsigned heals_done;
-  int model_last_piece;  // piece of the last report, -1 after reset
+  int model_last_source;  // source of the last report, copy major, -1 after reset
   int unsigned report_log[$];  // rows of the scrub reports of idle slots
   int unsigned stored_reports[NumCols];
   logic [PktCountW-1:0] packets_model[2][NumRules];
@@ -137,17 +159,32 @@ module tb_esn_action;
       intake_slot[stage].engine = 1'b0;
       intake_slot[stage].tag = '0;
       intake_slot[stage].parity = parity_pipe_q[stage];
+      intake_slot[stage].lanes = '0;
+      if (pipe_q[stage].kind == SlotKey) begin
+        intake_slot[stage].lanes = NumLanes'({pipe_q[stage].lane_b, 1'b1});
+      end
     end
     intake_key_s0 = '0;
-    intake_key_s0.pkt_len = pipe_q[StageKey].pkt_len;
+    intake_key_s0[0].pkt_len = pipe_q[StageKey].pkt_len;
     resolve_lookup_s11 = '0;
-    resolve_lookup_s11.hit = (pipe_q[StageActionRead].kind == SlotKey) && pipe_q[StageActionRead].hit;
-    resolve_lookup_s11.rule = pipe_q[StageActionRead].rule;
-    resolve_lookup_s11.column = pipe_q[StageActionRead].column;
+    resolve_lookup_s11[0].hit = (pipe_q[StageActionRead].kind == SlotKey) && pipe_q[StageActionRead].hit;
+    resolve_lookup_s11[0].rule = pipe_q[StageActionRead].rule;
+    resolve_lookup_s11[0].column = pipe_q[StageActionRead].column;
     resolve_lookup_s12 = '0;
-    resolve_lookup_s12.hit = (pipe_q[StageResult].kind == SlotKey) && pipe_q[StageResult].hit;
-    resolve_lookup_s12.rule = resolve_lookup_s12.hit ? pipe_q[StageResult].rule : '0;
-    resolve_lookup_s12.column = pipe_q[StageResult].column;
+    resolve_lookup_s12[0].hit = (pipe_q[StageResult].kind == SlotKey) && pipe_q[StageResult].hit;
+    resolve_lookup_s12[0].rule = resolve_lookup_s12[0].hit ? pipe_q[StageResult].rule : '0;
+    resolve_lookup_s12[0].column = pipe_q[StageResult].column;
+`ifdef ESN_BUILD_DUAL
+    // An empty lane still carries a hit, rule and column, which must be ignored.
+    intake_key_s0[1].pkt_len = pipe_q[StageKey].pkt_len_b;
+    resolve_lookup_s11[1].hit = (pipe_q[StageActionRead].kind == SlotKey) &&
+        pipe_q[StageActionRead].hit_b;
+    resolve_lookup_s11[1].rule = pipe_q[StageActionRead].rule_b;
+    resolve_lookup_s11[1].column = pipe_q[StageActionRead].column_b;
+    resolve_lookup_s12[1].hit = (pipe_q[StageResult].kind == SlotKey) && pipe_q[StageResult].hit_b;
+    resolve_lookup_s12[1].rule = pipe_q[StageResult].rule_b;
+    resolve_lookup_s12[1].column = pipe_q[StageResult].column_b;
+`endif
     update_action_wr = '0;
     if (pipe_q[StageActionRead].kind == SlotUpdate && pipe_q[StageActionRead].uop == UopActWrite) begin
       update_action_wr.column = pipe_q[StageActionRead].column;
@@ -167,70 +204,101 @@ module tb_esn_action;
     item_t item;
     logic bank;
     esn_err_rpt_t expect_err;
+    bit request[NumCopies*NumPieces];  // bad entries this slot may report, copy major
     item = pipe_q[StageResult];
     bank = parity_pipe_q[StageResult];
     expect_err = '0;
+    request = '{default: 0};
 
     if (item.kind == SlotKey && item.hit) begin
-      if (action_intake_error_s12 !== (item.force_bad || item.expect_bad)) begin
+      if (action_intake_error_s12[0] !== (item.force_bad || item.expect_bad)) begin
         fail($sformatf(
              "key on column %0d error %b, expected %b",
              item.column,
-             action_intake_error_s12,
+             action_intake_error_s12[0],
              item.force_bad || item.expect_bad
              ));
       end
-      if (!item.force_bad && action_intake_action_s12 !== item.expect_action) begin
+      if (!item.force_bad && action_intake_action_s12[0] !== item.expect_action) begin
         fail($sformatf(
              "key on column %0d action %h, expected %h",
              item.column,
-             action_intake_action_s12,
+             action_intake_action_s12[0],
              item.expect_action
              ));
       end
       if (item.force_bad || item.expect_bad) begin
-        expect_err.valid = 1'b1;
-        expect_err.table_id = TblAction;
-        expect_err.row = ErrRowW'(item.column);
-        model_last_piece = item.column / BankRows;
+        request[item.column/BankRows] = 1;
         if (item.force_bad) errors_seen++;
       end else begin
-        packets_model[bank][item.rule] += 1;
-        bytes_model[bank][item.rule] += ByteCountW'(item.pkt_len);
-        hits_total[item.rule] += 1;
-        bytes_total[item.rule] += item.pkt_len;
-        if (wrap_active && item.rule == RuleW'(wrap_rule)) begin
-          wrap_hits[bank] += 1;
-          wrap_len[bank] += item.pkt_len;
-        end
+        count_hit(bank, item.rule, item.pkt_len);
       end
       checks_done++;
-    end else if (action_intake_error_s12 !== 1'b0) begin
+    end else if (action_intake_error_s12[0] !== 1'b0) begin
       fail("error flagged on a slot that is not a hit key");
     end
 
-    // An idle slot reports the first piece after the piece reported last
-    // whose entry in its row is bad, wrapping to piece 0. A piece that a heal
+`ifdef ESN_BUILD_DUAL
+    if (item.kind == SlotKey && item.lane_b && item.hit_b) begin
+      if (action_intake_error_s12[1] !== item.expect_bad_b) begin
+        fail($sformatf("lane 1 key on column %0d error %b, expected %b", item.column_b,
+                       action_intake_error_s12[1], item.expect_bad_b));
+      end
+      if (action_intake_action_s12[1] !== item.expect_action_b) begin
+        fail($sformatf("lane 1 key on column %0d action %h, expected %h", item.column_b,
+                       action_intake_action_s12[1], item.expect_action_b));
+      end
+      if (item.expect_bad_b) begin
+        request[NumPieces+item.column_b/BankRows] = 1;
+      end else begin
+        count_hit(bank, item.rule_b, item.pkt_len_b);
+      end
+      checks_done++;
+    end else if (action_intake_error_s12[1] !== 1'b0) begin
+      fail("lane 1 error flagged without a hit key in lane 1");
+    end
+`endif
+
+    // An idle slot reads every piece of every copy. A piece that a heal
     // wrote instead of reading is left out.
     if (item.kind == SlotIdle) begin
-      for (int step = 1; step <= NumPieces && !expect_err.valid; step++) begin
-        int piece;
-        int unsigned column;
-        bit bad;
-        piece = (model_last_piece + step) % NumPieces;
-        column = piece * BankRows + item.arg[BankRowW-1:0];
-        bad = (item.force_bad && (item.column / BankRows) == piece) ||
-            (stored_bad[column] && !(item.healed && item.heal_piece == 2'(piece)));
-        if (bad) begin
-          expect_err.valid = 1'b1;
-          expect_err.table_id = TblAction;
-          expect_err.row = ErrRowW'(column);
-          model_last_piece = piece;
+      for (int copy = 0; copy < NumCopies; copy++) begin
+        for (int piece = 0; piece < NumPieces; piece++) begin
+          int unsigned column;
+          column = piece * BankRows + item.arg[BankRowW-1:0];
+          request[copy*NumPieces+piece] = (copy == 0 && item.force_bad &&
+              (item.column / BankRows) == piece) || (stored_bad_in(copy, column) &&
+              !(item.healed && item.heal_piece == 2'(piece)));
         end
       end
-      if (expect_err.valid) report_log.push_back(int'(expect_err.row));
       if (item.force_bad) errors_seen++;
-      if (expect_err.valid && stored_bad[expect_err.row]) begin
+    end
+
+    // The report is the first requesting source after the one reported
+    // last, wrapping to source 0.
+    for (int step = 1; step <= NumCopies * NumPieces && !expect_err.valid; step++) begin
+      int source;
+      int copy;
+      int piece;
+      source = (model_last_source + step) % (NumCopies * NumPieces);
+      copy = source / NumPieces;
+      piece = source % NumPieces;
+      if (request[source]) begin
+        expect_err.valid = 1'b1;
+        expect_err.copy = CopyW'(copy);
+        expect_err.table_id = TblAction;
+        if (item.kind == SlotKey) begin
+          expect_err.row = ErrRowW'((copy == 0) ? item.column : item.column_b);
+        end else begin
+          expect_err.row = ErrRowW'(piece * BankRows + item.arg[BankRowW-1:0]);
+        end
+        model_last_source = source;
+      end
+    end
+
+    if (item.kind == SlotIdle) begin
+      if (expect_err.valid && expect_err.copy == 0) report_log.push_back(int'(expect_err.row));
+      if (expect_err.valid && stored_bad_in(expect_err.copy, expect_err.row)) begin
         stored_reports[expect_err.row]++;
         if (!valid_mask[expect_err.row] && !heal_armed_model) begin
           arm_request = 1;
@@ -247,24 +315,18 @@ module tb_esn_action;
       fail($sformatf("scrub report %h, expected %h", action_scrub_err, expect_err));
     end
 
-    if (item.kind == SlotUpdate && item.uop == UopActRead) begin
-      logic [ActionW-1:0] read_action;
-      read_action = item.expect_action;
-      if (item.force_bad) read_action[0] = ~read_action[0];
-      if (action_update_act_rsp.valid !== 1'b1 ||
-          action_update_act_rsp.error !== (item.force_bad || item.expect_bad) ||
-          action_update_act_rsp.action !== read_action) begin
-        fail($sformatf(
-             "action read of column %0d gave %h error %b, expected %h error %b",
-             item.column,
-             action_update_act_rsp.action,
-             action_update_act_rsp.error,
-             read_action,
-             item.force_bad || item.expect_bad
-             ));
+    // The dual-lane build answers an action read on the advance after it
+    // leaves stage 12, with the first copy that read good.
+    if (NumCopies > 1) begin
+      if (act_late_valid) begin
+        check_act_rsp(act_late_item);
+      end else if (action_update_act_rsp.valid !== 1'b0) begin
+        fail("action response without an action read");
       end
-      copy_bad_model = item.force_bad || item.expect_bad;
-      checks_done++;
+      act_late_valid = (item.kind == SlotUpdate && item.uop == UopActRead);
+      act_late_item = item;
+    end else if (item.kind == SlotUpdate && item.uop == UopActRead) begin
+      check_act_rsp(item);
     end else if (action_update_act_rsp.valid !== 1'b0) begin
       fail("action response without an action read");
     end
@@ -284,6 +346,49 @@ module tb_esn_action;
         bytes_model[bank][rule]   = '0;
       end
     end
+  endtask
+
+  function automatic bit stored_bad_in(input int copy, input int unsigned column);
+    return (copy == 0) ? stored_bad[column] : stored_bad_b[column];
+  endfunction
+
+  // Counts of both lanes go to one model count per bank and rule, because a
+  // count slot answers their sum.
+  function automatic void count_hit(input logic bank, input logic [RuleW-1:0] rule,
+                                    input logic [PktLenW-1:0] pkt_len);
+    packets_model[bank][rule] += 1;
+    bytes_model[bank][rule] += ByteCountW'(pkt_len);
+    hits_total[rule] += 1;
+    bytes_total[rule] += pkt_len;
+    if (wrap_active && rule == RuleW'(wrap_rule)) begin
+      wrap_hits[bank] += 1;
+      wrap_len[bank] += pkt_len;
+    end
+  endfunction
+
+  task automatic check_act_rsp(input item_t item);
+    logic [ActionW-1:0] read_action;
+    logic read_bad;
+    read_action = item.expect_action;
+    if (item.force_bad) read_action[0] = ~read_action[0];
+    read_bad = item.force_bad || item.expect_bad;
+    if (NumCopies > 1 && read_bad && !item.expect_bad_b) begin
+      read_action = item.expect_action_b;
+      read_bad = 1'b0;
+    end
+    if (action_update_act_rsp.valid !== 1'b1 || action_update_act_rsp.error !== read_bad ||
+        action_update_act_rsp.action !== read_action) begin
+      fail($sformatf(
+           "action read of column %0d gave %h error %b, expected %h error %b",
+           item.column,
+           action_update_act_rsp.action,
+           action_update_act_rsp.error,
+           read_action,
+           read_bad
+           ));
+    end
+    copy_bad_model = read_bad;
+    checks_done++;
   endtask
 
   task automatic check_count_rsp();
@@ -346,9 +451,19 @@ module tb_esn_action;
         leaving11 = pipe_q[StageActionRead];
         leaving11.expect_bad = stored_bad[leaving11.column];
         leaving11.expect_action = action_model[leaving11.column];
+        if (leaving11.kind == SlotKey) begin
+          leaving11.expect_bad_b = stored_bad_b[leaving11.column_b];
+          leaving11.expect_action_b = action_model_b[leaving11.column_b];
+        end else begin
+          leaving11.expect_bad_b = stored_bad_b[leaving11.column];
+          leaving11.expect_action_b = action_model_b[leaving11.column];
+        end
+        check_heal(leaving11);
         if (leaving11.kind == SlotUpdate && leaving11.uop == UopActWrite) begin
           action_model[leaving11.column] = leaving11.action;
           stored_bad[leaving11.column] = copy_bad_model;
+          action_model_b[leaving11.column] = leaving11.action;
+          stored_bad_b[leaving11.column] = copy_bad_model;
           copy_bad_model = 0;
           write_open_model = 1;
           if (heal_armed_model && heal_column_model == leaving11.column) heal_armed_model = 0;
@@ -359,7 +474,7 @@ module tb_esn_action;
           copy_bad_model = 0;
         end else if (leaving11.kind == SlotIdle && heal_armed_model) begin
           bit blocked;
-          blocked = write_open_model || valid_mask[heal_column_model];
+          blocked = write_open_model || copy_heal_open_model || valid_mask[heal_column_model];
           for (int stage = StageStrideCheck + 1; stage < StageActionRead; stage++) begin
             if (pipe_q[stage].kind == SlotUpdate && pipe_q[stage].uop == UopValid) blocked = 1;
           end
@@ -369,6 +484,8 @@ module tb_esn_action;
           end else if (!blocked) begin
             action_model[heal_column_model] = '0;
             stored_bad[heal_column_model] = 0;
+            action_model_b[heal_column_model] = '0;
+            stored_bad_b[heal_column_model] = 0;
             leaving11.healed = 1;
             leaving11.heal_piece = 2'(heal_column_model / BankRows);
             heal_armed_model = 0;
@@ -402,17 +519,66 @@ module tb_esn_action;
         pipe_q[StageKey] <= entering;
         parity_pipe_q[StageKey] <= parity_q;
         parity_q <= ~parity_q;
+        if (entering.kind == SlotUpdate && entering.uop == UopHeal && !entering.arg[0]) begin
+          update_repair_target.table_id <= entering.heal_other ? TblSipBucket : TblAction;
+          update_repair_target.part <= '0;
+          update_repair_target.row <= ErrRowW'(entering.column);
+        end
       end else if (action_update_count_rsp.valid || action_update_act_rsp.valid ||
-                   action_scrub_err.valid) begin
+                   action_scrub_err.valid || action_update_heal_sts.valid) begin
         fail("response while the pipeline stands");
+      end
+      // The update engine may post its next target once the heal write has
+      // spent one cycle in stage 8, even while the write is held there.
+      if (pipe_q[StageMetaSelect].kind == SlotUpdate && pipe_q[StageMetaSelect].uop == UopHeal &&
+          pipe_q[StageMetaSelect].arg[0]) begin
+        update_repair_target.table_id <= TblSipBucket;
+        update_repair_target.row <= ErrRowW'($urandom);
       end
       intake_adv <= ($urandom_range(99) >= stall_percent);
     end
   end
 
+  // COPY HEAL MODEL
+  // Called for the slot leaving stage 11, before the advance. The read
+  // takes both copies of the entry, and the write puts the first good one
+  // into both and sets the status. The single-lane build ignores heal slots.
+  task automatic check_heal(input item_t item);
+    esn_heal_sts_t expect_sts;
+    bit heal_slot;
+    heal_slot = NumCopies > 1 && item.kind == SlotUpdate && item.uop == UopHeal && !item.heal_other;
+    expect_sts = '0;
+    if (heal_slot && !item.arg[0]) begin
+      heal_snap_action[0] = action_model[item.column];
+      heal_snap_action[1] = action_model_b[item.column];
+      heal_snap_bad[0] = stored_bad[item.column];
+      heal_snap_bad[1] = stored_bad_b[item.column];
+      copy_heal_open_model = 1;
+    end else if (heal_slot) begin
+      expect_sts.valid = 1'b1;
+      expect_sts.healed = heal_snap_bad[0] != heal_snap_bad[1];
+      expect_sts.unhealed = heal_snap_bad[0] && heal_snap_bad[1];
+      if (!expect_sts.unhealed) begin
+        logic [ActionW-1:0] good;
+        good = heal_snap_bad[0] ? heal_snap_action[1] : heal_snap_action[0];
+        action_model[item.column] = good;
+        action_model_b[item.column] = good;
+        stored_bad[item.column] = 0;
+        stored_bad_b[item.column] = 0;
+      end
+      if (expect_sts.healed) heals_healed++;
+      if (expect_sts.unhealed) heals_unhealed++;
+      copy_heal_open_model = 0;
+      checks_done++;
+    end
+    if (action_update_heal_sts !== expect_sts) begin
+      fail($sformatf("heal status %b, expected %b", action_update_heal_sts, expect_sts));
+    end
+  endtask
+
   // FORCED PARITY ERROR
   // Flip one stored bit as seen at the read port while the marked key is in stage 12.
-  logic [NumPieces-1:0][EntryW-1:0] forced_rdata;
+  logic [NumPieces-1:0][NumCopies-1:0][EntryW-1:0] forced_rdata;
   logic                             forcing;
 
   initial forcing = 1'b0;
@@ -422,7 +588,7 @@ module tb_esn_action;
         pipe_q[StageResult].uop == UopActRead)) && pipe_q[StageResult].force_bad) begin
       if (!forcing) begin
         forced_rdata = u_dut.piece_rdata;
-        forced_rdata[pipe_q[StageResult].column/BankRows][pipe_q[StageResult].pkt_len%EntryW] ^= 1'b1;
+        forced_rdata[pipe_q[StageResult].column/BankRows][0][pipe_q[StageResult].pkt_len%EntryW] ^= 1'b1;
         force u_dut.piece_rdata = forced_rdata;
         forcing = 1'b1;
       end
@@ -489,27 +655,27 @@ module tb_esn_action;
                                input logic [127:0] word);
 `ifdef ESN_BUILD_SMALL
     if (bank == 0) begin
-      u_dut.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[rule] = word;
+      u_dut.g_lane[0].u_count.g_bank[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[rule] = word;
     end else begin
-      u_dut.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[rule] = word;
+      u_dut.g_lane[0].u_count.g_bank[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x128.u_macro.mem[rule] = word;
     end
 `else
     case ({bank[0], 2'(rule / BankRows)})
-      3'd0: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[0].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd0: u_dut.g_lane[0].u_count.g_bank[0].u_ram.g_quarters.g_quarter[0].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      3'd1: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[1].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd1: u_dut.g_lane[0].u_count.g_bank[0].u_ram.g_quarters.g_quarter[1].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      3'd2: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[2].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd2: u_dut.g_lane[0].u_count.g_bank[0].u_ram.g_quarters.g_quarter[2].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      3'd3: u_dut.g_bank[0].u_ram.g_quarters.g_quarter[3].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd3: u_dut.g_lane[0].u_count.g_bank[0].u_ram.g_quarters.g_quarter[3].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      3'd4: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[0].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd4: u_dut.g_lane[0].u_count.g_bank[1].u_ram.g_quarters.g_quarter[0].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      3'd5: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[1].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd5: u_dut.g_lane[0].u_count.g_bank[1].u_ram.g_quarters.g_quarter[1].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      3'd6: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[2].u_row.g_tile[0].g_macro.u_tile.g_256x128
+      3'd6: u_dut.g_lane[0].u_count.g_bank[1].u_ram.g_quarters.g_quarter[2].u_row.g_tile[0].g_macro.u_tile.g_256x128
           .u_macro.mem[rule%BankRows] = word;
-      default: u_dut.g_bank[1].u_ram.g_quarters.g_quarter[3].u_row.g_tile[0].g_macro.u_tile
+      default: u_dut.g_lane[0].u_count.g_bank[1].u_ram.g_quarters.g_quarter[3].u_row.g_tile[0].g_macro.u_tile
           .g_256x128.u_macro.mem[rule%BankRows] = word;
     endcase
 `endif
@@ -604,6 +770,207 @@ module tb_esn_action;
     if (stored_bad[column[0]] || stored_bad[column[1]]) fail("fresh writes left a column bad");
   endtask
 
+`ifdef ESN_BUILD_DUAL
+  // DUAL-LANE CASES
+  function automatic item_t lane_item(input logic hit, input int unsigned rule,
+                                      input int unsigned column, input logic lane_b,
+                                      input logic hit_b, input int unsigned rule_b,
+                                      input int unsigned column_b);
+    item_t item;
+    item = key_item(hit, rule, column, 1'b0);
+    item.lane_b = lane_b;
+    item.hit_b = hit_b;
+    item.rule_b = RuleW'(rule_b);
+    item.column_b = ColW'(column_b);
+    item.pkt_len_b = PktLenW'($urandom);
+    return item;
+  endfunction
+
+  // Lane 1 holds a key in about half the beats. An empty lane 1 still
+  // carries a hit on a random rule and column.
+  function automatic item_t random_lane_item();
+    return lane_item(1'($urandom_range(9) != 0), pick_rule(), $urandom_range(NumCols - 1),
+                     1'($urandom_range(1)), 1'($urandom_range(6) != 0), pick_rule(),
+                     $urandom_range(NumCols - 1));
+  endfunction
+
+  function automatic item_t heal_item(input int unsigned column, input logic write,
+                                      input logic other);
+    item_t item;
+    item = update_item(UopHeal, column, '0);
+    item.arg = '0;
+    item.arg[0] = write;
+    item.heal_other = other;
+    return item;
+  endfunction
+
+  // Flip one stored bit of a piece-0 entry in one copy of the macro model.
+  // An idle slot in stage 12 is checked against the model as it is now, so
+  // the flip waits until that slot has not already read the entry.
+  task automatic flip_entry(input int copy, input int unsigned column, input int unsigned index);
+    do @(negedge clk);
+    while (pipe_q[StageResult].kind == SlotIdle && pipe_q[StageResult].arg[BankRowW-1:0] == column);
+    if (copy == 0) begin
+      u_dut.g_piece[0].g_copy[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+          .mem[column][index] ^= 1'b1;
+      stored_bad[column] = !stored_bad[column];
+      if (index < ActionW) action_model[column][index] = !action_model[column][index];
+    end else begin
+      u_dut.g_piece[0].g_copy[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+          .mem[column][index] ^= 1'b1;
+      stored_bad_b[column] = !stored_bad_b[column];
+      if (index < ActionW) action_model_b[column][index] = !action_model_b[column][index];
+    end
+  endtask
+
+  task automatic dual_cases();
+    // actions written, then read by both lanes
+    stall_percent = 30;
+    for (int column = 0; column < NumCols; column++) begin
+      issue_queue.push_back(update_item(UopActWrite, column, ActionW'($urandom)));
+    end
+    issue_queue.push_back(update_item(UopValid, 0, '0));
+    for (int column = 0; column < NumCols; column++) begin
+      issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(),
+                                      NumCols - 1 - column));
+      if ((column % 16) == 0) begin
+        issue_queue.push_back(update_item(UopActRead, column, '0));
+      end
+    end
+    drain();
+
+    // random lane occupancy with counts, reads, writes and stalls
+    for (int slot = 0; slot < 6000; slot++) begin
+      int unsigned choice;
+      choice = $urandom_range(99);
+      if (choice < 60) begin
+        issue_queue.push_back(random_lane_item());
+      end else if (choice < 66) begin
+        issue_queue.push_back(update_item(
+                              UopActWrite, $urandom_range(NumCols - 1), ActionW'($urandom)));
+      end else if (choice < 71) begin
+        issue_queue.push_back(update_item(UopActRead, $urandom_range(NumCols - 1), '0));
+      end else if (choice < 86) begin
+        issue_queue.push_back(count_item(pick_rule(), 1'($urandom_range(1)), 1'b1));
+      end else begin
+        issue_queue.push_back(idle_item(StrideAddrW'($urandom)));
+      end
+      if ((slot % 1000) == 999) begin
+        stall_percent = $urandom_range(60);
+      end
+    end
+    drain();
+
+    // both lanes hit one rule in every beat, with read-and-clear of both
+    // banks in between
+    stall_percent = 0;
+    for (int slot = 0; slot < 400; slot++) begin
+      issue_queue.push_back(lane_item(1'b1, hot_rule[0], $urandom_range(NumCols - 1), 1'b1, 1'b1,
+                                      hot_rule[0], $urandom_range(NumCols - 1)));
+      if ((slot % 25) == 12) begin
+        issue_queue.push_back(count_item(hot_rule[0], 1'b1, 1'b1));
+        issue_queue.push_back(count_item(hot_rule[0], 1'b1, 1'b1));
+      end
+    end
+    drain();
+    stall_percent = 40;
+    for (int slot = 0; slot < 400; slot++) begin
+      issue_queue.push_back(lane_item(1'b1, hot_rule[1], $urandom_range(NumCols - 1), 1'b1, 1'b1,
+                                      hot_rule[1], $urandom_range(NumCols - 1)));
+      if ((slot % 37) == 3) begin
+        issue_queue.push_back(count_item(hot_rule[1], 1'($urandom_range(1)), 1'b1));
+      end
+    end
+    drain();
+
+    // ONE BAD COPY
+    // An entry flipped in one copy flags only the lane that reads that
+    // copy, an action read returns the other copy, and a heal writes the
+    // good copy back. The heal write follows its read at a random distance
+    // and with random stalls.
+    for (int round = 0; round < 12; round++) begin
+      int unsigned column;
+      int unsigned other;
+      int bad_copy;
+      int unsigned healed_before;
+      item_t item;
+      bad_copy = round % 2;
+      column = $urandom_range(BankRows - 1);
+      other = (column + 1) % BankRows;
+      stall_percent = (round < 4) ? 0 : $urandom_range(50);
+      issue_queue.push_back(update_item(UopActWrite, column, ActionW'($urandom)));
+      issue_queue.push_back(update_item(UopValid, 0, '0));
+      drain();
+      flip_entry(bad_copy, column, $urandom_range(ActionW));
+      repeat (4) begin
+        issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(),
+                                        column));
+        issue_queue.push_back(idle_item(StrideAddrW'(column)));
+        // an empty lane 1 on the bad column reports nothing
+        issue_queue.push_back(lane_item(1'b1, pick_rule(), other, 1'b0, 1'b1, pick_rule(),
+                                        column));
+      end
+      issue_queue.push_back(update_item(UopActRead, column, '0));
+      // the copy buffer then holds another column when the heal starts
+      issue_queue.push_back(update_item(UopActRead, other, '0));
+      drain();
+      healed_before = heals_healed;
+      issue_queue.push_back(heal_item(column, 1'b0, 1'b0));
+      repeat (round % 4) begin
+        issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(),
+                                        column));
+      end
+      issue_queue.push_back(heal_item(column, 1'b1, 1'b0));
+      repeat (3) begin
+        issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(),
+                                        column));
+      end
+      issue_queue.push_back(idle_item(StrideAddrW'(column)));
+      drain();
+      if (heals_healed != healed_before + 1 || stored_bad[column] || stored_bad_b[column]) begin
+        fail($sformatf("column %0d: copy %0d not healed", column, bad_copy));
+      end
+    end
+
+    // BOTH COPIES BAD
+    // The heal finds no good copy, writes nothing and reports unhealed. A
+    // heal of another table's target leaves the entry alone.
+    begin
+      int unsigned column;
+      column = $urandom_range(BankRows - 1);
+      stall_percent = 20;
+      issue_queue.push_back(update_item(UopActWrite, column, ActionW'($urandom)));
+      issue_queue.push_back(update_item(UopValid, 0, '0));
+      drain();
+      flip_entry(0, column, $urandom_range(ActionW));
+      flip_entry(1, column, $urandom_range(ActionW));
+      // the read finds both copies bad, and the commit ends its copy
+      issue_queue.push_back(update_item(UopActRead, column, '0));
+      drain();
+      issue_queue.push_back(update_item(UopValid, 0, '0));
+      issue_queue.push_back(heal_item(column, 1'b0, 1'b0));
+      issue_queue.push_back(heal_item(column, 1'b1, 1'b0));
+      issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(), column));
+      drain();
+      if (heals_unhealed != 1 || !stored_bad[column] || !stored_bad_b[column]) begin
+        fail("a heal with no good copy changed the entry or was not reported unhealed");
+      end
+      flip_entry(1, column, ActionW);
+      issue_queue.push_back(heal_item(column, 1'b0, 1'b1));
+      issue_queue.push_back(heal_item(column, 1'b1, 1'b1));
+      issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(), column));
+      drain();
+      if (!stored_bad[column]) fail("a heal of another table changed the action store");
+      issue_queue.push_back(update_item(UopActWrite, column, ActionW'($urandom)));
+      issue_queue.push_back(update_item(UopValid, 0, '0));
+      issue_queue.push_back(lane_item(1'b1, pick_rule(), column, 1'b1, 1'b1, pick_rule(), column));
+      drain();
+      if (stored_bad[column] || stored_bad_b[column]) fail("fresh write left the column bad");
+    end
+    $display("tb_esn_action: %0d heals healed, %0d unhealed", heals_healed, heals_unhealed);
+  endtask
+`endif
+
   // TEST SEQUENCE
   int unsigned seed;
 
@@ -622,9 +989,15 @@ module tb_esn_action;
     heal_column_model = 0;
     arm_request = 0;
     heals_done = 0;
-    model_last_piece = -1;
+    model_last_source = -1;
+    copy_heal_open_model = 0;
+    heals_healed = 0;
+    heals_unhealed = 0;
+    act_late_valid = 0;
+    update_repair_target = '0;
     for (int column = 0; column < NumCols; column++) begin
       stored_bad[column] = 0;
+      stored_bad_b[column] = 0;
       stored_reports[column] = 0;
     end
     for (int rule = 0; rule < NumRules; rule++) begin
@@ -651,6 +1024,7 @@ module tb_esn_action;
     end
     for (int column = 0; column < NumCols; column++) begin
       action_model[column] = '0;
+      action_model_b[column] = '0;
     end
     drain();
 
@@ -667,6 +1041,9 @@ module tb_esn_action;
       bytes_model[1][rule]   = '0;
     end
 
+`ifdef ESN_BUILD_DUAL
+    dual_cases();
+`else
     // actions written then read by key slots, all columns
     stall_percent = 30;
     for (int column = 0; column < NumCols; column++) begin
@@ -920,6 +1297,8 @@ module tb_esn_action;
       $display("tb_esn_action: rule %0d wrapped to %0d packets, %0d bytes", wrap_rule,
                expect_packets, expect_bytes);
     end
+
+`endif
 
     // final reads: cleared reads of both banks add up to every counted hit
     for (int index = 0; index < NumHotRules; index++) begin
