@@ -14,7 +14,7 @@ depth 2
 smtbmc boolector
 
 [script]
-read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_report_pick.sv esn_update_pkg.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_ram_free.sv esn_update_check.sv esn_update_rtab.sv esn_update_place.sv esn_fifo.sv esn_update_pm.sv esn_update_post.sv esn_update_repair.sv esn_update_rebuild.sv esn_update_seq.sv esn_update_slot.sv esn_update_regs.sv esn_update.sv esn_resolve.sv esn_slot_line.sv esn_commit_props.sv --top esn_commit_props
+read_slang -D ESN_BUILD_SMALL esn_pkg.sv esn_report_pick.sv esn_update_pkg.sv esn_ram_flops.sv esn_ram_tile.sv esn_ram_row.sv esn_ram_sp.sv fakeram_32x46.v fakeram7_64x256.v fakeram_64x20.v fakeram7_64x21.v fakeram_64x22.v fakeram7_64x25.v fakeram7_64x28.v fakeram7_256x32.v fakeram7_256x34.v fakeram_256x128.v fakeram7_256x256.v fakeram_512x8.v fakeram7_2048x39.v  esn_ram_free.sv esn_update_check.sv esn_update_rtab.sv esn_update_place.sv esn_fifo.sv esn_update_pm.sv esn_update_post.sv esn_update_heal.sv esn_update_repair.sv esn_update_rebuild.sv esn_update_seq.sv esn_update_slot.sv esn_update_regs.sv esn_update.sv esn_resolve_lane.sv esn_resolve.sv esn_slot_line.sv esn_commit_props.sv --top esn_commit_props
 prep -top esn_commit_props
 # rule table
 cutpoint w:u_update.rtab_rdata w:u_update.rtab_error w:u_update.update_scrub_err
@@ -61,12 +61,14 @@ rtl/esn_update_place.sv
 rtl/esn_fifo.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
+rtl/esn_update_heal.sv
 rtl/esn_update_repair.sv
 rtl/esn_update_rebuild.sv
 rtl/esn_update_seq.sv
 rtl/esn_update_slot.sv
 rtl/esn_update_regs.sv
 rtl/esn_update.sv
+rtl/esn_resolve_lane.sv
 rtl/esn_resolve.sv
 formal/esn_ram_free.sv
 formal/esn_slot_line.sv

@@ -21,6 +21,12 @@ module esn_commit_props
     input esn_act_rsp_t                         action_update_act_rsp,
     input esn_count_rsp_t                       action_update_count_rsp,
     input esn_err_rpt_t                         scrub_update_logged,
+    input esn_err_rpt_t                         scrub_update_heal_req,
+    input esn_err_rpt_t                         scrub_update_popped,
+    input esn_heal_sts_t                        bvmem_update_heal_sts,
+    input esn_heal_sts_t                        range_update_heal_sts,
+    input esn_heal_sts_t [NumEngines-1:0]       pfx_update_heal_sts,
+    input esn_heal_sts_t                        action_update_heal_sts,
     input logic                                 bvmem_update_repair_ok,
     input logic                                 range_update_repair_ok,
     input logic                [   NumCols-1:0] bvmem_resolve_match_s6,
@@ -58,6 +64,7 @@ module esn_commit_props
   esn_meta_rpt_t                        update_resolve_meta_rpt;
   esn_err_rpt_t                         update_scrub_err;
   esn_target_t                          update_repair_target;
+  esn_err_rpt_t                         update_scrub_healed;
   logic                [   NumCols-1:0] update_written;
   logic                                 update_repair_clear;
   logic                [   NumCols-1:0] resolve_valid;

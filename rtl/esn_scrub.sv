@@ -14,7 +14,14 @@ module esn_scrub
     output logic         [ LogOverflowW-1:0] scrub_host_overflow,
     input  logic                             host_scrub_overflow_clear,
     output logic                             scrub_host_logged,
-    output esn_err_rpt_t                     scrub_update_logged
+    output logic                             scrub_host_log_healed,
+    output esn_err_rpt_t                     scrub_update_logged,
+    output esn_err_rpt_t                     scrub_update_heal_req,
+    output esn_err_rpt_t                     scrub_update_popped,
+    // The copy field is not read, because a heal covers every copy.
+    // verilator lint_off UNUSEDSIGNAL
+    input  esn_err_rpt_t                     update_scrub_healed
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned EntryW = $bits(esn_err_rpt_t) - 1;
@@ -66,6 +73,65 @@ module esn_scrub
         report_entry_q[source] <= units_scrub_err[source][EntryW-1:0];
       end
     end
+  end
+
+  // COPY HEAL REQUESTS
+  // Every report of a table held in one copy per lane asks for a heal. The
+  // request is taken ahead of the repeat filter and whatever room the log
+  // has, so a part that is logged already, or that a full log drops, is still
+  // healed. One report goes on per cycle, and the others come back on their
+  // next read.
+  if (NumLanes > 1) begin : g_heal_req
+    localparam int unsigned NumHealSources = 5;
+    localparam int unsigned HealSource[NumHealSources] = '{
+        ErrSrcSipPfx,
+        ErrSrcDipPfx,
+        ErrSrcBvmem,
+        ErrSrcRange,
+        ErrSrcAction
+    };
+
+    logic         [NumHealSources-1:0] heal_request;
+    logic         [NumHealSources-1:0] heal_grant;
+    esn_err_rpt_t [NumHealSources-1:0] heal_report;
+    esn_err_rpt_t                      heal_pick;
+    esn_err_rpt_t                      heal_req_q;
+
+    // strides, range tables, prefix buckets and the action store
+    function automatic logic table_copied(input logic [5:0] table_id);
+      return (table_id <= TblDipBucket) || (table_id == TblAction);
+    endfunction
+
+    always_comb begin
+      heal_pick = '0;
+      for (int index = 0; index < NumHealSources; index++) begin
+        heal_report[index] = {1'b1, report_entry_q[HealSource[index]]};
+        heal_request[index] = report_valid_q[HealSource[index]] &&
+            table_copied(heal_report[index].table_id);
+        heal_pick |= heal_grant[index] ? heal_report[index] : '0;
+      end
+    end
+
+    esn_report_pick #(
+        .NumSources(NumHealSources)
+    ) u_heal_pick (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .report_request(heal_request),
+        .report_grant  (heal_grant)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        heal_req_q <= '0;
+      end else begin
+        heal_req_q <= (|heal_request) ? heal_pick : '0;
+      end
+    end
+
+    assign scrub_update_heal_req = heal_req_q;
+  end else begin : g_no_heal_req
+    assign scrub_update_heal_req = '0;
   end
 
   // HOLDING REGISTERS
@@ -212,6 +278,7 @@ module esn_scrub
   logic               log_pop;
   logic               log_head_valid;
   logic               log_full;
+  logic [LogDepth-1:0] log_healed_q;
 
   assign log_full = log_valid_q[log_write_ptr_q];
   assign log_head_valid = log_valid_q[log_read_ptr_q];
@@ -251,14 +318,51 @@ module esn_scrub
 
   assign scrub_host_log_head = log_head_valid ? {1'b1, log_entry_q[log_read_ptr_q]} : '0;
 
+  // HEALED FLAGS
+  // A heal names the part alone, so it flags the entries of every copy. The
+  // entry pushed in the cycle of the notice is compared as the candidate.
+  localparam int unsigned PartKeyW = $bits(esn_target_t);
+
+  logic [PartKeyW-1:0] healed_key;
+  logic                cand_healed;
+  logic [LogDepth-1:0] entry_healed;
+
+  assign healed_key  = update_scrub_healed[PartKeyW-1:0];
+  assign cand_healed = update_scrub_healed.valid && (cand_entry_q[PartKeyW-1:0] == healed_key);
+
+  always_comb begin
+    for (int entry = 0; entry < LogDepth; entry++) begin
+      entry_healed[entry] = update_scrub_healed.valid && log_valid_q[entry] &&
+          (log_entry_q[entry][PartKeyW-1:0] == healed_key);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_healed_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LogDepth; entry++) begin
+        if (log_push && (log_write_ptr_q == LogPtrW'(entry))) begin
+          log_healed_q[entry] <= cand_healed;
+        end else if (entry_healed[entry]) begin
+          log_healed_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign scrub_host_log_healed = log_head_valid && log_healed_q[log_read_ptr_q];
+
   // NEW ENTRY NOTICE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_host_logged <= 1'b0;
       scrub_update_logged <= '0;
+      scrub_update_popped <= '0;
     end else begin
       scrub_host_logged <= log_push;
       scrub_update_logged <= log_push ? {1'b1, cand_entry_q} : '0;
+      scrub_update_popped <= log_pop ? {1'b1, log_entry_q[log_read_ptr_q]} : '0;
     end
   end
 

@@ -2,35 +2,46 @@
 module esn_update_repair
   import esn_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // TARGET CHECKS
-    input  esn_target_t               cmd_target,
-    output logic                      repair_target_bad,
-    output logic                      label_target_bad,
+    input  esn_target_t                    cmd_target,
+    output logic                           repair_target_bad,
+    output logic                           label_target_bad,
     // OPEN REPAIR
-    input  logic                      repair_close,
-    input  logic                      repair_open,
-    input  logic                      repair_window,
-    input  logic        [NumCols-1:0] resolve_valid,
-    input  logic                      repair_supply,
-    input  logic        [   ColW-1:0] repair_column,
-    output logic                      repair_member,
-    output logic        [        5:0] repair_table,
-    output logic                      owed_valid,
-    output logic        [   ColW-1:0] owed_column,
+    input  logic                           repair_close,
+    input  logic                           repair_open,
+    input  logic                           repair_window,
+    input  logic          [   NumCols-1:0] resolve_valid,
+    input  logic                           repair_supply,
+    input  logic          [      ColW-1:0] repair_column,
+    output logic                           repair_member,
+    output logic          [           5:0] repair_table,
+    output logic                           owed_valid,
+    output logic          [      ColW-1:0] owed_column,
     // HEAL QUEUE
-    input  esn_err_rpt_t              scrub_update_logged,
-    output logic                      heal_valid,
-    input  logic                      heal_done,
+    // The single-lane build heals the parts the log takes, the dual-lane build
+    // the parts of the copy heal requests.
+    // verilator lint_off UNUSEDSIGNAL
+    input  esn_err_rpt_t                   scrub_update_logged,
+    input  esn_err_rpt_t                   scrub_update_heal_req,
+    input  esn_err_rpt_t                   scrub_update_popped,
+    input  esn_heal_sts_t                  bvmem_update_heal_sts,
+    input  esn_heal_sts_t                  range_update_heal_sts,
+    input  esn_heal_sts_t [NumEngines-1:0] pfx_update_heal_sts,
+    input  esn_heal_sts_t                  action_update_heal_sts,
+    // verilator lint_on UNUSEDSIGNAL
+    output esn_err_rpt_t                   update_scrub_healed,
+    output logic                           heal_valid,
+    input  logic                           heal_done,
     // WRITTEN COLUMNS
-    input  logic                      pass_done,
-    input  logic        [   ColW-1:0] pass_column,
-    output logic        [NumCols-1:0] update_written,
+    input  logic                           pass_done,
+    input  logic          [      ColW-1:0] pass_column,
+    output logic          [   NumCols-1:0] update_written,
     // POSTED TARGET
-    input  logic                      post_repair,
-    input  logic                      post_heal,
-    output esn_target_t               update_repair_target
+    input  logic                           post_repair,
+    input  logic                           post_heal,
+    output esn_target_t                    update_repair_target
 );
 
   localparam int unsigned PartW = $clog2(PartBits);
@@ -187,33 +198,64 @@ module esn_update_repair
   assign owed_column = owed_valid ? first_q + ColW'(owed_index) : '0;
 
   // HEAL QUEUE
-  // One heal per log entry of a stride or range part. A heal that finds the
-  // queue full is dropped, and the part is healed when the scrub logs it again.
   localparam int unsigned TargetW = $bits(esn_target_t);
 
-  logic                         heal_push;
-  logic [          TargetW-1:0] heal_head;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                         heal_full;  // a full queue drops the push itself
-  logic [$clog2(HealDepth+1)-1:0] heal_level;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [TargetW-1:0] heal_head;
 
-  assign heal_push = scrub_update_logged.valid && (scrub_update_logged.table_id <= TblDportLow);
+  if (NumLanes == 1) begin : g_logged_heal
+    // One heal per log entry of a stride or range part. A heal that finds the
+    // queue full is dropped, and the part is healed when the scrub logs it again.
+    logic                           heal_push;
+    logic [            TargetW-1:0] heal_push_data;
+    // verilator lint_off UNUSEDSIGNAL
+    logic                           heal_full;  // a full queue drops the push itself
+    logic [$clog2(HealDepth+1)-1:0] heal_level;
+    // verilator lint_on UNUSEDSIGNAL
 
-  esn_fifo #(
-      .Depth(HealDepth),
-      .Width(TargetW)
-  ) u_heal_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (heal_push),
-      .push_data ({scrub_update_logged.table_id, scrub_update_logged.part, scrub_update_logged.row}),
-      .pop       (heal_done),
-      .head_data (heal_head),
-      .head_valid(heal_valid),
-      .full      (heal_full),
-      .level     (heal_level)
-  );
+    assign heal_push = scrub_update_logged.valid && (scrub_update_logged.table_id <= TblDportLow);
+    assign heal_push_data = {
+      scrub_update_logged.table_id, scrub_update_logged.part, scrub_update_logged.row
+    };
+
+    esn_fifo #(
+        .Depth(HealDepth),
+        .Width(TargetW)
+    ) u_heal_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (heal_push),
+        .push_data (heal_push_data),
+        .pop       (heal_done),
+        .head_data (heal_head),
+        .head_valid(heal_valid),
+        .full      (heal_full),
+        .level     (heal_level)
+    );
+
+    assign update_scrub_healed = '0;
+  end else begin : g_copy_heal
+    esn_target_t copy_head;
+
+    esn_update_heal u_heal (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .scrub_update_heal_req (scrub_update_heal_req),
+        .scrub_update_popped   (scrub_update_popped),
+        .heal_valid            (heal_valid),
+        .heal_head             (copy_head),
+        .heal_go               (post_heal),
+        .heal_done             (heal_done),
+        .post_repair           (post_repair),
+        .update_repair_target  (update_repair_target),
+        .bvmem_update_heal_sts (bvmem_update_heal_sts),
+        .range_update_heal_sts (range_update_heal_sts),
+        .pfx_update_heal_sts   (pfx_update_heal_sts),
+        .action_update_heal_sts(action_update_heal_sts),
+        .update_scrub_healed   (update_scrub_healed)
+    );
+
+    assign heal_head = copy_head;
+  end
 
   // WRITTEN COLUMNS
   // A pass zeroes every column that is neither valid nor its target, so after

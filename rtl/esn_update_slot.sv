@@ -95,8 +95,12 @@ module esn_update_slot
 
   // A repair or heal slot has done its work once it reaches stage 8: the
   // accumulator and the rebuild compare are loaded and any write is made.
-  esn_uop_e slot_wait_uop;
-  logic     slot_wait_write;
+  // In the dual-lane build a heal also writes the action store at stage 11
+  // from the posted target, so its write slot is awaited at stage 12, and
+  // the outcome is in before the next heal is posted.
+  esn_uop_e  slot_wait_uop;
+  logic      slot_wait_write;
+  esn_slot_t slot_wait;
 
   always_comb begin
     slot_wait_uop   = UopRepAcc;
@@ -116,8 +120,9 @@ module esn_update_slot
     endcase
   end
 
-  assign slot_seen = (intake_slot[StageMetaSelect].kind == SlotUpdate) &&
-      (intake_slot[StageMetaSelect].uop == slot_wait_uop) &&
-      (intake_slot[StageMetaSelect].arg[0] == slot_wait_write);
+  assign slot_wait = ((NumLanes > 1) && (state_q == SeqHealWait)) ? intake_slot[StageResult] :
+      intake_slot[StageMetaSelect];
+  assign slot_seen = (slot_wait.kind == SlotUpdate) && (slot_wait.uop == slot_wait_uop) &&
+      (slot_wait.arg[0] == slot_wait_write);
 
 endmodule

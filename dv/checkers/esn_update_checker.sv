@@ -118,6 +118,27 @@ module esn_update_checker
       repair_in_flight |=> $stable(update_repair_target) && $stable(update_pass))
   else $fatal(1, "repair target or pass operand changed under a repair or heal slot");
 
+  // In the dual-lane build the action store heals its entry at stage 11 from
+  // the posted target, so the target holds until a heal slot has left it.
+  if (NumLanes > 1) begin : g_copy_heal
+    logic heal_in_flight;
+
+    always_comb begin
+      heal_in_flight = 1'b0;
+      for (int stage = 0; stage <= StageActionRead; stage++) begin
+        if ((intake_slot[stage].kind == SlotUpdate) && (intake_slot[stage].uop == UopHeal)) begin
+          heal_in_flight = 1'b1;
+        end
+      end
+    end
+
+    a_heal_target_held :
+    assert property (@(posedge clk) disable iff (!rst_n) heal_in_flight |=> $stable(
+        update_repair_target
+    ))
+    else $fatal(1, "repair target changed under a heal slot");
+  end
+
   a_repair_write_after_compare :
   assert property (@(posedge clk) disable iff (!rst_n) granted_repair_write |-> compare_ready_q)
   else $fatal(1, "rebuild write granted before its compare settled");

@@ -53,12 +53,19 @@ module tb_esn_update;
   esn_act_rsp_t                         action_update_act_rsp;
   esn_count_rsp_t                       action_update_count_rsp;
   esn_err_rpt_t                         update_scrub_err;
-  logic                [  EthCodeW-1:0] vmap_eth_code_s2;
-  logic                [ProtoCodeW-1:0] vmap_proto_code_s2;
-  logic                                 vmap_error_s2;
+  logic [NumLanes-1:0][  EthCodeW-1:0] vmap_eth_code_s2;
+  logic [NumLanes-1:0][ProtoCodeW-1:0] vmap_proto_code_s2;
+  logic                [  NumLanes-1:0] vmap_error_s2;
   esn_err_rpt_t                         vmap_scrub_err;
-  esn_key_t                             intake_key_s0;
+  esn_key_t            [  NumLanes-1:0] intake_key_s0;
   esn_err_rpt_t                         scrub_update_logged;
+  esn_err_rpt_t                         scrub_update_heal_req;
+  esn_err_rpt_t                         scrub_update_popped;
+  esn_err_rpt_t                         update_scrub_healed;
+  esn_heal_sts_t                        bvmem_update_heal_sts;
+  esn_heal_sts_t                        range_update_heal_sts;
+  esn_heal_sts_t       [NumEngines-1:0] pfx_update_heal_sts;
+  esn_heal_sts_t                        action_update_heal_sts;
   esn_target_t                          update_repair_target;
   logic                [   NumCols-1:0] update_written;
   logic                                 update_repair_clear;
@@ -101,6 +108,13 @@ module tb_esn_update;
       .action_update_count_rsp  (action_update_count_rsp),
       .update_scrub_err         (update_scrub_err),
       .scrub_update_logged      (scrub_update_logged),
+      .scrub_update_heal_req    (scrub_update_heal_req),
+      .scrub_update_popped      (scrub_update_popped),
+      .update_scrub_healed      (update_scrub_healed),
+      .bvmem_update_heal_sts    (bvmem_update_heal_sts),
+      .range_update_heal_sts    (range_update_heal_sts),
+      .pfx_update_heal_sts      (pfx_update_heal_sts),
+      .action_update_heal_sts   (action_update_heal_sts),
       .update_repair_target     (update_repair_target),
       .update_written           (update_written),
       .update_repair_clear      (update_repair_clear),
@@ -1332,11 +1346,220 @@ module tb_esn_update;
 
   task automatic log_entry(input int table_id, input int part, input int row);
     @(negedge clk);
-    scrub_update_logged = '{valid: 1'b1, table_id: 6'(table_id), part: ErrPartW'(part),
-                            row: ErrRowW'(row)};
+    scrub_update_logged = '{valid: 1'b1, copy: '0, table_id: 6'(table_id),
+                            part: ErrPartW'(part), row: ErrRowW'(row)};
     @(negedge clk);
     scrub_update_logged = '0;
   endtask
+
+  // HEAL OUTCOME MODEL
+  // The unit that owns the posted table answers for one cycle after the heal
+  // write slot leaves its write stage: stage 6 for the strides and range
+  // tables, 2 for the buckets and 11 for the action store. The target posted
+  // when the write slot was granted must still be posted then.
+  typedef logic [$bits(esn_target_t)-1:0] target_key_t;
+
+  int          heal_outcome[target_key_t];  // 1 healed, 2 unhealed, else neither
+  esn_target_t heal_granted[$];
+  int unsigned heal_answers;
+  esn_target_t healed_seen[$];
+
+  function automatic int heal_stage(input int table_id);
+    if (table_id <= 22) return StageStrideCheck;
+    if (table_id <= 24) return StageBucketRead;
+    return StageActionRead;
+  endfunction
+
+  function automatic esn_target_t target(input int table_id, input int part, input int row);
+    return '{table_id: 6'(table_id), part: ErrPartW'(part), row: ErrRowW'(row)};
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvmem_update_heal_sts  <= '0;
+      range_update_heal_sts  <= '0;
+      pfx_update_heal_sts    <= '0;
+      action_update_heal_sts <= '0;
+    end else begin
+      esn_heal_sts_t answer;
+      int            table_id;
+      bvmem_update_heal_sts  <= '0;
+      range_update_heal_sts  <= '0;
+      pfx_update_heal_sts    <= '0;
+      action_update_heal_sts <= '0;
+      if (intake_update_grant && (update_intake_req.uop == UopHeal) && update_intake_req.arg[0]) begin
+        heal_granted.push_back(update_repair_target);
+      end
+      table_id = int'(update_repair_target.table_id);
+      if (intake_adv && is_update(intake_slot[heal_stage(table_id)], UopHeal) &&
+          intake_slot[heal_stage(table_id)].arg[0]) begin
+        answer = '{valid: 1'b1, healed: 1'b0, unhealed: 1'b0};
+        if (heal_outcome.exists(update_repair_target)) begin
+          answer.healed   = (heal_outcome[update_repair_target] == 1);
+          answer.unhealed = (heal_outcome[update_repair_target] == 2);
+        end
+        if (heal_granted.size() == 0) begin
+          fail("a heal write slot that was never granted");
+        end else if (heal_granted.pop_front() !== update_repair_target) begin
+          fail($sformatf("heal target changed to %h before the write stage", update_repair_target));
+        end
+        heal_answers++;
+        if (table_id <= 18) bvmem_update_heal_sts <= answer;
+        else if (table_id <= 22) range_update_heal_sts <= answer;
+        else if (table_id <= 24) pfx_update_heal_sts[table_id-23] <= answer;
+        else action_update_heal_sts <= answer;
+      end
+      if (update_scrub_healed.valid) begin
+        healed_seen.push_back('{table_id: update_scrub_healed.table_id,
+                                part: update_scrub_healed.part, row: update_scrub_healed.row});
+        if (update_scrub_healed.copy != '0) fail("healed notice with a copy");
+      end
+    end
+  end
+
+`ifdef ESN_BUILD_DUAL
+  // COPY HEAL CASES
+  task automatic heal_request(input esn_target_t part, input int copy);
+    @(negedge clk);
+    scrub_update_heal_req = '{valid: 1'b1, copy: CopyW'(copy), table_id: part.table_id,
+                              part: part.part, row: part.row};
+    @(negedge clk);
+    scrub_update_heal_req = '0;
+  endtask
+
+  task automatic log_pop(input esn_target_t part, input int copy);
+    @(negedge clk);
+    scrub_update_popped = '{valid: 1'b1, copy: CopyW'(copy), table_id: part.table_id,
+                            part: part.part, row: part.row};
+    @(negedge clk);
+    scrub_update_popped = '0;
+  endtask
+
+  // Requests a part, waits, and checks the heal slots and healed notices
+  // against the number of heals expected.
+  task automatic heal_case(input esn_target_t part, input int heals, input int healed,
+                           input string what);
+    string slots = "";
+    for (int heal = 0; heal < heals; heal++) slots = {slots, " UopHeal/0 UopHeal/1"};
+    slot_log.delete();
+    healed_seen.delete();
+    heal_request(part, 0);
+    settle();
+    if (slot_text() != slots) fail($sformatf("%s: slots '%s', expected '%s'", what, slot_text(), slots));
+    if (healed_seen.size() != healed) begin
+      fail($sformatf("%s: %0d healed notices, expected %0d", what, healed_seen.size(), healed));
+    end
+    foreach (healed_seen[index]) begin
+      if (healed_seen[index] !== part) begin
+        fail($sformatf("%s: healed notice of %h, expected %h", what, healed_seen[index], part));
+      end
+    end
+  endtask
+
+  task automatic copy_heal_cases();
+    esn_target_t part;
+    esn_target_t blocked[5];
+    string       slots;
+    stall_pct = 10;
+    settle();
+
+    // repeats of one part, of either copy and while its heal runs, queue one heal
+    part = target(5, 1, 7);
+    exp_target = part;
+    check_target = 1'b1;
+    slot_log.delete();
+    repeat (3) heal_request(part, 0);
+    heal_request(part, 1);
+    while (slot_log.size() < 2) heal_request(part, slot_log.size() % 2);
+    repeat (2) heal_request(part, 0);
+    settle();
+    if (slot_text() != " UopHeal/0 UopHeal/1") fail($sformatf("repeats of one part ran '%s'", slot_text()));
+    heal_case(part, 1, 0, "the part once more after its heal");
+
+    // a healed outcome is passed on with the target, from every owning unit
+    part = target(29, 0, 100);
+    heal_outcome[part] = 1;
+    exp_target = part;
+    heal_case(part, 1, 1, "healed action entry");
+    part = target(20, 1, 3);
+    heal_outcome[part] = 1;
+    exp_target = part;
+    heal_case(part, 1, 1, "healed low sport part");
+    part = target(24, 3, 40);
+    heal_outcome[part] = 1;
+    exp_target = part;
+    heal_case(part, 1, 1, "healed DIP bucket slot");
+    part = target(12, 0, 200);
+    heal_outcome[part] = 1;
+    exp_target = part;
+    heal_case(part, 1, 1, "healed MAC stride part");
+
+    // tables without copies are not healed
+    heal_case(target(25, 0, 3), 0, 0, "SIP stash");
+    heal_case(target(27, 0, 3), 0, 0, "EtherType map");
+    heal_case(target(30, 0, 3), 0, 0, "rule table");
+    heal_case(target(33, 0, 3), 0, 0, "column metadata");
+
+    // an unhealed part waits for the pop of its own log entry
+    part = target(23, 2, 40);
+    heal_outcome[part] = 2;
+    exp_target = part;
+    heal_case(part, 1, 0, "unhealed SIP bucket slot");
+    heal_case(part, 0, 0, "blocked SIP bucket slot");
+    log_pop(target(23, 2, 41), 0);
+    log_pop(target(23, 3, 40), 0);
+    log_pop(target(24, 2, 40), 0);
+    heal_case(part, 0, 0, "blocked SIP bucket slot after other pops");
+    log_pop(part, 1);
+    heal_outcome[part] = 1;
+    heal_case(part, 1, 1, "SIP bucket slot after its pop");
+
+    // four blocked parts fill the list; the fifth is healed on each request
+    for (int index = 0; index < 5; index++) begin
+      blocked[index] = target(3 + index, 0, 50);
+      heal_outcome[blocked[index]] = 2;
+      exp_target = blocked[index];
+      heal_case(blocked[index], 1, 0, $sformatf("unhealed part %0d", index));
+    end
+    for (int index = 0; index < 4; index++) begin
+      heal_case(blocked[index], 0, 0, $sformatf("blocked part %0d", index));
+    end
+    exp_target = blocked[4];
+    heal_case(blocked[4], 1, 0, "unhealed part with the list full");
+    log_pop(blocked[0], 0);
+    exp_target = blocked[0];
+    heal_case(blocked[0], 1, 0, "first blocked part after its pop");
+    heal_case(blocked[0], 0, 0, "first blocked part blocked again");
+    log_pop(blocked[1], 0);
+    exp_target = blocked[4];
+    heal_case(blocked[4], 1, 0, "fifth part with room in the list");
+    heal_case(blocked[4], 0, 0, "fifth part blocked");
+    check_target = 1'b0;
+
+    // six quick requests: four wait and two find the queue full
+    slot_log.delete();
+    for (int index = 0; index < 6; index++) heal_request(target(29, 0, index), index % 2);
+    settle();
+    slots = "";
+    for (int index = 0; index < 4; index++) slots = {slots, " UopHeal/0 UopHeal/1"};
+    if (slot_text() != slots) fail($sformatf("six quick requests ran '%s'", slot_text()));
+
+    // at most one heal ahead of a waiting command, at full key load
+    key_load = 1'b1;
+    model_bvmem_ok = 1'b1;
+    slot_log.delete();
+    heal_request(target(6, 0, 9), 0);
+    heal_request(target(29, 1, 9), 0);
+    run_cmd(open_cmd(4, 1, 300));
+    settle();
+    if (slot_text() != " UopHeal/0 UopHeal/1 UopRepWrite/0 UopRepWrite/1 UopHeal/0 UopHeal/1") begin
+      fail($sformatf("heals and a waiting command ran as '%s'", slot_text()));
+    end
+    key_load = 1'b0;
+    if (heal_granted.size() != 0) fail($sformatf("%0d heal writes never answered", heal_granted.size()));
+    $display("copy heal cases: %0d heal outcomes", heal_answers);
+  endtask
+`endif
 
   // PLACEMENT CASES
   // Expected columns and pass counts are worked out by hand below and also
@@ -2019,6 +2242,9 @@ module tb_esn_update;
       end
     end
     scrub_update_logged = '0;
+    scrub_update_heal_req = '0;
+    scrub_update_popped = '0;
+    heal_answers = 0;
     model_bvmem_ok = 1'b0;
     model_range_ok = 1'b0;
     check_target = 1'b0;
@@ -2035,6 +2261,13 @@ module tb_esn_update;
     end
     host_update_cmd_valid = 1'b0;
     repeat (4) @(negedge clk);
+
+`ifdef ESN_BUILD_DUAL
+    copy_heal_cases();
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+`endif
 
     // The evicted rule's own entry turns bad after its search and before its
     // move, which reads the entry once more: the command is refused before

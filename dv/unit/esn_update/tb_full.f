@@ -13,6 +13,7 @@ rtl/esn_update_place.sv
 rtl/esn_update_pm.sv
 rtl/esn_update_post.sv
 rtl/esn_fifo.sv
+rtl/esn_update_heal.sv
 rtl/esn_update_repair.sv
 rtl/esn_update_rebuild.sv
 rtl/esn_update_seq.sv
@@ -20,4 +21,5 @@ rtl/esn_update_slot.sv
 rtl/esn_update_regs.sv
 rtl/esn_update.sv
 dv/checkers/esn_update_checker.sv
+dv/checkers/esn_update_heal_checker.sv
 dv/unit/esn_update/tb_esn_update.sv
