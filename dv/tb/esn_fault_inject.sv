@@ -1,4 +1,23 @@
 // Bit flips in the tables of either build, for parity tests.
+
+// STORAGE PATHS
+// Copy 0 of a stride or range table keeps the path of the single-lane build
+// and a further copy sits beside it in gen_copy. The dual-lane build moves
+// every copy of a bucket table or the action store into g_copy.
+`define ESN_FLT_FULL(stride, bank) tb_esn_acl.dut.u_bvmem.gen_full[stride].u_stride.gen_bank[bank]
+`define ESN_FLT_MAC(stride, bank) tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank]
+`define ESN_FLT_HIGH(port) tb_esn_acl.dut.u_range.gen_port[port].u_high.gen_bank[0]
+`define ESN_FLT_LOW(port) tb_esn_acl.dut.u_range.gen_port[port].u_low.gen_bank[0]
+`ifdef ESN_BUILD_DUAL
+`define ESN_FLT_BUCKET(engine, table_index, copy) \
+  tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index].g_copy[copy]
+`define ESN_FLT_ACTION(piece, copy) tb_esn_acl.dut.u_action.g_piece[piece].g_copy[copy]
+`else
+`define ESN_FLT_BUCKET(engine, table_index, copy) \
+  tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index]
+`define ESN_FLT_ACTION(piece, copy) tb_esn_acl.dut.u_action.g_piece[piece]
+`endif
+
 module esn_fault_inject;
   import esn_pkg::*;
   import esn_pfx_pkg::*;
@@ -11,12 +30,18 @@ module esn_fault_inject;
   localparam int unsigned MacroW = 256;  // stride and range rows are 256-bit macros
   localparam int unsigned StrideTiles = NumCols / MacroW;
   localparam int unsigned RangeLowTiles = NumCols * LowCodeW / MacroW;
+  localparam int unsigned RangeHighTiles = NumCols * HighCodeW / MacroW;
+  localparam int unsigned ActionRows = 256;  // action store pieces are 256x34 macros
+  localparam int unsigned ActionPieces = NumCols / ActionRows;
+  localparam int unsigned ActionEntryW = ActionW + 1;  // parity above the action
   localparam int unsigned NumFullStrides = 8;  // code, two label strides, five small strides
   localparam int unsigned TwoBankStrides = 5;  // strides with 512 rows
 
   typedef enum int {
     FlipStride,
     FlipRangeLow,
+    FlipRangeHigh,
+    FlipAction,
     FlipBucket,
     FlipMac,
     FlipParity,
@@ -44,15 +69,18 @@ module esn_fault_inject;
   int unsigned flip_unit;  // bank of a stride, port of a range table, engine of a bucket
   int unsigned flip_row;
   int unsigned flip_bit;
+  int unsigned flip_copy;  // copy of a copied table, 0 in the single-lane build
   int unsigned flips_done;
 
   initial flips_done = 0;
 
   task automatic raise_flip(input flip_kind_e kind, input int unsigned table_id,
                             input int unsigned unit, input int unsigned row,
-                            input int unsigned bit_index);
+                            input int unsigned bit_index, input int unsigned copy = 0);
     /* verilator no_inline_task */
     int unsigned earlier;
+    if (copy >= NumCopies)
+      $fatal(1, "raise_flip: copy %0d of table %0d, the build has %0d", copy, table_id, NumCopies);
     @(negedge tb_esn_acl.clk);
     if (off) return;
     flip_kind  = kind;
@@ -60,6 +88,7 @@ module esn_fault_inject;
     flip_unit  = unit;
     flip_row   = row;
     flip_bit   = bit_index;
+    flip_copy  = copy;
     earlier    = flips_done;
     ->flip_event;
     wait (flips_done != earlier);
@@ -68,15 +97,29 @@ module esn_fault_inject;
   // STRIDES
   // Table numbers follow the error-log numbering: 0 code stride, 1 and 2
   // label strides, 3 to 7 small strides.
-  for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_stride
-    for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
-      for (genvar tile = 0; tile < StrideTiles; tile++) begin : gen_tile
-        always @(flip_event) begin
-          if (flip_kind == FlipStride && flip_table == stride && flip_unit == bank &&
-              flip_bit / MacroW == tile) begin
-            tb_esn_acl.dut.u_bvmem.gen_full[stride].u_stride.gen_bank[bank].u_data.g_row.u_row
-                .g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
-            flips_done++;
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_copy
+    for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_stride
+      for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
+        for (genvar tile = 0; tile < StrideTiles; tile++) begin : gen_tile
+          if (copy == 0) begin : gen_first
+            always @(flip_event) begin
+              if (flip_kind == FlipStride && flip_table == stride && flip_unit == bank &&
+                  flip_copy == copy && flip_bit / MacroW == tile) begin
+                `ESN_FLT_FULL(stride, bank).u_data.g_row.u_row.g_tile[tile].g_macro.u_tile
+                    .g_256x256.u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+                flips_done++;
+              end
+            end
+          end else begin : gen_other
+            always @(flip_event) begin
+              if (flip_kind == FlipStride && flip_table == stride && flip_unit == bank &&
+                  flip_copy == copy && flip_bit / MacroW == tile) begin
+                `ESN_FLT_FULL(stride, bank).gen_copy[copy]
+                    .u_data.g_row.u_row.g_tile[tile].g_macro.u_tile
+                    .g_256x256.u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+                flips_done++;
+              end
+            end
           end
         end
       end
@@ -84,38 +127,111 @@ module esn_fault_inject;
   end
 
   task automatic inject_flip(input int unsigned table_id, input int unsigned row,
-                             input int unsigned column);
+                             input int unsigned column, input int unsigned copy = 0);
     /* verilator no_inline_task */
     int unsigned bank;
     bank = row / BankRows;
     if (table_id >= NumFullStrides || column >= NumCols ||
         bank >= ((table_id < TwoBankStrides) ? 2 : 1))
       $fatal(1, "inject_flip: table %0d row %0d column %0d has no path", table_id, row, column);
-    raise_flip(FlipStride, table_id, bank, row % BankRows, column);
+    raise_flip(FlipStride, table_id, bank, row % BankRows, column, copy);
   endtask
 
-  // LOW RANGE TABLES
-  // Two bits per column, so a part of 128 bits is exactly one block of 64
-  // columns.
-  for (genvar port = 0; port < 2; port++) begin : gen_port
-    for (genvar tile = 0; tile < RangeLowTiles; tile++) begin : gen_tile
-      always @(flip_event) begin
-        if (flip_kind == FlipRangeLow && flip_unit == port && flip_bit / MacroW == tile) begin
-          tb_esn_acl.dut.u_range.gen_port[port].u_low.gen_bank[0].u_data.g_row.u_row.g_tile[tile]
-              .g_macro.u_tile.g_256x256.u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
-          flips_done++;
+  // RANGE TABLES
+  // Two bits per column in the low tables, so a part of 128 bits is exactly
+  // one block of 64 columns. Three in the high tables.
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_range_copy
+    for (genvar port = 0; port < 2; port++) begin : gen_port
+      for (genvar tile = 0; tile < RangeLowTiles; tile++) begin : gen_tile
+        if (copy == 0) begin : gen_first
+          always @(flip_event) begin
+            if (flip_kind == FlipRangeLow && flip_unit == port && flip_copy == copy &&
+                flip_bit / MacroW == tile) begin
+              `ESN_FLT_LOW(port).u_data.g_row.u_row.g_tile[tile].g_macro.u_tile.g_256x256
+                  .u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+              flips_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(flip_event) begin
+            if (flip_kind == FlipRangeLow && flip_unit == port && flip_copy == copy &&
+                flip_bit / MacroW == tile) begin
+              `ESN_FLT_LOW(port).gen_copy[copy]
+                  .u_data.g_row.u_row.g_tile[tile].g_macro.u_tile.g_256x256
+                  .u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+              flips_done++;
+            end
+          end
+        end
+      end
+
+      for (genvar tile = 0; tile < RangeHighTiles; tile++) begin : gen_high_tile
+        if (copy == 0) begin : gen_first
+          always @(flip_event) begin
+            if (flip_kind == FlipRangeHigh && flip_unit == port && flip_copy == copy &&
+                flip_bit / MacroW == tile) begin
+              `ESN_FLT_HIGH(port).u_data.g_row.u_row.g_tile[tile].g_macro.u_tile.g_256x256
+                  .u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+              flips_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(flip_event) begin
+            if (flip_kind == FlipRangeHigh && flip_unit == port && flip_copy == copy &&
+                flip_bit / MacroW == tile) begin
+              `ESN_FLT_HIGH(port).gen_copy[copy]
+                  .u_data.g_row.u_row.g_tile[tile].g_macro.u_tile.g_256x256
+                  .u_macro.mem[flip_row][flip_bit%MacroW] ^= 1'b1;
+              flips_done++;
+            end
+          end
         end
       end
     end
   end
 
   task automatic inject_range_low(input int unsigned table_id, input int unsigned row,
-                                  input int unsigned bit_index);
+                                  input int unsigned bit_index, input int unsigned copy = 0);
     /* verilator no_inline_task */
     if ((table_id != 20 && table_id != 22) || row >= BankRows || bit_index >= NumCols * LowCodeW)
       $fatal(1, "inject_range_low: table %0d row %0d bit %0d has no path", table_id, row,
              bit_index);
-    raise_flip(FlipRangeLow, table_id, (table_id == 20) ? 0 : 1, row, bit_index);
+    raise_flip(FlipRangeLow, table_id, (table_id == 20) ? 0 : 1, row, bit_index, copy);
+  endtask
+
+  // Tables 19 to 22, bit_index counted in the row as in the part layout.
+  task automatic inject_range(input int unsigned table_id, input int unsigned row,
+                              input int unsigned bit_index, input int unsigned copy = 0);
+    /* verilator no_inline_task */
+    if (table_id == 20 || table_id == 22) begin
+      inject_range_low(table_id, row, bit_index, copy);
+      return;
+    end
+    if ((table_id != 19 && table_id != 21) || row >= BankRows || bit_index >= NumCols * HighCodeW)
+      $fatal(1, "inject_range: table %0d row %0d bit %0d has no path", table_id, row, bit_index);
+    raise_flip(FlipRangeHigh, table_id, (table_id == 19) ? 0 : 1, row, bit_index, copy);
+  endtask
+
+  // ACTION STORE
+  // Bit ActionW of an entry is its parity.
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_action_copy
+    for (genvar piece = 0; piece < ActionPieces; piece++) begin : gen_piece
+      always @(flip_event) begin
+        if (flip_kind == FlipAction && flip_copy == copy && flip_row / ActionRows == piece) begin
+          `ESN_FLT_ACTION(piece, copy).u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34
+              .u_macro.mem[flip_row%ActionRows][flip_bit] ^= 1'b1;
+          flips_done++;
+        end
+      end
+    end
+  end
+
+  task automatic inject_action(input int unsigned column, input int unsigned bit_index,
+                               input int unsigned copy = 0);
+    /* verilator no_inline_task */
+    if (column >= NumCols || bit_index >= ActionEntryW)
+      $fatal(1, "inject_action: column %0d bit %0d has no path", column, bit_index);
+    raise_flip(FlipAction, 29, 0, column, bit_index, copy);
   endtask
 
   // VALUE MAPS
@@ -200,30 +316,38 @@ module esn_fault_inject;
 
   // BUCKETS
   // A bucket row is twelve 46-bit macros.
+  // A snapshot fills bucket_image from copy 0 and bucket_copy_image from
+  // every copy.
   logic [BucketRowW-1:0] bucket_image[NumEngines][NumTables][NumBuckets];
+  logic [BucketRowW-1:0] bucket_copy_image[NumCopies][NumEngines][NumTables][NumBuckets];
   int unsigned           snaps_done;
 
   initial snaps_done = 0;
 
-  for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_engine
-    for (genvar table_index = 0; table_index < NumTables; table_index++) begin : gen_table
-      for (genvar tile = 0; tile < BucketTiles; tile++) begin : gen_tile
-        always @(snap_event) begin
-          for (int bucket = 0; bucket < NumBuckets; bucket++) begin
-            bucket_image[engine][table_index][bucket][tile*BucketTileW+:BucketTileW] =
-                tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row
-                .u_row.g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[bucket];
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_bucket_copy
+    for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_engine
+      for (genvar table_index = 0; table_index < NumTables; table_index++) begin : gen_table
+        for (genvar tile = 0; tile < BucketTiles; tile++) begin : gen_tile
+          always @(snap_event) begin
+            for (int bucket = 0; bucket < NumBuckets; bucket++) begin
+              bucket_copy_image[copy][engine][table_index][bucket][tile*BucketTileW+:BucketTileW] =
+                  `ESN_FLT_BUCKET(engine, table_index, copy).u_bucket_ram.g_row.u_row.g_tile[tile]
+                  .g_macro.u_tile.g_32x46.u_macro.mem[bucket];
+              if (copy == 0)
+                bucket_image[engine][table_index][bucket][tile*BucketTileW+:BucketTileW] =
+                    bucket_copy_image[copy][engine][table_index][bucket]
+                    [tile*BucketTileW+:BucketTileW];
+            end
+            snaps_done++;
           end
-          snaps_done++;
-        end
 
-        always @(flip_event) begin
-          if (flip_kind == FlipBucket && flip_unit == engine && flip_table == table_index &&
-              flip_bit / BucketTileW == tile) begin
-            tb_esn_acl.dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row
-                .g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[flip_row][flip_bit%BucketTileW]
-                ^= 1'b1;
-            flips_done++;
+          always @(flip_event) begin
+            if (flip_kind == FlipBucket && flip_unit == engine && flip_table == table_index &&
+                flip_copy == copy && flip_bit / BucketTileW == tile) begin
+              `ESN_FLT_BUCKET(engine, table_index, copy).u_bucket_ram.g_row.u_row.g_tile[tile]
+                  .g_macro.u_tile.g_32x46.u_macro.mem[flip_row][flip_bit%BucketTileW] ^= 1'b1;
+              flips_done++;
+            end
           end
         end
       end
@@ -236,20 +360,21 @@ module esn_fault_inject;
     @(negedge tb_esn_acl.clk);
     earlier = snaps_done;
     ->snap_event;
-    wait (snaps_done == earlier + NumEngines * NumTables * BucketTiles);
+    wait (snaps_done == earlier + NumCopies * NumEngines * NumTables * BucketTiles);
   endtask
 
   // Flips one bit of a slot: bit 0 is the parity, 9:1 the label and 137:10
   // the prefix.
   task automatic inject_bucket(input int unsigned engine, input int unsigned table_index,
                                input int unsigned bucket, input int unsigned slot,
-                               input int unsigned slot_bit);
+                               input int unsigned slot_bit, input int unsigned copy = 0);
     /* verilator no_inline_task */
     if (engine >= NumEngines || table_index >= NumTables || bucket >= NumBuckets ||
         slot >= SlotsPerBucket)
       $fatal(1, "inject_bucket: engine %0d table %0d bucket %0d slot %0d has no path", engine,
              table_index, bucket, slot);
-    raise_flip(FlipBucket, table_index, engine, bucket, slot * $bits(esn_pfx_slot_t) + slot_bit);
+    raise_flip(FlipBucket, table_index, engine, bucket, slot * $bits(esn_pfx_slot_t) + slot_bit,
+               copy);
   endtask
 
 `ifdef ESN_BUILD_SMALL
@@ -260,55 +385,101 @@ module esn_fault_inject;
   localparam int unsigned NumMacStrides = 11;
   localparam int unsigned TwoBankMacStrides = 8;
 
-  for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac
-    for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
-      always @(flip_event) begin
-        if (flip_table == 8 + stride && flip_unit == bank) begin
-          if (flip_kind == FlipMac)
-            tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_data.g_row.u_row
-                .g_tile[0].g_macro.u_tile.g_256x64.u_macro.mem[flip_row][flip_bit] ^= 1'b1;
-          if (flip_kind == FlipParity)
-            tb_esn_acl.dut.u_bvmem.gen_mac[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
-                .mem_q[flip_row][flip_bit] ^= 1'b1;
-          if (flip_kind == FlipMac || flip_kind == FlipParity) flips_done++;
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_mac_copy
+    for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac
+      for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
+        if (copy == 0) begin : gen_first
+          always @(flip_event) begin
+            if (flip_table == 8 + stride && flip_unit == bank && flip_copy == copy) begin
+              if (flip_kind == FlipMac)
+                `ESN_FLT_MAC(stride, bank).u_data.g_row.u_row.g_tile[0].g_macro.u_tile
+                    .g_256x64.u_macro.mem[flip_row][flip_bit] ^= 1'b1;
+              if (flip_kind == FlipParity)
+                `ESN_FLT_MAC(stride, bank).u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit]
+                    ^= 1'b1;
+              if (flip_kind == FlipMac || flip_kind == FlipParity) flips_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(flip_event) begin
+            if (flip_table == 8 + stride && flip_unit == bank && flip_copy == copy) begin
+              if (flip_kind == FlipMac)
+                `ESN_FLT_MAC(stride, bank).gen_copy[copy]
+                    .u_data.g_row.u_row.g_tile[0].g_macro.u_tile
+                    .g_256x64.u_macro.mem[flip_row][flip_bit] ^= 1'b1;
+              if (flip_kind == FlipParity)
+                `ESN_FLT_MAC(stride, bank).gen_copy[copy]
+                    .u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit]
+                    ^= 1'b1;
+              if (flip_kind == FlipMac || flip_kind == FlipParity) flips_done++;
+            end
+          end
         end
       end
     end
   end
 
   task automatic inject_mac(input int unsigned table_id, input int unsigned row,
-                            input int unsigned column);
+                            input int unsigned column, input int unsigned copy = 0);
     /* verilator no_inline_task */
     if (table_id < 8 || table_id > 18 || column >= NumMacCols ||
         row >= ((table_id < 8 + TwoBankMacStrides) ? 2 : 1) * BankRows)
       $fatal(1, "inject_mac: table %0d row %0d column %0d has no path", table_id, row, column);
-    raise_flip(FlipMac, table_id, row / BankRows, row % BankRows, column);
+    raise_flip(FlipMac, table_id, row / BankRows, row % BankRows, column, copy);
   endtask
 
   // PART PARITY BITS
-  for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_full_parity
-    for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
-      always @(flip_event) begin
-        if (flip_kind == FlipParity && flip_table == stride && flip_unit == bank) begin
-          tb_esn_acl.dut.u_bvmem.gen_full[stride].u_stride.gen_bank[bank].u_parity.g_flops.u_flops
-              .mem_q[flip_row][flip_bit] ^= 1'b1;
-          flips_done++;
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_parity_copy
+    for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_full_parity
+      for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
+        if (copy == 0) begin : gen_first
+          always @(flip_event) begin
+            if (flip_kind == FlipParity && flip_table == stride && flip_unit == bank &&
+                flip_copy == copy) begin
+              `ESN_FLT_FULL(stride, bank).u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit]
+                  ^= 1'b1;
+              flips_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(flip_event) begin
+            if (flip_kind == FlipParity && flip_table == stride && flip_unit == bank &&
+                flip_copy == copy) begin
+              `ESN_FLT_FULL(stride, bank).gen_copy[copy]
+                  .u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit]
+                  ^= 1'b1;
+              flips_done++;
+            end
+          end
         end
       end
     end
-  end
 
-  for (genvar port = 0; port < 2; port++) begin : gen_range_parity
-    always @(flip_event) begin
-      if (flip_kind == FlipParity && flip_table == 19 + 2 * port) begin
-        tb_esn_acl.dut.u_range.gen_port[port].u_high.gen_bank[0].u_parity.g_flops.u_flops
-            .mem_q[flip_row][flip_bit] ^= 1'b1;
-        flips_done++;
-      end
-      if (flip_kind == FlipParity && flip_table == 20 + 2 * port) begin
-        tb_esn_acl.dut.u_range.gen_port[port].u_low.gen_bank[0].u_parity.g_flops.u_flops
-            .mem_q[flip_row][flip_bit] ^= 1'b1;
-        flips_done++;
+    for (genvar port = 0; port < 2; port++) begin : gen_range_parity
+      if (copy == 0) begin : gen_first
+        always @(flip_event) begin
+          if (flip_kind == FlipParity && flip_table == 19 + 2 * port && flip_copy == copy) begin
+            `ESN_FLT_HIGH(port).u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit] ^= 1'b1;
+            flips_done++;
+          end
+          if (flip_kind == FlipParity && flip_table == 20 + 2 * port && flip_copy == copy) begin
+            `ESN_FLT_LOW(port).u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit] ^= 1'b1;
+            flips_done++;
+          end
+        end
+      end else begin : gen_other
+        always @(flip_event) begin
+          if (flip_kind == FlipParity && flip_table == 19 + 2 * port && flip_copy == copy) begin
+            `ESN_FLT_HIGH(port).gen_copy[copy]
+                .u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit] ^= 1'b1;
+            flips_done++;
+          end
+          if (flip_kind == FlipParity && flip_table == 20 + 2 * port && flip_copy == copy) begin
+            `ESN_FLT_LOW(port).gen_copy[copy]
+                .u_parity.g_flops.u_flops.mem_q[flip_row][flip_bit] ^= 1'b1;
+            flips_done++;
+          end
+        end
       end
     end
   end
@@ -316,34 +487,258 @@ module esn_fault_inject;
   // Whether part 0 or 1 of a row of small stride 0 (table 3) fails its
   // parity, read from the macro and the parity flops. Both parts lie in the
   // first 256-bit tile in either build.
-  function automatic bit small0_part_bad(input int unsigned row, input int unsigned part);
+  function automatic bit small0_part_bad(input int unsigned row, input int unsigned part,
+                                        input int unsigned copy = 0);
     /* verilator no_inline_task */
     logic [MacroW-1:0] data;
     logic              parity;
-    if (part > 1 || row >= 2 * BankRows) $fatal(1, "small0_part_bad: row %0d part %0d", row, part);
-    if (row < BankRows) begin
-      data = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[0].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[row];
-      parity = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[0].u_parity.g_flops.u_flops
-          .mem_q[row][part];
-    end else begin
-      data = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[1].u_data.g_row.u_row.g_tile[0]
-          .g_macro.u_tile.g_256x256.u_macro.mem[row-BankRows];
-      parity = tb_esn_acl.dut.u_bvmem.gen_full[3].u_stride.gen_bank[1].u_parity.g_flops.u_flops
-          .mem_q[row-BankRows][part];
-    end
+    if (part > 1 || row >= 2 * BankRows || copy >= NumCopies)
+      $fatal(1, "small0_part_bad: row %0d part %0d copy %0d", row, part, copy);
+    case ({copy[0], row >= BankRows})
+      2'b00: begin
+        data = `ESN_FLT_FULL(3, 0).u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256
+            .u_macro.mem[row];
+        parity = `ESN_FLT_FULL(3, 0).u_parity.g_flops.u_flops.mem_q[row][part];
+      end
+      2'b01: begin
+        data = `ESN_FLT_FULL(3, 1).u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256
+            .u_macro.mem[row-BankRows];
+        parity = `ESN_FLT_FULL(3, 1).u_parity.g_flops.u_flops.mem_q[row-BankRows][part];
+      end
+`ifdef ESN_BUILD_DUAL
+      2'b10: begin
+        data = `ESN_FLT_FULL(3, 0).gen_copy[1].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256
+            .u_macro.mem[row];
+        parity = `ESN_FLT_FULL(3, 0).gen_copy[1].u_parity.g_flops.u_flops.mem_q[row][part];
+      end
+      default: begin
+        data = `ESN_FLT_FULL(3, 1).gen_copy[1].u_data.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x256
+            .u_macro.mem[row-BankRows];
+        parity = `ESN_FLT_FULL(3, 1).gen_copy[1].u_parity.g_flops.u_flops.mem_q[row-BankRows][part];
+      end
+`else
+      default: begin
+        data = '0;
+        parity = 1'b0;
+      end
+`endif
+    endcase
     return (^data[part*PartBits+:PartBits]) ^ parity;
   endfunction
 
   // Tables 0 to 22 in the error-log numbering.
   task automatic inject_parity(input int unsigned table_id, input int unsigned row,
-                               input int unsigned part);
+                               input int unsigned part, input int unsigned copy = 0);
     /* verilator no_inline_task */
     int unsigned banks;
     banks = (table_id < TwoBankStrides || (table_id >= 8 && table_id < 8 + TwoBankMacStrides)) ? 2 : 1;
     if (table_id > 22 || row >= banks * BankRows)
       $fatal(1, "inject_parity: table %0d row %0d has no path", table_id, row);
-    raise_flip(FlipParity, table_id, row / BankRows, row % BankRows, part);
+    raise_flip(FlipParity, table_id, row / BankRows, row % BankRows, part, copy);
+  endtask
+
+  // ROW READ
+  // One stored row of a stride or range table in one copy, data and part
+  // parity bits as held, for the checks of a heal or a repair.
+  localparam int unsigned RowMaxW = NumCols * HighCodeW;
+  localparam int unsigned RowMaxParts = RowMaxW / PartBits;
+
+  event                   peek_event;
+  int unsigned            peek_table;
+  int unsigned            peek_row;
+  int unsigned            peek_copy;
+  int unsigned            peeks_done;
+  logic [RowMaxW-1:0]     peek_data;
+  logic [RowMaxParts-1:0] peek_parity;
+
+  initial peeks_done = 0;
+
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_peek_copy
+    for (genvar stride = 0; stride < NumFullStrides; stride++) begin : gen_full
+      for (genvar bank = 0; bank < ((stride < TwoBankStrides) ? 2 : 1); bank++) begin : gen_bank
+        for (genvar tile = 0; tile < StrideTiles; tile++) begin : gen_tile
+          if (copy == 0) begin : gen_first
+            always @(peek_event) begin
+              if (peek_table == stride && peek_row / BankRows == bank && peek_copy == copy) begin
+                peek_data[tile*MacroW+:MacroW] = `ESN_FLT_FULL(stride, bank).u_data.g_row
+                    .u_row.g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[peek_row%BankRows];
+                peeks_done++;
+              end
+            end
+          end else begin : gen_other
+            always @(peek_event) begin
+              if (peek_table == stride && peek_row / BankRows == bank && peek_copy == copy) begin
+                peek_data[tile*MacroW+:MacroW] = `ESN_FLT_FULL(stride, bank).gen_copy[copy]
+                    .u_data.g_row
+                    .u_row.g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[peek_row%BankRows];
+                peeks_done++;
+              end
+            end
+          end
+        end
+
+        if (copy == 0) begin : gen_first
+          always @(peek_event) begin
+            if (peek_table == stride && peek_row / BankRows == bank && peek_copy == copy) begin
+              peek_parity[PartsPerRow-1:0] =
+                  `ESN_FLT_FULL(stride, bank).u_parity.g_flops.u_flops.mem_q[peek_row%BankRows];
+              peeks_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(peek_event) begin
+            if (peek_table == stride && peek_row / BankRows == bank && peek_copy == copy) begin
+              peek_parity[PartsPerRow-1:0] =
+                  `ESN_FLT_FULL(stride, bank).gen_copy[copy]
+                      .u_parity.g_flops.u_flops.mem_q[peek_row%BankRows];
+              peeks_done++;
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac
+      for (genvar bank = 0; bank < ((stride < TwoBankMacStrides) ? 2 : 1); bank++) begin : gen_bank
+        if (copy == 0) begin : gen_first
+          always @(peek_event) begin
+            if (peek_table == 8 + stride && peek_row / BankRows == bank && peek_copy == copy) begin
+              peek_data[NumMacCols-1:0] = `ESN_FLT_MAC(stride, bank).u_data.g_row.u_row
+                  .g_tile[0].g_macro.u_tile.g_256x64.u_macro.mem[peek_row%BankRows];
+              peek_parity[0] =
+                  `ESN_FLT_MAC(stride, bank).u_parity.g_flops.u_flops.mem_q[peek_row%BankRows];
+              peeks_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(peek_event) begin
+            if (peek_table == 8 + stride && peek_row / BankRows == bank && peek_copy == copy) begin
+              peek_data[NumMacCols-1:0] = `ESN_FLT_MAC(stride, bank).gen_copy[copy]
+                  .u_data.g_row.u_row
+                  .g_tile[0].g_macro.u_tile.g_256x64.u_macro.mem[peek_row%BankRows];
+              peek_parity[0] =
+                  `ESN_FLT_MAC(stride, bank).gen_copy[copy]
+                      .u_parity.g_flops.u_flops.mem_q[peek_row%BankRows];
+              peeks_done++;
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar port = 0; port < 2; port++) begin : gen_port
+      for (genvar tile = 0; tile < RangeHighTiles; tile++) begin : gen_high_tile
+        if (copy == 0) begin : gen_first
+          always @(peek_event) begin
+            if (peek_table == 19 + 2 * port && peek_copy == copy) begin
+              peek_data[tile*MacroW+:MacroW] = `ESN_FLT_HIGH(port).u_data.g_row.u_row
+                  .g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[peek_row];
+              peeks_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(peek_event) begin
+            if (peek_table == 19 + 2 * port && peek_copy == copy) begin
+              peek_data[tile*MacroW+:MacroW] = `ESN_FLT_HIGH(port).gen_copy[copy].u_data.g_row.u_row
+                  .g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[peek_row];
+              peeks_done++;
+            end
+          end
+        end
+      end
+
+      for (genvar tile = 0; tile < RangeLowTiles; tile++) begin : gen_low_tile
+        if (copy == 0) begin : gen_first
+          always @(peek_event) begin
+            if (peek_table == 20 + 2 * port && peek_copy == copy) begin
+              peek_data[tile*MacroW+:MacroW] = `ESN_FLT_LOW(port).u_data.g_row.u_row
+                  .g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[peek_row];
+              peeks_done++;
+            end
+          end
+        end else begin : gen_other
+          always @(peek_event) begin
+            if (peek_table == 20 + 2 * port && peek_copy == copy) begin
+              peek_data[tile*MacroW+:MacroW] = `ESN_FLT_LOW(port).gen_copy[copy].u_data.g_row.u_row
+                  .g_tile[tile].g_macro.u_tile.g_256x256.u_macro.mem[peek_row];
+              peeks_done++;
+            end
+          end
+        end
+      end
+
+      if (copy == 0) begin : gen_first
+        always @(peek_event) begin
+          if (peek_table == 19 + 2 * port && peek_copy == copy) begin
+            peek_parity[RangeHighTiles*2-1:0] =
+                `ESN_FLT_HIGH(port).u_parity.g_flops.u_flops.mem_q[peek_row];
+            peeks_done++;
+          end
+          if (peek_table == 20 + 2 * port && peek_copy == copy) begin
+            peek_parity[RangeLowTiles*2-1:0] =
+                `ESN_FLT_LOW(port).u_parity.g_flops.u_flops.mem_q[peek_row];
+            peeks_done++;
+          end
+        end
+      end else begin : gen_other
+        always @(peek_event) begin
+          if (peek_table == 19 + 2 * port && peek_copy == copy) begin
+            peek_parity[RangeHighTiles*2-1:0] =
+                `ESN_FLT_HIGH(port).gen_copy[copy].u_parity.g_flops.u_flops.mem_q[peek_row];
+            peeks_done++;
+          end
+          if (peek_table == 20 + 2 * port && peek_copy == copy) begin
+            peek_parity[RangeLowTiles*2-1:0] =
+                `ESN_FLT_LOW(port).gen_copy[copy].u_parity.g_flops.u_flops.mem_q[peek_row];
+            peeks_done++;
+          end
+        end
+      end
+    end
+
+    for (genvar piece = 0; piece < ActionPieces; piece++) begin : gen_piece
+      always @(peek_event) begin
+        if (peek_table == 29 && peek_copy == copy && peek_row / ActionRows == piece) begin
+          peek_data[ActionEntryW-1:0] = `ESN_FLT_ACTION(piece, copy).u_ram.g_row.u_row.g_tile[0]
+              .g_macro.u_tile.g_256x34.u_macro.mem[peek_row%ActionRows][ActionEntryW-1:0];
+          peeks_done++;
+        end
+      end
+    end
+  end
+
+  // Blocks that answer a read: the data tiles and the parity flops.
+  function automatic int unsigned peek_blocks(input int unsigned table_id);
+    /* verilator no_inline_task */
+    if (table_id < NumFullStrides) return StrideTiles + 1;
+    if (table_id == 19 || table_id == 21) return RangeHighTiles + 1;
+    if (table_id == 20 || table_id == 22) return RangeLowTiles + 1;
+    return 1;
+  endfunction
+
+  // Unused bits of data and parity read 0. An action entry (table 29) is
+  // read by column into data, with its parity in bit ActionW.
+  task automatic read_row(input int unsigned table_id, input int unsigned row,
+                          input int unsigned copy, output logic [RowMaxW-1:0] data,
+                          output logic [RowMaxParts-1:0] parity);
+    /* verilator no_inline_task */
+    int unsigned earlier;
+    if ((table_id > 22 && table_id != 29) || copy >= NumCopies ||
+        row >= ((table_id == 29) ? NumCols :
+                (table_id < TwoBankStrides || (table_id >= 8 && table_id < 8 + TwoBankMacStrides)) ?
+                2 * BankRows : BankRows))
+      $fatal(1, "read_row: table %0d row %0d copy %0d has no path", table_id, row, copy);
+    @(negedge tb_esn_acl.clk);
+    peek_table  = table_id;
+    peek_row    = row;
+    peek_copy   = copy;
+    peek_data   = '0;
+    peek_parity = '0;
+    earlier     = peeks_done;
+    ->peek_event;
+    wait (peeks_done == earlier + peek_blocks(table_id));
+    data   = peek_data;
+    parity = peek_parity;
   endtask
 
   // VALUE-MAP REFERENCE COUNTS

@@ -116,7 +116,7 @@ task automatic rep_flip_action(input int unsigned column, input int unsigned bit
   /* verilator no_inline_task */
   @(negedge clk);
   if (rep_faults_off()) return;
-  dut.u_action.g_piece[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+  `ESN_FLT_ACTION(0, 0).u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
       .mem[column][bit_index] ^= 1'b1;
 endtask
 

@@ -394,7 +394,9 @@ task automatic test_smoke();
   host.read(RegId, value);
   require(value == 32'h4553_4E41, $sformatf("ID reads 0x%08h", value));
   host.read(RegVersion, value);
-  require(value == 32'h0001_0001, $sformatf("VERSION reads 0x%08h", value));
+  require(value == 32'h0001_0002, $sformatf("VERSION reads 0x%08h", value));
+  host.read(RegBuild, value);
+  require(value[3:0] == NumLanes, $sformatf("BUILD reads 0x%08h, %0d lanes in this build", value, NumLanes));
   host.read(RegCaps, value);
   require(value[15:0] == NumRules && value[23:16] == NumGroups &&
           value[31:24] == NumMacCols / 64, $sformatf("CAPS reads 0x%08h", value));

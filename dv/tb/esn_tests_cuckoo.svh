@@ -127,13 +127,13 @@ for (genvar engine = 0; engine < NumEngines; engine++) begin : g_cuckoo_engine
           /* verilator unroll_disable */
           for (int bucket = 0; bucket < NumBuckets; bucket++) begin
             cuckoo_bucket[engine][table_index][bucket][tile*CuckooTileW+:CuckooTileW] =
-                dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row
+                `ESN_FLT_BUCKET(engine, table_index, 0).u_bucket_ram.g_row.u_row
                 .g_tile[tile].g_macro.u_tile.g_32x46.u_macro.mem[bucket];
           end
         end
         if (cuckoo_flip_on && cuckoo_flip_engine == engine && cuckoo_flip_table == table_index &&
             cuckoo_flip_bit / CuckooTileW == tile) begin
-          dut.g_engine[engine].u_pfx.g_table[table_index].u_bucket_ram.g_row.u_row.g_tile[tile]
+          `ESN_FLT_BUCKET(engine, table_index, 0).u_bucket_ram.g_row.u_row.g_tile[tile]
               .g_macro.u_tile.g_32x46.u_macro.mem[cuckoo_flip_bucket][cuckoo_flip_bit%CuckooTileW]
               ^= 1'b1;
         end

@@ -276,13 +276,13 @@ task automatic hidden_flip_action(input int unsigned column, input int unsigned 
   @(negedge clk);
   if (fault.off) return;
   case (column / BankRows)
-    0: dut.u_action.g_piece[0].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+    0: `ESN_FLT_ACTION(0, 0).u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
         .mem[row][bit_index] ^= 1'b1;
-    1: dut.u_action.g_piece[1].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+    1: `ESN_FLT_ACTION(1, 0).u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
         .mem[row][bit_index] ^= 1'b1;
-    2: dut.u_action.g_piece[2].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+    2: `ESN_FLT_ACTION(2, 0).u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
         .mem[row][bit_index] ^= 1'b1;
-    default: dut.u_action.g_piece[3].u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
+    default: `ESN_FLT_ACTION(3, 0).u_ram.g_row.u_row.g_tile[0].g_macro.u_tile.g_256x34.u_macro
         .mem[row][bit_index] ^= 1'b1;
   endcase
 endtask

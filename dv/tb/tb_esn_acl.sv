@@ -20,6 +20,7 @@ module tb_esn_acl;
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegVersion = 12'h004;
   localparam logic [11:0] RegCaps = 12'h008;
+  localparam logic [11:0] RegBuild = 12'h00C;
   localparam logic [11:0] RegStatus = 12'h010;
   localparam logic [11:0] RegIrqStatus = 12'h014;
   localparam logic [11:0] RegIrqEnable = 12'h018;
@@ -35,15 +36,17 @@ module tb_esn_acl;
   logic                  rst_n;
   logic                  key_valid;
   logic                  key_ready;
-  logic [TagW-1:0]       key_tag;
-  esn_key_t              key;
+  logic [NumLanes-1:0]   key_lanes;
+  logic [NumLanes-1:0][TagW-1:0] key_tag_beat;
+  esn_key_t [NumLanes-1:0] key_beat;
   logic                  res_valid;
   logic                  res_ready;
-  logic [TagW-1:0]       res_tag;
-  logic                  res_hit;
-  logic [RuleW-1:0]      res_rule;
-  logic [ActionW-1:0]    res_action;
-  logic                  res_error;
+  logic [NumLanes-1:0]   res_lanes;
+  logic [NumLanes-1:0][TagW-1:0] res_tag_beat;
+  logic [NumLanes-1:0]   res_hit_beat;
+  logic [NumLanes-1:0][RuleW-1:0] res_rule_beat;
+  logic [NumLanes-1:0][ActionW-1:0] res_action_beat;
+  logic [NumLanes-1:0]   res_error_beat;
   logic                  awvalid;
   logic                  awready;
   logic [AxiAddrW-1:0]   awaddr;
@@ -65,6 +68,24 @@ module tb_esn_acl;
   logic [1:0]            rresp;
   logic                  irq;
 
+  // LANE 0
+  // Tests that watch the streams themselves see lane 0 under the port names.
+  logic [TagW-1:0]       key_tag;
+  esn_key_t              key;
+  logic [TagW-1:0]       res_tag;
+  logic                  res_hit;
+  logic [RuleW-1:0]      res_rule;
+  logic [ActionW-1:0]    res_action;
+  logic                  res_error;
+
+  assign key_tag = key_tag_beat[0];
+  assign key = key_beat[0];
+  assign res_tag = res_tag_beat[0];
+  assign res_hit = res_hit_beat[0];
+  assign res_rule = res_rule_beat[0];
+  assign res_action = res_action_beat[0];
+  assign res_error = res_error_beat[0];
+
   // rst_n falls after time zero so that the asynchronous resets see an edge
   // even when registers start from random values
   initial begin
@@ -80,15 +101,21 @@ module tb_esn_acl;
     .rst_n        (rst_n),
     .key_valid    (key_valid),
     .key_ready    (key_ready),
-    .key_tag      (key_tag),
-    .key          (key),
+`ifdef ESN_BUILD_DUAL
+    .key_lane_valid(key_lanes),
+`endif
+    .key_tag      (key_tag_beat),
+    .key          (key_beat),
     .res_valid    (res_valid),
     .res_ready    (res_ready),
-    .res_tag      (res_tag),
-    .res_hit      (res_hit),
-    .res_rule     (res_rule),
-    .res_action   (res_action),
-    .res_error    (res_error),
+`ifdef ESN_BUILD_DUAL
+    .res_lane_valid(res_lanes),
+`endif
+    .res_tag      (res_tag_beat),
+    .res_hit      (res_hit_beat),
+    .res_rule     (res_rule_beat),
+    .res_action   (res_action_beat),
+    .res_error    (res_error_beat),
     .s_axi_awvalid(awvalid),
     .s_axi_awready(awready),
     .s_axi_awaddr (awaddr),
@@ -111,20 +138,26 @@ module tb_esn_acl;
     .irq          (irq)
   );
 
+`ifndef ESN_BUILD_DUAL
+  assign res_lanes = 1'b1;
+`endif
+
   esn_key_source keys (
     .clk      (clk),
     .rst_n    (rst_n),
     .key_valid(key_valid),
     .key_ready(key_ready),
-    .key_tag  (key_tag),
-    .key      (key)
+    .key_lanes(key_lanes),
+    .key_tag  (key_tag_beat),
+    .key      (key_beat)
   );
 
   esn_result_sink sink (
     .clk      (clk),
     .rst_n    (rst_n),
     .res_valid(res_valid),
-    .res_ready(res_ready)
+    .res_ready(res_ready),
+    .res_lanes(res_lanes)
   );
 
   esn_axil_host host (
@@ -194,6 +227,8 @@ module tb_esn_acl;
     int unsigned     low;  // first version allowed
     int unsigned     high;  // last version allowed
     bit              presented;
+    int unsigned     lane;
+    logic [NumLanes-1:0] lanes;  // lanes of the key's beat
   } flight_t;
 
   typedef struct {
@@ -249,7 +284,13 @@ module tb_esn_acl;
   longint unsigned counter_bytes_read;
   logic            prev_res_valid;
   logic            prev_res_ready;
-  logic [TagW+RuleW+ActionW+1:0] prev_res_data;
+  logic [NumLanes*(TagW+RuleW+ActionW+3)-1:0] prev_res_data;
+  int unsigned     lane_hits[NumLanes];  // hits checked, per lane
+  int unsigned     lane_rule_hits[NumLanes][NumRules];
+  int unsigned     lane_keys[NumLanes];  // keys accepted, per lane
+  int              lane_latency[NumLanes];
+  int unsigned     lane_latency_samples[NumLanes];
+  int unsigned     wide_beats;  // beats of two keys judged over two or more versions
 
   // TRAFFIC STATE
   typedef enum int {
@@ -265,8 +306,10 @@ module tb_esn_acl;
   esn_key_t        key_list[$];
   int unsigned     key_list_next;
   int unsigned     hit_percent;
-  int unsigned     key_budget;  // keys left to send, 0 for no limit
-  logic [TagW-1:0] next_tag;
+  int unsigned     key_budget;  // beats left to send, 0 for no limit
+  logic [TagW-1:0] next_tag;  // lane 0
+  logic [TagW-1:0] lane_tag[NumLanes];  // lanes above 0
+  int unsigned     lane_percent;  // chance of a key in each lane above 0
 
   // COVERAGE
   // Field kind times three forms, without the partial form of key type,
@@ -443,7 +486,8 @@ module tb_esn_acl;
 
   // CYCLE COUNT AND MONITORS
   // Every check samples the values that held before the edge, so a key or
-  // result counted at edge c was transferred in the cycle ending at c.
+  // result counted at edge c was transferred in the cycle ending at c. The
+  // keys of a beat sit in flight one after the other, lane 0 first.
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
@@ -455,13 +499,15 @@ module tb_esn_acl;
 
       // stream rules: a held result keeps valid and data
       if (prev_res_valid && !prev_res_ready) begin
-        if (!res_valid || prev_res_data != {res_tag, res_hit, res_rule, res_action, res_error})
+        if (!res_valid || prev_res_data != result_data())
           fail("result changed while res_valid was high and res_ready low");
       end
 
-      // latency of the oldest key
+      // latency of the oldest beat
       if (res_valid && flight.size() > 0 && !flight[0].presented) begin
-        flight[0].presented = 1;
+        int unsigned beat_keys;
+        beat_keys = $countones(flight[0].lanes);
+        for (int i = 0; i < int'(beat_keys) && i < flight.size(); i++) flight[i].presented = 1;
         if (last_ready_low + LatencyGuard < flight[0].cycle) begin
           int measured;
           measured = int'(cycle - flight[0].cycle);
@@ -472,41 +518,48 @@ module tb_esn_acl;
           if (measured > LatencyLimit)
             fail($sformatf("latency %0d cycles exceeds %0d", measured, LatencyLimit));
           latency_samples++;
+          for (int i = 0; i < int'(beat_keys) && i < flight.size(); i++)
+            note_lane_latency(flight[i].lane, int'(cycle - flight[i].cycle), flight[i].index);
         end
       end
 
-      // result taken
+      // result beat taken
       if (res_valid && res_ready) begin
-        observed_t obs;
+        logic [NumLanes-1:0] lanes;
         if (flight.size() == 0) fail("result with no key in flight");
-        obs.flight = flight.pop_front();
-        if (!obs.flight.presented) fail("result taken before it was presented");
-        if (res_tag !== obs.flight.tag)
-          fail($sformatf("result tag 0x%02h, expected 0x%02h for key %0d", res_tag,
-                         obs.flight.tag, obs.flight.index));
-        obs.hit = res_hit;
-        obs.rule = res_rule;
-        obs.action = res_action;
-        obs.error = res_error;
-        obs.held = last_ready_low >= obs.flight.cycle;
-        if ($isunknown({res_hit, res_rule, res_action, res_error}))
-          fail($sformatf("unknown result bits for key %0d", obs.flight.index));
-        to_check.push_back(obs);
-        results_taken++;
+        lanes = flight[0].lanes;
+        if (res_lanes !== lanes)
+          fail($sformatf("result lanes %b, expected %b for the beat of key %0d", res_lanes, lanes,
+                         flight[0].index));
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if (lanes[lane]) take_result(lane);
+          else if ({res_tag_beat[lane], res_hit_beat[lane], res_rule_beat[lane],
+                    res_action_beat[lane], res_error_beat[lane]} !== '0)
+            fail($sformatf("empty lane %0d of the beat of key %0d has tag 0x%02h hit %b rule %0d action 0x%08h error %b",
+                           lane, flight[0].index, res_tag_beat[lane], res_hit_beat[lane],
+                           res_rule_beat[lane], res_action_beat[lane], res_error_beat[lane]));
+        end
       end
 
-      // key accepted
+      // key beat accepted
       if (key_valid && key_ready) begin
-        flight_t f;
-        f.index = keys_accepted;
-        f.key = key;
-        f.tag = key_tag;
-        f.cycle = cycle;
-        f.low = status_seen;
-        f.high = cmds_pushed;
-        f.presented = 0;
-        flight.push_back(f);
-        keys_accepted++;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if (key_lanes[lane]) begin
+            flight_t f;
+            f.index = keys_accepted;
+            f.key = key_beat[lane];
+            f.tag = key_tag_beat[lane];
+            f.cycle = cycle;
+            f.low = status_seen;
+            f.high = cmds_pushed;
+            f.presented = 0;
+            f.lane = lane;
+            f.lanes = key_lanes;
+            flight.push_back(f);
+            keys_accepted++;
+            lane_keys[lane]++;
+          end
+        end
       end
 
       check_results();
@@ -514,12 +567,55 @@ module tb_esn_acl;
 
     prev_res_valid = res_valid && rst_n;
     prev_res_ready = res_ready;
-    prev_res_data = {res_tag, res_hit, res_rule, res_action, res_error};
+    prev_res_data = result_data();
   end
+
+  function automatic logic [NumLanes*(TagW+RuleW+ActionW+3)-1:0] result_data();
+    return {res_lanes, res_tag_beat, res_hit_beat, res_rule_beat, res_action_beat, res_error_beat};
+  endfunction
+
+  function automatic string lane_text(input int unsigned lane);
+    return (NumLanes > 1) ? $sformatf(" (lane %0d)", lane) : "";
+  endfunction
+
+  // Both lanes of a beat are presented together, so a lane whose latency
+  // differs from lane 0 points at a result out of its beat.
+  function automatic void note_lane_latency(input int unsigned lane, input int measured,
+                                            input int unsigned index);
+    if (lane_latency[lane] < 0) lane_latency[lane] = measured;
+    if (measured != lane_latency[lane] || measured != latency)
+      fail($sformatf("latency %0d cycles for key %0d in lane %0d, lane %0d keys took %0d and lane 0 keys %0d",
+                     measured, index, lane, lane, lane_latency[lane], latency));
+    lane_latency_samples[lane]++;
+  endfunction
+
+  function automatic void take_result(input int unsigned lane);
+    observed_t obs;
+    if (flight.size() == 0) fail("result with no key in flight");
+    obs.flight = flight.pop_front();
+    if (obs.flight.lane != lane)
+      fail($sformatf("result in lane %0d for key %0d of lane %0d", lane, obs.flight.index,
+                     obs.flight.lane));
+    if (!obs.flight.presented) fail("result taken before it was presented");
+    if (res_tag_beat[lane] !== obs.flight.tag)
+      fail($sformatf("result tag 0x%02h, expected 0x%02h for key %0d%s", res_tag_beat[lane],
+                     obs.flight.tag, obs.flight.index, lane_text(lane)));
+    obs.hit = res_hit_beat[lane];
+    obs.rule = res_rule_beat[lane];
+    obs.action = res_action_beat[lane];
+    obs.error = res_error_beat[lane];
+    obs.held = last_ready_low >= obs.flight.cycle;
+    if ($isunknown({obs.hit, obs.rule, obs.action, obs.error}))
+      fail($sformatf("unknown result bits for key %0d%s", obs.flight.index, lane_text(lane)));
+    to_check.push_back(obs);
+    results_taken++;
+  endfunction
 
   // RESULT CHECK
   // A result is checked once every command that might be visible to its key
   // has a status, and must equal the model at one version of its window.
+  // The keys of a beat are checked together, and every key without an error
+  // must match the model at one version common to the beat.
   // The functions that only the monitor calls stay inline, because the
   // ordering of a clocked block does not look into calls out of line.
   function automatic void check_results();
@@ -530,6 +626,13 @@ module tb_esn_acl;
       bit          matched;
       string       expected_text;
       int unsigned high;
+      int unsigned beat_keys;
+      bit          common[$];  // versions of the window that every clean key of the beat matched
+      int unsigned clean_keys;
+      observed_t   beat[$];
+
+      beat_keys = $countones(to_check[0].flight.lanes);
+      if (to_check.size() < beat_keys) break;
 
       // the pushed count is the bound until a dequeue sample follows the key
       high = to_check[0].flight.high;
@@ -538,55 +641,89 @@ module tb_esn_acl;
       if (dequeue_samples.size() > 0) begin
         if (dequeue_samples[0].count < high) begin
           high = dequeue_samples[0].count;
-          dequeue_tightened++;
+          dequeue_tightened += beat_keys;
         end
       end else if (dequeue_polling) begin
         break;
       end
       if (high > model.version) break;
-      obs = to_check.pop_front();
-      obs.flight.high = high;
-      seen.hit = obs.hit;
-      seen.rule = obs.rule;
-      seen.action = obs.action;
-      matched = 0;
-      for (int unsigned v = obs.flight.low; v <= obs.flight.high; v++) begin
-        wanted = model.classify_at(obs.flight.key, v);
-        if (wanted == seen) matched = 1;
-        if (v == obs.flight.high) begin
-          if (wanted.hit) model_hits++;
-          else model_misses++;
+      for (int unsigned v = to_check[0].flight.low; v <= high; v++) common.push_back(1);
+      clean_keys = 0;
+
+      repeat (beat_keys) begin
+        obs = to_check.pop_front();
+        obs.flight.high = high;
+        beat.push_back(obs);
+        seen.hit = obs.hit;
+        seen.rule = obs.rule;
+        seen.action = obs.action;
+        matched = 0;
+        for (int unsigned v = obs.flight.low; v <= obs.flight.high; v++) begin
+          wanted = model.classify_at(obs.flight.key, v);
+          if (wanted == seen) matched = 1;
+          else if (!obs.error) common[v - obs.flight.low] = 0;
+          if (v == obs.flight.high) begin
+            if (wanted.hit) model_hits++;
+            else model_misses++;
+          end
         end
+        if (obs.error) begin
+          error_results++;
+          if (!errors_allowed)
+            fail($sformatf("res_error for key %0d%s %s", obs.flight.index, lane_text(obs.flight.lane),
+                           key_text(obs.flight.key)));
+          if (obs.hit || obs.rule != 0 || obs.action != model.default_action)
+            fail($sformatf("error result for key %0d has %s, default action 0x%08h",
+                           obs.flight.index, result_text(seen), model.default_action));
+        end else if (error_slice >= 0 && obs.flight.index >= error_first_key &&
+                     int'(small_bits(obs.flight.key)[SmallW-1-:9]) == error_slice) begin
+          fail($sformatf("key %0d reads the flipped row %0d but has no res_error",
+                         obs.flight.index, error_slice));
+        end else if (!matched) begin
+          expected_text = "";
+          for (int unsigned v = obs.flight.low; v <= obs.flight.high; v++)
+            expected_text = {expected_text, $sformatf(" [version %0d: %s]", v,
+                                                      result_text(model.classify_at(obs.flight.key, v)))};
+          fail($sformatf("key %0d%s accepted at cycle %0d, versions %0d to %0d\n  key %s\n  seen %s\n  expected%s",
+                         obs.flight.index, lane_text(obs.flight.lane), obs.flight.cycle,
+                         obs.flight.low, obs.flight.high, key_text(obs.flight.key),
+                         result_text(seen), expected_text));
+        end else begin
+          clean_keys++;
+        end
+        if (obs.hit && !obs.error) begin
+          model.count_hit(obs.rule, obs.flight.index, obs.flight.key.pkt_len, obs.flight.low);
+          rule_hits[obs.rule]++;
+          rule_bytes[obs.rule] += obs.flight.key.pkt_len;
+          lane_hits[obs.flight.lane]++;
+          lane_rule_hits[obs.flight.lane][obs.rule]++;
+          sample_fields(model.rule_at(obs.rule, obs.flight.high).spec);
+        end
+        cover_result(obs.hit, obs.error, obs.held);
+        results_checked++;
       end
-      if (obs.error) begin
-        error_results++;
-        if (!errors_allowed)
-          fail($sformatf("res_error for key %0d %s", obs.flight.index,
-                         key_text(obs.flight.key)));
-        if (obs.hit || obs.rule != 0 || obs.action != model.default_action)
-          fail($sformatf("error result for key %0d has %s, default action 0x%08h",
-                         obs.flight.index, result_text(seen), model.default_action));
-      end else if (error_slice >= 0 && obs.flight.index >= error_first_key &&
-                   int'(small_bits(obs.flight.key)[SmallW-1-:9]) == error_slice) begin
-        fail($sformatf("key %0d reads the flipped row %0d but has no res_error",
-                       obs.flight.index, error_slice));
-      end else if (!matched) begin
-        expected_text = "";
-        for (int unsigned v = obs.flight.low; v <= obs.flight.high; v++)
-          expected_text = {expected_text, $sformatf(" [version %0d: %s]", v,
-                                                    result_text(model.classify_at(obs.flight.key, v)))};
-        fail($sformatf("key %0d accepted at cycle %0d, versions %0d to %0d\n  key %s\n  seen %s\n  expected%s",
-                       obs.flight.index, obs.flight.cycle, obs.flight.low, obs.flight.high,
-                       key_text(obs.flight.key), result_text(seen), expected_text));
+
+      // one rule set for the whole beat
+      if (clean_keys > 1) begin
+        bit shared;
+        shared = 0;
+        foreach (common[v]) if (common[v]) shared = 1;
+        if (!shared) begin
+          expected_text = "";
+          foreach (beat[i]) begin
+            expected_text = {expected_text, $sformatf("\n  lane %0d key %0d %s\n    seen %s\n    expected",
+                                                      beat[i].flight.lane, beat[i].flight.index,
+                                                      key_text(beat[i].flight.key),
+                                                      result_text(ref_result_t'({beat[i].hit, beat[i].rule, beat[i].action})))};
+            for (int unsigned v = beat[i].flight.low; v <= beat[i].flight.high; v++)
+              expected_text = {expected_text, $sformatf(" [version %0d: %s]", v,
+                                                        result_text(model.classify_at(beat[i].flight.key, v)))};
+          end
+          fail($sformatf("the keys of the beat accepted at cycle %0d match no common version of %0d to %0d%s",
+                         beat[0].flight.cycle, beat[0].flight.low, beat[0].flight.high, expected_text));
+        end
+        if (common.size() > 1) wide_beats++;
       end
-      if (obs.hit && !obs.error) begin
-        model.count_hit(obs.rule, obs.flight.index, obs.flight.key.pkt_len, obs.flight.low);
-        rule_hits[obs.rule]++;
-        rule_bytes[obs.rule] += obs.flight.key.pkt_len;
-        sample_fields(model.rule_at(obs.rule, obs.flight.high).spec);
-      end
-      cover_result(obs.hit, obs.error, obs.held);
-      results_checked++;
     end
 
     while (counter_reads.size() > 0 && results_checked >= counter_reads[0].high) begin
@@ -910,10 +1047,16 @@ module tb_esn_acl;
     return k;
   endfunction
 
+  // Lane 0 carries a key in every beat, and each lane above it one with
+  // lane_percent chance. An empty lane is given a key of the same kind as
+  // well, which the block must ignore.
   task automatic traffic();
     /* verilator no_inline_task */
     bit taken;
     esn_key_t k;
+    esn_key_t [NumLanes-1:0]       beat_keys;
+    logic [NumLanes-1:0][TagW-1:0] beat_tags;
+    logic [NumLanes-1:0]           beat_lanes;
     forever begin
       if (!traffic_on) begin
         traffic_idle = 1;
@@ -922,7 +1065,21 @@ module tb_esn_acl;
       end
       traffic_idle = 0;
       k = next_key();
-      keys.send(k, next_tag, taken);
+      if (NumLanes > 1) begin
+        beat_keys[0] = k;
+        beat_tags[0] = next_tag;
+        beat_lanes[0] = 1'b1;
+        for (int lane = 1; lane < NumLanes; lane++) begin
+          beat_keys[lane] = next_key();
+          beat_tags[lane] = lane_tag[lane];
+          beat_lanes[lane] = chance(lane_percent);
+        end
+        keys.send_beat(beat_keys, beat_tags, beat_lanes, taken);
+        if (taken)
+          for (int lane = 1; lane < NumLanes; lane++) if (beat_lanes[lane]) lane_tag[lane]++;
+      end else begin
+        keys.send(k, next_tag, taken);
+      end
       if (taken) begin
         next_tag++;
         if (key_budget > 0) begin
@@ -998,10 +1155,18 @@ module tb_esn_acl;
     foreach (code_count[i]) code_count[i] = 0;
     model_hits = 0;
     model_misses = 0;
+    foreach (lane_hits[lane]) begin
+      lane_hits[lane] = 0;
+      lane_keys[lane] = 0;
+      keys.lane_accepted[lane] = 0;
+      sink.lane_taken[lane] = 0;
+      keys.accepted = 0;
+    end
     /* verilator unroll_disable */
     foreach (rule_hits[i]) begin
       rule_hits[i] = 0;
       rule_bytes[i] = 0;
+      for (int lane = 0; lane < NumLanes; lane++) lane_rule_hits[lane][i] = 0;
     end
   endtask
 
@@ -1055,6 +1220,17 @@ module tb_esn_acl;
     model.default_action = action;
   endtask
 
+  function automatic void print_lanes();
+    /* verilator no_inline_task */
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      $display("%s: lane %0d: %0d keys, %0d hits, %0d results taken, latency %0d cycles over %0d keys",
+               test_name, lane, lane_keys[lane], lane_hits[lane], sink.lane_taken[lane],
+               lane_latency[lane], lane_latency_samples[lane]);
+    end
+    $display("%s: %0d key beats, %0d beats of two keys judged over more than one version",
+             test_name, keys.accepted, wide_beats);
+  endfunction
+
   task automatic pass();
     /* verilator no_inline_task */
     drain();
@@ -1072,6 +1248,7 @@ module tb_esn_acl;
     if (latency >= 0)
       $display("%s: latency %0d cycles over %0d keys", test_name, latency, latency_samples);
     else $display("%s: latency not measured (no key with res_ready held high)", test_name);
+    if (NumLanes > 1) print_lanes();
     print_cover();
     $display("TEST PASSED");
     $finish;
@@ -1129,6 +1306,10 @@ module tb_esn_acl;
   `include "esn_tests_update.svh"
   `include "esn_tests_hidden.svh"
   `include "esn_tests_short.svh"
+`ifdef ESN_BUILD_DUAL
+  `include "esn_tests_dual.svh"
+  `include "esn_tests_dual_faults.svh"
+`endif
 
   task automatic run_lookup_test(input string name, output bit found);
     found = 1;
@@ -1212,6 +1393,13 @@ module tb_esn_acl;
     next_tag = '0;
     latency = -1;
     latency_samples = 0;
+    lane_percent = 50;
+    wide_beats = 0;
+    foreach (lane_tag[lane]) begin
+      lane_tag[lane] = TagW'(lane) << (TagW - 2);
+      lane_latency[lane] = -1;
+      lane_latency_samples[lane] = 0;
+    end
     last_ready_low = 0;
     errors_allowed = 0;
     error_slice = -1;
@@ -1253,6 +1441,10 @@ module tb_esn_acl;
     join_none
 
     found = 0;
+`ifdef ESN_BUILD_DUAL
+    if (!found) run_dual_test(test_name, found);
+    if (!found) run_dual_fault_test(test_name, found);
+`endif
 `ifdef ESN_TESTS_LOOKUP
     if (!found) run_lookup_test(test_name, found);
 `endif

@@ -3,6 +3,7 @@
 +define+ESN_FAULT_INJECT
 +incdir+dv/tb
 dv/checkers/esn_action_checker.sv
+dv/checkers/esn_action_count_checker.sv
 dv/checkers/esn_action_mirror_checker.sv
 dv/checkers/esn_bvmem_checker.sv
 dv/checkers/esn_stride_control_checker.sv
@@ -19,6 +20,7 @@ dv/checkers/esn_resolve_mirror_checker.sv
 dv/checkers/esn_report_pick_checker.sv
 dv/checkers/esn_scrub_checker.sv
 dv/checkers/esn_update_checker.sv
+dv/checkers/esn_update_heal_checker.sv
 dv/checkers/esn_vmap_checker.sv
 dv/tb/esn_ref_model.sv
 dv/tb/esn_rule_gen.sv

@@ -1,0 +1,3 @@
++define+ESN_BUILD_SMALL
++define+ESN_BUILD_DUAL
+-f dv/tb/tb_full.f
