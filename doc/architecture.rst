@@ -971,6 +971,129 @@ stage 11, and from an action write until the next UopValid slot has left
 stage 11, because the written column is not yet valid and may hold a copied
 bad action on purpose.
 
+Dual-lane build
+---------------
+
+The dual-lane build (``ESN_BUILD_DUAL``, ``NumLanes`` = 2 in ``esn_pkg``)
+takes a beat of two keys per advance on one rule set. It exists at both
+sizes, and the single-lane build is the same RTL with one lane. Every lane
+loop reduces to the single-lane logic, so that build keeps its ports, its
+latency of 15 cycles, its tables and its behaviour.
+
+Slots and keys
+~~~~~~~~~~~~~~
+
+The intake still issues one slot per advance, and the spacing rule counts
+beats. A key slot carries the beat: ``slot.lanes`` has a bit per lane that
+holds a key (lane 0 in every key slot) and ``slot.tag`` a tag per lane. Update,
+idle and init slots carry no lanes. ``intake_key_s0`` and every lookup-path
+port between units is a packed array over lanes. Lane 1's key registers load
+only when lane 1 holds a key. The output buffer holds beats, and the fields of
+an empty lane are zeroed before the buffer. The two keys of a beat pass stage
+6 on the same advance, so they always see the same valid mask.
+
+Copies
+~~~~~~
+
+A single-port macro gives one read per advance, so every table that keys read
+from a macro has one copy per lane: the stride and range tables, the bucket
+tables and the action store. Lane *k* reads copy *k* at its own address.
+Flop tables (value maps, stash, group table, column metadata, committed-valid
+mask) keep one copy with a read path per lane. The rule and label tables,
+which keys never read, keep one copy. In the strides and range tables copy 0
+keeps the instance path of the single-lane build and copy 1 sits beside it
+under ``gen_copy[1]``. The bucket tables and the action store place every copy
+under ``g_copy[c]`` in the dual-lane build.
+
+An update slot carries no key, so every copy is free in it. A write goes to
+every copy with the same data and parity. A read reads every copy and takes,
+part by part, the first copy that reads good, or copy 0 when none does:
+
+* esn_bvmem and esn_range keep every copy's modified row in the pass buffer,
+  with its partial parity sums and syndromes, and pick each 128-bit part when
+  the buffer is written. The pick works from registered values, so the parity
+  trees stay out of the cycle that sees the macro read, and the buffer is
+  ready for a pass slot two advances after the read. A copy-mode pass takes
+  the copied bits from the first copy whose source part reads good, and flags
+  them as in the single-lane build only when the source part is bad in every
+  copy.
+* esn_pfx registers every copy's bucket row with the parity of every slot in
+  stage 3, and the response to the prefix manager picks slot by slot on
+  those registers. The response reaches the manager in the same cycle as in
+  the single-lane build. Probe hits are formed from the picked slots.
+* esn_action answers an action read one advance after it leaves stage 12, from
+  a buffer that holds both copies' entries and parity, which keeps the pick
+  out of the macro read cycle.
+
+So an update never carries a part that is bad in one copy into the other.
+
+Per-lane lookup
+~~~~~~~~~~~~~~~
+
+Each lane has its own value-map compares, address masks and hashes (the
+prefix engines keep a copy of the group masks per lane to cut the fan-out),
+slot and stash compares, longest hit, stride and range reads, range combine,
+AND across strides, first hit per block, metadata read and priority tree
+(``esn_resolve_lane``), and action read. The committed-valid mask is shared,
+so a commit takes effect in both lanes on the same advance. An empty lane
+takes no hit, checks nothing and reports nothing.
+
+Errors and reports
+~~~~~~~~~~~~~~~~~~
+
+Every report carries the copy whose read found it: the lane for a key, the
+copy read for an idle slot, and 0 for tables with one copy. Each copy is
+checked on its own, and a key is flagged only for its own lane. A unit with
+several reports in one slot sends one through its round-robin pick, which
+runs over tables or pieces and copies, and the others come back with the next
+read of their rows.
+
+Copy heal
+~~~~~~~~~
+
+esn_scrub passes one report of a copied table per cycle to esn_update
+(``scrub_update_heal_req``), picked round robin ahead of the repeat filter, so
+a part is healed even when the log drops its report as a repeat or for want
+of room. ``esn_update_heal`` replaces the single-lane heal queue: four
+entries, a record of the running heal from its start until its status
+returns, and four blocked parts. A request equal to a queued, running or
+blocked part is dropped.
+
+A heal reads the part in every copy in one update slot and writes it in a
+later one. esn_bvmem and esn_range clear the free columns in each copy and
+write the first copy whose healed part reads good to every copy, or each
+copy's own cleared data when none does. esn_pfx and esn_action write the
+first copy that reads good, as read, to every copy, and nothing when none
+does. The owning unit returns an ``esn_heal_sts_t``: healed when a part that
+read bad in one copy was written from a good one, unhealed when the part
+reads bad in every copy. A healed status sets the healed flag of the log
+entries of that part; an unhealed one blocks the part until the host pops a
+log entry of it (``scrub_update_popped``). The action store writes a heal in
+stage 11, so in the dual-lane build the sequencer holds the heal target until
+the write slot reaches stage 12, and the status is in before the next heal.
+
+A part repair writes the rebuilt part to every copy when each copy equals it
+or reads bad and differs from it in exactly one bit, and at least one copy
+differs.
+
+Counters
+~~~~~~~~
+
+``esn_action_count`` holds the counter pipe of one lane, with its own two
+banks and forwarding, and esn_action has one per lane. A hit of lane *k* goes
+to lane *k*'s bank of the slot parity, so the two hits of one beat never meet
+in a bank. A counter operation runs in every lane's pipe in the same slot, and
+the response is the sum of the lanes' data registers.
+
+Cost
+~~~~
+
+The dual-lane build holds about twice the table bits of the single-lane one,
+which is what two single-lane instances of the same rule set cost. Besides
+the copies it adds a second pass buffer copy with its syndromes in every
+stride, a registered copy of each bucket row in the prefix engines (about
+5,000 flops per engine at full size) and a second lookup lane in esn_resolve.
+
 Latency and throughput
 ----------------------
 

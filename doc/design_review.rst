@@ -227,6 +227,81 @@ macros.
      - update unit test (counter read in a repair); top-level
        ``repair_open_close``
 
+Dual-lane build
+---------------
+
+The plan for the dual-lane build was read in the same way against the
+requirements and the design as built. Its findings are the rows marked LW.
+The budgets were recomputed with them: two keys at 480 MHz in 7 of every 8
+cycles give 840 million keys per second while commands run, against 595.2
+million for a 400GbE port at 64-byte frames. The dual build adds no update
+slots per command, so the full-load insert time of the single-lane build
+holds. Its table bits per rule are about twice the single-lane figure, what
+two single-lane instances of the same rule set cost, and the single-lane
+build keeps the 8,500-bit target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LW1
+     - A prefix bit flips in copy 0 of a bucket slot that a hot prefix's keys
+       read. The first lane-0 key logs it, and the repeat filter drops every
+       later report of the part, so a heal queued only from new log entries
+       never runs and half the prefix's traffic gets the default action until
+       the host acts. The same holds for a hot rule's action entry and
+       whenever the log or the heal queue is full.
+     - high
+     - Every report of a copied table, from a key or an idle slot, asks for a
+       copy heal whether or not the log takes it. The heal queue drops only a
+       request for a part already waiting or running, and a part whose heal
+       found no good copy waits for the pop of its log entry. The log entry
+       says when its part was healed from the other copy (interface
+       document, Copy heal).
+     - top-level ``dual_hot_heal`` and ``dual_copy_flip``; update-engine
+       and scrub unit tests (dual build)
+   * - LW2
+     - A copy pick between the macro read and the pass buffer loads the
+       buffer one advance late. With no key waiting the next pass slot comes
+       two advances after the read and writes a row from a buffer that still
+       holds the row before, with good parity.
+     - medium
+     - The pass buffer holds both copies' data and partial parity and the
+       pick is made at the write, so it is loaded before the next pass slot
+       writes in every spacing.
+     - top-level ``dual_idle_pass``; bit-vector unit test (dual build,
+       back-to-back pass slots)
+   * - LW3
+     - Copy 0 has a flip in a committed column and copy 1 a flip in a freed
+       column of the same part. A heal that picks copy 0 and then clears the
+       free columns writes copy 0's fault over copy 1's healable one, and
+       both lanes stay flagged.
+     - low
+     - A heal applies its change to each copy and then writes, part by part,
+       a copy whose healed part reads good.
+     - top-level ``dual_two_flips``; bit-vector unit test (dual build)
+   * - LW4
+     - A part is bad in copy 0 only and its heal was dropped. The host runs a
+       part repair, the final step compares the rebuilt part with the picked
+       good copy, finds no difference and answers MISMATCH, leaving copy 0
+       bad.
+     - low
+     - The final step writes every copy when each copy equals the rebuilt
+       part or reads bad and differs from it in exactly one bit, and at
+       least one copy differs (interface document, Repair in the dual-lane
+       build).
+     - top-level ``dual_repair_one_copy``; bit-vector unit test (dual
+       build)
+
+Also noted: a stage added for the lane fan-out or the counter sum would apply
+to the dual build only. None was needed, and both builds have a latency of 15
+cycles.
+
 Code reviews
 ------------
 

@@ -233,12 +233,17 @@ unless given.
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0001 (31:16 major, 15:0 minor release number)
+     - 0x0001_0002 (31:16 major, 15:0 minor release number)
    * - 0x008
      - CAPS
      - RO
      - 15:0 rules (``NumRules``), 23:16 prefix groups per engine, 31:24 MAC
        rules / 64
+   * - 0x00C
+     - BUILD
+     - RO
+     - 3:0 lane count, 1 in the single-lane build and 2 in the dual-lane
+       build (Dual-lane build)
    * - 0x010
      - STATUS
      - RO
@@ -347,7 +352,8 @@ unless given.
      - CMD_TARGET
      - RW
      - repair and rebuild commands: 29:24 table, 20:16 part, 11:0 row, laid
-       out as in ERR_INFO
+       out as in ERR_INFO; bits 30 and 21 are ignored, so an ERR_INFO word
+       can be written back unchanged
    * - 0x100
      - STS_INFO
      - RO
@@ -379,7 +385,9 @@ unless given.
    * - 0x120
      - ERR_INFO
      - RO
-     - head of the error log: 31 valid, 29:24 table, 20:16 part, 11:0 row
+     - head of the error log: 31 valid, 30 healed, 29:24 table, 21 copy,
+       20:16 part, 11:0 row; bits 30 and 21 read 0 in the single-lane build
+       (Dual-lane build)
    * - 0x124
      - ERR_POP
      - WO
@@ -1366,6 +1374,168 @@ parity. A shift also rewrites the moved rule's rule-table entry with the new
 column. When that entry reads bad it is written with bad parity, so it stays
 flagged and REBUILD_RULE can rebuild it. REBUILD_RULE ends with TABLE_ERROR
 and writes nothing when the metadata entry of the rule's column reads bad.
+
+Dual-lane build
+---------------
+
+The dual-lane build (``NumLanes`` = 2) classifies a beat of up to two keys per
+clock against one rule set, for a port that needs more than one key per clock.
+Both keys of a beat are matched against the same rules, with the latency and
+the behaviour under commands of the single-lane build, and a hit in either
+lane counts for its rule. BUILD reads the lane count. Everything in this
+document holds for the dual-lane build with a beat in place of a key, except
+where this section says otherwise.
+
+Ports
+~~~~~
+
+The key and result ports below replace those of the port table, and every
+other port is unchanged. Lane *k* of a packed port sits above lane *k*-1, so
+lane 0 is in the low bits. The single-lane build has the same ports with one
+lane and without ``key_lane_valid`` and ``res_lane_valid``, whose lane 0 is
+implied by the handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - key_valid, key_ready
+     - in, out
+     - 1
+     - key beat handshake
+   * - key_lane_valid
+     - in
+     - 2
+     - bit *k* set when lane *k* holds a key
+   * - key_tag
+     - in
+     - 2 x 8
+     - tag of each lane, returned with its result
+   * - key
+     - in
+     - 2 x 464
+     - key of each lane, ``esn_key_t``
+   * - res_valid, res_ready
+     - out, in
+     - 1
+     - result beat handshake
+   * - res_lane_valid
+     - out
+     - 2
+     - lanes of the beat that hold a result
+   * - res_tag
+     - out
+     - 2 x 8
+     - tag of each lane's key
+   * - res_hit, res_error
+     - out
+     - 2
+     - per lane, as ``res_hit`` and ``res_error``
+   * - res_rule
+     - out
+     - 2 x 10
+     - per lane, as ``res_rule``
+   * - res_action
+     - out
+     - 2 x 32
+     - per lane, as ``res_action``
+
+The beats follow these rules:
+
+* One transfer on ``key_valid`` and ``key_ready`` moves one beat. Bit 0 of
+  ``key_lane_valid`` must be set in every beat. A beat with lane 1 alone is a
+  protocol error, which the testbench's checker flags.
+* The key and tag of an empty lane are ignored.
+* Every key beat yields exactly one result beat, in the order the beats were
+  accepted, and ``res_lane_valid`` equals the ``key_lane_valid`` of that beat.
+  Within a beat, lane 0 counts as accepted before lane 1.
+* Every field of an empty result lane reads 0.
+* Latency is 15 cycles in both lanes, as in the single-lane build. With no
+  command running ``key_ready`` is high in every cycle, and while commands
+  run back to back it is high in at least 7 of every 8 cycles, counted in
+  beats (Throughput).
+* The two keys of a beat always see the same rule set, so the consistency
+  rules (Consistency with traffic) hold per beat.
+
+Copies and errors
+~~~~~~~~~~~~~~~~~
+
+Every table that keys read from a macro has one copy per lane: the stride
+and range tables (0 to 22), the bucket tables (23, 24) and the action store
+(29). Lane *k* reads copy *k*. Commands write every copy with the same data,
+and a command that reads a table reads every copy and takes, part by part
+(stride or range part, bucket slot, action entry), the first copy that reads
+good. So a part that is bad in one copy is never carried into the other copy
+by a command. The other tables have one copy, which both lanes read.
+
+A key that reads a bad part in its own lane's copy gets ``res_error`` with the
+default action, no hit and rule 0, exactly as in the single-lane build. The
+other lane's key of the same beat is judged on its own copy. The error is
+logged and raises the interrupt as in Interrupt and error log.
+
+The copy bit of ERR_INFO names the copy whose read found the error (the lane
+of the key, or the copy the scrub read), and it is 0 for tables with one copy.
+Reports of the two copies of one part are different entries for the repeat
+filter, so the log can hold both. ERR_OVERFLOW and its drop rules are
+unchanged.
+
+Copy heal
+~~~~~~~~~
+
+In the dual-lane build every report of a copied table, from a key or from the
+scrub, asks for a heal of that part, whether the report is logged, dropped as
+a repeat or dropped by a full log. This replaces the free-column heal of the
+single-lane build, which is queued only by new log entries:
+
+* at most one request is taken per cycle, and a request that loses comes back
+  with the next read of that row;
+* up to four heals wait; a request for a part that is waiting or being healed,
+  or that finds four waiting, is dropped;
+* heals run between commands as in Free-column heal, with the same slot
+  spacing, and at most one runs between two commands while a command waits;
+* a heal reads the part in every copy. For a stride or range part it clears
+  the free columns of each copy as in Free-column heal, and then writes, part
+  by part, the first copy whose healed part reads good to every copy. For a
+  bucket slot or an action entry it writes the first copy that reads good, as
+  read, to every copy, and writes nothing when none reads good;
+* when a heal leaves the part good in every copy, whether the cleared free
+  columns or the other copy made it good, every log entry of that table,
+  part and row (either copy) is marked healed, which ERR_INFO bit 30 shows.
+  A bucket slot or an action entry is marked only when the heal wrote a copy
+  that read bad from one that read good;
+* when the part still reads bad in every copy after its heal, no further heal
+  of it is queued until the host pops a log entry with the same table, part
+  and row. Up to four such parts are held back, and a fifth is healed again
+  on each report, which rewrites the same data.
+
+An entry with bit 30 set needs no command, because the part already holds the
+good copy's data, and it can simply be popped. A part bad in every copy needs
+the usual repair (Repair of a row part), and popping its entry lets the block
+try a heal of it again. A heal never changes a bit of a column holding a rule,
+so no lookup result changes except ``res_error``.
+
+Repair in the dual-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The final step of a part repair compares the rebuilt part with each copy. It
+writes the rebuilt part to every copy, and posts OK, when each copy either
+equals it or reads bad and differs from it in exactly one bit, and at least
+one copy differs. Otherwise it writes nothing and posts MISMATCH. So a part
+bad in one copy only is repaired with OK, and a stale spec is still refused.
+
+Counters in the dual-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has its own pair of partial counts, one per slot parity, and a hit
+in lane *k* is counted in lane *k*'s part of its slot's parity. A counter read
+takes, at each of its two points, the part of that parity in every lane and
+returns the sum, and a read with clear clears each of them at that point. The
+rules of Counters hold with the hits of both lanes: no hit is lost or counted
+twice, and the sum of all reads with clear plus a final read equals the hits
+of both lanes. An empty lane counts nothing.
 
 Reset
 -----

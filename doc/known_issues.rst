@@ -61,7 +61,22 @@ Timing
   place of its parity, and folding the parity of the data difference into
   the exactly-one check of the next cycle. esn_range shares the stride and
   its part outputs, so we left it.
-* ``make synth`` at full size on the current RTL meets 2,083 ps in the
+* ``make synth`` of release 1.2 (single-lane build) meets 2,083 ps in the
+  layout estimate by 17.7 ps (a MAC stride row to the repair difference
+  register) and misses it in the netlist report by 7.8 ps, in the prefix
+  manager (the group select register to the bucket row register of the take
+  step), with 1,872 endpoints under 150 ps. The value map's query paths of
+  release 1.1 (below) now meet: its query answer no longer runs through the
+  parity tree of the requested value and the free-entry search.
+* ``make synth-dual`` (the dual-lane build at full size) meets 2,083 ps in
+  the layout estimate by 1.7 ps and misses it in the netlist report by
+  186.3 ps in esn_range and 14.8 ps in esn_bvmem, from the repair part select
+  register (which synthesis merges across every stride and the range unit,
+  so it drives thousands of loads) through the heal parity of each copy and
+  the copy pick into the parity of the second copy, and by 27.2 ps in the
+  value map's report register. Every other unit meets, the prefix engines by
+  212.4 ps or more. This is the first round on the dual-lane clock.
+* Release 1.1: ``make synth`` at full size on the release 1.1 RTL met 2,083 ps in the
   layout estimate by 19.3 ps (a bit-vector stride row to the repair
   difference register) and misses it in the report of the netlist as written
   (buffer trees, wires estimated from cell area, no placement) by 265.4 ps,
@@ -263,6 +278,39 @@ Behaviour to note
   seeds make two one-shift updates and one eviction each (10,040 to 35,077
   cycles). ``full_adversarial`` and ``full_mac_evict`` pass but were not read
   for update times.
+
+Dual-lane build
+---------------
+
+* The reduced dual-lane top-level tests and the dual-lane unit tests land in
+  the simulator only, so that CI builds no second reduced Verilator model.
+  The lines that only the dual-lane build elaborates (the second lane and
+  copy, the copy picks, the copy heal and the heal queue of
+  ``esn_update_heal``) are therefore not in the landing line and branch
+  figures. ``make test-full`` runs the reduced dual-lane tests in Verilator
+  too, but its coverage report reads the single-lane file list.
+* ``full_dual`` runs in the simulator only, in ``make test-full``, like the
+  other 1,024-rule tests. The dual-lane fault tests reach the memories by the
+  reduced build's paths and run in the reduced build only.
+* The check that both keys of a beat see one rule set was written from the
+  specification. It has not been seen to fire on a real fault, because no
+  planted fault split a beat across a commit.
+* In the dual-lane build an action read of the update engine (UopActRead) is
+  answered one advance after it leaves stage 12, from a buffer that holds
+  both copies. The update engine waits for the answer's valid bit, so
+  nothing else changes.
+* A bucket heal keeps the row of its read slot and writes it back in its
+  write slot, which relies on no other bucket write of that engine between
+  the two slots. Heals run between commands and the prefix manager writes
+  buckets only for a command, and a bound checker asserts it.
+* A copy-mode pass in esn_bvmem and esn_range reads the live column target at
+  its write slot. That relies on the posted pass being held and on no heal
+  slot standing in stage 6 during the pass write, both of which the update
+  engine's sequence gives.
+* A report that still waits in a scrub holding register when the healed
+  notice of its part arrives is logged without the healed flag.
+* The dual-lane prefix engines register every copy's bucket row for the
+  response to the prefix manager, about 5,000 flops per engine at full size.
 
 Verification
 ------------

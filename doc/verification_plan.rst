@@ -838,6 +838,110 @@ full_openflow_s1 under ``make test-full``.
      - the evictions alone (also printed by full_adversarial)
      - reported
 
+Dual-lane build
+---------------
+
+``dv/tb/tb_dual.f`` and ``dv/tb/tb_full_dual.f`` build the same testbench
+against the dual-lane build, at reduced and full size. The key source then
+sends beats. Lane 0 holds a key in every beat and lane 1 in a share of beats
+that the test sets (half unless set), and each lane has its own tags. An
+empty lane still carries a key, which the block must ignore. The tests written
+for the single-lane build see lane 0 under the old port names, so smoke,
+random and updates run there unchanged.
+
+In the dual-lane build the keys of a beat enter the scoreboard lane 0 first.
+A result beat must carry the lanes of its key beat, and every field of an
+empty lane must read 0. The keys of a beat are checked together. Each must
+match the model at one version of the beat's window, and the keys without an
+error must match at one common version, so a beat in which lane 0 saw the
+new rule set and lane 1 the old one fails. Latency is kept per lane, and both
+lanes must give the single-lane figure of 15 cycles.
+
+The fault tests flip bits in one copy through the fault injector, whose flip
+tasks take a copy argument (copy 0 in the single-lane build), and read both
+copies of a row back to check what a heal or repair wrote. They allow 200
+cycles from the interrupt to the first key that must read the healed part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it checks
+   * - dual_smoke
+     - VERSION and BUILD, one rule per field kind, beats with both lanes full
+       and then half full, and a key list that puts every hit beside a miss
+       in both lane orders; every rule must be hit in both lanes
+   * - dual_random
+     - ``NumRules``/2 OpenFlow-shaped rules and random commands, while lane 1
+       occupancy and the ``res_ready`` chance change every few hundred cycles,
+       with stalls
+   * - dual_updates
+     - both lanes full with ``res_ready`` high: two keys taken in every cycle
+       with no command, and 7 of every 8 cycles taking a beat while commands
+       of every kind run back to back
+   * - dual_counters
+     - every key of both lanes hits one rule, with reads with clear in
+       between, then lane 1 empty in part of the beats although its keys
+       would hit; the reads must add up to the hits, and the hits to the keys
+   * - dual_reset
+     - reset under two-lane traffic with a command running; a beat is
+       offered from the first cycle out of reset and must be taken within 300
+       cycles of the rise of ``rst_n``
+   * - dual_modify_hot
+     - modifies of the rule that every key of both lanes hits, each with a
+       new action, then delete, insert, and a delete inside a 1,000-cycle
+       stall
+   * - dual_copy_flip
+     - both lanes at full load, a bit flipped in one copy of a small-stride
+       row and of a low sport row, in a committed and in a free column: only
+       readers in that copy's lane are flagged, the log names the part and
+       the copy, the part is healed with no command, ERR_INFO bit 30 is set,
+       and both copies then equal the row before the flip
+   * - dual_hot_heal
+     - every key of both lanes hits one rule; its bucket slot and action
+       entry turn bad in copy 0, and both heal while their entries stay in
+       the log, which then shows them healed (LW1)
+   * - dual_pass_flip
+     - a flip in copy 0 that no key reads, then an insert, and bucket entries
+       bad in copy 0 that a cuckoo path must move; neither is carried into
+       copy 1 and lane 1 is never flagged
+   * - dual_idle_pass
+     - inserts, evictions, moves and modifies with no key waiting, then keys
+       on every stride and port row, each in both lanes of a beat (LW2)
+   * - dual_two_flips
+     - copy 0 bad in a column with a rule, copy 1 in a free column of the
+       same part; the heal writes the healed copy 1 to both (LW3)
+   * - dual_repair_one_copy
+     - a part bad in copy 0 only and never read, so no heal runs, repaired
+       with OK; both copies then equal the row before the flip (LW4)
+   * - dual_both_copies
+     - the same bit bad in both copies: both lanes flagged, the entry stays
+       unhealed, and a repair with OK clears both
+   * - full_dual
+     - the load and targets of full_openflow at full size with both lanes
+       full; prints ``TARGET dual_idle_throughput``, ``TARGET
+       busy_throughput`` (fails below 7 of 8), ``TARGET
+       dual_update_in_place`` (fails above 8,192 cycles) and ``TARGET
+       dual_latency`` (fails unless 15 cycles in both lanes)
+
+Every unit bench that a lane or a copy changes has a dual-lane file list
+(``tb_dual.f``) with cases of its own: the intake (random lane-1 occupancy
+and backpressure, lanes and tags of every result beat), the host (BUILD and
+the new ERR_INFO bits), the value map and resolve (two lanes on independent
+inputs, a commit seen by both lanes on one advance, a bad entry read by one
+lane), the prefix engine (a flip in one copy, a manager read over it, the
+bucket heal), the bit-vector memory (copy pick on a pass, back-to-back pass
+slots with no keys, the two flips of LW3, heals, a repair of a part bad in
+one copy), the action store (both lanes on one rule with read-and-clear, an
+action entry bad in one copy, its heal), the update engine's heal queue
+(repeats, blocked parts, the healed notice) and the scrub (the repeat filter
+with the copy field, the healed flag).
+
+The reduced dual-lane tests land in the simulator only, so CI builds no
+second reduced Verilator model, and the dual-only lines of the RTL are not in
+the landing coverage figure (known issues, Verification).
+
 Cover points
 ------------
 

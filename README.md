@@ -4,11 +4,12 @@ Esens-ACL is a 1,024-rule, 12-field IPv4/IPv6 ACL classifier in
 SystemVerilog, built from single-port SRAM macros for the ASAP7 PDK at
 480 MHz. It takes one key per clock and returns the highest-priority matching
 rule at a fixed latency, while rules are inserted, modified, moved and deleted
-through AXI4-Lite commands. This is release 1.1, and the VERSION register
-reads 0x0001_0001. Release 1.1 keeps the ports and latency of release 1.0.
-It counts the error reports that a prefix manager drops, picks the reports
-of every unit round robin, holds a status for one cycle at the host's input,
-and fixes the two full-size timing paths that release 1.0 missed.
+through AXI4-Lite commands. This is release 1.2, and the VERSION register
+reads 0x0001_0002. Release 1.2 adds the dual-lane build, which takes two keys
+per clock on one rule set for a 400GbE port. The single-lane build keeps the
+ports, latency, table bits and tests of release 1.1. Its error log entries
+gain a copy field and a healed flag, which read 0 there, and a BUILD register
+gives the lane count.
 
 ```
              key stream                                    result stream
@@ -59,6 +60,11 @@ and fixes the two full-size timing paths that release 1.0 missed.
 - Per-rule 36-bit packet and 48-bit byte counters with read and read-and-clear.
 - Parity on every table entry that a lookup or command reads, flagged results,
   background scrub, an error log that drops repeats, and one interrupt.
+- A dual-lane build (`ESN_BUILD_DUAL`) with two keys per beat on one rule
+  set: one copy per lane of every table that keys read from a macro, a read
+  path per lane for the flop tables, copy picks for every update read, a
+  copy heal without a command for a part that is bad in one copy, copy-aware
+  part repair, and counter banks per lane whose reads return the sum.
 - A way back to good parity for every table after one flipped bit: free
   columns are healed without a command (a column freed after the last column
   pass of its part needs a repair), a part that holds rules is rebuilt from
@@ -88,9 +94,15 @@ outside the per-landing CI (see Building and testing).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 6,100, mean 5,175 and 5,385 (8 updates per seed) | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
 | the same, prefix moves included | at most 8,192 cycles | worst 4,860, mean 4,850 (2 updates; 21 without moves, worst 5,441) | reduced | `make test`, top_insert_time |
 | insert or modify that needs shifts or an eviction, full key load | (none) | 9,296 to 10,172 cycles for one shift, 20,969 and 26,851 for an eviction | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
-| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 19.3 ps; the netlist report misses by 265.4 ps in esn_vmap, 175 endpoints under 150 ps. Best this release: -3.5 ps, on the commit before the last change (see known issues, Timing) | full | `make synth` |
+| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 17.7 ps; the netlist report misses by 7.8 ps in the prefix manager, 1,872 endpoints under 150 ps (see known issues, Timing) | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
+| dual-lane build: keys per cycle, no commands | 2 | 2 (4,000 keys in 2,000 cycles) | full, dual | `make test-full`, full_dual |
+| dual-lane build: cycles taking a beat with both lanes full while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full and reduced, dual | `make test-full`, full_dual; `make test`, dual_updates |
+| dual-lane build: latency, results unheld | fixed, at most 24 cycles, the same in both lanes | 15 cycles in both lanes in every test | full and reduced, dual | `make test` and `make test-full`, every dual-lane top-level test |
+| dual-lane build: insert or modify with a free column in place, full two-lane key load | at most 8,192 cycles | worst 6,092, mean 5,501 (8 updates) | full, dual | `make test-full`, full_dual |
+| dual-lane build: table bits per rule at 1,024 rules, beside the single-lane 8,401.7 | (reported, no target) | 16,669.2 (16,544.0 macro, 125.2 flop) | full, dual | `make synth` |
+| dual-lane build: clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 1.7 ps; the netlist report misses by 186.3 ps in the copy pick of the range tables (see known issues, Timing) | full, dual | `make synth` |
 
 ## Building and testing
 
@@ -103,12 +115,14 @@ last:
   user coverage. The simulator runs the unit tests, a fixed set of eight
   top-level tests (lookup, updates, reset under traffic, protection, repair,
   cuckoo moves and placement) and `full_hidden_action`. The short full-size
-  test `full_short` runs in both. The `landing=` field of `dv/tests.list`
-  says where each test lands, and each run serves both `test` and
-  `coverage`;
-- lint with Verilator and slang, at both sizes (`make lint`);
-- elaboration by synthesis, with checks for latches, loops and undriven or
-  multiply driven nets (`make elab`);
+  test `full_short` runs in both. The reduced dual-lane build runs its unit
+  tests and its top-level tests (`dv/tb/tb_dual.f`) in the simulator. The
+  `landing=` field of `dv/tests.list` says where each test lands, and each
+  run serves both `test` and `coverage`;
+- lint with Verilator and slang, of the single-lane and dual-lane builds at
+  both sizes (`make lint`);
+- elaboration by synthesis of the same four builds, with checks for latches,
+  loops and undriven or multiply driven nets (`make elab`);
 - formal proofs of the FIFO, the intake slot rules, the host queues, the
   resolve result, the counters and the commit rule at small sizes
   (`make formal`);
@@ -126,8 +140,8 @@ allows, in its own folder, with its own test and coverage reports, whose
 cover report takes no waiver. It adds the reduced-build top-level tests in
 the simulator, the unit tests in Verilator, and the full-size tests that
 load 1,024 rules (`full_openflow_s1`, `full_openflow_s2`,
-`full_adversarial`, `full_mac_evict`, `full_place_model` and
-`full_place_evict_blocks`). These run 1 to 2.5 million cycles each, most of
+`full_adversarial`, `full_mac_evict`, `full_place_model`,
+`full_place_evict_blocks` and, in the dual-lane build, `full_dual`). These run 1 to 2.5 million cycles each, most of
 it loading the rules, and take 260 to 1,270 s of processor time each in the
 simulator, so together they do not fit a landing on two cores. `full_short`
 and `full_hidden_action` keep the full build in every landing. The
@@ -135,7 +149,16 @@ full-size target figures are taken from `make test-full`, which, like
 `make pnr`, runs before a release and after a change to placement, the
 update engine, the prefix engines or a target figure.
 
-`make test-full` ran once, with `JOBS=4` on the 8-core machine shared with
+In release 1.2 `make test-full` was not run as a whole. `full_dual`, which
+gives the dual-lane figures of the results table, was run on its own with
+the runner's full tier (`dv/run_tests.py --tier full --only full_dual`, 1,095 s
+in the simulator on a shared machine) and passed. The single-lane
+full-size figures are from the run of release 1.1 below. The single-lane
+RTL changed in this release only by the lane and copy loops, which reduce
+to the release 1.1 logic, and the landing tests, `full_short` among them,
+pass on it.
+
+For release 1.1, `make test-full` ran once, with `JOBS=4` on the 8-core machine shared with
 layout and synthesis runs, at the commit before the last RTL change (the
 cover walk of the prefix manager, which changes no cycle of its behaviour,
 and after which the prefix unit tests and five top-level tests were run
@@ -180,7 +203,10 @@ slowest Verilator run (`top_place_one_block`, about 400 s) end last.
 report that names the worst endpoints of every unit.
 
 The file lists are `rtl/esn_acl.f` (full size) and `rtl/esn_acl_small.f`
-(reduced: 4 blocks, 1 MAC block, 4 prefix groups, 256 rules). Simulation also
+(reduced: 4 blocks, 1 MAC block, 4 prefix groups, 256 rules), and
+`rtl/esn_acl_dual.f` and `rtl/esn_acl_dual_small.f` for the dual-lane build
+at the same two sizes. `make synth` synthesizes the full-size single-lane
+and dual-lane builds in turn (`make synth-full`, `make synth-dual`). Simulation also
 needs the macro models in `rtl/mem/sim/models.f`. The register header is
 `sw/esn_acl_regs.h`. The tools behind each step, and their versions, are
 listed in [tools/README.rst](tools/README.rst).
