@@ -387,8 +387,6 @@ module esn_vmap
   // reach the entry write enables. A take or release that lands on the entry
   // at the report edge rewrites both count copies and cancels the
   // correction, and one that lands at the correction edge wins over it.
-  logic                       eth_report;
-  logic                       proto_report;
   logic [  NumEthEntries-1:0] eth_report_sel;
   logic [NumProtoEntries-1:0] proto_report_sel;
   logic [  NumEthEntries-1:0] eth_fix_sel;
@@ -568,19 +566,10 @@ module esn_vmap
     assign vmap_resolve_error_s2[lane]    = error_s2;
   end
 
-  // ERROR REPORT
-  // Raised only in the advancing cycle, so a stalled slot reports once. Part
-  // 0 names the valid bit and value, part 1 a count copy. The entries are
-  // one copy, so a slot reports at most one entry whatever its lanes, and
-  // the report names copy 0.
-  logic                  eth_count_part;
-  logic                  proto_count_part;
-  logic [  EthCodeW-1:0] eth_bad_row;
-  logic [ProtoCodeW-1:0] proto_bad_row;
-
   // REPORT PICK
-  // The protocol entries follow the EtherType entries in one round robin.
-  // The request carries the advance so that the pointer moves only with a
+  // Raised only in the advancing cycle, so a stalled slot reports once. The
+  // protocol entries follow the EtherType entries in one round robin. The
+  // request carries the advance so that the pointer moves only with a
   // report. A held slot cannot pick early, because the entries can change
   // while it waits in stage 1. The one-hot grant also selects the correction.
   localparam int unsigned NumEntries = NumEthEntries + NumProtoEntries;
@@ -602,50 +591,66 @@ module esn_vmap
 
   assign eth_report_sel   = report_grant[NumEthEntries-1:0];
   assign proto_report_sel = report_grant[NumEntries-1:NumEthEntries];
-  assign eth_report       = |eth_report_sel;
-  assign proto_report     = |proto_report_sel;
+
+  // REPORT REGISTER
+  // The grant is registered one-hot, beside a copy that keeps only entries
+  // whose valid bit and value read good, and the report is encoded after
+  // these flops, so the encoders do not follow the entry parity and the pick.
+  // The report changes in the cycle after its slot advances, as from a
+  // report register, and no input reaches it.
+  logic [NumEntries-1:0] report_grant_q;
+  logic [NumEntries-1:0] report_count_q;  // granted entry bad in a count copy only
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_grant_q <= '0;
+      report_count_q <= '0;
+    end else begin
+      report_grant_q <= report_grant;
+      report_count_q <= report_grant & ~{proto_entry_bad, eth_entry_bad};
+    end
+  end
+
+  // ERROR REPORT
+  // Part 0 names the valid bit and value, part 1 a count copy. The entries
+  // are one copy, so a slot reports at most one entry whatever its lanes,
+  // and the report names copy 0.
+  logic                  eth_report;
+  logic                  proto_report;
+  logic                  eth_count_part;
+  logic                  proto_count_part;
+  logic [  EthCodeW-1:0] eth_bad_row;
+  logic [ProtoCodeW-1:0] proto_bad_row;
+
+  assign eth_report       = |report_grant_q[NumEthEntries-1:0];
+  assign proto_report     = |report_grant_q[NumEntries-1:NumEthEntries];
+  assign eth_count_part   = |report_count_q[NumEthEntries-1:0];
+  assign proto_count_part = |report_count_q[NumEntries-1:NumEthEntries];
 
   always_comb begin
     eth_bad_row = '0;
-    eth_count_part = 1'b0;
     for (int i = 0; i < NumEthEntries; i++) begin
-      eth_bad_row = eth_bad_row | (EthCodeW'(i) & {EthCodeW{eth_report_sel[i]}});
-      eth_count_part = eth_count_part || (eth_report_sel[i] && !eth_entry_bad[i]);
+      eth_bad_row = eth_bad_row | (EthCodeW'(i) & {EthCodeW{report_grant_q[i]}});
     end
     proto_bad_row = '0;
-    proto_count_part = 1'b0;
     for (int i = 0; i < NumProtoEntries; i++) begin
-      proto_bad_row = proto_bad_row | (ProtoCodeW'(i) & {ProtoCodeW{proto_report_sel[i]}});
-      proto_count_part = proto_count_part || (proto_report_sel[i] && !proto_entry_bad[i]);
+      proto_bad_row = proto_bad_row |
+          (ProtoCodeW'(i) & {ProtoCodeW{report_grant_q[NumEthEntries+i]}});
     end
   end
-
-  esn_err_rpt_t report_s1;
 
   always_comb begin
-    report_s1 = '0;
+    vmap_scrub_err = '0;
     if (eth_report) begin
-      report_s1.valid = 1'b1;
-      report_s1.table_id = TblVmapEth;
-      report_s1.part = ErrPartW'(eth_count_part);
-      report_s1.row = ErrRowW'(eth_bad_row);
+      vmap_scrub_err.valid = 1'b1;
+      vmap_scrub_err.table_id = TblVmapEth;
+      vmap_scrub_err.part = ErrPartW'(eth_count_part);
+      vmap_scrub_err.row = ErrRowW'(eth_bad_row);
     end else if (proto_report) begin
-      report_s1.valid = 1'b1;
-      report_s1.table_id = TblVmapProto;
-      report_s1.part = ErrPartW'(proto_count_part);
-      report_s1.row = ErrRowW'(proto_bad_row);
-    end
-  end
-
-  // REPORT REGISTER
-  // The report leaves the unit from a register, so the advance enable and
-  // the stage 1 slot do not run through the unit to the scrubber. The error
-  // is logged one cycle later, and the correction keeps its own timing.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vmap_scrub_err <= '0;
-    end else begin
-      vmap_scrub_err <= report_s1;
+      vmap_scrub_err.valid = 1'b1;
+      vmap_scrub_err.table_id = TblVmapProto;
+      vmap_scrub_err.part = ErrPartW'(proto_count_part);
+      vmap_scrub_err.row = ErrRowW'(proto_bad_row);
     end
   end
 

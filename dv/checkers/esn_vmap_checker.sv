@@ -1,4 +1,4 @@
-// Assertions on the value maps' update spacing and delayed corrections.
+// Assertions on the value maps' update spacing, corrections and error reports.
 module esn_vmap_checker
   import esn_pkg::*;
 (
@@ -18,7 +18,11 @@ module esn_vmap_checker
     input logic [  NumEthEntries-1:0] eth_fix,
     input logic [NumProtoEntries-1:0] proto_fix,
     input logic [  NumEthEntries-1:0] eth_entry_bad,
-    input logic [NumProtoEntries-1:0] proto_entry_bad
+    input logic [NumProtoEntries-1:0] proto_entry_bad,
+    input logic [  NumEthEntries-1:0] eth_error,
+    input logic [NumProtoEntries-1:0] proto_error,
+    input logic                       report_asked,
+    input esn_err_rpt_t               report
 );
 
   // UPDATE SPACING
@@ -76,6 +80,60 @@ module esn_vmap_checker
       && !(|(proto_fix & proto_entry_bad & proto_take_sel)))
   else $fatal(1, "take picked a bad value-map entry waiting for its correction");
 
+  // ERROR REPORT
+  // A report leaves in the cycle after a reporting slot advances with any
+  // entry in error. It names one of those entries, as they read in the slot's
+  // cycle, and names the count part only when the valid bit and value read
+  // good there.
+  logic                       report_asked_q;
+  logic [  NumEthEntries-1:0] eth_error_q;
+  logic [NumProtoEntries-1:0] proto_error_q;
+  logic [  NumEthEntries-1:0] eth_entry_bad_q;
+  logic [NumProtoEntries-1:0] proto_entry_bad_q;
+  logic                       report_named_error;
+  logic                       report_named_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_asked_q <= 1'b0;
+    end else begin
+      report_asked_q <= report_asked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    eth_error_q <= eth_error;
+    proto_error_q <= proto_error;
+    eth_entry_bad_q <= eth_entry_bad;
+    proto_entry_bad_q <= proto_entry_bad;
+  end
+
+  always_comb begin
+    report_named_error = 1'b0;
+    report_named_count = 1'b0;
+    if (report.table_id == TblVmapEth && report.row < NumEthEntries) begin
+      report_named_error = eth_error_q[report.row];
+      report_named_count = !eth_entry_bad_q[report.row];
+    end else if (report.table_id == TblVmapProto && report.row < NumProtoEntries) begin
+      report_named_error = proto_error_q[report.row];
+      report_named_count = !proto_entry_bad_q[report.row];
+    end
+  end
+
+  a_report_when_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) report.valid == report_asked_q)
+  else $fatal(1, "value-map report without a reporting slot in error, or missing after one");
+
+  a_report_names_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report.valid |-> report_named_error && (report.copy == '0) &&
+      (report.part == ErrPartW'(report_named_count)))
+  else $fatal(1, "value-map report names an entry, part or copy that did not read bad");
+
+  a_report_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !report.valid |-> report == '0)
+  else $fatal(1, "value-map report fields set without a report");
+
 endmodule
 
 bind esn_vmap esn_vmap_checker u_vmap_checker (
@@ -95,5 +153,9 @@ bind esn_vmap esn_vmap_checker u_vmap_checker (
     .eth_fix        (eth_fix_zero_q | eth_fix_count_q | eth_fix_copy_q),
     .proto_fix      (proto_fix_zero_q | proto_fix_count_q | proto_fix_copy_q),
     .eth_entry_bad  (eth_entry_bad),
-    .proto_entry_bad(proto_entry_bad)
+    .proto_entry_bad(proto_entry_bad),
+    .eth_error      (eth_error_s1),
+    .proto_error    (proto_error_s1),
+    .report_asked   (|report_request),
+    .report         (vmap_scrub_err)
 );
