@@ -224,11 +224,24 @@ module esn_pfx_copies
   end
 
   // HEAL STATUS
+  // Registered, so that no path runs from the posted target to the update
+  // engine within one cycle. The engine takes the status a cycle after the
+  // write, long before the next heal.
+  esn_heal_sts_t heal_sts;
+
   always_comb begin
-    pfx_update_heal_sts = '0;
-    pfx_update_heal_sts.valid = intake_adv && heal_write_s2;
-    pfx_update_heal_sts.healed = pfx_update_heal_sts.valid && (|(slot_any_good & slot_any_bad));
-    pfx_update_heal_sts.unhealed = pfx_update_heal_sts.valid && !slot_any_good[heal_slot];
+    heal_sts = '0;
+    heal_sts.valid = intake_adv && heal_write_s2;
+    heal_sts.healed = heal_sts.valid && (|(slot_any_good & slot_any_bad));
+    heal_sts.unhealed = heal_sts.valid && !slot_any_good[heal_slot];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfx_update_heal_sts <= '0;
+    end else begin
+      pfx_update_heal_sts <= heal_sts;
+    end
   end
 
   // A reduced build has fewer tables than the row field can name.

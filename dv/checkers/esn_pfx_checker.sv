@@ -180,7 +180,12 @@ module esn_pfx_checker
 
   a_heal_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pfx_update_heal_sts.valid == (intake_adv && heal_write_s2))
+      (intake_adv && heal_write_s2) |=> pfx_update_heal_sts.valid)
+  else $fatal(1, "no heal status in the cycle after the heal write left stage 2");
+
+  a_heal_status_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfx_update_heal_sts.valid |-> $past(intake_adv && heal_write_s2))
   else $fatal(1, "heal status without the heal write leaving stage 2");
 
   a_heal_single :
