@@ -511,27 +511,27 @@ module esn_bvmem_stride
     end
   end
 
-  // HEALED PART
-  // The repair part as the buffer will write it, data and parity, read
-  // through the part select. It only means something after a heal read.
-  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_heal_good
-    logic [PartBits-1:0] heal_data;
+  if (NumCopies == 1) begin : gen_one_copy
+    // HEALED PART
+    // The repair part as the buffer will write it, data and parity, read
+    // through the part select. It only means something after a heal read.
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_heal_good
+      logic [PartBits-1:0] heal_data;
 
-    always_comb begin
-      heal_data = '0;
-      for (int part = 0; part < NumParts; part++) begin
-        for (int index = 0; index < PartBits; index++) begin
-          if (part * PartBits + index < RowW) begin
-            heal_data[index] |= part_sel_q[part] && buffer_data_q[copy][part*PartBits+index];
+      always_comb begin
+        heal_data = '0;
+        for (int part = 0; part < NumParts; part++) begin
+          for (int index = 0; index < PartBits; index++) begin
+            if (part * PartBits + index < RowW) begin
+              heal_data[index] |= part_sel_q[part] && buffer_data_q[copy][part*PartBits+index];
+            end
           end
         end
       end
+
+      assign heal_good_s5[copy] = !(|(part_sel_q & copy_parity[copy]) ^ (^heal_data));
     end
 
-    assign heal_good_s5[copy] = !(|(part_sel_q & copy_parity[copy]) ^ (^heal_data));
-  end
-
-  if (NumCopies == 1) begin : gen_one_copy
     for (genvar part = 0; part < NumParts; part++) begin : gen_buffer_parity
       logic poison;
 
@@ -573,10 +573,53 @@ module esn_bvmem_stride
       end
     end
 
+    // HEALED PARTS
+    // A heal writes the repair part as read under the valid columns. The
+    // parity of those bits is summed per chunk as the row is loaded, so each
+    // part has its own healed flag and the part select only picks among the
+    // flags. The select is taken with the buffer, because the posted target
+    // is held from before the heal read until its write has passed.
+    logic [NumCopies-1:0][NumParts-1:0][NumChunks-1:0] kept_chunks;
+    logic [NumCopies-1:0][NumParts-1:0][NumChunks-1:0] kept_chunks_q;
+    logic [NumCopies-1:0][NumParts-1:0]                heal_bad;
+    logic [ NumParts-1:0]                              heal_sel_q;
+
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_heal_copy
+      for (genvar part = 0; part < NumParts; part++) begin : gen_part
+        localparam int unsigned PartLsb = part * PartBits;
+        localparam int unsigned PartSize = (RowW - PartLsb < PartBits) ? RowW - PartLsb : PartBits;
+
+        logic [NumChunks-1:0] chunks;
+
+        always_comb begin
+          chunks = '0;
+          for (int chunk = 0; chunk < NumChunks; chunk++) begin
+            for (int index = chunk * ChunkBits; index < (chunk + 1) * ChunkBits; index++) begin
+              if (index < PartSize) begin
+                chunks[chunk] ^= rdata_s6[copy][PartLsb+index] && keep_bits[PartLsb+index];
+              end
+            end
+          end
+        end
+
+        assign kept_chunks[copy][part] = chunks;
+        assign heal_bad[copy][part] = copy_parity[copy][part] ^ (^kept_chunks_q[copy][part]);
+      end
+
+      assign heal_good_s5[copy] = !(|(heal_sel_q & heal_bad[copy]));
+    end
+
+    always_ff @(posedge clk) begin
+      if (intake_adv && load_s6) begin
+        kept_chunks_q <= kept_chunks;
+        heal_sel_q    <= part_sel_q;
+      end
+    end
+
     for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_part_bad
       for (genvar part = 0; part < NumParts; part++) begin : gen_part
-        assign part_bad[copy][part] = (heal_load_q && part_sel_q[part]) ?
-            !heal_good_s5[copy] : syndrome_q[copy][part];
+        assign part_bad[copy][part] = (heal_load_q && heal_sel_q[part]) ?
+            heal_bad[copy][part] : syndrome_q[copy][part];
       end
     end
 

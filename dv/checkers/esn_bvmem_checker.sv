@@ -34,6 +34,9 @@ module esn_bvmem_checker
     input logic [NumCopies-1:0][NumParts-1:0][NumChunks-1:0] next_chunks,
     input logic [NumCopies-1:0][RowW-1:0]                    write_data,
     input logic [NumCopies-1:0][NumParts-1:0]                write_parity,
+    input logic [NumCopies-1:0][RowW-1:0]                    buffer_data_q,
+    input logic [NumCopies-1:0][NumParts-1:0]                copy_parity,
+    input logic [NumCopies-1:0]                              heal_good_s5,
     input logic [NumCopies-1:0]                              report_s7
 );
 
@@ -103,6 +106,33 @@ module esn_bvmem_checker
         else $fatal(1, "write of row %0d gives copy %0d other data than copy 0", write_row, copy);
       end
     end
+  end
+
+  // HEALED PART
+  // The healed flag must match the repair part as the buffer holds it, data
+  // and parity, read through the live part select when the heal writes.
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_heal
+    logic [PartBits-1:0] heal_data;
+    logic                heal_good;
+
+    always_comb begin
+      heal_data = '0;
+      for (int part = 0; part < NumParts; part++) begin
+        for (int index = 0; index < PartBits; index++) begin
+          if (part * PartBits + index < RowW) begin
+            heal_data[index] |= part_sel_s6[part] && buffer_data_q[copy][part*PartBits+index];
+          end
+        end
+      end
+    end
+
+    assign heal_good = !(|(part_sel_s6 & copy_parity[copy]) ^ (^heal_data));
+
+    healed_part_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        intake_adv && buffer_write && heal_loaded_q |-> heal_good_s5[copy] == heal_good)
+    else $fatal(1, "heal write of row %0d flags copy %0d healed %b, buffer reads %b", write_row,
+                copy, heal_good_s5[copy], heal_good);
   end
 
   // HEAL AND REBUILD LOADS
@@ -204,5 +234,8 @@ bind esn_bvmem_stride esn_bvmem_checker #(
     .next_chunks  (next_chunks),
     .write_data   (write_data),
     .write_parity (write_parity),
+    .buffer_data_q(buffer_data_q),
+    .copy_parity  (copy_parity),
+    .heal_good_s5 (heal_good_s5),
     .report_s7    (report_s7)
 );
