@@ -185,6 +185,18 @@ module tb_esn_scrub;
     pop_expect(part_copy0, 1'b0, "part logged again after its pop");
     heal_reqs.delete();
 
+    // a healed entry keeps its flag while later entries are logged
+    send('{ErrSrcBvmem}, '{part_copy0});
+    settle();
+    healed(part_copy0);
+    send('{ErrSrcBvmem}, '{other});
+    send('{ErrSrcRange}, '{report(0, 20, 3, 11)});
+    settle();
+    pop_expect(part_copy0, 1'b1, "healed entry after two later entries");
+    pop_expect(other, 1'b0, "entry logged after the heal");
+    pop_expect(report(0, 20, 3, 11), 1'b0, "second entry logged after the heal");
+    heal_reqs.delete();
+
     // COPY HEAL REQUESTS
     // Only copied tables ask, one report a cycle.
     send('{ErrSrcSipPfx, ErrSrcVmap, ErrSrcUpdate},
