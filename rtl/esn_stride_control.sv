@@ -199,10 +199,12 @@ module esn_stride_control
   assign repair_ok  = repair_ok_q;
 
   // HEAL STATUS
-  // Given on the advance that moves the heal write slot out of stage 5. With
-  // copies the part is healed when some copy's healed part reads good, which
-  // is then written to every copy, whether its free columns or the other copy
-  // made it good. The single-lane heal never reports healed.
+  // Registered from the advance that moves the heal write slot out of stage
+  // 5, so that no path runs from the posted target to the update engine in
+  // one cycle. With copies the part is healed when some copy's healed part
+  // reads good, which is then written to every copy, whether its free
+  // columns or the other copy made it good. The single-lane heal never
+  // reports healed.
   logic [NumCopies-1:0] heal_good;
 
   always_comb begin
@@ -212,12 +214,22 @@ module esn_stride_control
     end
   end
 
+  esn_heal_sts_t heal_sts_s5;
+
   always_comb begin
-    heal_sts = '0;
+    heal_sts_s5 = '0;
     if (intake_adv && heal_write_s5 && repair_here) begin
-      heal_sts.valid    = 1'b1;
-      heal_sts.healed   = (NumCopies > 1) && (|heal_good);
-      heal_sts.unhealed = !(|heal_good);
+      heal_sts_s5.valid    = 1'b1;
+      heal_sts_s5.healed   = (NumCopies > 1) && (|heal_good);
+      heal_sts_s5.unhealed = !(|heal_good);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heal_sts <= '0;
+    end else begin
+      heal_sts <= heal_sts_s5;
     end
   end
 
