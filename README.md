@@ -126,7 +126,7 @@ last:
 - formal proofs of the FIFO, the intake slot rules, the host queues, the
   resolve result, the counters and the commit rule at small sizes
   (`make formal`);
-- 34 one-line faults applied to copies of the RTL
+- 42 one-line faults applied to copies of the RTL
   ([dv/mutants/README.rst](dv/mutants/README.rst), `make mutants`);
 - the coverage report of the landing runs: at least 90% line and branch
   coverage in Verilator, and every testbench cover point hit unless
@@ -250,6 +250,20 @@ did not change, and their rows are from the layout of release 1.0.
 | esn_pfx | 67,642 | 96 | 338.2 | 21.7 | 659.5 | 24.5 | all nets, 0, equal | pass |
 | esn_resolve | 59,649 | 0 | 224.9 | 43.1 | 692.7 | 16.9 | all nets, 0, equal | pass |
 | esn_bvmem_stride, for esn_bvmem | 13,523 | 2 | 209.4 | 38.7 | 648.9 | 20.1 | all nets, 0, equal | pass |
+
+The dual-lane build was laid out unit by unit at reduced size in the same
+way (`make pnr PNR_BUILD=dual_small`, from exported trees of this release's
+commits), every unit but the reset synchronizer. The first layouts of
+esn_pfx and esn_range missed both corners on a path from the posted heal
+target through the new heal status to the unit's output, which ran through
+the unit in one cycle. Both statuses now leave a register, and the second
+layouts are in the table. The single-lane rows above are from release 1.1:
+the single-lane build's RTL changed in this release only by the lane and
+copy loops, and it was not laid out again.
+
+| unit, dual-lane build | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
+|---|---|---|---|---|---|---|---|---|
+DUAL_ROWS
 
 One intermediate layout of esn_pfxmgr, before its last change (the cover
 walk), missed BC hold by 3.4 ps. The layout of the current RTL meets it by
