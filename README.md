@@ -94,7 +94,7 @@ outside the per-landing CI (see Building and testing).
 | insert or modify with a free column in place, full key load | at most 8,192 cycles | worst 6,100, mean 5,175 and 5,385 (8 updates per seed) | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
 | the same, prefix moves included | at most 8,192 cycles | worst 4,860, mean 4,850 (2 updates; 21 without moves, worst 5,441) | reduced | `make test`, top_insert_time |
 | insert or modify that needs shifts or an eviction, full key load | (none) | 9,296 to 10,172 cycles for one shift, 20,969 and 26,851 for an eviction | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
-| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 17.7 ps; the netlist report misses by 7.8 ps in the prefix manager, 1,872 endpoints under 150 ps (see known issues, Timing) | full | `make synth` |
+| clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 10.7 ps; the netlist report misses by 43.8 ps (value map count correction, host read data), 240 endpoints under 150 ps. Best this release: -7.8 ps, before the last value-map change (see known issues, Timing) | full | `make synth` |
 | clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
 | dual-lane build: keys per cycle, no commands | 2 | 2 (4,000 keys in 2,000 cycles) | full, dual | `make test-full`, full_dual |
@@ -102,7 +102,7 @@ outside the per-landing CI (see Building and testing).
 | dual-lane build: latency, results unheld | fixed, at most 24 cycles, the same in both lanes | 15 cycles in both lanes in every test | full and reduced, dual | `make test` and `make test-full`, every dual-lane top-level test |
 | dual-lane build: insert or modify with a free column in place, full two-lane key load | at most 8,192 cycles | worst 6,092, mean 5,501 (8 updates) | full, dual | `make test-full`, full_dual |
 | dual-lane build: table bits per rule at 1,024 rules, beside the single-lane 8,401.7 | (reported, no target) | 16,669.2 (16,544.0 macro, 125.2 flop) | full, dual | `make synth` |
-| dual-lane build: clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 1.7 ps; the netlist report misses by 186.3 ps in the copy pick of the range tables (see known issues, Timing) | full, dual | `make synth` |
+| dual-lane build: clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 11.6 ps; the netlist report misses by 78.5 ps (a MAC stride's flop-built parity read, a prefix stash compare), 2,665 endpoints under 150 ps. Best: met, worst endpoint +24.9 ps, before the heal statuses were registered (see known issues, Timing) | full, dual | `make synth` |
 
 ## Building and testing
 
@@ -259,11 +259,23 @@ target through the new heal status to the unit's output, which ran through
 the unit in one cycle. Both statuses now leave a register, and the second
 layouts are in the table. The single-lane rows above are from release 1.1:
 the single-lane build's RTL changed in this release only by the lane and
-copy loops, and it was not laid out again.
+copy loops, and it was not laid out again. All eleven dual-lane units are
+routed with no DRC violation, proved equal to their RTL and met at both
+corners.
 
 | unit, dual-lane build | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
-DUAL_ROWS
+| esn_intake | 18,583 | 0 | 45.2 | 21.2 | 183.0 | 16.7 | all nets, 0, equal | pass |
+| esn_vmap | 19,603 | 0 | 440.0 | 41.7 | 770.9 | 18.1 | all nets, 0, equal | pass |
+| esn_range | 156,187 | 20 | 66.5 | 23.5 | 465.8 | 12.9 | all nets, 0, equal | pass |
+| esn_scrub | 16,560 | 0 | 27.9 | 42.9 | 171.2 | 21.3 | all nets, 0, equal | pass |
+| esn_resolve | 68,705 | 0 | 250.3 | 37.7 | 693.8 | 16.6 | all nets, 0, equal | pass |
+| esn_action | 7,375 | 6 | 18.5 | 21.5 | 153.2 | 16.9 | all nets, 0, equal | pass |
+| esn_host | 19,678 | 0 | 441.4 | 25.9 | 769.2 | 17.4 | all nets, 0, equal | pass |
+| esn_pfxmgr | 46,614 | 4 | 29.6 | 20.8 | 161.3 | 9.0 | all nets, 0, equal | pass |
+| esn_update | 44,028 | 1 | 34.3 | 25.2 | 675.1 | 16.5 | all nets, 0, equal | pass |
+| esn_pfx | 116,339 | 192 | 152.5 | 20.8 | 563.4 | 21.7 | all nets, 0, equal | pass |
+| esn_bvmem_stride, for esn_bvmem | 24,297 | 4 | 136.3 | 25.2 | 627.9 | 20.6 | all nets, 0, equal | pass |
 
 One intermediate layout of esn_pfxmgr, before its last change (the cover
 walk), missed BC hold by 3.4 ps. The layout of the current RTL meets it by
