@@ -103,6 +103,7 @@ outside the per-landing CI (see Building and testing).
 | dual-lane build: insert or modify with a free column in place, full two-lane key load | at most 8,192 cycles | worst 6,092, mean 5,501 (8 updates) | full, dual | `make test-full`, full_dual |
 | dual-lane build: table bits per rule at 1,024 rules, beside the single-lane 8,401.7 | (reported, no target) | 16,669.2 (16,544.0 macro, 125.2 flop) | full, dual | `make synth` |
 | dual-lane build: clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 11.6 ps; the netlist report misses by 78.5 ps (a MAC stride's flop-built parity read, a prefix stash compare), 2,665 endpoints under 150 ps. Best: met, worst endpoint +24.9 ps, before the heal statuses were registered (see known issues, Timing) | full, dual | `make synth` |
+| dual-lane build: clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, dual, unit by unit | `make pnr PNR_BUILD=dual_small` |
 
 ## Building and testing
 
