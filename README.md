@@ -262,7 +262,9 @@ layouts are in the table. The single-lane rows above are from release 1.1:
 the single-lane build's RTL changed in this release only by the lane and
 copy loops, and it was not laid out again. All eleven dual-lane units are
 routed with no DRC violation, proved equal to their RTL and met at both
-corners.
+corners. `make pnr-gls` (the synthesized single-lane reduced
+build in the simulator from unknown state) passed on the RTL of this
+release.
 
 | unit, dual-lane build | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
 |---|---|---|---|---|---|---|---|---|
