@@ -300,6 +300,13 @@ Behaviour to note
 Dual-lane build
 ---------------
 
+* CI was timed on 8 cores only in this release (2,442 s). The dual-lane tests
+  add about 2,050 s of processor time to the landing test run and the lint
+  of the full-size dual-lane build about 700 s, so on two cores CI would
+  take about 6,800 s by estimate, against the aim of an hour and close to
+  the 120 minutes of a landing. Building the full-size Verilator model
+  without coverage, or running the lint of the full-size dual-lane build
+  only before a release, would bring it down.
 * The reduced dual-lane top-level tests and the dual-lane unit tests land in
   the simulator only, so that CI builds no second reduced Verilator model.
   The lines that only the dual-lane build elaborates (the second lane and

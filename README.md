@@ -174,8 +174,14 @@ waivers of `dv/cover_waivers`.
 starts the Verilator model builds first, then the runs with the longest
 time-out.
 
-Two runs of `.ci/run` from clean clones with an empty HOME were timed. The
-second was of the final RTL and tests. The first was held to two cores (`taskset`, with every other process of the
+Release 1.2 ran `.ci/run` once, on 8 cores (first row below). It was not
+timed on two cores. Its test run took 2,050 s more processor time than
+release 1.1's (the dual-lane unit and top-level tests in the simulator),
+and the lint of the full-size dual-lane build about 700 s, so a two-core
+run would take roughly 6,800 s, near the 120 minutes of a landing (known
+issues, Verification). For release 1.1, two runs of `.ci/run` from clean
+clones with an empty HOME were timed. The second was of the final RTL and
+tests. The first was held to two cores (`taskset`, with every other process of the
 machine kept off them, apart from its first minute), at a commit whose
 tests are those of this release and whose RTL lacks only the acquire split
 of the prefix manager, the last timing fixes (resolve heal selects, label
@@ -183,6 +189,7 @@ free list, report pick pointer, cover walk) and the VERSION value.
 
 | run | cores | wall time | test run, wall and processor time | runs | result |
 |---|---|---|---|---|---|
+| release 1.2, `JOBS=8`, from a clean clone with an empty HOME, at the commit of the dual-lane layout figures (its RTL and tests are those of this release) | 8, shared with synthesis and layout runs | 2,442 s | 2,434 s, 11,261 s | 151 | pass: tests, mutants (38 killed, 2 equivalent, 2 waived), proofs, lint and elaboration of the four builds, coverage (96.5% line, 96.5% branch, 112 of 116 cover points hit, 4 waived) |
 | `JOBS=2`, held to two cores | 2 | 5,304 s | 5,279 s, 9,211 s | 118 | tests, mutants, proofs, lint and elaboration passed; the coverage report failed on three cover points, waived since (below) |
 | `JOBS=8`, whose RTL, tests and scripts are those of this README | 8, shared with a `make test-full` run for its first 14 minutes | 1,823 s | 1,808 s, 9,463 s | 118 | pass: tests, mutants, proofs, lint, elaboration and coverage (96.7% line, 97.4% branch, 112 of 116 cover points hit, 4 waived) |
 
