@@ -189,7 +189,7 @@ free list, report pick pointer, cover walk) and the VERSION value.
 
 | run | cores | wall time | test run, wall and processor time | runs | result |
 |---|---|---|---|---|---|
-| release 1.2, `JOBS=8`, from a clean clone with an empty HOME, at the commit of the dual-lane layout figures (its RTL and tests are those of this release) | 8, shared with synthesis and layout runs | 2,442 s | 2,434 s, 11,261 s | 151 | pass: tests, mutants (38 killed, 2 equivalent, 2 waived), proofs, lint and elaboration of the four builds, coverage (96.5% line, 96.5% branch, 112 of 116 cover points hit, 4 waived) |
+| release 1.2, `JOBS=8`, from a clean clone with an empty HOME, at a commit whose RTL, tests and scripts are those of this README (only documents changed after it) | 8, shared with synthesis and layout runs | 2,442 s | 2,434 s, 11,261 s | 151 | pass: tests, mutants (38 killed, 2 equivalent, 2 waived), proofs, lint and elaboration of the four builds, coverage (96.5% line, 96.5% branch, 112 of 116 cover points hit, 4 waived) |
 | `JOBS=2`, held to two cores | 2 | 5,304 s | 5,279 s, 9,211 s | 118 | tests, mutants, proofs, lint and elaboration passed; the coverage report failed on three cover points, waived since (below) |
 | `JOBS=8`, whose RTL, tests and scripts are those of this README | 8, shared with a `make test-full` run for its first 14 minutes | 1,823 s | 1,808 s, 9,463 s | 118 | pass: tests, mutants, proofs, lint, elaboration and coverage (96.7% line, 97.4% branch, 112 of 116 cover points hit, 4 waived) |
 
