@@ -348,6 +348,7 @@ module esn_action
   logic [   SourceW-1:0] report_source_s12;
   logic [    PieceW-1:0] idle_piece_s12;
   logic [     CopyW-1:0] report_copy_s12;
+  logic [      ColW-1:0] report_column_s12;  // column of the key lane reported
   logic                  report_bad_any_s12;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -399,10 +400,12 @@ module esn_action
 
   if (NumCopies > 1) begin : g_report_copy
     assign report_copy_s12 = CopyW'(report_source_s12 / SourceW'(NumPieces));
-    assign idle_piece_s12  = PieceW'(report_source_s12 % SourceW'(NumPieces));
+    assign idle_piece_s12 = PieceW'(report_source_s12 % SourceW'(NumPieces));
+    assign report_column_s12 = column_s12_q[report_copy_s12];
   end else begin : g_report_single
     assign report_copy_s12 = '0;
-    assign idle_piece_s12  = PieceW'(report_source_s12);
+    assign idle_piece_s12 = PieceW'(report_source_s12);
+    assign report_column_s12 = column_s12_q[0];
   end
 
   always_comb begin
@@ -411,7 +414,7 @@ module esn_action
     action_scrub_err.copy = report_copy_s12;
     if (|key_read_s12_q) begin
       action_scrub_err.valid = intake_adv && report_bad_any_s12;
-      action_scrub_err.row   = ErrRowW'(column_s12_q[report_copy_s12]);
+      action_scrub_err.row   = ErrRowW'(report_column_s12);
     end else if (idle_s12_q) begin
       action_scrub_err.valid = intake_adv && report_bad_any_s12;
       action_scrub_err.row   = (ErrRowW'(idle_piece_s12) << BankRowW) | ErrRowW'(row_s12_q);

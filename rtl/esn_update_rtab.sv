@@ -52,7 +52,9 @@ module esn_update_rtab
       piece_addr = intake_slot_s0.arg[BankRowW-1:0];
       piece_wdata = '0;
     end else if (engine_access) begin
-      piece_ce[engine_piece] = 1'b1;
+      for (int piece = 0; piece < NumPieces; piece++) begin
+        piece_ce[piece] = (engine_piece == PieceW'(piece));
+      end
       piece_we = rtab_write;
     end else if (scrub_s0) begin
       piece_ce   = '1;
@@ -76,18 +78,26 @@ module esn_update_rtab
   end
 
   // ENGINE READ
-  logic [PieceW-1:0] read_piece_q;
+  logic [WordW-1:0] read_word;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_piece_q <= '0;
-    end else if (rtab_read) begin
-      read_piece_q <= engine_piece;
+  if (NumPieces > 1) begin : g_read_select
+    logic [PieceW-1:0] read_piece_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_piece_q <= '0;
+      end else if (rtab_read) begin
+        read_piece_q <= engine_piece;
+      end
     end
+
+    assign read_word = piece_rdata[read_piece_q];
+  end else begin : g_read_single
+    assign read_word = piece_rdata[0];
   end
 
-  assign rtab_rdata = piece_rdata[read_piece_q][EntryW-1:0];
-  assign rtab_error = ^piece_rdata[read_piece_q];
+  assign rtab_rdata = read_word[EntryW-1:0];
+  assign rtab_error = ^read_word;
 
   // SCRUB CHECK
   // The idle slot reads in stage 0 and is checked in stage 1. A stall keeps
