@@ -9,8 +9,11 @@ SIM_RUN = poppy sim --threads 1 --build-threads 1 -f {filelist} --top {top} --se
 SIM_CHECK = poppy sim --lint-only -f {filelist} --top {top}
 
 # ELABORATION CHECK
-# Macro models are read as trusted files and kept as black boxes.
-ELAB_CHECK = gatesyn lint --rules chip --no-latches --portable
+# Macro models are read as trusted files and kept as black boxes. The lint
+# only warns of a read that can pass the end of an array (SV-276), which
+# simulates as x and builds as any value, so the wrapper fails the check on it.
+ELAB_FAIL = SV-276
+ELAB_CHECK = tools/elab_check.sh "$(ELAB_FAIL)" gatesyn lint --rules chip --no-latches --portable
 ELAB_MACROS = $(foreach file,$(MACRO_MODELS),--ours $(file)) $(foreach name,$(MACRO_NAMES),--blackbox $(name))
 
 # SYNTHESIS
