@@ -31,6 +31,7 @@ module esn_scrub
   localparam int unsigned LogPtrW = $clog2(LogDepth);
   localparam logic [LogPtrW-1:0] LogPtrLast = LogPtrW'(LogDepth - 1);
   localparam logic [SourceW-1:0] SourceLast = SourceW'(NumErrSources - 1);
+  localparam int unsigned PartKeyW = $bits(esn_target_t);
 
   // SCRUB ROW
   // The row moves on as soon as an idle slot is seen freshly loaded into stage
@@ -141,6 +142,7 @@ module esn_scrub
   // a different one loses arbitration and is dropped and counted.
   logic [NumErrSources-1:0]             hold_valid_q;
   logic [NumErrSources-1:0][EntryW-1:0] hold_entry_q;
+  logic [NumErrSources-1:0]             hold_healed_q;
   logic [NumErrSources-1:0]             hold_grant;
   logic [NumErrSources-1:0]             hold_overrun;
   logic [NumErrSources-1:0]             report_repeat;
@@ -149,6 +151,7 @@ module esn_scrub
   logic [      SourceW-1:0]             pick_source;
   logic                                 cand_valid_q;
   logic [       EntryW-1:0]             cand_entry_q;
+  logic                                 cand_healed_q;
   logic [     LogDepth-1:0]             log_valid_q;
   logic [     LogDepth-1:0][EntryW-1:0] log_entry_q;
 
@@ -213,19 +216,34 @@ module esn_scrub
     end
   end
 
+  // A healed notice marks a matching report as it enters its register and
+  // while it waits there.
+  logic [PartKeyW-1:0] healed_key;
+
+  assign healed_key = update_scrub_healed[PartKeyW-1:0];
+
   for (genvar source = 0; source < NumErrSources; source++) begin : g_hold
     logic fresh;
     logic keep;
+    logic fresh_healed;
+    logic held_healed;
 
     assign fresh = report_valid_q[source] && !report_repeat[source];
     assign keep = hold_valid_q[source] && !hold_grant[source];
     assign hold_overrun[source] = fresh && keep;
+    assign fresh_healed = update_scrub_healed.valid &&
+        (report_entry_q[source][PartKeyW-1:0] == healed_key);
+    assign held_healed = update_scrub_healed.valid &&
+        (hold_entry_q[source][PartKeyW-1:0] == healed_key);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hold_valid_q[source] <= 1'b0;
+        hold_valid_q[source]  <= 1'b0;
+        hold_healed_q[source] <= 1'b0;
       end else begin
         hold_valid_q[source] <= keep || fresh;
+        hold_healed_q[source] <= keep ? (hold_healed_q[source] || held_healed) :
+            (fresh && fresh_healed);
       end
     end
 
@@ -246,19 +264,24 @@ module esn_scrub
 
   // CANDIDATE
   logic [EntryW-1:0] pick_entry;
+  logic              pick_healed;
 
   always_comb begin
-    pick_entry = '0;
+    pick_entry  = '0;
+    pick_healed = 1'b0;
     for (int source = 0; source < NumErrSources; source++) begin
       pick_entry |= hold_grant[source] ? hold_entry_q[source] : '0;
+      pick_healed |= hold_grant[source] && hold_healed_q[source];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
+      cand_valid_q  <= 1'b0;
+      cand_healed_q <= 1'b0;
     end else begin
-      cand_valid_q <= pick_valid;
+      cand_valid_q  <= pick_valid;
+      cand_healed_q <= pick_valid && pick_healed;
     end
   end
 
@@ -320,15 +343,30 @@ module esn_scrub
 
   // HEALED FLAGS
   // A heal names the part alone, so it flags the entries of every copy. The
-  // entry pushed in the cycle of the notice is compared as the candidate.
-  localparam int unsigned PartKeyW = $bits(esn_target_t);
-
-  logic [PartKeyW-1:0] healed_key;
+  // entry pushed in the cycle of the notice is compared as the candidate. A
+  // report picked from its register in the cycle of a notice is compared
+  // with that notice a cycle later, as the candidate, so that no compare
+  // feeds the pick.
   logic                cand_healed;
   logic [LogDepth-1:0] entry_healed;
+  logic                healed_late_q;  // notice of the cycle before
+  logic [PartKeyW-1:0] healed_late_key_q;
 
-  assign healed_key  = update_scrub_healed[PartKeyW-1:0];
-  assign cand_healed = update_scrub_healed.valid && (cand_entry_q[PartKeyW-1:0] == healed_key);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      healed_late_q <= 1'b0;
+      healed_late_key_q <= '0;
+    end else begin
+      healed_late_q <= update_scrub_healed.valid;
+      if (update_scrub_healed.valid) begin
+        healed_late_key_q <= healed_key;
+      end
+    end
+  end
+
+  assign cand_healed = cand_healed_q ||
+      (update_scrub_healed.valid && (cand_entry_q[PartKeyW-1:0] == healed_key)) ||
+      (healed_late_q && (cand_entry_q[PartKeyW-1:0] == healed_late_key_q));
 
   always_comb begin
     for (int entry = 0; entry < LogDepth; entry++) begin
