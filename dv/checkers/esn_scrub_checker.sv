@@ -2,23 +2,31 @@
 module esn_scrub_checker
   import esn_pkg::*;
 #(
-    localparam int unsigned EntryW = $bits(esn_err_rpt_t) - 1
+    localparam int unsigned EntryW   = $bits(esn_err_rpt_t) - 1,
+    localparam int unsigned PartKeyW = $bits(esn_target_t),
+    localparam int unsigned LogPtrW  = $clog2(LogDepth)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 log_push,
-    input logic                                 log_pop,
-    input logic                                 log_full,
-    input logic                                 log_head_valid,
-    input logic         [     LogDepth-1:0]     log_valid,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         log_push,
+    input logic                                         log_pop,
+    input logic                                         log_full,
+    input logic                                         log_head_valid,
+    input logic         [     LogDepth-1:0]             log_valid,
     input logic         [     LogDepth-1:0][EntryW-1:0] log_entry,
-    input logic                                 cand_valid,
-    input logic         [       EntryW-1:0]     cand_entry,
-    input logic                                 logged,
-    input esn_err_rpt_t                         update_logged,
-    input logic                                 overflow_clear,
-    input logic         [ LogOverflowW-1:0]     overflow,
-    input logic         [  StrideAddrW-1:0]     row
+    input logic                                         cand_valid,
+    input logic         [       EntryW-1:0]             cand_entry,
+    input logic         [NumErrSources-1:0]             hold_valid,
+    input logic         [NumErrSources-1:0][EntryW-1:0] hold_entry,
+    input logic         [NumErrSources-1:0]             hold_grant,
+    input logic         [      LogPtrW-1:0]             log_write_ptr,
+    input logic         [     LogDepth-1:0]             log_healed,
+    input esn_err_rpt_t                                 healed,
+    input logic                                         logged,
+    input esn_err_rpt_t                                 update_logged,
+    input logic                                         overflow_clear,
+    input logic         [ LogOverflowW-1:0]             overflow,
+    input logic         [  StrideAddrW-1:0]             row
 );
 
   // LOG CONTENTS
@@ -67,6 +75,40 @@ module esn_scrub_checker
       cand_entry
   )});
 
+  // HEALED NOTICE
+  // A report that waits in its holding register when the notice of its part
+  // comes is followed to the candidate, and from there to its log entry.
+  logic [NumErrSources-1:0] held_match;
+  logic [NumErrSources-1:0] held_marked_q;
+  logic                     cand_marked_q;
+
+  for (genvar source = 0; source < NumErrSources; source++) begin : g_held
+    assign held_match[source] = healed.valid && hold_valid[source] &&
+        (hold_entry[source][PartKeyW-1:0] == healed[PartKeyW-1:0]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_marked_q <= '0;
+      cand_marked_q <= 1'b0;
+    end else begin
+      held_marked_q <= hold_valid & ~hold_grant & (held_marked_q | held_match);
+      cand_marked_q <= |(hold_grant & (held_marked_q | held_match));
+    end
+  end
+
+  a_held_healed_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (log_push && cand_marked_q) |=> log_healed[$past(
+      log_write_ptr
+  )])
+  else $fatal(1, "held report %h logged without its healed flag", $past(cand_entry));
+
+  if (NumLanes > 1) begin : g_notice_cover
+    c_notice_meets_held :
+    cover property (@(posedge clk) disable iff (!rst_n) |held_match);
+  end
+
   // OVERFLOW COUNT
   a_overflow_grows :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow_clear |=> overflow >= $past(
@@ -94,6 +136,12 @@ bind esn_scrub esn_scrub_checker u_scrub_checker (
     .log_entry     (log_entry_q),
     .cand_valid    (cand_valid_q),
     .cand_entry    (cand_entry_q),
+    .hold_valid    (hold_valid_q),
+    .hold_entry    (hold_entry_q),
+    .hold_grant    (hold_grant),
+    .log_write_ptr (log_write_ptr_q),
+    .log_healed    (log_healed_q),
+    .healed        (update_scrub_healed),
     .logged        (scrub_host_logged),
     .update_logged (scrub_update_logged),
     .overflow_clear(host_scrub_overflow_clear),

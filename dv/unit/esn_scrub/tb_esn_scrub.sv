@@ -126,6 +126,21 @@ module tb_esn_scrub;
     end
   endtask
 
+  // Pops every entry, with its healed flag, in log order.
+  task automatic pop_all(output esn_err_rpt_t entries[$], output logic flags[$]);
+    entries.delete();
+    flags.delete();
+    @(negedge clk);
+    while (scrub_host_log_head.valid) begin
+      entries.push_back(scrub_host_log_head);
+      flags.push_back(scrub_host_log_healed);
+      host_scrub_log_pop = 1'b1;
+      @(negedge clk);
+      host_scrub_log_pop = 1'b0;
+      @(negedge clk);
+    end
+  endtask
+
   task automatic expect_reqs(input esn_err_rpt_t expected[$], input string what);
     if (NumLanes == 1) expected.delete();
     if (heal_reqs != expected)
@@ -195,6 +210,68 @@ module tb_esn_scrub;
     pop_expect(part_copy0, 1'b1, "healed entry after two later entries");
     pop_expect(other, 1'b0, "entry logged after the heal");
     pop_expect(report(0, 20, 3, 11), 1'b0, "second entry logged after the heal");
+    heal_reqs.delete();
+
+    // NOTICE MEETS WAITING REPORTS
+    // Eight sources report in one cycle, so all but the first wait for the
+    // log. The notice of one part follows after a growing delay, and every
+    // entry of that part must show healed once logged, wherever the report
+    // waited when the notice came.
+    for (int delay = 1; delay <= 12; delay++) begin
+      int           sources        [$];
+      esn_err_rpt_t reports        [$];
+      esn_err_rpt_t entries        [$];
+      logic         flags          [$];
+      esn_err_rpt_t target;
+      int unsigned  target_entries;
+
+      target = report(0, 12, 2, delay);
+      sources = '{
+          ErrSrcVmap,
+          ErrSrcSipPfx,
+          ErrSrcDipPfx,
+          ErrSrcSipPfxmgr,
+          ErrSrcDipPfxmgr,
+          ErrSrcBvmem,
+          ErrSrcRange,
+          ErrSrcAction
+      };
+      reports = '{
+          report(0, 14, 0, delay),
+          report(0, 15, 0, delay),
+          report(0, 16, 0, delay),
+          report(0, 17, 0, delay),
+          report(0, 12, 3, delay),
+          target,
+          (NumLanes > 1) ? report(1, 12, 2, delay) : report(0, 13, 2, delay),
+          report(0, 12, 2, delay + 1)
+      };
+      @(negedge clk);
+      foreach (sources[index]) units_scrub_err[sources[index]] = reports[index];
+      @(negedge clk);
+      units_scrub_err = '0;
+      repeat (delay - 1) @(negedge clk);
+      update_scrub_healed = target;
+      @(negedge clk);
+      update_scrub_healed = '0;
+      repeat (16) @(negedge clk);
+
+      pop_all(entries, flags);
+      if (entries.size() != reports.size())
+        fail($sformatf("delay %0d: %0d entries logged", delay, entries.size()));
+      target_entries = 0;
+      foreach (entries[index]) begin
+        logic expected;
+        expected = (entries[index].table_id == target.table_id) &&
+            (entries[index].part == target.part) && (entries[index].row == target.row);
+        if (expected) target_entries++;
+        if (flags[index] !== expected) begin
+          fail($sformatf("delay %0d: %h healed %b", delay, entries[index], flags[index]));
+        end
+      end
+      if (target_entries != NumLanes)
+        fail($sformatf("delay %0d: %0d entries of the healed part", delay, target_entries));
+    end
     heal_reqs.delete();
 
     // COPY HEAL REQUESTS
