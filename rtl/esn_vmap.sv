@@ -382,40 +382,45 @@ module esn_vmap
 
   // CORRECTION REGISTER
   // A reported entry is corrected in the cycle after its report. What to do
-  // is decided from the entry as it reads in the report cycle and held in
-  // one-hot registers, so the entry parity and the report select do not
-  // reach the entry write enables. A take or release that lands on the entry
-  // at the report edge rewrites both count copies and cancels the
-  // correction, and one that lands at the correction edge wins over it.
-  logic [  NumEthEntries-1:0] eth_report_sel;
-  logic [NumProtoEntries-1:0] proto_report_sel;
-  logic [  NumEthEntries-1:0] eth_fix_sel;
-  logic [NumProtoEntries-1:0] proto_fix_sel;
-  logic [  NumEthEntries-1:0] eth_fix_zero_q;  // bad entry that no rule references
-  logic [  NumEthEntries-1:0] eth_fix_count_q;  // count rewritten from its copy
-  logic [  NumEthEntries-1:0] eth_fix_copy_q;  // copy rewritten from the count
-  logic [NumProtoEntries-1:0] proto_fix_zero_q;
-  logic [NumProtoEntries-1:0] proto_fix_count_q;
-  logic [NumProtoEntries-1:0] proto_fix_copy_q;
+  // is decided for every entry from the entry as it reads in each cycle and
+  // held in registers beside the registered grant, so the entry parity and
+  // the report pick reach neither these registers nor the entry write
+  // enables. A take or release that lands on the entry at the report edge
+  // rewrites both count copies and cancels the correction, and one that lands
+  // at the correction edge wins over it.
+  logic [  NumEthEntries-1:0] eth_fix_ok;
+  logic [NumProtoEntries-1:0] proto_fix_ok;
+  logic [  NumEthEntries-1:0] eth_need_zero_q;  // bad entry that no rule references
+  logic [  NumEthEntries-1:0] eth_need_count_q;  // count to rewrite from its copy
+  logic [  NumEthEntries-1:0] eth_need_copy_q;  // copy to rewrite from the count
+  logic [NumProtoEntries-1:0] proto_need_zero_q;
+  logic [NumProtoEntries-1:0] proto_need_count_q;
+  logic [NumProtoEntries-1:0] proto_need_copy_q;
+  logic [  NumEthEntries-1:0] eth_fix_zero;
+  logic [  NumEthEntries-1:0] eth_fix_count;
+  logic [  NumEthEntries-1:0] eth_fix_copy;
+  logic [NumProtoEntries-1:0] proto_fix_zero;
+  logic [NumProtoEntries-1:0] proto_fix_count;
+  logic [NumProtoEntries-1:0] proto_fix_copy;
 
-  assign eth_fix_sel   = eth_report_sel & ~eth_write_q & ~eth_count_lost;
-  assign proto_fix_sel = proto_report_sel & ~proto_write_q & ~proto_count_lost;
+  assign eth_fix_ok   = ~eth_write_q & ~eth_count_lost;
+  assign proto_fix_ok = ~proto_write_q & ~proto_count_lost;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eth_fix_zero_q <= '0;
-      eth_fix_count_q <= '0;
-      eth_fix_copy_q <= '0;
-      proto_fix_zero_q <= '0;
-      proto_fix_count_q <= '0;
-      proto_fix_copy_q <= '0;
+      eth_need_zero_q <= '0;
+      eth_need_count_q <= '0;
+      eth_need_copy_q <= '0;
+      proto_need_zero_q <= '0;
+      proto_need_count_q <= '0;
+      proto_need_copy_q <= '0;
     end else begin
-      eth_fix_zero_q <= eth_fix_sel & eth_entry_bad & eth_count_zero;
-      eth_fix_count_q <= eth_fix_sel & ~(eth_entry_bad & eth_count_zero) & eth_count_bad;
-      eth_fix_copy_q <= eth_fix_sel & ~(eth_entry_bad & eth_count_zero) & eth_copy_bad;
-      proto_fix_zero_q <= proto_fix_sel & proto_entry_bad & proto_count_zero;
-      proto_fix_count_q <= proto_fix_sel & ~(proto_entry_bad & proto_count_zero) & proto_count_bad;
-      proto_fix_copy_q <= proto_fix_sel & ~(proto_entry_bad & proto_count_zero) & proto_copy_bad;
+      eth_need_zero_q <= eth_fix_ok & eth_entry_bad & eth_count_zero;
+      eth_need_count_q <= eth_fix_ok & ~(eth_entry_bad & eth_count_zero) & eth_count_bad;
+      eth_need_copy_q <= eth_fix_ok & ~(eth_entry_bad & eth_count_zero) & eth_copy_bad;
+      proto_need_zero_q <= proto_fix_ok & proto_entry_bad & proto_count_zero;
+      proto_need_count_q <= proto_fix_ok & ~(proto_entry_bad & proto_count_zero) & proto_count_bad;
+      proto_need_copy_q <= proto_fix_ok & ~(proto_entry_bad & proto_count_zero) & proto_copy_bad;
     end
   end
 
@@ -435,12 +440,12 @@ module esn_vmap
             eth_entry_q[i].value  <= eth_write_value_q;
             eth_entry_q[i].parity <= eth_write_parity_q;
           end
-        end else if (eth_fix_zero_q[i]) begin
+        end else if (eth_fix_zero[i]) begin
           eth_entry_q[i] <= '0;
-        end else if (eth_fix_count_q[i]) begin
+        end else if (eth_fix_count[i]) begin
           eth_entry_q[i].count <= eth_entry_q[i].count_copy;
           eth_entry_q[i].count_parity <= eth_entry_q[i].copy_parity;
-        end else if (eth_fix_copy_q[i]) begin
+        end else if (eth_fix_copy[i]) begin
           eth_entry_q[i].count_copy  <= eth_entry_q[i].count;
           eth_entry_q[i].copy_parity <= eth_entry_q[i].count_parity;
         end
@@ -463,12 +468,12 @@ module esn_vmap
             proto_entry_q[i].value  <= proto_write_value_q;
             proto_entry_q[i].parity <= proto_write_parity_q;
           end
-        end else if (proto_fix_zero_q[i]) begin
+        end else if (proto_fix_zero[i]) begin
           proto_entry_q[i] <= '0;
-        end else if (proto_fix_count_q[i]) begin
+        end else if (proto_fix_count[i]) begin
           proto_entry_q[i].count <= proto_entry_q[i].count_copy;
           proto_entry_q[i].count_parity <= proto_entry_q[i].copy_parity;
-        end else if (proto_fix_copy_q[i]) begin
+        end else if (proto_fix_copy[i]) begin
           proto_entry_q[i].count_copy  <= proto_entry_q[i].count;
           proto_entry_q[i].copy_parity <= proto_entry_q[i].count_parity;
         end
@@ -571,7 +576,7 @@ module esn_vmap
   // protocol entries follow the EtherType entries in one round robin. The
   // request carries the advance so that the pointer moves only with a
   // report. A held slot cannot pick early, because the entries can change
-  // while it waits in stage 1. The one-hot grant also selects the correction.
+  // while it waits in stage 1. The registered grant selects the correction.
   localparam int unsigned NumEntries = NumEthEntries + NumProtoEntries;
 
   logic [NumEntries-1:0] report_request;
@@ -588,9 +593,6 @@ module esn_vmap
       .report_request(report_request),
       .report_grant  (report_grant)
   );
-
-  assign eth_report_sel   = report_grant[NumEthEntries-1:0];
-  assign proto_report_sel = report_grant[NumEntries-1:NumEthEntries];
 
   // REPORT REGISTER
   // The grant is registered one-hot, beside a copy that keeps only entries
@@ -610,6 +612,14 @@ module esn_vmap
       report_count_q <= report_grant & ~{proto_entry_bad, eth_entry_bad};
     end
   end
+
+  // CORRECTION SELECT
+  assign eth_fix_zero    = report_grant_q[NumEthEntries-1:0] & eth_need_zero_q;
+  assign eth_fix_count   = report_grant_q[NumEthEntries-1:0] & eth_need_count_q;
+  assign eth_fix_copy    = report_grant_q[NumEthEntries-1:0] & eth_need_copy_q;
+  assign proto_fix_zero  = report_grant_q[NumEntries-1:NumEthEntries] & proto_need_zero_q;
+  assign proto_fix_count = report_grant_q[NumEntries-1:NumEthEntries] & proto_need_count_q;
+  assign proto_fix_copy  = report_grant_q[NumEntries-1:NumEthEntries] & proto_need_copy_q;
 
   // ERROR REPORT
   // Part 0 names the valid bit and value, part 1 a count copy. The entries
