@@ -426,9 +426,11 @@ performs no push or pop. Reads have no side effects.
 
 AW and W may arrive in either order or together; the write takes effect when
 both have been accepted. One write and one read can be in progress at once.
-A read accepted in the same cycle as a write takes effect returns the value
-from before the write. Each channel accepts at most one transaction until its
-response has been accepted.
+ARREADY rises only in the cycle after ARVALID, so a read is accepted one cycle
+after its address arrives at the earliest, and RVALID follows in the cycle
+after the read is accepted. A read accepted in the same cycle as a write
+takes effect returns the value from before the write. Each channel accepts at
+most one transaction until its response has been accepted.
 
 Commands
 --------

@@ -485,13 +485,18 @@ module esn_host
   assign irq = irq_q;
 
   // READ CHANNEL
+  // The read address is registered while ARVALID waits, and ARREADY rises in
+  // the next cycle, so the port's input delay does not reach the read decode.
+  // The address is held stable until the handshake, and the data still comes
+  // from the registers of the cycle that accepts the read.
   logic                   arready_q;
   logic                   rvalid_q;
   logic [   AxiDataW-1:0] rdata_q;
   logic [            1:0] rresp_q;
+  logic [      WordW-1:0] ar_word_q;
   logic                   ar_take;
+  logic                   ar_wait;
   logic                   rvalid_d;
-  logic [      WordW-1:0] read_word;
   logic [      WordW-1:0] read_stage_offset;
   logic [StageIndexW-1:0] read_stage_index;
   logic                   read_mapped;
@@ -500,8 +505,8 @@ module esn_host
 
   assign ar_take = s_axi_arvalid && arready_q;
   assign rvalid_d = ar_take || (rvalid_q && !s_axi_rready);
-  assign read_word = s_axi_araddr[AxiAddrW-1:2];
-  assign read_stage_offset = read_word - WordCmdOp;
+  assign ar_wait = s_axi_arvalid && !ar_take && !rvalid_d;
+  assign read_stage_offset = ar_word_q - WordCmdOp;
   assign read_stage_index = read_stage_offset[StageIndexW-1:0];
 
   always_comb begin
@@ -518,7 +523,7 @@ module esn_host
   always_comb begin
     read_mapped = 1'b1;
     read_data   = '0;
-    case (read_word)
+    case (ar_word_q)
       WordId: read_data = IdValue;
       WordVersion: read_data = VersionValue;
       WordCaps: read_data = CapsValue;
@@ -568,10 +573,9 @@ module esn_host
         read_data[25:16] = resolve_host_column_info.rule;
         read_data[15:0] = resolve_host_column_info.prio;
       end
-      // The address comes straight from the port, so the staging words are
-      // ORed under one-hot selects rather than picked by a priority chain.
+      // staging words under one-hot selects
       default: begin
-        read_mapped = (read_word >= WordCmdOp) && (read_stage_offset < WordW'(NumStageWords));
+        read_mapped = (ar_word_q >= WordCmdOp) && (read_stage_offset < WordW'(NumStageWords));
         for (int index = 0; index < NumStageWords; index++) begin
           read_data = read_data | (stage_q[index] & {AxiDataW{read_mapped &&
               (read_stage_index == StageIndexW'(index))}});
@@ -587,12 +591,18 @@ module esn_host
       rdata_q   <= '0;
       rresp_q   <= RespOkay;
     end else begin
-      arready_q <= !rvalid_d;
+      arready_q <= ar_wait;
       rvalid_q  <= rvalid_d;
       if (ar_take) begin
         rdata_q <= read_data;
         rresp_q <= read_mapped ? RespOkay : RespSlverr;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_wait) begin
+      ar_word_q <= s_axi_araddr[AxiAddrW-1:2];
     end
   end
 

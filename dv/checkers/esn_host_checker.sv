@@ -13,6 +13,7 @@ module esn_host_checker
     input logic [             1:0] s_axi_bresp,
     input logic                    s_axi_arvalid,
     input logic                    s_axi_arready,
+    input logic [    AxiAddrW-1:0] s_axi_araddr,
     input logic                    s_axi_rvalid,
     input logic                    s_axi_rready,
     input logic [            31:0] s_axi_rdata,
@@ -95,6 +96,16 @@ module esn_host_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_arvalid && s_axi_arready |=> s_axi_rvalid);
 
+  // READ ADDRESS
+  // The read decode runs from the address registered in the cycle before
+  // ARREADY, so a handshake must follow a cycle of ARVALID with that address.
+  a_ar_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && s_axi_arready |-> $past(
+      s_axi_arvalid
+  ) && $stable(
+      s_axi_araddr
+  ));
+
   // QUEUES
   a_cmd_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> !cmd_full);
@@ -129,6 +140,7 @@ bind esn_host esn_host_checker u_host_checker (
     .s_axi_bresp   (s_axi_bresp),
     .s_axi_arvalid (s_axi_arvalid),
     .s_axi_arready (s_axi_arready),
+    .s_axi_araddr  (s_axi_araddr),
     .s_axi_rvalid  (s_axi_rvalid),
     .s_axi_rready  (s_axi_rready),
     .s_axi_rdata   (s_axi_rdata),

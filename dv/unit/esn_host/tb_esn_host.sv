@@ -642,8 +642,11 @@ module tb_esn_host;
     rst_n <= 1'b1;
     @(posedge clk);
     #1;
-    if (!s_axi_awready || !s_axi_wready || !s_axi_arready) begin
-      fail("AXI slave not ready in the first cycle after reset");
+    if (!s_axi_awready || !s_axi_wready) begin
+      fail("AXI write channels not ready in the first cycle after reset");
+    end
+    if (s_axi_arready) begin
+      fail("ARREADY high before any ARVALID");
     end
 
     if ($test$plusargs("overflow_clear_race")) begin
