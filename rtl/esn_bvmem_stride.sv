@@ -181,13 +181,17 @@ module esn_bvmem_stride
   assign row_s6 = copy_row_s6[0];
 
   // ROW OF THE BANK READ
-  logic [NumCopies-1:0][   BankW-1:0] bank_s6;
+  // The bank is the top row bit, and a one-bank table is read without an index.
   logic [NumCopies-1:0][NumParts-1:0] parity_s6;
 
   for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_row
-    assign bank_s6[copy]   = (NumBanks > 1) ? BankW'(copy_row_s6[copy][StrideAddrW-1]) : '0;
-    assign rdata_s6[copy]  = bank_rdata[copy][bank_s6[copy]];
-    assign parity_s6[copy] = bank_rparity[copy][bank_s6[copy]];
+    if (NumBanks > 1) begin : gen_banks
+      assign rdata_s6[copy]  = bank_rdata[copy][copy_row_s6[copy][StrideAddrW-1]];
+      assign parity_s6[copy] = bank_rparity[copy][copy_row_s6[copy][StrideAddrW-1]];
+    end else begin : gen_one_bank
+      assign rdata_s6[copy]  = bank_rdata[copy][0];
+      assign parity_s6[copy] = bank_rparity[copy][0];
+    end
   end
 
   // ROW PARITY
@@ -211,7 +215,11 @@ module esn_bvmem_stride
       end
     end
 
-    assign syndrome_s6[copy] = bank_syndrome[copy][bank_s6[copy]];
+    if (NumBanks > 1) begin : gen_bank_pick
+      assign syndrome_s6[copy] = bank_syndrome[copy][copy_row_s6[copy][StrideAddrW-1]];
+    end else begin : gen_one_bank
+      assign syndrome_s6[copy] = bank_syndrome[copy][0];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
