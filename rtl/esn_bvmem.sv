@@ -44,11 +44,11 @@ module esn_bvmem
     return (mac_stride_width(index - TableMac) == StrideAddrW) ? 2 : 1;
   endfunction
 
-  // KEY FIELDS, STAGES 1 TO 5
-  logic [StageStrideRead:StageHash][NumLanes-1:0][SmallW-1:0] key_small_q;
-  logic [StageStrideRead:StageHash][NumLanes-1:0][MacW-1:0] key_mac_q;
-  logic [StageStrideRead:StageBucketCheck][NumLanes-1:0][EthCodeW-1:0] vmap_eth_code_q;
-  logic [StageStrideRead:StageBucketCheck][NumLanes-1:0][ProtoCodeW-1:0] vmap_proto_code_q;
+  // KEY FIELDS, STAGES 1 TO 4
+  logic [StageLongest:StageHash][NumLanes-1:0][SmallW-1:0] key_small_q;
+  logic [StageLongest:StageHash][NumLanes-1:0][MacW-1:0] key_mac_q;
+  logic [StageLongest:StageBucketCheck][NumLanes-1:0][EthCodeW-1:0] vmap_eth_code_q;
+  logic [StageLongest:StageBucketCheck][NumLanes-1:0][ProtoCodeW-1:0] vmap_proto_code_q;
 
   always_ff @(posedge clk) begin
     if (intake_adv) begin
@@ -56,13 +56,13 @@ module esn_bvmem
         key_small_q[StageHash][lane] <= small_bits(intake_key_s0[lane]);
         key_mac_q[StageHash][lane]   <= mac_bits(intake_key_s0[lane]);
       end
-      for (int stage = StageHash + 1; stage <= StageStrideRead; stage++) begin
+      for (int stage = StageHash + 1; stage <= StageLongest; stage++) begin
         key_small_q[stage] <= key_small_q[stage-1];
         key_mac_q[stage]   <= key_mac_q[stage-1];
       end
       vmap_eth_code_q[StageBucketCheck]   <= vmap_bvmem_eth_code_s2;
       vmap_proto_code_q[StageBucketCheck] <= vmap_bvmem_proto_code_s2;
-      for (int stage = StageBucketCheck + 1; stage <= StageStrideRead; stage++) begin
+      for (int stage = StageBucketCheck + 1; stage <= StageLongest; stage++) begin
         vmap_eth_code_q[stage]   <= vmap_eth_code_q[stage-1];
         vmap_proto_code_q[stage] <= vmap_proto_code_q[stage-1];
       end
@@ -70,23 +70,25 @@ module esn_bvmem
   end
 
   // SLOT DECODE, REPAIR REGISTERS AND REPORT
-  logic                                    key_s5;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                    key_s5;  // rows and enables come from stage 4
   logic [   NumLanes-1:0]                  key_lane_s5;
   logic                                    idle_s5;
   logic                                    init_s5;
-  logic [  NumCopies-1:0]                  check_s5;
   logic [StrideAddrW-1:0]                  slot_row_s5;
   logic [StrideAddrW-1:0]                  init_row_s5;
-  logic                                    narrow_read_s5;
   logic                                    narrow_write_s5;
   logic [StrideAddrW-1:0]                  narrow_row_s5;
-  logic                                    wide_read_s5;
   logic                                    wide_write_s5;
   logic [StrideAddrW-1:0]                  wide_read_row_s5;
   logic [StrideAddrW-1:0]                  wide_write_row_s5;
   logic                                    target_read_s5;
-  logic                                    target_load_s5;
   logic                                    target_write_s5;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [  NumCopies-1:0]                  check_s5;
+  logic                                    narrow_read_s5;
+  logic                                    wide_read_s5;
+  logic                                    target_load_s5;
   logic                                    rebuild_read_s5;
   logic [    NumCols-1:0]                  pass_target_s6;
   logic                                    pass_copy_s6;
@@ -169,7 +171,7 @@ module esn_bvmem
 
   // REPAIR TARGET DECODE
   // The posted target is held from before its first slot is requested, so
-  // the registered decode is current by the time that slot reaches stage 5.
+  // the registered decode is current by the time that slot reaches stage 4.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_table_q <= '0;
@@ -180,39 +182,109 @@ module esn_bvmem
     end
   end
 
-  // TABLE ACCESS
-  logic [NumTables-1:0][ NumLanes-1:0][StrideAddrW-1:0] key_row_s5;
-  logic [NumTables-1:0][NumCopies-1:0]                  read_en_s5;
-  logic [NumTables-1:0][NumCopies-1:0][StrideAddrW-1:0] read_row_s5;
-  logic [NumTables-1:0]                                 read_load_s5;
-  logic [NumTables-1:0]                                 read_verbatim_s5;
-  logic [NumTables-1:0]                                 write_en_s5;
-  logic [NumTables-1:0][StrideAddrW-1:0]                write_row_s5;
-  logic [NumTables-1:0]                                 write_copy_s5;
-  logic [NumTables-1:0]                                 read_part_s5;
-  logic [NumTables-1:0]                                 read_rebuild_s5;
+  // STAGE 4 SLOT DECODE
+  // The same decode as the stride control's, one stage earlier, for the
+  // access registers below.
+  localparam int unsigned StepW = $clog2(PassSteps);
 
+  // verilator lint_off UNUSEDSIGNAL
+  esn_slot_t                   slot_s4;  // kind, uop, engine, arg and lanes only
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        key_s4;
+  logic      [   NumLanes-1:0] key_lane_s4;
+  logic                        idle_s4;
+  logic                        init_s4;
+  logic                        update_s4;
+  logic                        pass_s4;
+  logic      [      StepW-1:0] step_s4;
+  logic      [StrideAddrW-1:0] step_prev_s4;
+  logic      [StrideAddrW-1:0] slot_row_s4;
+  logic      [StrideAddrW-1:0] init_row_s4;
+  logic                        wide_read_s4;
+  logic                        wide_write_s4;
+  logic                        narrow_read_s4;
+  logic                        narrow_write_s4;
+  logic      [StrideAddrW-1:0] wide_read_row_s4;
+  logic      [StrideAddrW-1:0] wide_write_row_s4;
+  logic      [StrideAddrW-1:0] narrow_row_s4;
+  logic                        target_read_s4;
+  logic                        target_write_s4;  // heal write or rebuild write
+  logic                        rebuild_write_s4;
+  logic      [ NumEngines-1:0] copy_read_s4;
+  logic      [ NumEngines-1:0] copy_write_s4;
+
+  assign slot_s4        = intake_slot[StageLongest];
+  assign key_s4         = slot_s4.kind == SlotKey;
+  assign key_lane_s4[0] = key_s4;
+  assign idle_s4        = slot_s4.kind == SlotIdle;
+  assign init_s4        = slot_s4.kind == SlotInit;
+  assign update_s4      = slot_s4.kind == SlotUpdate;
+  assign pass_s4        = update_s4 && (slot_s4.uop == UopPass);
+  assign step_s4        = slot_s4.arg[StepW-1:0];
+  assign step_prev_s4   = step_s4[StrideAddrW-1:0] - StrideAddrW'(1);
+  assign slot_row_s4    = slot_s4.arg[StrideAddrW-1:0];
+  assign init_row_s4    = {1'b0, slot_s4.arg[BankRowW-1:0]};
+
+  for (genvar lane = 1; lane < NumLanes; lane++) begin : gen_lane_s4
+    assign key_lane_s4[lane] = key_s4 && slot_s4.lanes[lane];
+  end
+
+  assign wide_read_s4 = pass_s4 && (step_s4 < StepW'(PassSteps - 1));
+  assign wide_write_s4 = pass_s4 && (step_s4 != '0) && (step_s4 <= StepW'(PassSteps - 1));
+  assign narrow_read_s4 = wide_read_s4 && !step_s4[0];
+  assign narrow_write_s4 = pass_s4 && step_s4[0] && !step_s4[StepW-1];
+  assign wide_read_row_s4 = {step_s4[0], step_s4[BankRowW:1]};
+  assign wide_write_row_s4 = {step_prev_s4[0], step_prev_s4[BankRowW:1]};
+  assign narrow_row_s4 = {1'b0, step_s4[BankRowW:1]};
+
+  assign target_read_s4 = update_s4 && ((slot_s4.uop == UopRepAcc) ||
+      (((slot_s4.uop == UopRepWrite) || (slot_s4.uop == UopHeal)) && !slot_s4.arg[0]));
+  assign target_write_s4 = update_s4 &&
+      ((slot_s4.uop == UopRepWrite) || (slot_s4.uop == UopHeal)) && slot_s4.arg[0];
+  assign rebuild_write_s4 = update_s4 && (slot_s4.uop == UopRepWrite) && slot_s4.arg[0];
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : gen_copy_s4
+    assign copy_read_s4[engine] = update_s4 && (slot_s4.uop == UopRowRead) &&
+        (slot_s4.engine == 1'(engine));
+    assign copy_write_s4[engine] = update_s4 && (slot_s4.uop == UopRowWrite) &&
+        (slot_s4.engine == 1'(engine));
+  end
+
+  // TABLE ACCESS
+  logic [NumTables-1:0][   NumLanes-1:0][StrideAddrW-1:0] key_row_s4;
+  logic [NumTables-1:0][  NumCopies-1:0]                  read_en_s5;
+  logic [NumTables-1:0][  NumCopies-1:0][StrideAddrW-1:0] read_row_s5;
+  logic [NumTables-1:0]                                   read_load_s5;
+  logic [NumTables-1:0]                                   read_verbatim_s5;
+  logic [NumTables-1:0]                                   write_en_s5;
+  logic [NumTables-1:0][StrideAddrW-1:0]                  write_row_s5;
+  logic [NumTables-1:0]                                   write_init_s5;
+  logic [NumTables-1:0]                                   write_copy_s5;
+  logic [NumTables-1:0]                                   read_part_s5;
+  logic [NumTables-1:0]                                   read_rebuild_s5;
+
+  // Label tables take their key row in stage 5.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_row
-    assign key_row_s5[TableCode][lane] = {
-      vmap_eth_code_q[StageStrideRead][lane], vmap_proto_code_q[StageStrideRead][lane]
+    assign key_row_s4[TableCode][lane] = {
+      vmap_eth_code_q[StageLongest][lane], vmap_proto_code_q[StageLongest][lane]
     };
-    assign key_row_s5[TableSip][lane] = pfx_bvmem_sip_label_s5[lane];
-    assign key_row_s5[TableDip][lane] = pfx_bvmem_dip_label_s5[lane];
+    assign key_row_s4[TableSip][lane] = '0;
+    assign key_row_s4[TableDip][lane] = '0;
 
     for (genvar stride = 0; stride < NumSmallStrides; stride++) begin : gen_small_row
       localparam int unsigned Lsb = small_stride_lsb(stride);
       localparam int unsigned Width = small_stride_width(stride);
 
-      assign key_row_s5[TableSmall+stride][lane] =
-          StrideAddrW'(key_small_q[StageStrideRead][lane][Lsb+:Width]);
+      assign key_row_s4[TableSmall+stride][lane] =
+          StrideAddrW'(key_small_q[StageLongest][lane][Lsb+:Width]);
     end
 
     for (genvar stride = 0; stride < NumMacStrides; stride++) begin : gen_mac_row
       localparam int unsigned Lsb = mac_stride_lsb(stride);
       localparam int unsigned Width = mac_stride_width(stride);
 
-      assign key_row_s5[TableMac+stride][lane] =
-          StrideAddrW'(key_mac_q[StageStrideRead][lane][Lsb+:Width]);
+      assign key_row_s4[TableMac+stride][lane] =
+          StrideAddrW'(key_mac_q[StageLongest][lane][Lsb+:Width]);
     end
   end
 
@@ -222,59 +294,112 @@ module esn_bvmem
     localparam int unsigned Engine = (index == TableDip) ? 1 : 0;
 
     logic pass_read;
-    logic pass_write;
     logic copy_read;
     logic copy_write;
     logic target;
     logic part_read;
-    logic part_write;
-    logic [StrideAddrW-1:0] pass_read_row;
-    logic [StrideAddrW-1:0] pass_write_row;
 
     assign pass_read               = Wide ? wide_read_s5 : narrow_read_s5;
-    assign pass_write              = Wide ? wide_write_s5 : narrow_write_s5;
-    assign pass_read_row           = Wide ? wide_read_row_s5 : narrow_row_s5;
-    assign pass_write_row          = Wide ? wide_write_row_s5 : narrow_row_s5;
     assign copy_read               = Label && copy_read_s5[Engine];
     assign copy_write              = Label && copy_write_s5[Engine];
     assign target                  = target_table_q[index];
     assign part_read               = target && target_load_s5;
-    assign part_write              = target && target_write_s5;
 
     assign read_load_s5[index]     = pass_read || copy_read || part_read;
     assign read_verbatim_s5[index] = copy_read;
     assign read_part_s5[index]     = part_read;
     assign read_rebuild_s5[index]  = target && rebuild_read_s5;
-    assign write_en_s5[index]      = init_s5 || pass_write || copy_write || part_write;
     assign write_copy_s5[index]    = copy_write;
 
-    // Lane k's key reads copy k; every other slot reads one row in every copy.
-    for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_copy
-      assign read_en_s5[index][copy] = key_lane_s5[copy] || idle_s5 || pass_read || copy_read ||
-          (target && target_read_s5);
+    // STAGE 5 ROWS AND ENABLES
+    // The bank addresses are registered per table from the stage 4 slot, so
+    // they start at local flops and not at the slot decode, which fans out to
+    // every table and copy. A rebuild write still waits on the compare result,
+    // which is only known in stage 5.
+    logic                                    pass_read_s4;
+    logic                                    pass_write_s4;
+    logic                                    target_read;
+    logic                                    target_write;
+    logic [StrideAddrW-1:0]                  pass_read_row_s4;
+    logic [StrideAddrW-1:0]                  pass_write_row_s4;
+    logic [  NumCopies-1:0]                  read_en_q;
+    logic [  NumCopies-1:0][StrideAddrW-1:0] read_row_q;
+    logic                                    write_en_q;
+    logic                                    rebuild_write_q;
+    logic                                    write_init_q;
+    logic [StrideAddrW-1:0]                  write_row_q;
 
-      always_comb begin
-        read_row_s5[index][copy] = slot_row_s5;
-        if (key_s5) begin
-          read_row_s5[index][copy] = key_row_s5[index][copy];
-        end else if (pass_read) begin
-          read_row_s5[index][copy] = pass_read_row;
-        end else if (target && target_read_s5) begin
-          read_row_s5[index][copy] = update_repair_target.row[StrideAddrW-1:0];
+    assign pass_read_s4      = Wide ? wide_read_s4 : narrow_read_s4;
+    assign pass_write_s4     = Wide ? wide_write_s4 : narrow_write_s4;
+    assign pass_read_row_s4  = Wide ? wide_read_row_s4 : narrow_row_s4;
+    assign pass_write_row_s4 = Wide ? wide_write_row_s4 : narrow_row_s4;
+    assign target_read       = target && target_read_s4;
+    assign target_write      = target && target_write_s4;
+
+    // Reset matches the init slot of row 0 that every stage holds out of reset.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_en_q       <= '0;
+        read_row_q      <= '0;
+        write_en_q      <= 1'b1;
+        rebuild_write_q <= 1'b0;
+        write_init_q    <= 1'b1;
+        write_row_q     <= '0;
+      end else if (intake_adv) begin
+        write_en_q <= init_s4 || pass_write_s4 || (Label && copy_write_s4[Engine]) || target_write;
+        rebuild_write_q <= target && rebuild_write_s4;
+        write_init_q <= init_s4;
+
+        // Lane k's key reads copy k; every other slot reads one row in every copy.
+        for (int copy = 0; copy < NumCopies; copy++) begin
+          read_en_q[copy] <= key_lane_s4[copy] || idle_s4 || pass_read_s4 ||
+              (Label && copy_read_s4[Engine]) || target_read;
+          read_row_q[copy] <= slot_row_s4;
+          if (key_s4) begin
+            read_row_q[copy] <= key_row_s4[index][copy];
+          end else if (pass_read_s4) begin
+            read_row_q[copy] <= pass_read_row_s4;
+          end else if (target_read) begin
+            read_row_q[copy] <= update_repair_target.row[StrideAddrW-1:0];
+          end
+        end
+
+        write_row_q <= slot_row_s4;
+        if (init_s4) begin
+          write_row_q <= init_row_s4;
+        end else if (pass_write_s4) begin
+          write_row_q <= pass_write_row_s4;
+        end else if (target_write) begin
+          write_row_q <= update_repair_target.row[StrideAddrW-1:0];
         end
       end
     end
 
-    always_comb begin
-      write_row_s5[index] = slot_row_s5;
-      if (init_s5) begin
-        write_row_s5[index] = init_row_s5;
-      end else if (pass_write) begin
-        write_row_s5[index] = pass_write_row;
-      end else if (part_write) begin
-        write_row_s5[index] = update_repair_target.row[StrideAddrW-1:0];
+    if (Label) begin : gen_label
+      logic                            key_q;
+      logic [NumLanes-1:0][LabelW-1:0] label_s5;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          key_q <= 1'b0;
+        end else if (intake_adv) begin
+          key_q <= key_s4;
+        end
       end
+
+      assign label_s5 = (index == TableDip) ? pfx_bvmem_dip_label_s5 : pfx_bvmem_sip_label_s5;
+
+      for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_copy
+        assign read_row_s5[index][copy] = key_q ? StrideAddrW'(label_s5[copy]) : read_row_q[copy];
+      end
+    end else begin : gen_key
+      assign read_row_s5[index] = read_row_q;
     end
+
+    assign read_en_s5[index]    = read_en_q;
+    assign write_en_s5[index]   = write_en_q && !(rebuild_write_q && !bvmem_update_repair_ok);
+    assign write_row_s5[index]  = write_row_q;
+    assign write_init_s5[index] = write_init_q;
   end
 
   // TABLES
@@ -308,7 +433,7 @@ module esn_bvmem
         .read_rebuild_s5 (read_rebuild_s5[index]),
         .write_en_s5     (write_en_s5[index]),
         .write_row_s5    (write_row_s5[index]),
-        .write_init_s5   (init_s5),
+        .write_init_s5   (write_init_s5[index]),
         .write_copy_s5   (write_copy_s5[index]),
         .pass_keep_s6    (resolve_valid),
         .pass_target_s6  (pass_target_s6),
@@ -367,7 +492,7 @@ module esn_bvmem
         .read_rebuild_s5 (read_rebuild_s5[TableMac+stride]),
         .write_en_s5     (write_en_s5[TableMac+stride]),
         .write_row_s5    (write_row_s5[TableMac+stride]),
-        .write_init_s5   (init_s5),
+        .write_init_s5   (write_init_s5[TableMac+stride]),
         .write_copy_s5   (write_copy_s5[TableMac+stride]),
         .pass_keep_s6    (resolve_valid[NumMacCols-1:0]),
         .pass_target_s6  (pass_target_s6[NumMacCols-1:0]),
