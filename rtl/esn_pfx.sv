@@ -267,6 +267,29 @@ module esn_pfx
     end
   end
 
+  // STASH GROUP SETTINGS
+  // Every entry keeps the settings of its group in flops, so the stash
+  // compares of stage 2 do not begin with a group select. A written entry
+  // takes its settings with the write. A change of the group table copy
+  // reaches them a cycle later, which op slots never see and keys see as a
+  // group change a cycle late, harmless because a group opens and closes empty.
+  esn_pfx_group_t [StashDepth-1:0] stash_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_cfg_q <= '0;
+    end else begin
+      for (int entry = 0; entry < StashDepth; entry++) begin
+        if (intake_adv && write_s2 && pfxmgr_pfx_req.stash &&
+            (pfxmgr_pfx_req.entry == StashW'(entry))) begin
+          stash_cfg_q[entry] <= group_cfg_q[pfxmgr_pfx_req.stash_data.group[GroupIndexW-1:0]];
+        end else begin
+          stash_cfg_q[entry] <= group_cfg_q[stash_q[entry].group[GroupIndexW-1:0]];
+        end
+      end
+    end
+  end
+
   // STAGE 2 STASH COMPARE
   // The stash has one copy with a compare per lane. A scan runs in lane 0.
   logic [AddrW-1:0] scan_mask_s2, scan_mask_s3;
@@ -281,11 +304,11 @@ module esn_pfx
   always_comb begin
     for (int entry = 0; entry < StashDepth; entry++) begin
       esn_pfx_group_t entry_cfg;
-      // A reduced build has fewer groups than the group field can name, so
-      // the field is cut to the index width. Only a bad entry can hold more.
-      entry_cfg = group_cfg_q[stash_q[entry].group[GroupIndexW-1:0]];
+      entry_cfg = stash_cfg_q[entry];
       for (int lane = 0; lane < NumLanes; lane++) begin
         logic [AddrW-1:0] entry_mask;
+        // A reduced build has fewer groups than the group field can name, so
+        // the field is cut to the index width. Only a bad entry can hold more.
         entry_mask = group_mask_q[lane][stash_q[entry].group[GroupIndexW-1:0]];
         stash_hit_s2[lane][entry] = (stash_q[entry].label != '0) && entry_cfg.valid
             && (entry_cfg.ipv6 == ipv6_s2[lane])
