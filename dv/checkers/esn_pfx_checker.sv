@@ -28,6 +28,8 @@ module esn_pfx_checker
     input esn_heal_sts_t                                             pfx_update_heal_sts,
     input esn_pfx_req_t                                              pfxmgr_pfx_req,
     input esn_pfx_group_t [NumGroups-1:0]                            group_cfg_q,
+    input esn_pfx_stash_t [StashDepth-1:0]                           stash_q,
+    input esn_pfx_group_t [StashDepth-1:0]                           stash_cfg_q,
     input esn_pfx_rsp_t                                              pfx_pfxmgr_rsp
 );
 
@@ -154,6 +156,25 @@ module esn_pfx_checker
       |-> (pfx_scrub_err.copy == '0))
   else $fatal(1, "stash report names copy %0d", pfx_scrub_err.copy);
 
+  // STASH GROUP SETTINGS
+  // An entry's settings equal those of its group in the group table copy,
+  // right after a write of the entry and otherwise once the copy and the
+  // entry have held for a cycle.
+  localparam int unsigned GroupIndexW = $clog2(NumGroups);
+
+  for (genvar entry = 0; entry < StashDepth; entry++) begin : gen_stash_cfg
+    logic written;
+
+    assign written = intake_adv && write_s2 && pfxmgr_pfx_req.stash &&
+        (pfxmgr_pfx_req.entry == StashW'(entry));
+
+    a_stash_cfg_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $stable(group_cfg_q) && ($past(written) || $stable(stash_q[entry])) |->
+        (stash_cfg_q[entry] == group_cfg_q[stash_q[entry].group[GroupIndexW-1:0]]))
+    else $fatal(1, "stash entry %0d holds the settings of another group", entry);
+  end
+
   // HEAL
   // The heal write takes the row kept by the heal read, so no bucket write
   // of the engine may come in between.
@@ -220,5 +241,7 @@ bind esn_pfx esn_pfx_checker #(
     .pfx_update_heal_sts (pfx_update_heal_sts),
     .pfxmgr_pfx_req      (pfxmgr_pfx_req),
     .group_cfg_q         (group_cfg_q),
+    .stash_q             (stash_q),
+    .stash_cfg_q         (stash_cfg_q),
     .pfx_pfxmgr_rsp      (pfx_pfxmgr_rsp)
 );
