@@ -1309,6 +1309,7 @@ module tb_esn_acl;
 `ifdef ESN_BUILD_DUAL
   `include "esn_tests_dual.svh"
   `include "esn_tests_dual_faults.svh"
+  `include "esn_tests_dual_heal.svh"
 `endif
 
   task automatic run_lookup_test(input string name, output bit found);
@@ -1444,6 +1445,7 @@ module tb_esn_acl;
 `ifdef ESN_BUILD_DUAL
     if (!found) run_dual_test(test_name, found);
     if (!found) run_dual_fault_test(test_name, found);
+    if (!found) run_dual_heal_test(test_name, found);
 `endif
 `ifdef ESN_TESTS_LOOKUP
     if (!found) run_lookup_test(test_name, found);
