@@ -918,6 +918,14 @@ cycles from the interrupt to the first key that must read the healed part.
    * - dual_both_copies
      - the same bit bad in both copies: both lanes flagged, the entry stays
        unhealed, and a repair with OK clears both
+   * - dual_heal_held
+     - up to 22 parts of one copy (a part of each stride and range row of a
+       hot key, its /16 bucket slot and its action entry) go bad 0 to 34
+       cycles apart under two keys per cycle, and the host pops the log in
+       bursts, so that reports wait for the log while their heals land. Every
+       entry must name the bad copy and, when read 64 cycles after the first
+       clean key of its part, show ERR_INFO bit 30. At least one entry logged
+       after its part read good must be seen healed.
    * - full_dual
      - the load and targets of full_openflow at full size with both lanes
        full; prints ``TARGET dual_idle_throughput``, ``TARGET
