@@ -2192,8 +2192,10 @@ module tb_esn_update;
   int unsigned scrub_reports;
   int unsigned freed_column;
 
+  // Reports are counted out of reset only, because a random start state can
+  // show one in the cycle before the first reset edge.
   always @(posedge clk) begin
-    if (update_scrub_err.valid) begin
+    if (rst_n && update_scrub_err.valid) begin
       scrub_reports++;
       if (update_scrub_err.table_id != TblRule) fail("rule table report with a wrong table");
     end
