@@ -99,6 +99,12 @@ module esn_update_place
     return index[0];
   endfunction
 
+  // WALK STEP
+  function automatic logic [ColW-1:0] neighbour_of(input logic [ColW-1:0] cursor,
+                                                   input logic [ColW-1:0] column);
+    return (cursor > column) ? cursor - 1'b1 : cursor + 1'b1;
+  endfunction
+
   function automatic logic [ColW-1:0] column_of(input logic [BlockW-1:0] block,
                                                 input logic [BlockColW-1:0] index);
     return (ColW'(block) << BlockColW) | ColW'(index);
@@ -481,6 +487,10 @@ module esn_update_place
   logic [     ColW-1:0] evict_column_q;
   logic                 passed_over_q;
   logic                 finish_q;
+  logic                 best_take;
+
+  assign best_take = !place_start && valid_c_q && cost_c_q.can
+      && (!found_q || (cost_c_q.cost < best_cost_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,7 +511,7 @@ module esn_update_place
         passed_over_q <= place_evict && passed_over_q;
         evict_found_q <= place_evict && evict_found_q;
       end else if (valid_c_q) begin
-        if (cost_c_q.can && (!found_q || (cost_c_q.cost < best_cost_q))) begin
+        if (best_take) begin
           found_q <= 1'b1;
           best_shift_q <= cost_c_q.shift;
           best_cost_q <= cost_c_q.cost;
@@ -565,25 +575,52 @@ module esn_update_place
   // The moved column's metadata is taken one cycle after the latch request,
   // once the registered block address has caught up with the new cursor,
   // together with its parity. A walk ended by a refusal is dropped.
+  // The neighbour is registered from the next cursor and target column, so
+  // the block select reaches esn_resolve's decode straight from flops.
   logic            evict_walk_q;
   logic            evict_step_q;
-  logic [ColW-1:0] neighbour;
+  logic [ColW-1:0] neighbour_q;  // neighbour_of(shift_cursor, place_column)
+  logic [ColW-1:0] cursor_next;
+  logic [ColW-1:0] column_next;
   logic            walk_start;
   logic            walk_fit;
 
-  assign neighbour = (shift_cursor > place_column) ? shift_cursor - 1'b1 : shift_cursor + 1'b1;
-  assign shift_source = (evict_step_q || !shift_active) ? evict_column_q : neighbour;
-  assign shift_last = evict_walk_q ? evict_step_q : (neighbour == place_column);
+  assign shift_source = (evict_step_q || !shift_active) ? evict_column_q : neighbour_q;
+  assign shift_last = evict_walk_q ? evict_step_q : (neighbour_q == place_column);
   assign shift_move = shift_step && !evict_step_q;
   assign source_info = resolve_update_block_info[shift_source[BlockColW-1:0]];
   assign source_bad = resolve_update_block_bad[shift_source[BlockColW-1:0]];
   assign walk_start = finish_q && place_found && best_shift_q;
   assign walk_fit = finish_q && place_found && !best_shift_q && other_q;
 
+  always_comb begin
+    cursor_next = shift_cursor;
+    if (!shift_cancel) begin
+      if (walk_start) begin
+        cursor_next = place_free;
+      end else if (walk_fit) begin
+        cursor_next = place_column;
+      end else if (shift_step) begin
+        cursor_next = shift_source;
+      end
+    end
+  end
+
+  assign column_next = best_take ? cost_c_q.target : place_column;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_cursor <= '0;
+      neighbour_q  <= neighbour_of('0, '0);
+    end else begin
+      shift_cursor <= cursor_next;
+      neighbour_q  <= neighbour_of(cursor_next, column_next);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift_active <= 1'b0;
-      shift_cursor <= '0;
       shift_prio   <= '0;
       shift_rule   <= '0;
       shift_bad    <= 1'b0;
@@ -598,21 +635,18 @@ module esn_update_place
         evict_step_q <= 1'b0;
       end else if (walk_start) begin
         shift_active <= 1'b1;
-        shift_cursor <= place_free;
         evict_walk_q <= other_q;
         evict_step_q <= 1'b0;
       end else if (walk_fit) begin
         shift_active <= 1'b1;
-        shift_cursor <= place_column;
         evict_walk_q <= 1'b1;
         evict_step_q <= 1'b1;
       end else if (shift_step) begin
-        shift_cursor <= shift_source;
         if (evict_step_q) begin
           shift_active <= 1'b0;
           evict_walk_q <= 1'b0;
           evict_step_q <= 1'b0;
-        end else if (neighbour == place_column) begin
+        end else if (neighbour_q == place_column) begin
           shift_active <= evict_walk_q;
           evict_step_q <= evict_walk_q;
         end
