@@ -17,27 +17,82 @@ ARRAY_BIN = re.compile(r"^(.*)\[(\d+)\]$")
 
 
 def parse_exclusions(path):
-    """Give (pattern, first, last, reason) rows; a row without a reason is an error."""
+    """Give (pattern, first, last, point, texts, reason) rows.
+
+    A row that names lines carries the text of its first line, and of its last line when it names a range, so
+    that a row left behind by an edit of its file is found. It can name one kind of point on those lines (the
+    comment of the point in the coverage data, such as else or cond_then), and takes every point without it.
+    """
     rows = []
     for number, line in read_lines(path):
         fields = line.split(None, 1)
         if len(fields) < 2:
             raise ListError(f"{path}:{number}: expected a file pattern, optional lines and a reason")
-        spec, reason = fields
+        spec, rest = fields
         pattern, _, lines = spec.partition(":")
+        lines, _, point = lines.partition("/")
         first, last = 0, sys.maxsize
+        texts = []
         if lines:
             low, _, high = lines.partition("-")
             if not low.isdigit() or (high and not high.isdigit()):
                 raise ListError(f"{path}:{number}: bad line range '{lines}'")
             first, last = int(low), int(high or low)
-        rows.append((pattern, first, last, reason))
+            for _ in range(1 if first == last else 2):
+                text, rest = quoted(rest)
+                if text is None:
+                    raise ListError(f"{path}:{number}: expected the text of line "
+                                    f"{first if not texts else last} in double quotes")
+                texts.append(text)
+        if not rest.strip():
+            raise ListError(f"{path}:{number}: expected a reason")
+        if point and not lines:
+            raise ListError(f"{path}:{number}: a point kind needs a line")
+        rows.append((pattern, first, last, point, texts, rest.strip()))
     return rows
 
 
-def excluded(rows, file, line):
-    return any(fnmatch.fnmatch(file, pattern) and first <= line <= last
-               for pattern, first, last, _ in rows)
+def quoted(text):
+    """Split a leading double-quoted string off a text; give (string or None, rest)."""
+    text = text.lstrip()
+    if not text.startswith('"') or '"' not in text[1:]:
+        return None, text
+    end = text.index('"', 1)
+    return text[1:end], text[end + 1:]
+
+
+def normal(text):
+    return " ".join(text.split())
+
+
+def exclusion_problems(rows, root, measured, in_data):
+    """Rows whose file is gone, or whose lines no longer read as the row says."""
+    problems = []
+    for pattern, first, last, point, texts, _ in rows:
+        files = sorted({file for file in measured | in_data if fnmatch.fnmatch(file, pattern)})
+        where = pattern
+        if texts:
+            where += f":{first}" + (f"-{last}" if last != first else "") + (f"/{point}" if point else "")
+        if not files:
+            problems.append(f"exclusion {where} matches no measured file")
+            continue
+        if not texts:
+            continue
+        if len(files) > 1:
+            problems.append(f"exclusion {where} names lines in {len(files)} files")
+            continue
+        source = (root / files[0]).read_text(errors="replace").splitlines()
+        for number, text in zip((first, last), texts):
+            found = source[number - 1] if number <= len(source) else None
+            if found is None or normal(found) != normal(text):
+                problems.append(f"exclusion {where}: line {number} reads '{normal(found or '')}', "
+                                f"the exclusion was written for '{normal(text)}'")
+    return problems
+
+
+def excluded(rows, file, line, comment=""):
+    return any(fnmatch.fnmatch(file, pattern) and first <= line <= last and point in ("", comment)
+               for pattern, first, last, point, _, _ in rows)
 
 
 def rtl_files(list_path):
@@ -160,7 +215,8 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--results", required=True, help="output folder of the test run")
     parser.add_argument("--tier", choices=TIERS, required=True, help="tier of the test run, whose runs count")
-    parser.add_argument("--rtl", required=True, help="RTL file list whose files are measured")
+    parser.add_argument("--rtl", required=True, nargs="+",
+                        help="RTL file lists of the builds, the union of whose files is measured")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waivers", required=True, help="cover points that no run needs to hit")
     parser.add_argument("--up-to-worst", action="append", default=[],
@@ -178,7 +234,7 @@ def main():
         tests = parse_tests(args.list)
         exclusions = parse_exclusions(args.exclusions)
         waivers = parse_waivers(args.waivers)
-        measured = [os.path.normpath(file) for file in rtl_files(args.rtl)]
+        measured = {os.path.normpath(file) for rtl in args.rtl for file in rtl_files(rtl)}
         results, _, _, _, selected = read_results(runs_dir / RESULTS, args.tier)
     except (OSError, ListError) as error:
         sys.exit(f"coverage: {error}")
@@ -192,7 +248,7 @@ def main():
     problems = {}
     if selected is not None:
         problems["selection"] = f"the test run ran {len(selected)} selected tests, not the whole tier"
-    data_files = []
+    data_files = defaultdict(list)
     printed = {}
     for name, test in tests.items():
         for simulator in SIMULATORS:
@@ -212,8 +268,8 @@ def main():
                 problems[run] = str(error)
                 continue
             if simulator == "verilator":
-                data_files.append(Path(data))
-    verilator_runs = len(data_files)
+                data_files[test["file_list"]].append(Path(data))
+    verilator_runs = sum(len(files) for files in data_files.values())
 
     # CROSS-CHECK
     # A Verilator run whose log prints cover lines must print exactly the
@@ -233,38 +289,76 @@ def main():
             problems[f"{name} in verilator"] = f"cover lines disagree with the coverage data: {differ}"
 
     # MERGE
-    merged = out / "merged.dat"
-    merged.unlink(missing_ok=True)
-    if data_files:
-        command = ["verilator_coverage", "--write", str(merged)] + [str(path) for path in data_files]
-        outcome, _ = run_command(command, out / "merge.log", root, args.timeout)
+    # The runs of each model are merged on their own, for the figures of
+    # each build, and the builds together for the report. Points are keyed
+    # without the hierarchy, so a line or branch counts as hit when any run
+    # of any build hits it.
+    def merge(files, name):
+        merged = out / f"{name}.dat"
+        merged.unlink(missing_ok=True)
+        command = ["verilator_coverage", "--write", str(merged)] + [str(path) for path in files]
+        outcome, _ = run_command(command, out / f"{name}.log", root, args.timeout)
         if outcome or not merged.is_file():
-            problems["merge"] = outcome or "no merged data"
-        else:
-            command = ["verilator_coverage", "--annotate", str(out / "annotated"), str(merged)]
-            outcome, _ = run_command(command, out / "annotate.log", root, args.timeout)
-            if outcome:
-                problems["annotate"] = outcome
-    else:
+            problems[f"merge of {name}"] = outcome or "no merged data"
+            return None
+        return merged
+
+    for old in out.glob("*.dat"):
+        old.unlink()
+    build_data = {}
+    for file_list, files in sorted(data_files.items()):
+        build_data[file_list] = merge(files, "build_" + Path(file_list).with_suffix("").as_posix().replace("/", "_"))
+    merged = None
+    if not data_files:
         problems["merge"] = "no Verilator run passed, so there is no coverage data"
+    elif all(build_data.values()):
+        merged = merge(build_data.values(), "merged")
+    if merged:
+        command = ["verilator_coverage", "--annotate", str(out / "annotated"), str(merged)]
+        outcome, _ = run_command(command, out / "annotate.log", root, args.timeout)
+        if outcome:
+            problems["annotate"] = outcome
 
     # SUMMARY
-    totals = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+    def tally(points):
+        """Hit and total points of each measured file and kind, and the excluded points that were hit."""
+        counts = defaultdict(lambda: defaultdict(lambda: [0, 0]))
+        dropped = []
+        for (file, line, column, kind, comment), count in sorted(points.items()):
+            if file not in measured:
+                continue
+            if excluded(exclusions, file, line, comment):
+                dropped.append((file, line, kind, comment, count))
+                continue
+            counts[file][kind][0] += count > 0
+            counts[file][kind][1] += 1
+        return counts, dropped
+
+    totals = {}
     user = {}
-    dropped = 0
-    if merged.is_file():
+    dropped = []
+    in_data = set()
+    build_lines = []
+    for file_list, data in build_data.items():
+        if not data:
+            continue
+        try:
+            build_totals, _ = tally(read_points(data)[0])
+        except ListError as error:
+            sys.exit(f"coverage: {error}")
+        cells = []
+        for kind in KINDS:
+            hit = sum(build_totals[file][kind][0] for file in build_totals)
+            total = sum(build_totals[file][kind][1] for file in build_totals)
+            cells.append(f"{kind} {hit}/{total} {percent(hit, total):.1f}%")
+        build_lines.append(f"build {file_list}: {len(data_files[file_list])} runs, {', '.join(cells)}")
+    if merged:
         try:
             points, user = read_points(merged)
         except ListError as error:
             sys.exit(f"coverage: {error}")
-        for (file, line, _, kind, _), count in points.items():
-            if not file.startswith("rtl" + os.sep):
-                continue
-            if excluded(exclusions, file, line):
-                dropped += 1
-                continue
-            totals[file][kind][0] += count > 0
-            totals[file][kind][1] += 1
+        in_data = {file for file, *_ in points}
+        totals, dropped = tally(points)
     from_logs = defaultdict(int)
     for (name, simulator), lines in sorted(printed.items()):
         if simulator == "simulator" and lines:
@@ -275,7 +369,7 @@ def main():
         if name in user:
             user[name] += count
 
-    unmeasured = [file for file in measured if file not in totals and not excluded(exclusions, file, 0)]
+    unmeasured = [file for file in sorted(measured) if file not in totals and not excluded(exclusions, file, 0)]
     lines = [f"{'file':40} {'line':>18} {'branch':>18}"]
     grand = {kind: [0, 0] for kind in KINDS}
     for file in sorted(totals):
@@ -290,7 +384,8 @@ def main():
         lines.append(f"{file:40} {'not measured':>18} {'not measured':>18}")
     cells = [f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%" for hit, total in grand.values()]
     lines.append(f"{'total':40} {cells[0]:>18} {cells[1]:>18}")
-    lines.append(f"points excluded: {dropped}")
+    lines.append(f"points excluded: {len(dropped)}")
+    lines += build_lines
 
     beyond = beyond_worst(user, args.up_to_worst)
     needed = {name: count for name, count in user.items() if name not in beyond}
@@ -313,9 +408,13 @@ def main():
 
     failures = [f"run {name}: {problem}" for name, problem in sorted(problems.items())]
     failures += [f"{file} has no coverage data" for file in unmeasured]
+    if merged:
+        failures += exclusion_problems(exclusions, root, measured, in_data)
+    failures += [f"excluded {kind} point {file}:{line} {comment} was hit {count} times, so it can run"
+                 for file, line, kind, comment, count in dropped if count > 0]
     failures += [f"cover point not hit by any run: {name}" for name in unwaived]
     failures += [f"cover line names no cover point of the Verilator data: {name}" for name in unknown]
-    failures += [f"waiver names no cover point: {pattern}" for pattern in stale if merged.is_file()]
+    failures += [f"waiver names no cover point: {pattern}" for pattern in stale if merged]
     for kind in KINDS:
         got, total = grand[kind]
         if percent(got, total) < args.min:
