@@ -309,6 +309,15 @@ syndromes; both are folded into the parity bit when the buffer is written.
 This keeps the 128-bit parity trees and the source-column select out of the
 cycle that sees the macro read.
 
+The read and write rows, the enables and the init flag of every stride are
+registered at the advance into stage 5, from a decode of the stage 4 slot and
+the stage 4 key fields in esn_bvmem. The stride control decodes the same slot
+again in stage 5 for its own registers. Without this the slot register of
+stage 5 drove the row select of every stride and copy, including the
+flop-built parity arrays, in the cycle of the read. The label strides still
+take their row from the longest hit in stage 5, behind a registered key flag,
+and a rebuild write is still gated in stage 5 by the one-bit check.
+
 The row parity is checked on each bank's read data, and the bank is picked
 after the parity trees. The key and idle check picks it by a flag per bank
 that is registered in stage 5, and the report and the copy-source check by
@@ -438,6 +447,13 @@ stage 4. We have checked that the lag changes no result:
 * Keys see a change one cycle later than the manager. Every bucket and stash
   write of the manager leaves stage 2 at least two cycles before or after a
   change, so a key still sees each change between the same writes as before.
+* Each stash entry keeps its group's settings (prefix length, mask, family)
+  in registers of its own, so the stash compare of stage 2 starts from flops
+  and not from the group select. A stash write loads the settings of the new
+  group in its own cycle, and a change of the group table reaches the stash
+  one cycle after the engine's copy, two after the manager. The spacing rule
+  above leaves two cycles on each side, so a key still sees each change
+  between the same writes.
   A group opens and closes with no labelled entry of good parity, so a key
   that straddles a change can only differ in which bad slot flags it.
 
@@ -717,7 +733,10 @@ number of blocks searched plus seven cycles. When the cost is not 0 the walk
 starts at the chosen free column and moves the neighbour next to it into it,
 one shift at a time, until the target is free. Each shift is a copy pass,
 metadata and action copy and a commit, so shifts toward either side cost the
-same per column.
+same per column. The neighbour column is a register, loaded in every cycle
+from the next cursor and the next target, so the block address that placement
+sends to esn_resolve comes from flops through two muxes and not through the
+compare and increment of the cursor.
 
 When a MAC rule finds no free column in the MAC blocks, the same scan also
 costs every MAC-block column whose rule does not match a MAC address, the old
@@ -894,10 +913,11 @@ one zeroes it. An entry with a reference count of 0 that reads bad is zeroed
 in the cycle after the advance that reports it.
 
 A reported entry is corrected (zeroed, or its bad count copy rewritten) one
-cycle after its report. What to do is decided from the entry as it reads in
-the report cycle and held in one-hot registers (zero, count from copy, copy
-from count), to keep the entry parity and the report select off the write
-enables of every entry. A take or release written to the same entry at the
+cycle after its report. What to do (zero, count from copy, copy from count)
+is decided for every entry in every cycle, from the entry as it reads, and
+held in registers of that entry. The registered report grant then selects
+the entry to correct. This keeps the entry parity and the report pick off
+these registers and off the write enables of every entry. A take or release written to the same entry at the
 report edge cancels the correction, and one written at the correction edge
 wins over it, because either writes both count copies from the good one, and
 a take the valid bit, value and parity too. In the cycle between, the entry
@@ -1067,8 +1087,12 @@ first copy that reads good, as read, to every copy, and nothing when none
 does. The owning unit returns an ``esn_heal_sts_t``: healed when a part that
 read bad in one copy was written from a good one, unhealed when the part
 reads bad in every copy. A healed status sets the healed flag of the log
-entries of that part; an unhealed one blocks the part until the host pops a
-log entry of it (``scrub_update_popped``). The action store writes a heal in
+entries of that part, and of a report of it that still waits in its report
+register, its holding register or the candidate register, so that its entry
+is pushed flagged. A report picked in the cycle of the notice is compared with
+a registered copy of the notice one cycle later, as the candidate, to keep
+the compare off the pick. An unhealed status blocks the part until the host
+pops a log entry of it (``scrub_update_popped``). The action store writes a heal in
 stage 11, so in the dual-lane build the sequencer holds the heal target until
 the write slot reaches stage 12, and the status is in before the next heal.
 
