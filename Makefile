@@ -58,11 +58,15 @@ all: lint test elab
 # CI
 # The test run, which serves both the test and the coverage reports, starts
 # together with the other checks so that its long simulator runs and model
-# builds overlap them. The first failure does not stop the rest, and the test
+# builds overlap them. The lint of the full-size builds runs on one core for
+# minutes, so it starts next, beside the model builds, and does not end the
+# run alone on a core. The first failure does not stop the rest, and the test
 # report closes the output.
+LINT_FULL_SIZE = lint-verilator-dual lint-verilator-full
+
 ci:
 	@status=0; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target test-run mutants formal elab lint || status=1; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target test-run $(LINT_FULL_SIZE) mutants formal elab lint || status=1; \
 	echo "ci: test run, mutants, formal, elab and lint took $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	$(MAKE) --no-print-directory test-report || status=1; \
@@ -83,10 +87,16 @@ $(BUILDS:%=lint-slang-%): lint-slang-%:
 # every test of its tier once. The landing tier is what CI runs, and its
 # results and coverage data in $(TEST_RUNS) serve both reports. The full tier
 # runs every test wherever the test list lets it run, in its own folder.
+# The full-size model counts cover points but no lines or branches, which
+# shortens its build and its run. The only lines that it alone elaborates
+# are the read select of memories split into quarters, which full_short
+# runs without counting them.
 TEST_RUNS = $(BUILD)/test
 TEST_FULL_RUNS = $(BUILD)/test-full
+NO_LINE_COVERAGE = dv/tb/tb_full.f
 RUN_TESTS_ALL = $(PYTHON) dv/run_tests.py --list dv/tests.list --known dv/known_failing.list \
-  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT)
+  --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+  $(NO_LINE_COVERAGE:%=--no-line-coverage %)
 RUN_TESTS = $(RUN_TESTS_ALL) --tier landing --out $(TEST_RUNS)
 RUN_TESTS_FULL = $(RUN_TESTS_ALL) --tier full --out $(TEST_FULL_RUNS)
 
@@ -181,7 +191,9 @@ COVERAGE_MIN ?= 90
 
 .PHONY: coverage coverage-report
 
-COVERAGE_ALL = $(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_full) \
+# Line and branch figures are the union of the reduced single-lane and
+# dual-lane models.
+COVERAGE_ALL = $(PYTHON) dv/coverage.py --list dv/tests.list --rtl $(FILELIST_small) $(FILELIST_dual_small) \
   --exclusions dv/coverage_exclusions --min $(COVERAGE_MIN)
 COVERAGE_REPORT = $(COVERAGE_ALL) --tier landing --waivers dv/cover_waivers --results $(TEST_RUNS) --out $(BUILD)/coverage
 # A waived point that the full tier hits is listed as such in its report.

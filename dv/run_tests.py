@@ -20,8 +20,10 @@ PASS_MARK = "TEST PASSED"
 SIMULATORS = ("simulator", "verilator")
 RESULTS = "results.json"
 # The control file leaves the testbenches, checkers and macro models out of
-# line and branch coverage, which the report reads for the RTL only.
+# line and branch coverage, which the report reads for the RTL only. A model
+# named by --no-line-coverage counts cover points only.
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+USER_COVERAGE_OPTIONS = ["--coverage-user", "dv/coverage.vlt"]
 
 # TIERS
 # A landing runs each test in the simulators that its landing= field names,
@@ -379,11 +381,15 @@ def run_verilator(test, binary, out, root, timeout):
 # Every free job slot takes the highest-ranked job that can start, so the
 # long jobs start first and the short ones fill in at the end. Model builds
 # rank first, because every Verilator run waits for its model: the top-level
-# models, whose conversion runs on one core, then the unit models, each by
-# the number of tests it serves. Runs rank by their time-out, and at equal
-# time-outs a top-level test ranks above a unit test. A Verilator run can
-# start once its model is built. Each build compiles with as many jobs as
-# the run has, and none starts while the load is above that.
+# models, whose conversion runs on one core, then the unit models. Among the
+# top-level models the one that serves the fewest tests starts first. That
+# is the full-size model, whose build and run are the longest chain of the
+# test run, and which would otherwise end the run alone on one core. Unit
+# models rank by the number of tests they serve. Runs rank by their
+# time-out, and at equal time-outs a top-level test ranks above a unit test.
+# A Verilator run can start once its model is built. Each build compiles
+# with as many jobs as the run has, and none starts while the load is above
+# that.
 def run_rank(test, default_timeout):
     return (test["timeout"] or default_timeout, not test["file_list"].startswith("dv/unit/"))
 
@@ -438,10 +444,11 @@ class Scheduler:
 
 def build_rank(key, tests):
     users = [test for test in tests if build_key(test) == key]
-    return (float("inf"), not users[0]["file_list"].startswith("dv/unit/"), len(users))
+    top_level = not users[0]["file_list"].startswith("dv/unit/")
+    return (float("inf"), top_level, -len(users) if top_level else len(users))
 
 
-def run_all(tests, tier, root, out, jobs, timeout, build_timeout):
+def run_all(tests, tier, root, out, jobs, timeout, build_timeout, no_line_coverage=()):
     """Build the Verilator models that the tier needs and run its tests; give results and build times."""
     results = {}
     runnable = {}
@@ -458,8 +465,10 @@ def run_all(tests, tier, root, out, jobs, timeout, build_timeout):
 
     build_times = {}
     with Scheduler(jobs) as pool:
+        coverage = {key: "user" if builds[key]["file_list"] in no_line_coverage else "line" for key in builds}
         build_runs = {key: pool.submit(build_rank(key, in_verilator), verilator_build, key, builds[key], out, root,
-                                       build_timeout, jobs, COVERAGE_OPTIONS)
+                                       build_timeout, jobs,
+                                       COVERAGE_OPTIONS if coverage[key] == "line" else USER_COVERAGE_OPTIONS)
                       for key in builds}
         simulator_runs = {test["name"]: pool.submit(run_rank(test, timeout), run_simulator, test, out, root,
                                                     test["timeout"] or timeout)
@@ -469,7 +478,7 @@ def run_all(tests, tier, root, out, jobs, timeout, build_timeout):
         for future in as_completed(keys):
             key = keys[future]
             problem, binary, seconds, processor = future.result()
-            build_times[key] = (builds[key]["file_list"], problem, seconds, processor)
+            build_times[key] = (builds[key]["file_list"], problem, seconds, processor, coverage[key])
             for test in in_verilator:
                 if build_key(test) != key:
                     continue
@@ -490,8 +499,8 @@ def write_results(path, tier, selected, results, build_times, seconds, processor
                  processor=round(run_processor, 1))
             for (name, simulator), (problem, run_seconds, data, run_processor) in sorted(results.items())]
     builds = [dict(key=key, file_list=file_list, problem=problem, seconds=round(build_seconds, 1),
-                   processor=round(build_processor, 1))
-              for key, (file_list, problem, build_seconds, build_processor) in sorted(build_times.items())]
+                   processor=round(build_processor, 1), coverage=coverage)
+              for key, (file_list, problem, build_seconds, build_processor, coverage) in sorted(build_times.items())]
     path.write_text(json.dumps(dict(tier=tier, selected=selected, runs=runs, builds=builds,
                                     seconds=round(seconds, 1), processor=round(processor, 1)), indent=1) + "\n")
 
@@ -505,7 +514,8 @@ def read_results(path, tier=None):
         data = json.loads(Path(path).read_text())
         results = {(run["name"], run["simulator"]): (run["problem"], run["seconds"], run["data"], run["processor"])
                    for run in data["runs"]}
-        build_times = {build["key"]: (build["file_list"], build["problem"], build["seconds"], build["processor"])
+        build_times = {build["key"]: (build["file_list"], build["problem"], build["seconds"], build["processor"],
+                                      build.get("coverage", "line"))
                        for build in data["builds"]}
         if tier is not None and data["tier"] != tier:
             raise ListError(f"{path} holds a run of tier {data['tier']}, not {tier}")
@@ -553,8 +563,9 @@ def report(tests, tier, selected, known, results, build_times, seconds, processo
             elif status == "XFAIL":
                 detail = f"{problem} (known: {known[name]})"
             print(f"{status:5} {name:32} {simulator:9} {run_seconds:7.1f} s {run_processor:7.1f} s  {detail}".rstrip())
-    for key, (file_list, problem, build_seconds, build_processor) in sorted(build_times.items()):
-        print(f"Verilator model {key} ({file_list}) built in {build_seconds:.0f} s, "
+    for key, (file_list, problem, build_seconds, build_processor, coverage) in sorted(build_times.items()):
+        kind = "line, branch and cover points" if coverage == "line" else "cover points only"
+        print(f"Verilator model {key} ({file_list}, {kind}) built in {build_seconds:.0f} s, "
               f"{build_processor:.0f} s of processor time{', ' + problem if problem else ''}")
     print(f"tier {tier}: tests built and run in {seconds:.0f} s, {processor:.0f} s of processor time, logs in {out}")
     for simulator in SIMULATORS:
@@ -594,6 +605,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--no-line-coverage", action="append", default=[], metavar="FILE_LIST",
+                        help="build the model of this file list with cover points but no line or branch coverage")
     parser.add_argument("--report-only", action="store_true",
                         help="report the results that the last run wrote into --out, without running")
     args = parser.parse_args()
@@ -624,7 +637,8 @@ def main():
     shutil.rmtree(out / "verilator" / "runtime", ignore_errors=True)
     chosen = {name: test for name, test in tests.items() if selected is None or name in selected}
     start = time.monotonic()
-    results, build_times = run_all(chosen, args.tier, root, out, args.jobs, args.timeout, args.build_timeout)
+    results, build_times = run_all(chosen, args.tier, root, out, args.jobs, args.timeout, args.build_timeout,
+                                   args.no_line_coverage)
     seconds = time.monotonic() - start
     write_results(out / RESULTS, args.tier, selected, results, build_times, seconds, PROCESSOR_SECONDS[0])
     return report(tests, args.tier, selected, known, results, build_times, seconds, PROCESSOR_SECONDS[0], out)
