@@ -747,6 +747,15 @@ passed.
        full_mac_evict, full_place_model, full_place_evict_blocks
      - not run
      - simulator
+   * - the reduced dual-lane top-level tests but dual_random_s2
+     - simulator and Verilator
+     - simulator and Verilator
+   * - dual_random_s2
+     - not run
+     - simulator and Verilator
+   * - full_dual
+     - not run
+     - simulator
 
 Every reduced-build top-level test lands in Verilator, because the coverage
 report reads the landing runs for line, branch and cover-group data. The
@@ -754,7 +763,10 @@ simulator starts every register at x and fails on a result bit that is not 0
 or 1, so it lands a fixed set that reaches each area of the design once, and
 the unit tests. The unit tests' Verilator models cost as much to build as the
 top-level one, and the top-level runs reach the same source lines, so they
-run in Verilator in ``make test-full`` only. The tests that load 1,024 rules
+run in Verilator in ``make test-full`` only. The reduced dual-lane top-level
+tests are the only ones that reach the second lane and copy, so they land in
+both simulators, and their Verilator model is the one other reduced model of
+a landing. The tests that load 1,024 rules
 run 1 to 2.5 million cycles each and take most of the processor time of a
 full run, so only ``make test-full`` runs them, with full_short standing in
 for them in every landing. LABELS_FULL needs 512 labels in one engine, which
@@ -946,9 +958,12 @@ action entry bad in one copy, its heal), the update engine's heal queue
 (repeats, blocked parts, the healed notice) and the scrub (the repeat filter
 with the copy field, the healed flag).
 
-The reduced dual-lane tests land in the simulator only, so CI builds no
-second reduced Verilator model, and the dual-only lines of the RTL are not in
-the landing coverage figure (known issues, Verification).
+Every reduced dual-lane top-level test names ``dv/tb/tb_dual.f``, so
+Verilator builds one model of the reduced dual-lane build for all of them
+(see Tiers for where each runs). The coverage report merges the data of
+their Verilator runs with those of the single-lane runs, so the lines that
+only the dual-lane build elaborates count in the landing figures, and so do
+the cover points of the checkers bound there (Cover points).
 
 Cover points
 ------------
@@ -995,6 +1010,29 @@ samples ``cg_command`` and the placement and repair points.
 
 The cross of opcode and status code is left out, because most of its bins
 cannot occur and Verilator ignores ``binsof``, which an exclusion would need.
+
+The dual-lane tests sample the same groups through the same status check and
+scoreboard, and have no group of their own. The checkers bound into the
+dual-lane build add these cover properties, which only the Verilator runs of
+the reduced dual-lane tests count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover property
+     - reached when
+   * - ``c_hit_beyond_block_0`` and ``c_two_blocks_hit`` of
+       ``esn_resolve_mirror_checker`` in each lane
+     - a lane's best hit lies beyond block 0, and two blocks hit one key.
+       Verilator counts both lanes under ``g_lane[*]``
+   * - ``c_wrap`` of the report picks with two sources (the copies of the
+       action store and of each prefix engine)
+     - a report of copy 0 is granted after one of copy 1. Verilator counts
+       these picks under one name
+   * - ``c_wrap`` of ``u_heal_pick`` in the scrub
+     - the heal pick wraps to a lower source
+   * - ``c_notice_meets_held`` of ``esn_scrub_checker``
+     - a healed notice meets a waiting report of its part
 
 STS_PASSES is read before the pop of each insert, modify and move status,
 only when a read of it at start-up answers OKAY. The placement and
