@@ -682,9 +682,8 @@ full_adversarial builds a set that the hashes and limits find hard:
 * 4,000 keys along the chains, on the crowded prefixes and on live rules
   with 75 % ``res_ready``.
 
-full_short keeps the full build in every landing, in the simulator and in
-Verilator, and so gives line and branch coverage of the full build. It
-loads 24 rules of the OpenFlow shape above, from a pool of 24 prefixes per
+full_short keeps the full build in every landing, in the simulator. It
+runs in Verilator in ``make test-full`` (Tiers). It loads 24 rules of the OpenFlow shape above, from a pool of 24 prefixes per
 field, at random indices and priorities. At least three of them match a MAC
 address. The inserts go in random order with no keys, so each rule takes the
 first block whose columns leave it a free column in place, and the rules
@@ -738,7 +737,7 @@ passed.
      - Verilator
      - simulator and Verilator
    * - full_short
-     - simulator and Verilator
+     - simulator
      - simulator and Verilator
    * - full_hidden_action
      - simulator
@@ -747,8 +746,12 @@ passed.
        full_mac_evict, full_place_model, full_place_evict_blocks
      - not run
      - simulator
-   * - the reduced dual-lane top-level tests but dual_random_s2
+   * - the reduced dual-lane top-level tests but those below
      - simulator and Verilator
+     - simulator and Verilator
+   * - dual_random_s1, dual_updates, dual_lookup_random,
+       dual_lookup_updates
+     - simulator
      - simulator and Verilator
    * - dual_random_s2
      - not run
@@ -766,7 +769,21 @@ top-level one, and the top-level runs reach the same source lines, so they
 run in Verilator in ``make test-full`` only. The reduced dual-lane top-level
 tests are the only ones that reach the second lane and copy, so they land in
 both simulators, and their Verilator model is the one other reduced model of
-a landing. The tests that load 1,024 rules
+a landing.
+
+Two choices keep CI near an hour on two cores with that second model. The
+full-size Verilator model is built in ``make test-full`` only. It counts
+cover points but no lines or branches (the runner's ``--no-line-coverage``),
+took 1,055 to 1,204 s of processor time to build, and ``full_short`` in it
+about 160 s more, while the lines that only the full build elaborates are
+three points of the macro read select of quartered memories. The full build
+still lands in the simulator with ``full_short`` and ``full_hidden_action``.
+The Verilator runs of dual_random_s1, dual_updates, dual_lookup_random and
+dual_lookup_updates (about 840 s of processor time together) hit no line,
+branch or cover point that the other dual runs miss, so they land in the
+simulator only. Both stay in ``make test-full``.
+
+The tests that load 1,024 rules
 run 1 to 2.5 million cycles each and take most of the processor time of a
 full run, so only ``make test-full`` runs them, with full_short standing in
 for them in every landing. LABELS_FULL needs 512 labels in one engine, which
