@@ -233,7 +233,7 @@ unless given.
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0002 (31:16 major, 15:0 minor release number)
+     - 0x0001_0003 (31:16 major, 15:0 minor release number)
    * - 0x008
      - CAPS
      - RO

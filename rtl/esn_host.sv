@@ -75,7 +75,7 @@ module esn_host
   localparam logic [WordW-1:0] WordColumnInfo = WordW'('h134 >> 2);
 
   localparam logic [AxiDataW-1:0] IdValue = 32'h4553_4E41;
-  localparam logic [AxiDataW-1:0] VersionValue = 32'h0001_0002;
+  localparam logic [AxiDataW-1:0] VersionValue = 32'h0001_0003;
   localparam logic [AxiDataW-1:0] CapsValue = {
     8'(NumMacCols / BlockCols), 8'(NumGroups), 16'(NumRules)
   };

@@ -58,7 +58,7 @@
 
 /* FIXED VALUES */
 #define ESN_ID_VALUE            0x45534E41u
-#define ESN_VERSION_VALUE       0x00010002u
+#define ESN_VERSION_VALUE       0x00010003u
 
 /* FIELDS */
 #define ESN_FIELD(value, shift, mask) (((uint32_t)(value) & (mask)) << (shift))

@@ -394,7 +394,7 @@ task automatic test_smoke();
   host.read(RegId, value);
   require(value == 32'h4553_4E41, $sformatf("ID reads 0x%08h", value));
   host.read(RegVersion, value);
-  require(value == 32'h0001_0002, $sformatf("VERSION reads 0x%08h", value));
+  require(value == 32'h0001_0003, $sformatf("VERSION reads 0x%08h", value));
   host.read(RegBuild, value);
   require(value[3:0] == NumLanes, $sformatf("BUILD reads 0x%08h, %0d lanes in this build", value, NumLanes));
   host.read(RegCaps, value);

@@ -77,7 +77,7 @@ task automatic test_dual_smoke();
 
   start_up();
   host.read(RegVersion, value);
-  require(value == 32'h0001_0002, $sformatf("VERSION reads 0x%08h", value));
+  require(value == 32'h0001_0003, $sformatf("VERSION reads 0x%08h", value));
   host.read(RegBuild, value);
   require(value == 32'(NumLanes), $sformatf("BUILD reads 0x%08h in a build of %0d lanes", value, NumLanes));
   set_default_action(32'hDEF0_0000 | seed[15:0]);

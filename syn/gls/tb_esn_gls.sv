@@ -17,7 +17,7 @@ module tb_esn_gls;
   localparam logic [AxiAddrW-1:0] RegCaps = 'h008;
   localparam logic [AxiAddrW-1:0] RegDefaultAction = 'h01C;
   localparam logic [31:0] IdValue = 32'h4553_4E41;
-  localparam logic [31:0] VersionValue = 32'h0001_0002;
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
   localparam logic [31:0] MissAction = 32'hDEF0_5A17;
 
   // PORTS

@@ -316,7 +316,7 @@ module tb_esn_host;
     access = AccRo;
     case (addr)
       RegId: reset_value = 32'h4553_4E41;
-      RegVersion: reset_value = 32'h0001_0002;
+      RegVersion: reset_value = 32'h0001_0003;
       RegCaps: reset_value = {8'(NumMacBlocks), 8'(NumGroups), 16'(NumRules)};
       RegBuild: reset_value = BuildLanes;
       RegStatus: ;
