@@ -61,76 +61,43 @@ Timing
   place of its parity, and folding the parity of the data difference into
   the exactly-one check of the next cycle. esn_range shares the stride and
   its part outputs, so we left it.
-* ``make synth`` of the final release 1.2 RTL (single-lane build) meets
-  2,083 ps in the layout estimate by 10.7 ps and misses it in the netlist
-  report by 43.8 ps, in the value map (an EtherType entry to the protocol
-  count correction register) and by 41.9 ps in the host (AXI read address
-  to the read data register), with 240 endpoints under 150 ps. The value
-  map's query paths of release 1.1 (below) meet: its query answer no longer
-  runs through the parity tree of the requested value and the free-entry
-  search. The first run of this release, before the value map's report was
-  registered for the dual-lane build, missed by 7.8 ps in the prefix
-  manager. Neither the count correction nor the host read path changed
-  between the two runs. This was the second round in this release, so the
-  miss is listed with its best figure, -7.8 ps.
-* ``make synth-dual`` (the dual-lane build at full size) on the final RTL
-  meets 2,083 ps in the layout estimate by 11.6 ps and misses it in the
-  netlist report by 78.5 ps in esn_bvmem (the slot register of the intake to
-  the read data register of a MAC stride's flop-built parity array of the
-  second copy) and by 48.1 ps in the source prefix engine (a stash entry to
-  the stash cover register), with 2,665 endpoints under 150 ps. The first
-  run missed by 186.3 ps on the copy pick of the range tables, behind a
-  repair part select register that synthesis shares across every stride.
-  The pick was restructured (heal flags from chunk parity summed at the
-  buffer load, a local part select), and the run after it met with its
-  worst endpoint at +24.9 ps. The final run followed the registering of the
-  heal statuses of the prefix engines and the stride control, which the
-  layout asked for, and its negative paths did not change. This was the
-  second round on the dual-lane clock, so the miss is listed with its best
-  figure, met.
-* Release 1.1: ``make synth`` at full size on the release 1.1 RTL met 2,083 ps in the
-  layout estimate by 19.3 ps (a bit-vector stride row to the repair
-  difference register) and misses it in the report of the netlist as written
-  (buffer trees, wires estimated from cell area, no placement) by 265.4 ps,
-  with a total negative slack of 988.7 ps, all of it in esn_vmap, and 175
-  endpoints under the 150 ps that layout is expected to take (258 in release
-  1.0). The negative endpoints are the value map's query answer, from the
-  update engine's command register (a flop that drives 33 loads through one
-  inverter in that netlist) to ``vmap_update_eth_sts``, -265.4 ps, and the
-  value map's report register from a protocol-map entry, -118.0 ps.
-* Release 1.0 missed the netlist report by 147.4 ps (prefix engine group
-  table) and 30.9 ps (status path into the host). Both paths were fixed in
-  the RTL (a registered copy of the group table and its masks in each
-  engine, a status input register in the host), and neither is now the
-  worst path of its unit (esn_pfx worst 80.6 ps, esn_host 26.9 ps, both on
-  other paths).
-  Three full-size runs followed, each after an RTL change: -8.5 ps
-  (metadata heal of esn_resolve and the label free list), -3.5 ps after
-  fixing those two (three endpoints of the prefix manager's cover walk,
-  esn_vmap at +22.9 ps), and -265.4 ps after fixing the cover walk, on
-  esn_vmap paths whose RTL did not change between the last two runs. The
-  same RTL gives the same figures in a second run, so the change comes from
-  the effect of the rest of the design on synthesis. This was the second
-  round on this target in this release, so the miss is listed with its best
-  figure, -3.5 ps. Duplicating the value map's query operand in the update
-  engine, so that no flop drives the 31 compares alone, is the next step.
-
-  * in the destination prefix engine, from the prefix manager's group
-    configuration register to the engine's response and group-label
-    registers, -147.4 ps. The same path of the source engine, whose RTL is
-    the same, has 83.8 ps, and neither engine changed since the run before,
-    which had no negative endpoint;
-  * in the host, from the update engine's repair register through its
-    status to the host's status FIFO, -30.9 ps (5.4 ps in the run before,
-    with 40 endpoints under 150 ps now).
-
-  The run before these fixes met by 5.4 ps in the netlist report and by
-  55.9 ps in the layout estimate. Both engines' unit layout meets at the
-  reduced size (Layout table). The two reports differ by several hundred
-  picoseconds on the same path, and runs on unchanged RTL have moved single
-  paths by about 100 ps, so one run's figures are only a guide. The clock
-  was not tried again on this RTL, and the miss is left as it is for this
-  release.
+* ``make synth`` (single-lane build) at the release commit meets 2,083 ps in
+  the layout estimate by 9 ps and misses it in the netlist report by 127.3 ps,
+  on 24 endpoints (total negative slack 1,462.8 ps), all of them the value
+  map's report pick pointer (``u_vmap/u_report_pick/after_q``) fed from an
+  entry's parity. The same RTL with the VERSION value of release 1.2, one
+  constant of the host's read mux, met with its worst endpoint at +21.7 ps on
+  this same path and no endpoint under 20 ps. The path runs through the
+  parity tree of an entry, its report request and the pick's search for the
+  lowest request above the pointer, which synthesis builds as a chain of
+  about nine AND gates over the 46 entries. A pick with the prefix ORs
+  written as a tree of log2 levels was tried and gave -56.1 ps (single) and
+  -127.3 ps (dual) on the same path, so it was reverted. Registering the
+  entries' report requests for a cycle would take the parity tree off the
+  pick, but it changes when a report and its correction see the entry, so it
+  was not done this release. This was the second round on the clock, so the
+  miss is listed with its best figure, met (+21.7 ps).
+* The rounds of this release on the netlist report fixed the release 1.2
+  misses (value map count correction -43.8 ps, host read address -41.9 ps,
+  a MAC stride's flop-built parity read -78.5 ps, a stash compare -48.1 ps)
+  and every other endpoint under 20 ps of either build at the time: the
+  bit-vector strides take their rows and enables from registers loaded from
+  the stage 4 slot, each stash entry keeps its group settings in flops, the
+  value map registers each entry's correction, the host registers the read
+  address before its decode, and placement registers the walk's neighbour
+  column (architecture document). The placement change followed a second
+  run, in which the block read from placement into esn_resolve had fallen to
+  -90.6 ps in the dual-lane build.
+* ``make synth-dual`` at the release commit meets the layout estimate by
+  21 ps and misses the netlist report by 11.2 ps on two endpoints (total
+  negative slack 19.4 ps), on the same value-map pick path. The same RTL with
+  the release 1.2 VERSION value met, with its worst endpoint at +14.9 ps (the
+  result port's ready into the intake's output buffer head, 17 endpoints under
+  20 ps, on an input with 40 percent of the cycle as its budget). The best
+  figure, met, is listed as for the single-lane build.
+* Synthesis moves single paths by over 100 ps from one change of the design
+  to the next, also on logic that did not change, so a path under about
+  150 ps in one run can miss in the next.
 * One latency of the port clock spans both corners (the earliest tree
   arrival, from BC, for launches and the latest, from WC, for captures), so
   hold checks at ports read some 60 ps worse at BC than the tree gives. The
@@ -145,18 +112,15 @@ Timing
   DEFAULT_ACTION and eight keys that miss. The testbench of the verification
   plan reads inner signals that a netlist does not keep, so its tests cannot
   run on the netlist. The routed netlists of the units are not simulated.
-* In release 1.2 ``make pnr`` laid out the units of the reduced dual-lane
-  build (README, Layout). The single-lane build was not laid out again,
-  although the lane and copy loops touched the RTL of every unit, so its
-  layout rows are those of release 1.1. The full-size dual-lane build has
-  only the ``make synth-dual`` figures. esn_bvmem is not laid out in the
-  dual-lane build either, and its stride stands for it as before.
-* In release 1.1 ``make pnr`` ran in three calls on the units whose RTL
-  changed (README, Layout), from exported trees of three commits, on a
-  machine shared with other work. An intermediate layout of esn_pfxmgr,
-  before its cover walk change, missed BC hold by 3.4 ps. esn_intake and
-  esn_bvmem_stride keep their release 1.0 layout, because their RTL did not
-  change.
+* In release 1.3 ``make pnr`` laid out every unit of the reduced
+  single-lane build and the units of the reduced dual-lane build whose RTL
+  changed, from exported trees of the commits at which each unit's RTL took
+  its final form (README, Layout). The dual-lane rows of esn_intake,
+  esn_resolve and esn_pfxmgr are from release 1.2. The full-size builds have
+  only the ``make synth`` figures. esn_bvmem is not laid out in either build,
+  and its stride stands for it as before. The dual-lane esn_pfx meets WC hold
+  by 1.1 ps and the single-lane esn_pfxmgr BC hold by 2.7 ps, so a small
+  change can turn either into a miss.
 
 Protection
 ----------
@@ -300,20 +264,25 @@ Behaviour to note
 Dual-lane build
 ---------------
 
-* CI was timed on 8 cores only in this release (2,442 s). The dual-lane tests
-  add about 2,050 s of processor time to the landing test run and the lint
-  of the full-size dual-lane build about 700 s, so on two cores CI would
-  take about 6,800 s by estimate, against the aim of an hour and close to
-  the 120 minutes of a landing. Building the full-size Verilator model
-  without coverage, or running the lint of the full-size dual-lane build
-  only before a release, would bring it down.
-* The reduced dual-lane top-level tests and the dual-lane unit tests land in
-  the simulator only, so that CI builds no second reduced Verilator model.
-  The lines that only the dual-lane build elaborates (the second lane and
-  copy, the copy picks, the copy heal and the heal queue of
-  ``esn_update_heal``) are therefore not in the landing line and branch
-  figures. ``make test-full`` runs the reduced dual-lane tests in Verilator
-  too, but its coverage report reads the single-lane file list.
+* The reduced dual-lane top-level tests land in Verilator as well as the
+  simulator, from one model of the reduced dual-lane build, and the coverage
+  report reads the line and branch data of both reduced models. To pay for
+  that model, ``full_short`` and the Verilator runs of four dual-lane tests
+  land in the simulator only (verification plan, Tiers). The dual-lane unit
+  tests still land in the simulator only, like the single-lane ones.
+* The cover point of a copy-heal notice meeting a report that waits in a
+  scrub holding register (``c_notice_meets_held``) is not hit by any landing
+  run and is waived. ``dual_heal_held`` makes notices meet waiting reports
+  and failed on the design before the fix (seeds 1 to 4), but none of its
+  Verilator runs hit this point, so its notices met reports in the other
+  registers of the scrub. The scrub unit test ``scrub_dual_s1`` reaches the holding
+  register case in the simulator, which counts no checker cover points.
+* A heal writes the whole row of its part from the good copy, so another bad
+  part of the same row in the same copy is rewritten good as well. Only the
+  log entries of the healed part get the healed flag, and the other part's
+  entry stays unflagged although the part reads good. The interface document
+  (Copy heal) does not say whether such an entry is flagged, and
+  ``dual_heal_held`` puts at most one bad part in a row.
 * ``full_dual`` runs in the simulator only, in ``make test-full``, like the
   other 1,024-rule tests. The dual-lane fault tests reach the memories by the
   reduced build's paths and run in the reduced build only.
@@ -332,8 +301,6 @@ Dual-lane build
   its write slot. That relies on the posted pass being held and on no heal
   slot standing in stage 6 during the pass write, both of which the update
   engine's sequence gives.
-* A report that still waits in a scrub holding register when the healed
-  notice of its part arrives is logged without the healed flag.
 * The dual-lane prefix engines register every copy's bucket row for the
   response to the prefix manager, about 5,000 flops per engine at full size.
 
@@ -364,12 +331,27 @@ Verification
   (``dv/cover_waivers``), and the report of ``make test-full``, which takes
   no waiver, needs it. RULES_FULL is also reached in the reduced build by
   ``place_one_block``, and GROUPS_FULL by ``rejects`` and ``rebuild_rule``.
-* Line and branch coverage of a landing comes from the reduced-build
-  top-level runs and ``full_short`` in Verilator. The unit tests run in
-  Verilator only in ``make test-full``, so unit-test-only lines count only
-  there. The full-size tests that load 1,024 rules run in the simulator only
-  and add no line or branch data.
-* One cover point is waived in the landing report, LABELS_FULL (above). The
+* Line and branch coverage of a landing comes from the reduced single-lane
+  and dual-lane top-level runs in Verilator. The unit tests run in Verilator
+  only in ``make test-full``, so unit-test-only lines count only there. The
+  full-size Verilator model counts cover points only, and runs only in
+  ``make test-full``, so the three points of the read select of memories
+  split into quarters, which only the full build elaborates, are counted in
+  no report. The full-size tests that load 1,024 rules run in the simulator
+  only and add no line or branch data.
+* The coverage report of ``make test-full`` at the release commit fails on
+  three cover points, though every run passed: the report-pick wrap points of
+  the full-size model (``u_resolve`` and the action-store and range picks,
+  which Verilator counts under one name), which ``full_short`` cannot reach
+  because it injects no fault, and ``c_notice_meets_held`` of the scrub unit
+  bench (Dual-lane build). The landing report waives none of the first two,
+  because the landing builds no full-size Verilator model.
+* Four cover points are waived in the landing report: LABELS_FULL (above),
+  the action-store pick wrap of the reduced build, the two-block resolve
+  point of the single-lane models (no reduced single-lane test has a key that
+  hits block 0 and block 3 together, and the dual-lane model hits the same
+  checker) and ``c_notice_meets_held`` (Dual-lane build).
+* LABELS_FULL is waived in the landing report (above). The
   shift-count bins (0 to 3, then power-of-two ranges up to 63), the
   eviction point, the metadata TABLE_ERROR point, the MAC stride repair
   points and the cuckoo path points of one, two and three moves are hit by
@@ -459,18 +441,19 @@ Verification
   action-store macro bit from an inline task for that reason.
 * Line and branch coverage is off in the testbenches, checkers and macro
   models (``dv/coverage.vlt``), which the coverage report does not read.
-* ``make ci`` misses the 60 minutes on two cores. ``.ci/run`` from a clean
-  clone, held to two cores, took 5,304 s (release 1.0: 10,227 s), with 9,211
-  s of processor time in the test run (README, Building and testing). Of
-  that, the full-size Verilator model of ``full_short`` took 2,259 s to
-  build and its run 342 s, the reduced-build model 841 s, and the 79
-  Verilator runs most of the rest. The full-size model is also the critical
-  path, because its build ends late and ``full_short`` runs after it. The
-  next steps are a full-size model without coverage and at a lower
-  optimisation level, a shorter ``full_short`` in Verilator, and fewer
-  checker evaluations in the reduced-build runs. This was the third round
-  on the CI time, so the miss is listed with its figure.
-  The ``JOBS=8`` figure is in the README.
+* ``make ci`` misses the hour on two cores. ``.ci/run`` from a clean clone
+  with an empty HOME, held to two cores while the other six ran
+  ``make test-full``, layout and synthesis, took 5,011 s (release 1.2:
+  3,409 s), with 8,538 s of processor time in the test run (README, Building
+  and testing). The dual-lane Verilator model and its landing runs are most
+  of the growth. Two steps were taken first: the full-size Verilator model
+  counts cover points only and runs in ``make test-full`` only, and the
+  Verilator runs of four dual-lane tests that hit no point of their own land
+  in the simulator only. The next candidates are the Verilator run of
+  ``dual_idle_pass`` (597 s of processor time, the only run that hits the
+  dual-lane two-block resolve point) and the single-lane Verilator runs whose
+  points other runs also hit. This was the second round on the CI time in
+  this release, so the miss is listed with its figure.
 * Simulator runs now take one build thread (see the tools folder). On
   100,000 cycles of ``full_openflow`` that alone took the processor time from
   172 s to 75 s. The testbench and checkers were then cut in the load phase,
@@ -569,6 +552,9 @@ Style
   update engine split and the shared stride control of esn_bvmem and
   esn_range were proved equal to their earlier RTL by the equivalence flow
   at reduced size (esn_bvmem in one direction only).
+* The stage 4 slot decode of esn_bvmem, which registers the stride rows and
+  enables, repeats about 25 lines of the stage 5 decode of esn_stride_control.
+  A shared decode module instantiated at both stages would remove it.
 * The report pick properties of the action and resolve proofs repeat each
   other (about 30 lines), because each harness names its unit's pick. esn_bvmem
   and esn_range repeat the declarations and port connections of their stride
