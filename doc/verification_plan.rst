@@ -1051,6 +1051,12 @@ the reduced dual-lane tests count:
    * - ``c_notice_meets_held`` of ``esn_scrub_checker``
      - a healed notice meets a waiting report of its part
 
+Two of these are waived in the landing report (``dv/cover_waivers``, with
+reasons). No Verilator run reaches ``c_notice_meets_held``. The single-lane
+models name ``c_two_blocks_hit`` under ``g_lane[0]``, and no reduced
+single-lane test reaches it there, while the dual-lane model reaches it under
+``g_lane[*]`` in dual_idle_pass.
+
 STS_PASSES is read before the pop of each insert, modify and move status,
 only when a read of it at start-up answers OKAY. The placement and
 full-size tests, which pop the status of a command pushed alone themselves,
