@@ -31,7 +31,7 @@ Timing
 
 * The full-size design has no layout, only the ``make synth`` figures below.
   ``make pnr`` lays out the reduced build one unit at a time, because the
-  reduced build is 412,172 cells, far past the 40,000 that one layout takes
+  reduced build is 418,499 cells, far past the 40,000 that one layout takes
   in reasonable time. Each unit is timed with port budgets of 40 percent of
   the cycle on each side. At the top level a port path runs between registers
   of neighbouring units, so the unit figures bound the block's timing but are
