@@ -29,5 +29,5 @@ PNR_EXE = $(shell command -v laypnr)
 EQUIV = tools/equiv.sh
 GLS_SIM = poppy sim --threads 1 --build-threads 1 -nospecify --seed 1 +seed=1
 # The port clock of the layout SDC follows the tree by a command of laypnr's
-# own, so its hook stays here.
-PNR_TOOL_HOOKS = PRE_CTS_TCL=$(abspath tools/pnr_port_clock.tcl)
+# own, so its part of the hook before the clock tree stays here.
+PNR_TOOL_PRE_CTS = $(abspath tools/pnr_port_clock.tcl)
