@@ -252,11 +252,16 @@ $(PNR_DIR)/%/synth/timing.txt: $(PNR_SOURCES) $(PNR_SDC)
 
 # The flow's own makefile runs one step at a time: some of its files are
 # written as side effects of other steps, which a parallel make misses.
+# The flow takes one script per hook, so the hook before the clock tree is a
+# file that sources the reset timing and the tool's own part.
+PNR_PRE_CTS = $(abspath syn/pnr/reset_timing.tcl) $(PNR_TOOL_PRE_CTS)
+
 $(PNR_UNITS:%=pnr-%): pnr-%: $(PNR_DIR)/%/synth/timing.txt
+	printf 'source %s\n' $(PNR_PRE_CTS) > $(PNR_DIR)/$*/pre_cts.tcl
 	cd $(PNR_DIR)/$* && $(MAKE) --no-print-directory -j 1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$*.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  $(PNR_TOOL_HOOKS) finish > $(PNR_DIR)/$*/flow.log 2>&1
+	  PRE_CTS_TCL=$(PNR_DIR)/$*/pre_cts.tcl finish > $(PNR_DIR)/$*/flow.log 2>&1
 	EQUIV_LIBS="$(PNR_STD_LIBS)" EQUIV_BLACKBOXES="$(MACRO_NAMES)" \
 	  $(EQUIV) $(PNR_DIR)/$*/equiv $* $(PNR_FILELIST) $(PNR_DIR)/$*/$(PNR_RESULTS)/6_final.v
 

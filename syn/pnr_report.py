@@ -18,9 +18,11 @@ SUMMARY_KEYS = {
     "signal_nets": int,
     "unrouted_nets": int,
 }
+# Recovery and removal are the checks of the reset release.
+CHECKS = ("setup", "hold", "recovery", "removal")
 for corner in CORNERS:
-    SUMMARY_KEYS[f"setup_{corner}_slack_ps"] = float
-    SUMMARY_KEYS[f"hold_{corner}_slack_ps"] = float
+    for check in CHECKS:
+        SUMMARY_KEYS[f"{check}_{corner}_slack_ps"] = float
 
 # Lines of the router's DRC report: a violation starts with its type and is
 # followed by indented detail lines.
@@ -98,7 +100,7 @@ def unit_row(unit_dir, flow_reports):
     if figures["drc"]:
         faults.append(f"{figures['drc']} DRC violations")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             slack = figures[f"{check}_{corner}_slack_ps"]
             if slack < 0:
                 faults.append(f"{check} {corner} {slack:.1f} ps")
@@ -118,7 +120,7 @@ def main():
 
     header = (f"{'unit':<12} {'cells':>7} {'macros':>6} {'area um2':>9} {'die um2':>9} "
               f"{'nets':>7} {'open':>4} {'drc':>4} "
-              + " ".join(f"{c + ' setup':>9} {c + ' hold':>8}" for c in CORNERS)
+              + " ".join(f"{c + ' ' + check:>{len(check) + 4}}" for c in CORNERS for check in CHECKS)
               + f" {'equiv':>5}  result")
     lines = ["LAYOUT", header]
     failed = 0
@@ -130,8 +132,8 @@ def main():
             failed += 1
             lines.append(f"{unit:<12} FAIL: {error}")
             continue
-        slacks = " ".join(
-            f"{row[f'setup_{c}_slack_ps']:>9.1f} {row[f'hold_{c}_slack_ps']:>8.1f}" for c in CORNERS)
+        slacks = " ".join(f"{row[f'{check}_{c}_slack_ps']:>{len(check) + 4}.1f}"
+                          for c in CORNERS for check in CHECKS)
         result = "pass" if not row["faults"] else "FAIL: " + ", ".join(row["faults"])
         failed += bool(row["faults"])
         lines.append(f"{unit:<12} {row['cells']:>7} {row['macros']:>6} {row['cell_area_um2']:>9.1f} "

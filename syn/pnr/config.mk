@@ -29,7 +29,7 @@ export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 0
 
 # HOOKS
-# The hook before the clock tree comes from the tool settings of the Makefile.
+# The hook before the clock tree is put together by the project's Makefile
+# from reset_timing.tcl and the tool settings.
 export POST_CTS_TCL = $(LAYOUT_DIR)hold_repair.tcl
-export POST_RESIZE_TCL = $(LAYOUT_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)summary.tcl

@@ -29,9 +29,11 @@ set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
 # RESET BEFORE PLACEMENT
 # The reset reaches every register of a unit on one unbuffered net until
 # placement buffers it, and timing that net earlier only drives sizing the
-# wrong way. The path is cut here and put back by the layout's hook right
-# after the post-placement repair, so every later step and the final report
-# time it.
+# wrong way. The path is cut here for the steps up to detailed placement. The
+# layout's hook before the clock tree lifts the cut, and the constraints that
+# the clock-tree step writes out, which every later step reads, no longer
+# hold it, so recovery and removal are timed from the clock tree to the final
+# report.
 set_false_path -from [get_ports rst_n]
 
 # PORT ELECTRICAL

@@ -1,2 +1,2 @@
-# Put the reset input back under timing once placement has buffered it.
+# Time the reset input from the clock tree on, once placement has buffered it.
 unset_path_exceptions -from [get_ports rst_n]

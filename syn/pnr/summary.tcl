@@ -54,12 +54,40 @@ puts $summary "signal_nets $signal_nets"
 puts $summary "unrouted_nets $unrouted_nets"
 
 # TIMING
-# The worst path of each corner and check, from the extracted wires. The
-# timer returns seconds.
+# The worst path of each corner and check, from the extracted wires. Path
+# ends give picoseconds and the corner's worst slack seconds. The recovery
+# and removal checks of the reset form the asynchronous path group and are
+# written apart from setup and hold. A unit with no such path would have its
+# reset untimed, so its line is left out and the report fails.
+proc worst_slack_ps {corner delay groups} {
+  set worst {}
+  foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
+                      -path_group $groups -group_path_count 1] {
+    set slack [get_property $path_end slack]
+    if {$worst eq {} || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+set data_groups [lmap clock [all_clocks] {get_name $clock}]
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set slack [sta::worst_slack_scene [sta::find_corner $corner] $delay]
-    puts $summary [format "%s_%s_slack_ps %.1f" $check $corner [expr {$slack * 1e12}]]
+  foreach {check delay groups} [list setup max $data_groups hold min $data_groups \
+                                  recovery max asynchronous removal min asynchronous] {
+    set slack [worst_slack_ps $corner $delay $groups]
+    if {$slack ne {}} {
+      puts $summary [format "%s_%s_slack_ps %.1f" $check $corner $slack]
+      lappend group_worst($corner,$delay) $slack
+    }
+  }
+  # Any path outside these groups shows as a line the report cannot read.
+  foreach delay {max min} {
+    set worst [expr {[sta::worst_slack_scene [sta::find_corner $corner] $delay] * 1e12}]
+    if {![info exists group_worst($corner,$delay)]
+        || abs($worst - [tcl::mathfunc::min {*}$group_worst($corner,$delay)]) > 0.05} {
+      puts $summary [format "ungrouped_%s_%s_slack_ps %.1f" $corner $delay $worst]
+    }
   }
 }
 close $summary
