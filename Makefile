@@ -125,9 +125,11 @@ $(BUILDS:%=elab-%): elab-%:
 	$(ELAB_CHECK) --top $(TOP) $(ELAB_MACROS) -f $(FILELIST_$*)
 
 # SYNTH
-# The single-lane build is held to the area limit. The dual-lane build holds a
-# copy of every table that keys read from a macro, and its figure is reported
-# beside the single-lane one with no limit of its own.
+# The single-lane build is held to the area limit, and the table-bit count
+# fails the target when its figure is over it. The timing summary is printed
+# first, so it shows either way. The dual-lane build holds a copy of every
+# table that keys read from a macro, and its figure is reported beside the
+# single-lane one with no limit of its own.
 SYNTH_BUILDS = full dual
 SYNTH_DIR_full = $(BUILD)/synth
 SYNTH_DIR_dual = $(BUILD)/synth-dual
@@ -148,10 +150,10 @@ $(SYNTH_BUILDS:%=synth-%): synth-%:
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_WORST=$(TIMING_WORST) SYNTH_SLACK_LIMIT=$(TIMING_SLACK_LIMIT) \
 	  $(SYNTH) $(SYNTH_DIR_$*) $(TOP) $(FILELIST_$*) syn/esn_acl.sdc
+	@cat $(SYNTH_DIR_$*)/timing.txt
 	$(PYTHON) syn/table_bits.py $(SYNTH_DIR_$*)/$(TOP).v --top $(TOP) $(SYNTH_LIBS:%=--lib %) \
 	  --groups $(AREA_GROUPS) --flop-array '$(FLOP_ARRAY)' --exclude $(AREA_EXCLUDE) \
 	  --rules $(NUM_RULES) $(AREA_LIMIT_$*) -o $(SYNTH_DIR_$*)/area.txt
-	@cat $(SYNTH_DIR_$*)/timing.txt
 
 # MUTANTS
 mutants:

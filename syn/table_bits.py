@@ -190,3 +190,5 @@ rows += [
 with open(args.output, "w") as report:
     report.write("\n".join(rows) + "\n")
 print("\n".join(rows))
+if args.limit is not None and per_rule > args.limit:
+    fail(f"{per_rule:.1f} table bits per rule is over the limit of {args.limit:g}")
