@@ -216,8 +216,9 @@ and the reverse, because the rule's key type must match.
 Register map
 ------------
 
-Addresses are byte offsets. Every register is 32 bits. Reset values are 0
-unless given.
+Addresses are byte offsets, and the two low address bits are ignored. Every
+register is 32 bits. Reset values are 0 unless given. Bits outside the listed
+fields read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +353,7 @@ unless given.
      - CMD_TARGET
      - RW
      - repair and rebuild commands: 29:24 table, 20:16 part, 11:0 row, laid
-       out as in ERR_INFO; bits 30 and 21 are ignored, so an ERR_INFO word
-       can be written back unchanged
+       out as in ERR_INFO, so an ERR_INFO word can be written back unchanged
    * - 0x100
      - STS_INFO
      - RO
@@ -366,17 +366,19 @@ unless given.
    * - 0x108, 0x10C
      - STS_PACKETS_LO, _HI
      - RO
-     - packet count bits 31:0, 35:32 (in 3:0)
+     - packet count bits 31:0, 35:32 (in 3:0); 0 for every status but that
+       of a counter read with OK
    * - 0x110, 0x114
      - STS_BYTES_LO, _HI
      - RO
-     - byte count bits 31:0, 47:32 (in 15:0)
+     - byte count bits 31:0, 47:32 (in 15:0); 0 for every status but that of
+       a counter read with OK
    * - 0x118
      - STS_POP
      - WO
      - any write removes the head of the status queue; on an empty queue it
        does nothing, also when a status is posted in the cycle in which the
-       write takes effect
+       write takes effect; reads 0
    * - 0x11C
      - STS_COLUMN
      - RO
@@ -393,7 +395,7 @@ unless given.
      - WO
      - any write removes the head of the error log; on an empty log it does
        nothing, also when an entry is added in the cycle in which the write
-       takes effect
+       takes effect; reads 0
    * - 0x128
      - ERR_OVERFLOW
      - RW1C
@@ -407,12 +409,12 @@ unless given.
    * - 0x130
      - COLUMN_SELECT
      - RW
-     - 9:0 column
+     - 9:0 column; COLUMN_INFO reads 0 for a column at or above ``NumRules``
    * - 0x134
      - COLUMN_INFO
      - RO
      - 31 column holds a committed rule, 25:16 its rule index, 15:0 its
-       priority
+       priority; reads 0 when bit 31 is 0
 
 COLUMN_INFO shows the metadata of the column at the time of the read. While
 a command runs (STATUS bit 1) a read can return the entry from before or after
@@ -424,13 +426,13 @@ ignored with SLVERR. A write to a read-only register is ignored with OKAY.
 Writes honour WSTRB byte by byte; a write with WSTRB zero changes nothing and
 performs no push or pop. Reads have no side effects.
 
-AW and W may arrive in either order or together; the write takes effect when
-both have been accepted. One write and one read can be in progress at once.
-ARREADY rises only in the cycle after ARVALID, so a read is accepted one cycle
-after its address arrives at the earliest, and RVALID follows in the cycle
-after the read is accepted. A read accepted in the same cycle as a write
-takes effect returns the value from before the write. Each channel accepts at
-most one transaction until its response has been accepted.
+AW and W may arrive in either order or together. The write takes effect on
+the edge after both have been accepted, the edge on which BVALID rises, so a
+read accepted on that edge returns the value from before the write. One write
+and one read can be in progress at once. ARREADY rises only in the cycle after
+ARVALID, so a read is accepted one cycle after its address arrives at the
+earliest, and RVALID follows in the cycle after the read is accepted. Each
+channel accepts at most one transaction until its response has been accepted.
 
 Commands
 --------
@@ -806,11 +808,11 @@ counters, and the order is free.
 Interrupt and error log
 -----------------------
 
-``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. Bit 0 is set
-whenever a status entry is posted, bit 1 when an entry is added to the error
-log, bit 2 when a push is dropped, bit 3 when ERR_OVERFLOW changes to a
-nonzero value. When an event sets a bit in the cycle in which a write clears
-it, the bit stays set, so no event is lost to a clear.
+``irq`` is high in the cycle after one in which any bit of IRQ_STATUS &
+IRQ_ENABLE is set. Bit 0 is set whenever a status entry is posted, bit 1 when
+an entry is added to the error log, bit 2 when a push is dropped, bit 3 when
+ERR_OVERFLOW changes to a nonzero value. When an event sets a bit in the cycle
+in which a write clears it, the bit stays set, so no event is lost to a clear.
 
 Every table entry a lookup reads carries parity. A stride or range row is read
 whole, so a key that reads a row with any bad part, or any other entry with
@@ -1545,10 +1547,12 @@ Reset
 There is one clock and one reset. While ``rst_n`` is low every output is held
 at its reset value: ``key_ready``, ``res_valid``, ``irq``, every AXI ready and
 valid output low. The block leaves reset on the second rising edge of ``clk``
-after ``rst_n`` rises. From the next cycle the AXI slave accepts transfers and
-the registers read their reset values. All rules, queues, counters, logs and
-the default action are cleared by a reset. The block then clears its tables,
-and ``key_ready`` first rises at most 300 cycles after ``rst_n`` rises.
+after ``rst_n`` rises. From the next cycle the AXI slave takes requests and
+the registers read their reset values. AWREADY and WREADY first rise in the
+cycle after that, so a write offered in that first cycle is accepted one cycle
+later, as a read is. All rules, queues, counters, logs and the default action
+are cleared by a reset. The block then clears its tables, and ``key_ready``
+first rises at most 300 cycles after ``rst_n`` rises.
 Commands pushed before then wait in the queue. A key or a result in flight
 when ``rst_n`` falls is lost, and a pending AXI transaction is dropped without
 a response.
