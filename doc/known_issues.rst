@@ -112,15 +112,21 @@ Timing
   DEFAULT_ACTION and eight keys that miss. The testbench of the verification
   plan reads inner signals that a netlist does not keep, so its tests cannot
   run on the netlist. The routed netlists of the units are not simulated.
-* In release 1.3 ``make pnr`` laid out every unit of the reduced
-  single-lane build and the units of the reduced dual-lane build whose RTL
-  changed, from exported trees of the commits at which each unit's RTL took
-  its final form (README, Layout). The dual-lane rows of esn_intake,
-  esn_resolve and esn_pfxmgr are from release 1.2. The full-size builds have
-  only the ``make synth`` figures. esn_bvmem is not laid out in either build,
-  and its stride stands for it as before. The dual-lane esn_pfx meets WC hold
-  by 1.1 ps and the single-lane esn_pfxmgr BC hold by 2.7 ps, so a small
-  change can turn either into a miss.
+* ``make pnr`` laid out every unit of both reduced builds from the RTL,
+  constraints and layout scripts of the README, with the reset release timed
+  (README, Layout). The full-size builds have only the ``make synth``
+  figures. esn_bvmem is not laid out in either build, and its stride stands
+  for it as before. The single-lane esn_pfxmgr meets BC hold by 2.5 ps, so a
+  small change can turn it into a miss.
+* The reset input of each unit is timed against the same port budget as a
+  data input, 40 percent of the cycle after the clock edge at the latest and
+  20 ps at the earliest. At the top level one synchronized reset net runs
+  from the reset synchronizer to every unit, and that net, its buffer tree
+  across the block and the synchronizer itself are in no layout, so the
+  unit figures of recovery and removal hold for the block only if that
+  distribution stays within the budget. Before the clock-tree step the
+  reset is cut from timing, so timing-driven global placement and the
+  repair after placement do not see it.
 
 Protection
 ----------

@@ -16,7 +16,12 @@ The full-size netlist report still misses the clock on one path of the value
 map at the release commit (Measured results and known issues, Timing). The host now raises ARREADY
 in the cycle after ARVALID (interface document, Register map), so a register
 read takes one cycle more. Ports, latency and table bits are otherwise those
-of release 1.2.
+of release 1.2. Since the release, with the RTL unchanged, the layout times
+the release of the reset (recovery and removal) from the clock tree on, and
+every unit of both reduced builds was laid out again with it (Layout),
+`make synth` fails when the single-lane table bits are over the area limit,
+and the interface document states the timing of writes, `irq` and the first
+AXI transfer after reset, and the values that unused bits and addresses read.
 
 ```
              key stream                                    result stream
@@ -102,7 +107,7 @@ outside the per-landing CI (see Building and testing).
 | the same, prefix moves included | at most 8,192 cycles | worst 4,868, mean 4,865 (2 updates; 21 without moves, worst 5,363) | reduced | `make test-full`, top_insert_time in the simulator |
 | insert or modify that needs shifts or an eviction, full key load | (none) | 9,301 to 10,178 cycles for one shift, 20,975 and 26,859 for an eviction | full | `make test-full`, full_openflow_s1 and full_openflow_s2 |
 | clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 9 ps; the netlist report misses by 127.3 ps on 24 endpoints, all the value map's report pick pointer, 634 endpoints under 150 ps. Best: met, worst endpoint +21.7 ps, on the same RTL with the release 1.2 VERSION value (see known issues, Timing) | full | `make synth` |
-| clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, unit by unit | `make pnr` |
+| clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners in setup, hold, recovery and removal (see Layout) | reduced, unit by unit | `make pnr` |
 | prefix-bucket fill at the first STASH_FULL | (none) | 98.0% of the 256 slots of a group | reduced (prefix unit test, same group size as full) | `make test`, pfx_fill |
 | dual-lane build: keys per cycle, no commands | 2 | 2 (4,000 keys in 2,000 cycles) | full, dual | `make test-full`, full_dual |
 | dual-lane build: cycles taking a beat with both lanes full while commands of every kind run back to back | at least 7 of every 8 | at least 7 in every 8-cycle window | full and reduced, dual | `make test-full`, full_dual; `make test`, dual_updates |
@@ -110,7 +115,7 @@ outside the per-landing CI (see Building and testing).
 | dual-lane build: insert or modify with a free column in place, full two-lane key load | at most 8,192 cycles | worst 6,098, mean 5,508 (8 updates) | full, dual | `make test-full`, full_dual |
 | dual-lane build: table bits per rule at 1,024 rules, beside the single-lane 8,401.8 | (reported, no target) | 16,669.3 (16,544.0 macro, 125.3 flop) | full, dual | `make synth` |
 | dual-lane build: clock, synthesis | 480 MHz (2,083 ps) | layout estimate met by 21 ps; the netlist report misses by 11.2 ps on two endpoints of the same value-map path, 1,887 endpoints under 150 ps. Best: met, worst endpoint +14.9 ps, on the same RTL with the release 1.2 VERSION value (see known issues, Timing) | full, dual | `make synth` |
-| dual-lane build: clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners (see Layout) | reduced, dual, unit by unit | `make pnr PNR_BUILD=dual_small` |
+| dual-lane build: clock, routed, WC and BC | 480 MHz (2,083 ps) | all 11 units (esn_bvmem as one of its strides) routed with no DRC violation, proved equal to their RTL and met at both corners in setup, hold, recovery and removal (see Layout) | reduced, dual, unit by unit | `make pnr PNR_BUILD=dual_small` |
 
 ## Building and testing
 
@@ -199,8 +204,11 @@ an hour is met. The second reduced Verilator model (dual-lane, 903 s of processo
 run, got a seventh of a core for most of the run.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
-(macros and flop-built tables, `syn/table_registers.list`) and writes a timing
-report that names the worst endpoints of every unit.
+(macros and flop-built tables, `syn/table_registers.list`), fails when the
+single-lane figure is over the area limit, and writes a timing report that
+names the worst endpoints of every unit. It ran again on the RTL and
+synthesis scripts of this README and gave the figures of the table above,
+the same as at the release commit.
 
 The file lists are `rtl/esn_acl.f` (full size) and `rtl/esn_acl_small.f`
 (reduced: 4 blocks, 1 MAC block, 4 prefix groups, 256 rules), and
@@ -220,60 +228,55 @@ one config and one SDC (`syn/pnr/`), with the stock OpenROAD flow at the slow
 (WC) and fast (BC) ASAP7 corners and a 2,083 ps clock. Every input and output
 has a maximum delay of 40 percent of the cycle and a minimum delay of 20 ps
 (inputs) or -20 ps (outputs), against a virtual clock that follows the unit's
-clock tree. Each routed netlist is proved equal to its RTL, and the
-synthesized netlist of the whole reduced build passes a short top-level test
-of its own in the simulator from unknown state (`make pnr-gls`). esn_bvmem is
-past the size of one layout, so one of its two-bank strides stands for it. The
-destination prefix engine differs from the source engine only in a parameter,
-and the reset synchronizer (two registers) is not laid out.
-`syn/pnr_report.py` prints the table.
+clock tree. The reset input of a unit is the synchronized reset and has the
+same port delays. It is cut from timing up to detailed placement, while its
+net is unbuffered, and timed from the clock-tree step on, so the clock-tree
+repair, the hold repair, routing and the final report see the recovery and
+removal checks of every flop with an asynchronous reset. Each routed netlist
+is proved equal to its RTL, and the synthesized netlist of the whole reduced
+build passes a short top-level test of its own in the simulator from unknown
+state (`make pnr-gls`). esn_bvmem is past the size of one layout, so one of
+its two-bank strides stands for it. The destination prefix engine differs
+from the source engine only in a parameter, and the reset synchronizer (two
+registers) is not laid out. `syn/pnr_report.py` prints the table and fails
+on any negative slack of the four checks at either corner, on a unit whose
+summary lacks one of them, and on a path outside the setup, hold, recovery
+and removal groups.
 
-Every unit of the reduced single-lane build was laid out again from the RTL
-of this release, and every unit of the reduced dual-lane build whose RTL
-changed in this release, three units at a time of one core each (`make pnr
-PNR_UNITS=... PNR_JOBS=3 PNR_CORES=1`, from exported trees of the commits,
-on the machine shared with the other runs). The units were taken from the
-commit at which their RTL took its final form: esn_intake, esn_resolve and
-esn_pfxmgr from the last commit of release 1.2 (their RTL did not change),
-esn_scrub and esn_action after the scrub and index fixes, esn_update,
-esn_vmap, esn_range, esn_pfx and esn_bvmem_stride after the last timing
-change, and esn_host at the release commit (the VERSION value). `make
-pnr-gls` passed at the release commit.
+Every unit of both reduced builds was laid out from the RTL, constraints and
+layout scripts of this README, from an exported tree, with `make pnr
+PNR_JOBS=3 PNR_CORES=1` and `make pnr PNR_BUILD=dual_small PNR_JOBS=3
+PNR_CORES=1` running at once on the 8-core machine beside other work (11 and
+23 minutes of wall time, each with its `make pnr-gls`, which passed in both).
 
-| unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
-|---|---|---|---|---|---|---|---|---|
-| esn_intake | 10,073 | 0 | 82.6 | 25.7 | 201.1 | 15.1 | all nets, 0, equal | pass |
-| esn_action | 3,764 | 3 | 62.5 | 24.6 | 179.3 | 12.9 | all nets, 0, equal | pass |
-| esn_scrub | 17,080 | 0 | 28.2 | 33.1 | 172.1 | 21.0 | all nets, 0, equal | pass |
-| esn_host | 20,025 | 0 | 494.5 | 28.8 | 798.4 | 18.2 | all nets, 0, equal | pass |
-| esn_pfxmgr | 47,251 | 4 | 37.2 | 17.3 | 164.2 | 2.7 | all nets, 0, equal | pass |
-| esn_vmap | 18,538 | 0 | 377.8 | 56.4 | 730.7 | 22.9 | all nets, 0, equal | pass |
-| esn_update | 44,538 | 1 | 66.2 | 21.9 | 670.3 | 18.9 | all nets, 0, equal | pass |
-| esn_range | 70,279 | 10 | 105.3 | 49.8 | 507.2 | 18.3 | all nets, 0, equal | pass |
-| esn_pfx | 67,903 | 96 | 336.0 | 35.7 | 659.4 | 24.4 | all nets, 0, equal | pass |
-| esn_resolve | 59,254 | 0 | 251.2 | 42.7 | 750.4 | 19.5 | all nets, 0, equal | pass |
-| esn_bvmem_stride, for esn_bvmem | 14,400 | 2 | 146.1 | 37.5 | 624.3 | 24.1 | all nets, 0, equal | pass |
+| unit | cells after layout | macros | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | routed, DRC, equivalence | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| esn_intake | 10,204 | 0 | 73.0 | 23.6 | 865.7 | 51.7 | 195.4 | 17.2 | 980.1 | 56.1 | all nets, 0, equal | pass |
+| esn_vmap | 18,544 | 0 | 398.0 | 58.4 | 692.4 | 58.5 | 740.3 | 23.5 | 873.5 | 70.1 | all nets, 0, equal | pass |
+| esn_range | 70,513 | 10 | 102.4 | 43.0 | 522.4 | 128.7 | 525.2 | 18.8 | 729.5 | 116.5 | all nets, 0, equal | pass |
+| esn_scrub | 17,086 | 0 | 34.5 | 31.4 | 962.2 | 51.5 | 173.5 | 21.0 | 1,024.4 | 58.7 | all nets, 0, equal | pass |
+| esn_resolve | 59,658 | 0 | 260.9 | 34.3 | 765.6 | 86.4 | 737.3 | 22.3 | 908.6 | 85.8 | all nets, 0, equal | pass |
+| esn_action | 3,782 | 3 | 61.5 | 27.0 | 902.4 | 59.3 | 178.9 | 8.5 | 986.4 | 64.4 | all nets, 0, equal | pass |
+| esn_host | 20,001 | 0 | 500.9 | 29.7 | 774.3 | 43.9 | 801.6 | 16.0 | 932.0 | 52.7 | all nets, 0, equal | pass |
+| esn_pfxmgr | 47,395 | 4 | 41.9 | 17.3 | 552.2 | 40.5 | 167.6 | 2.5 | 805.5 | 58.6 | all nets, 0, equal | pass |
+| esn_update | 44,652 | 1 | 56.6 | 26.3 | 455.2 | 54.5 | 669.0 | 19.3 | 770.4 | 63.3 | all nets, 0, equal | pass |
+| esn_pfx | 69,738 | 96 | 273.8 | 33.4 | 619.1 | 73.3 | 640.0 | 25.1 | 814.6 | 85.7 | all nets, 0, equal | pass |
+| esn_bvmem_stride, for esn_bvmem | 14,283 | 2 | 109.4 | 19.6 | 910.1 | 61.0 | 617.7 | 17.7 | 977.1 | 57.2 | all nets, 0, equal | pass |
 
-In the reduced dual-lane build the rows of esn_intake, esn_resolve and
-esn_pfxmgr are those of release 1.2, because their RTL did not change. The
-layouts of esn_action, esn_range and esn_bvmem_stride gave the same figures
-as in release 1.2: the index changes of this release leave their dual-lane
-netlists as they were.
+| unit, dual-lane build | cells after layout | macros | WC setup (ps) | WC hold (ps) | WC recovery (ps) | WC removal (ps) | BC setup (ps) | BC hold (ps) | BC recovery (ps) | BC removal (ps) | routed, DRC, equivalence | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| esn_range | 158,458 | 20 | 59.7 | 36.0 | 416.0 | 147.2 | 467.8 | 14.6 | 658.0 | 147.4 | all nets, 0, equal | pass |
+| esn_pfx | 123,423 | 192 | 122.8 | 13.1 | 267.6 | 77.8 | 485.7 | 17.2 | 607.4 | 90.2 | all nets, 0, equal | pass |
+| esn_resolve | 68,888 | 0 | 255.8 | 41.4 | 633.0 | 70.7 | 694.2 | 17.5 | 839.1 | 83.3 | all nets, 0, equal | pass |
+| esn_pfxmgr | 46,947 | 4 | 31.8 | 24.2 | 532.9 | 43.5 | 163.0 | 10.0 | 818.6 | 54.0 | all nets, 0, equal | pass |
+| esn_update | 44,667 | 1 | 37.2 | 28.5 | 453.5 | 34.3 | 660.7 | 18.5 | 756.2 | 57.4 | all nets, 0, equal | pass |
+| esn_bvmem_stride, for esn_bvmem | 24,309 | 4 | 151.1 | 33.1 | 837.1 | 64.2 | 625.6 | 19.2 | 944.5 | 61.6 | all nets, 0, equal | pass |
+| esn_host | 22,211 | 0 | 471.9 | 35.6 | 623.6 | 50.6 | 817.3 | 20.7 | 834.2 | 67.7 | all nets, 0, equal | pass |
+| esn_intake | 18,596 | 0 | 46.4 | 19.2 | 784.9 | 56.4 | 183.7 | 19.6 | 938.0 | 58.4 | all nets, 0, equal | pass |
+| esn_vmap | 19,632 | 0 | 413.5 | 45.7 | 646.3 | 59.4 | 763.8 | 20.7 | 872.0 | 57.8 | all nets, 0, equal | pass |
+| esn_scrub | 17,299 | 0 | 33.8 | 33.5 | 728.2 | 58.8 | 173.0 | 22.8 | 907.6 | 61.2 | all nets, 0, equal | pass |
+| esn_action | 7,415 | 6 | 18.6 | 21.5 | 814.0 | 74.2 | 151.3 | 14.1 | 930.1 | 75.5 | all nets, 0, equal | pass |
 
-| unit, dual-lane build | cells after layout | macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | routed, DRC, equivalence | result |
-|---|---|---|---|---|---|---|---|---|
-| esn_intake | 18,583 | 0 | 45.2 | 21.2 | 183.0 | 16.7 | all nets, 0, equal | pass |
-| esn_scrub | 17,281 | 0 | 33.3 | 35.0 | 173.1 | 21.3 | all nets, 0, equal | pass |
-| esn_action | 7,375 | 6 | 18.5 | 21.5 | 153.2 | 16.9 | all nets, 0, equal | pass |
-| esn_update | 44,676 | 1 | 38.2 | 24.8 | 660.3 | 18.4 | all nets, 0, equal | pass |
-| esn_vmap | 19,614 | 0 | 421.6 | 35.3 | 768.8 | 17.7 | all nets, 0, equal | pass |
-| esn_host | 22,210 | 0 | 498.0 | 33.7 | 793.5 | 20.9 | all nets, 0, equal | pass |
-| esn_bvmem_stride, for esn_bvmem | 24,297 | 4 | 136.3 | 25.2 | 627.9 | 20.6 | all nets, 0, equal | pass |
-| esn_pfx | 124,356 | 192 | 154.1 | 1.1 | 514.2 | 20.6 | all nets, 0, equal | pass |
-| esn_range | 156,187 | 20 | 66.5 | 23.5 | 465.8 | 12.9 | all nets, 0, equal | pass |
-| esn_resolve | 68,705 | 0 | 250.3 | 37.7 | 693.8 | 16.6 | all nets, 0, equal | pass |
-| esn_pfxmgr | 46,614 | 4 | 29.6 | 20.8 | 161.3 | 9.0 | all nets, 0, equal | pass |
-
-The dual-lane esn_pfx meets WC hold by 1.1 ps and the single-lane esn_pfxmgr
-BC hold by 2.7 ps. What is not yet laid out or not yet met is listed in
+The single-lane esn_pfxmgr meets BC hold by 2.5 ps, so a small change can
+turn it into a miss. What is not yet laid out or not yet met is listed in
 [doc/known_issues.rst](doc/known_issues.rst), Timing.
