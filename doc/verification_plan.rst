@@ -250,6 +250,11 @@ Tests
    * - reset_traffic
      - reset with keys and a command in flight, then a read and a key in the
        first cycle after reset
+   * - powerup_stale_stash
+     - stage 3 of both prefix engines loaded in reset with a stash hit of
+       label 0 in every lane and entry, which no slot reads; nothing else on
+       the inputs through reset and 200 idle cycles, which give no result,
+       response or interrupt, then two rules and a short key list
    * - throughput
      - ``key_ready`` with no command and with commands back to back, printed
    * - insert_time
@@ -917,6 +922,9 @@ cycles from the interrupt to the first key that must read the healed part.
      - reset under two-lane traffic with a command running; a beat is
        offered from the first cycle out of reset and must be taken within 300
        cycles of the rise of ``rst_n``
+   * - powerup_stale_stash
+     - as in the reduced build, with both lanes loaded in stage 3 and every
+       key beat full
    * - dual_modify_hot
      - modifies of the rule that every key of both lanes hits, each with a
        new action, then delete, insert, and a delete inside a 1,000-cycle
@@ -1182,6 +1190,8 @@ Acceptance corner cases
      - default_action_traffic
    * - Reset in mid-traffic, access in the first cycle after reset
      - reset_traffic
+   * - Stage registers without reset holding power-up values as reset ends
+     - powerup_stale_stash
    * - Rejected commands leave the tables unchanged
      - rejects, cuckoo_reject
 

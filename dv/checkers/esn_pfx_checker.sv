@@ -97,11 +97,19 @@ module esn_pfx_checker
   else $fatal(1, "stage 3 decode differs from the slot in stage 3");
 
   // HIT LABELS
+  // The stage 3 stash registers have no reset and load only on an advance,
+  // so they hold power-up values until the first one. The hits of a lane
+  // are checked only when a slot reads them: the lane's key, or in lane 0 a
+  // probe, read or scan whose response the manager reads.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    logic hits_read_s3;
+
+    assign hits_read_s3 = lane_key_s3[lane] || ((lane == 0) && (probe_s3 || read_s3 || scan_s3));
+
     for (genvar group = 0; group < NumGroups; group++) begin : g_group
       a_hit_label_s3 :
       assert property (@(posedge clk) disable iff (!rst_n)
-          group_hit_s3[lane][group] |-> (group_label_s3[lane][group] != '0))
+          hits_read_s3 && group_hit_s3[lane][group] |-> (group_label_s3[lane][group] != '0))
       else $fatal(1, "lane %0d group %0d hits with label 0 in stage 3", lane, group);
 
       a_hit_label_s4 :

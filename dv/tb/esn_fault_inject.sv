@@ -48,7 +48,8 @@ module esn_fault_inject;
     FlipVmap,
     FlipRefCount,
     FlipStash,
-    FlipMeta
+    FlipMeta,
+    FlipStashStage3
   } flip_kind_e;
 
   // With +fault_off every flip is skipped, which shows that a test fails
@@ -312,6 +313,42 @@ module esn_fault_inject;
       end
       default: ;
     endcase
+  end
+
+  // STAGE 3 STASH HITS
+  // Power-up state for the stage 3 stash registers of an engine, which have
+  // no reset: every entry hits in every lane with label 0, entry e in group
+  // e modulo NumGroups. The registers hold it until the first advance.
+  task automatic load_stash_stage3(input int unsigned engine);
+    /* verilator no_inline_task */
+    if (engine >= NumEngines) $fatal(1, "load_stash_stage3: engine %0d has no path", engine);
+    raise_flip(FlipStashStage3, 0, engine, 0, 0);
+  endtask
+
+  function automatic bit stash_stage3_loaded(input int unsigned engine);
+    /* verilator no_inline_task */
+    if (engine == 0)
+      return (tb_esn_acl.dut.g_engine[0].u_pfx.stash_hit_s3 == '1)
+          && (tb_esn_acl.dut.g_engine[0].u_pfx.stash_label_s3 == '0);
+    return (tb_esn_acl.dut.g_engine[1].u_pfx.stash_hit_s3 == '1)
+        && (tb_esn_acl.dut.g_engine[1].u_pfx.stash_label_s3 == '0);
+  endfunction
+
+  always @(flip_event) begin
+    if (flip_kind == FlipStashStage3) begin
+      if (flip_unit == 0) begin
+        tb_esn_acl.dut.g_engine[0].u_pfx.stash_hit_s3 = '1;
+        tb_esn_acl.dut.g_engine[0].u_pfx.stash_label_s3 = '0;
+        for (int entry = 0; entry < StashDepth; entry++)
+          tb_esn_acl.dut.g_engine[0].u_pfx.stash_group_s3[entry] = GroupW'(entry % NumGroups);
+      end else begin
+        tb_esn_acl.dut.g_engine[1].u_pfx.stash_hit_s3 = '1;
+        tb_esn_acl.dut.g_engine[1].u_pfx.stash_label_s3 = '0;
+        for (int entry = 0; entry < StashDepth; entry++)
+          tb_esn_acl.dut.g_engine[1].u_pfx.stash_group_s3[entry] = GroupW'(entry % NumGroups);
+      end
+      flips_done++;
+    end
   end
 
   // BUCKETS

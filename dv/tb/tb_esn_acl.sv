@@ -1306,6 +1306,7 @@ module tb_esn_acl;
   `include "esn_tests_update.svh"
   `include "esn_tests_hidden.svh"
   `include "esn_tests_short.svh"
+  `include "esn_tests_powerup.svh"
 `ifdef ESN_BUILD_DUAL
   `include "esn_tests_dual.svh"
   `include "esn_tests_dual_faults.svh"
@@ -1449,6 +1450,7 @@ module tb_esn_acl;
 `endif
 `ifdef ESN_TESTS_LOOKUP
     if (!found) run_lookup_test(test_name, found);
+    if (!found) run_powerup_test(test_name, found);
 `endif
 `ifdef ESN_TESTS_PROTECTION
     if (!found) run_protection_test(test_name, found);
