@@ -52,8 +52,9 @@ Testbench
        command staging and push, status pop
    * - ``dv/tb/esn_fault_inject.sv``
      - bit flips in stride rows, low range rows, value-map entries, stash
-       entries, bucket slots and the rule field of column metadata, and
-       reads of the entries in use, included
+       entries, bucket slots and the rule field of column metadata, reads
+       of the entries in use, and a power-up load of the prefix engines'
+       stage 3 stash hits, included
        while the file list defines ``ESN_FAULT_INJECT``. The macro paths are
        generated from ``NumCols``, so they fit either build. The flips of MAC
        stride bits, part parity bits and reference counts, and the reads of
