@@ -182,26 +182,21 @@ notice point of the scrub unit bench.
 starts the Verilator model builds first, then the runs with the longest
 time-out.
 
-Release 1.3 ran `.ci/run` twice from a clean clone with an empty HOME. The
-first was held to two cores (`taskset`, `JOBS=2`, no other process on those
-two cores), at the commit before the last cover waiver change, while the
-other six cores ran `make test-full`, layout and synthesis throughout, so the
-two cores shared the machine's caches and memory with a full load. The second
-ran on all eight cores at the final commit of the RTL, tests and scripts.
+`.ci/run` ran twice from a clean clone of the commit of this README's RTL,
+tests and scripts, with an empty HOME. The first ran with `JOBS=6` on the
+8-core machine while other work used about three cores. The second was held
+to two cores (`taskset`, `JOBS=2`) with nothing else running on the machine.
 
 | run | cores | wall time | test run, wall and processor time | runs | result |
 |---|---|---|---|---|---|
-| release 1.3, `JOBS=2`, held to two cores | 2 | 5,011 s | 4,658 s, 8,538 s | 164 | tests (164 passed), mutants (38 killed, 2 equivalent, 2 waived), proofs, lint and elaboration of the four builds passed; coverage 97.3% line and 97.7% branch over both reduced models, and the report failed on one cover point, the two-block resolve point of the single-lane models, waived since with its reason |
-| release 1.3, `JOBS=8`, at the commit of the last cover waiver change, whose RTL, tests and scripts are those of this README | 8, shared for its first 8 minutes with a layout and the gate-level test | 1,383 s | 1,375 s, 7,324 s | 164 | pass: tests, mutants (38 killed, 2 equivalent, 2 waived), proofs, lint and elaboration of the four builds, coverage (97.3% line, 97.7% branch, 115 of 119 cover points hit, 4 waived) |
+| `JOBS=2`, held to two cores, machine otherwise idle | 2 | 3,379 s | 3,371 s, 5,756 s | 167 | pass: tests (167 passed), mutants (38 killed, 2 equivalent, 2 waived), proofs, lint and elaboration of the four builds, coverage (97.3% line, 97.7% branch, 115 of 119 cover points hit, 4 waived) |
+| `JOBS=6`, beside other work | 8 | 1,048 s | 1,042 s, 5,038 s | 167 | pass, with the same figures |
 
-Release 1.2's `.ci/run` took 3,409 s held to two cores in the same way and
-982 s on eight idle cores. The two-core figure of this release misses the
-hour that CI aims at, though it stays well inside the 120 minutes of a
-landing (known issues, Verification). On eight cores the aim of about half
-an hour is met. The second reduced Verilator model (dual-lane, 903 s of processor time to build in
-`make test-full`) and its 13 landing runs are most of the growth over release
-1.2. The lint of the full-size dual-lane build, which starts beside the test
-run, got a seventh of a core for most of the run.
+The two-core run meets the hour that CI aims at, and the eight-core run the
+half hour. The two-core figure of release 1.3 (5,011 s) was taken while the
+other six cores ran `make test-full`, layout and synthesis, which shared the
+machine's caches and memory with the two cores, so the two figures are not a
+measure of the same load.
 
 `make synth` synthesizes the full-size design, counts its table bits per rule
 (macros and flop-built tables, `syn/table_registers.list`), fails when the
